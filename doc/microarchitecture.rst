@@ -90,3 +90,130 @@ encoder), which returns the selected slot one cycle after the request. A
 reader copies what it needs when a frame starts, so a later slot write never
 affects a frame in flight. ``bal_regs`` holds the 32 LLR tables and offers
 the same kind of read port.
+
+Unit ports
+----------
+
+The ports below are the contract between units. Types come from
+``bal_pkg``. Every valid/ready channel transfers when both are high in the
+same cycle, holds its payload stable while valid waits for ready, and never
+drops valid before the transfer. No port accepts a transfer while its unit
+is in reset.
+
+bal_cnp
+~~~~~~~
+
+Parameter ``NM`` (16 or 12). ``T`` is NM + 4.
+
+==================  =========  ===========================  ==========================================
+Port                Direction  Type                         Meaning
+==================  =========  ===========================  ==========================================
+clk, rst_n          in         logic                        clock and reset
+in_start            in         logic                        first cycle of a check
+in_coef             in         logic [23:0][5:0]            edge coefficients, valid with in_start
+in_cz               in         logic [23:0]                 certain-zero inputs, valid with in_start
+in_couple           in         couple_t [23:0]              couple n of every input on cycle n of the check
+out_start           out        logic                        first cycle of a result
+out_couple          out        couple_t [23:0]              couple n of every output on cycle n of the result
+out_parity          out        logic [5:0]                  parity of the check, valid with out_start
+==================  =========  ===========================  ==========================================
+
+A check presents couples 0 to NM-1 of all 24 inputs on NM consecutive cycles
+starting with ``in_start``. Checks start at least T cycles apart, and any
+gap is allowed. The couples of CZ inputs are ignored. ``out_start`` follows
+``in_start`` after a fixed latency (the localparam ``LATENCY``), whatever
+the data, and the result's NM couples follow on consecutive cycles. The
+outputs of all 24 positions are defined by the algorithm chapter.
+
+bal_core
+~~~~~~~~
+
+Parameters ``BUILD`` (``build_e``) and ``CORE_ID``.
+
+=========================  =========  =============  ==========================================
+Port                       Direction  Type           Meaning
+=========================  =========  =============  ==========================================
+clk, rst_n                 in         logic          clock and reset
+sched_core_job_valid       in         logic          decode job offered
+sched_core_job_ready       out        logic          a load buffer is free
+sched_core_job             in         core_job_t     the job
+sched_core_abort_valid     in         logic          abort request, one cycle
+sched_core_abort_job       in         [5:0]          job index to abort
+core_sched_result_valid    out        logic          job result
+core_sched_result_ready    in         logic          result taken
+core_sched_result          out        job_result_t   the result
+core_code_rd_valid         out        logic          code slot read request
+core_code_rd_slot          out        [3:0]          slot to read
+code_core_rd_data          in         code_slot_t    slot contents, one cycle after the request
+core_regs_table_sel        out        [4:0]          LLR table to read
+regs_core_table            in         llr_table_t    table contents, same cycle
+core_dma_rd_req_valid      out        logic          DMA read request
+core_dma_rd_req_ready      in         logic
+core_dma_rd_req            out        dma_req_t
+dma_core_rd_valid          in         logic          DMA read beat
+dma_core_rd_ready          out        logic
+dma_core_rd_data           in         [255:0]
+dma_core_rd_last           in         logic
+dma_core_rd_error          in         logic
+core_dma_wr_req_valid      out        logic          DMA write request
+core_dma_wr_req_ready      in         logic
+core_dma_wr_req            out        dma_req_t
+core_dma_wr_valid          out        logic          DMA write beat
+core_dma_wr_ready          in         logic
+core_dma_wr_data           out        [255:0]
+core_dma_wr_last           out        logic
+dma_core_wr_done           in         logic          all responses of a write request arrived
+dma_core_wr_error          in         logic          with done, a response was not OKAY
+core_stats_busy            out        logic          the core holds at least one job
+core_stats_iter_valid      out        logic          a frame finished decoding
+core_stats_iterations      out        [5:0]          its iteration count
+=========================  =========  =============  ==========================================
+
+The core's result for a decode job carries OK or UNCORRECTABLE with the
+iteration count and correction counts, AXI_ERROR when a DMA request of the
+job reported an error, or ABORTED. An abort for a job that the core no longer
+holds, or whose output writing has begun, is ignored.
+
+bal_encoder
+~~~~~~~~~~~
+
+Parameter ``BUILD``. The ports are those of ``bal_core`` with ``core``
+replaced by ``enc`` and ``enc_job_t`` in place of ``core_job_t``, without
+the LLR table and statistics ports. An ENCODE job on a singular slot returns
+ABORTED with ``invalid`` set.
+
+bal_dma
+~~~~~~~
+
+Parameter ``CLIENTS`` (4 large, 3 small), the same count for reads and
+writes. Client ports are packed arrays indexed by client number.
+
+=====================  =========  ==========================  ==========================
+Port                   Direction  Type                        Meaning
+=====================  =========  ==========================  ==========================
+clk, rst_n             in         logic                       clock and reset
+halt                   in         logic                       issue no new burst
+idle                   out        logic                       no AXI transfer outstanding
+rd_req_valid           in         [CLIENTS-1:0]
+rd_req_ready           out        [CLIENTS-1:0]
+rd_req                 in         dma_req_t [CLIENTS-1:0]
+rd_valid               out        [CLIENTS-1:0]
+rd_ready               in         [CLIENTS-1:0]
+rd_data                out        [CLIENTS-1:0][255:0]
+rd_last                out        [CLIENTS-1:0]
+rd_error               out        [CLIENTS-1:0]
+wr_req_valid           in         [CLIENTS-1:0]
+wr_req_ready           out        [CLIENTS-1:0]
+wr_req                 in         dma_req_t [CLIENTS-1:0]
+wr_valid               in         [CLIENTS-1:0]
+wr_ready               out        [CLIENTS-1:0]
+wr_data                in         [CLIENTS-1:0][255:0]
+wr_last                in         [CLIENTS-1:0]
+wr_done                out        [CLIENTS-1:0]
+wr_error               out        [CLIENTS-1:0]
+m_axi_*                                                   the AXI4 master of bal_top
+=====================  =========  ==========================  ==========================
+
+While ``halt`` is high the DMA issues no new burst, and bursts already issued
+complete. ``idle`` is high when no burst is outstanding and no accepted
+request is unfinished.
