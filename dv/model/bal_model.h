@@ -1,0 +1,94 @@
+/* Ballater-LDPC reference model */
+
+#ifndef BAL_MODEL_H
+#define BAL_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define BAL_DC_MAX 24
+#define BAL_INFO_COLS_MAX 22
+#define BAL_NM_MAX 16
+#define BAL_T_MAX 20
+#define BAL_N_MAX 1536
+#define BAL_READS_MAX 7
+#define BAL_LLR_MAX 63
+
+enum bal_status { BAL_OK = 0, BAL_UNCORRECTABLE = 1, BAL_AXI_ERROR = 2, BAL_ABORTED = 3 };
+
+/* Code slot contents */
+typedef struct {
+    int valid;
+    int z;
+    int dc;
+    int shortening;
+    int iter_limit;
+    int vnp_offset;
+    int hard_table;
+    int shift[2][BAL_INFO_COLS_MAX];
+    int coef[2][BAL_DC_MAX];
+} bal_code_t;
+
+typedef struct {
+    uint8_t llr;
+    uint8_t sym;
+} bal_couple_t;
+
+typedef struct {
+    int status;
+    int iterations;
+    int corrected_symbols;
+    int zero_to_one;
+    int one_to_zero;
+} bal_decode_result_t;
+
+/* GF(64), primitive polynomial x^6 + x + 1 */
+uint8_t bal_gf_mul(uint8_t a, uint8_t b);
+uint8_t bal_gf_inv(uint8_t a);
+
+/* Code geometry */
+int bal_code_n(const bal_code_t *code);
+int bal_code_k(const bal_code_t *code);
+int bal_frame_bytes(const bal_code_t *code);
+int bal_user_bytes(const bal_code_t *code);
+int bal_code_singular(const bal_code_t *code);
+
+/* Check node: in[k][n] is couple n of input k, out likewise; cz[k] flags
+   certain-zero inputs (all k >= dc are flagged by the caller) */
+void bal_cnp(int nm, const bal_couple_t in[BAL_DC_MAX][BAL_NM_MAX], const uint8_t coef[BAL_DC_MAX],
+             const uint8_t cz[BAL_DC_MAX], bal_couple_t out[BAL_DC_MAX][BAL_NM_MAX], uint8_t *parity);
+
+/* Variable node: c2v NULL means "no message" */
+void bal_vnp(int nm, const bal_couple_t *intrinsic, const bal_couple_t *c2v, int offset, int known_zero,
+             bal_couple_t *v2c, uint8_t *decision);
+
+/* Intrinsic message of one symbol from its six bit LLRs (bit i = alpha^i) */
+void bal_symbol_llr(int nm, const int8_t bit_llr[6], bal_couple_t *intrinsic);
+
+/* Bit LLRs of a frame: reads[r] are R packed frames, table the eight entries */
+void bal_combine(const bal_code_t *code, int reads, const uint8_t *const *frames, const int8_t table[8],
+                 int8_t *bit_llr);
+
+/* Fixed-point layered EMS decoder, bit-exact to the specification.
+   user_out receives bal_user_bytes(code) bytes. */
+void bal_decode(int nm, const bal_code_t *code, int reads, const uint8_t *const *frames, const int8_t table[8],
+                uint8_t *user_out, bal_decode_result_t *result);
+
+/* Systematic encoder: returns 0, or -1 for a singular slot (frame untouched) */
+int bal_encode(const bal_code_t *code, const uint8_t *user, uint8_t *frame);
+
+/* Syndrome of a packed frame: returns the number of unsatisfied checks */
+int bal_syndrome_weight(const bal_code_t *code, const uint8_t *frame);
+
+/* Floating-point layered EMS decoder on real bit LLRs (stored symbols x 6) */
+void bal_float_decode(int nm, const bal_code_t *code, const double *bit_llr, double offset, uint8_t *user_out,
+                      bal_decode_result_t *result);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
