@@ -217,3 +217,78 @@ m_axi_*                                                   the AXI4 master of bal
 While ``halt`` is high the DMA issues no new burst, and bursts already issued
 complete. ``idle`` is high when no burst is outstanding and no accepted
 request is unfinished.
+
+Decoder core
+------------
+
+A core is split into a load and output side (``bal_loader``,
+``bal_llr_gen``, ``bal_intr_mem``, ``bal_chd_mem``, ``bal_output``,
+``bal_vnp``) and a decode engine (``bal_core``, ``bal_addr_gen``,
+``bal_iter_ctrl``, ``bal_c2v_mem``, ``bal_dec_mem``, ``bal_rotate`` and the
+slot pipeline). ``bal_core`` instantiates both sides.
+
+Bank layout
+~~~~~~~~~~~
+
+Every per-symbol memory of a core (intrinsic, check-to-variable, decision,
+channel hard decision) uses one layout. With P lanes, W = Z/P groups per
+column and G = 64/P groups per bank (4 large, 16 small), symbol (b, k) is in
+group g = b x W + (k mod W) and lane k div W. Group g is placed in bank
+g div G at row g mod G. Groups are packed in order, so a column whose W is
+not a multiple of G shares a bank with its neighbour. A message word holds
+couple n of the P lanes of a group, at word address row x n_m + n within a
+frame's area of the bank. A decision word holds the P lanes' 6-bit symbols
+at address row.
+
+Load and output side
+~~~~~~~~~~~~~~~~~~~~
+
+``bal_core`` sends a load command (``ctrl_load_valid``/``ready``) with the
+job (``core_job_t``), the code slot contents (``code_slot_t``), an intrinsic
+buffer (0 to 2) and a decision buffer (0 to 3). The loader fetches the
+job's reads through the core's DMA read client, forms the bit LLRs with the
+LLR table it selects on ``core_regs_table_sel``, writes every group's
+intrinsic words into the intrinsic buffer (the certain-zero message for
+known-zero symbols) and the channel hard symbols into ``bal_chd_mem`` at the
+decision buffer's index. It then answers on ``load_ctrl_done_valid``/
+``ready`` with both buffer indices and ``error`` (a DMA read error) or
+``aborted``. A ``ctrl_load_abort`` pulse stops the current load at the next
+beat. Its issued DMA reads are drained before the done answer.
+
+``bal_intr_mem`` has three buffers of 24 banks. The engine reads it with
+``eng_intr_rd_valid``, ``eng_intr_rd_buf``, a per-bank enable
+``eng_intr_rd_bank_en`` and a per-bank word address ``eng_intr_rd_addr``.
+``intr_eng_rd_data`` (24 banks of P couples) follows one cycle later. The
+loader writes only a buffer that the engine does not read.
+
+An output command (``ctrl_out_valid``/``ready``) carries the job, the code
+slot contents, the decision buffer, the status and the iteration count. The
+output writer reads the final decisions from ``bal_dec_mem`` through
+``out_dec_rd_valid``, ``out_dec_rd_bank`` and ``out_dec_rd_row``
+(``dec_out_rd_data`` one cycle later, P symbols), and the channel hard
+symbols from ``bal_chd_mem``. It writes the user data through the core's DMA
+write client, counts corrections over all stored symbols and answers on
+``out_ctrl_done_valid``/``ready`` with the counts and ``error`` after the
+write's done pulse. The engine then frees the decision buffer and returns
+the job result.
+
+``bal_vnp`` is one variable node lane. It takes the n_m couples of the
+intrinsic and of the check-to-variable message on n_m consecutive cycles
+starting with ``in_start``, with ``in_no_message``, ``in_known_zero`` and
+``in_offset`` valid on ``in_start``. After the fixed latency ``LATENCY`` it
+returns the n_m couples of the variable-to-check message on consecutive
+cycles starting with ``out_start``, and ``out_decision`` with
+``out_start``. Messages start at least T cycles apart.
+
+Decode engine
+~~~~~~~~~~~~~
+
+The engine issues slots, reads the intrinsic and check-to-variable words of
+every column, feeds the VNP lanes, rotates lanes into CNP order, runs the P
+CNPs, rotates back and writes the check-to-variable words and decisions.
+Reads of one bank in one slot are serialized and buffered so that every VNP
+lane still sees n_m consecutive cycles. Writes of one bank in one slot are
+buffered and written in turn, and a row counts as written back only after
+its last delayed write. Iteration control alternates rows of two frames,
+issues a row only after its frame's previous row has written back, stops a
+frame at convergence or at its limit, and hands it to the output writer.
