@@ -272,6 +272,12 @@ write client, counts corrections over all stored symbols and answers on
 write's done pulse. The engine then frees the decision buffer and returns
 the job result.
 
+``bal_llr_gen`` turns the bit LLRs of eight symbols a cycle into their
+intrinsic messages. It takes ``in_valid`` and ``in_bit_llr`` (eight symbols
+of six signed 6-bit LLRs, bit i of the symbol first) and returns
+``out_valid`` and ``out_message`` (eight messages of n_m couples) after the
+fixed latency ``LATENCY``, one set every cycle.
+
 ``bal_vnp`` is one variable node lane. It takes the n_m couples of the
 intrinsic and of the check-to-variable message on n_m consecutive cycles
 starting with ``in_start``, with ``in_no_message``, ``in_known_zero`` and
