@@ -1,0 +1,316 @@
+// Check node processor
+
+module bal_cnp
+  import bal_pkg::*;
+#(
+    parameter int unsigned NM = 16
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               in_start,
+    input  logic    [ DC_MAX-1:0][GF_BITS-1:0] in_coef,
+    input  logic    [ DC_MAX-1:0]              in_cz,
+    input  couple_t [ DC_MAX-1:0]              in_couple,
+    output logic                               out_start,
+    output couple_t [ DC_MAX-1:0]              out_couple,
+    output logic    [GF_BITS-1:0]              out_parity
+);
+
+  localparam int unsigned T = NM + SLOT_EXTRA;
+  localparam int unsigned RANK_BITS = $clog2(DC_MAX);
+  localparam int unsigned KEY_BITS = LLR_BITS + 1;
+  localparam logic [KEY_BITS-1:0] KEY_CERTAIN_ZERO = KEY_BITS'(LLR_MAX + 1);
+
+  // Set by the bubble table, which is the same in both builds; the network
+  // checks this value at elaboration.
+  localparam int unsigned NETWORK_LATENCY = 27;
+
+  // Entry pipeline: weighting (1), key compare (2), rank count (3), switch (4)
+  localparam int unsigned SWITCH_AT = 3;
+  localparam int unsigned NETWORK_AT = SWITCH_AT + 1;
+  localparam int unsigned COMPACT_AT = NETWORK_AT + NETWORK_LATENCY;
+  localparam int unsigned READ_AT = COMPACT_AT + T - 1;
+  localparam int unsigned LATENCY = READ_AT + 1;
+
+  // A check's context lives from the switch to its last output couple
+  localparam int unsigned CONTEXT_SPAN = READ_AT + NM - 1 - SWITCH_AT;
+  localparam int unsigned CONTEXT_DEPTH = CONTEXT_SPAN / T + 1;
+
+  localparam int unsigned NM_BITS = $clog2(NM);
+  localparam int unsigned T_BITS = $clog2(T);
+
+  typedef struct packed {
+    logic [DC_MAX-1:0][RANK_BITS-1:0] rank;
+    logic [DC_MAX-1:0][GF_BITS-1:0]   inverse;
+    logic [GF_BITS-1:0]               parity;
+  } context_t;
+
+  logic        [                LATENCY-1:0]                start_q;
+  logic        [                  LATENCY:0]                start_tap;
+  logic        [                 DC_MAX-1:0][  GF_BITS-1:0] coef_q;
+  logic        [                 DC_MAX-1:0]                cz_q;
+  logic        [                 DC_MAX-1:0][  GF_BITS-1:0] coef_now;
+  logic        [                 DC_MAX-1:0]                cz_now;
+  logic                                                     entry_active;
+  logic        [                NM_BITS-1:0]                entry_index;
+  // Phase outputs no step needs, and queue status for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                     entry_last;
+  logic                                                     switch_last;
+  logic        [                 T_BITS-1:0]                compact_index;
+  logic                                                     context_push_ready;
+  logic                                                     context_pop_valid;
+  logic        [$clog2(CONTEXT_DEPTH+1)-1:0]                context_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  couple_t     [                 DC_MAX-1:0]                weighted;
+  couple_t     [                 DC_MAX-1:0]                weighted_q;
+  couple_t     [                 DC_MAX-1:0]                weighted_d1_q;
+  couple_t     [                 DC_MAX-1:0]                weighted_d2_q;
+  logic        [                GF_BITS-1:0]                parity;
+  logic        [                GF_BITS-1:0]                parity_q;
+  logic        [                 DC_MAX-1:0][ KEY_BITS-1:0] key;
+  logic        [                 DC_MAX-1:0][RANK_BITS-1:0] rank;
+  logic                                                     switch_active;
+  logic        [                 T_BITS-1:0]                switch_index;
+  ecn_couple_t [                 DC_MAX-1:0]                entry_couple;
+  logic        [                 DC_MAX-1:0]                sorted_cz;
+  ecn_couple_t [                 DC_MAX-1:0]                sorted_couple;
+  logic        [                 DC_MAX-1:0]                sorted_cz_q;
+  ecn_couple_t [                 DC_MAX-1:0]                sorted_couple_q;
+  ecn_couple_t [                 DC_MAX-1:0]                network_couple;
+  logic                                                     compact_active;
+  logic                                                     compact_last;
+  logic                                                     read_active;
+  logic        [                NM_BITS-1:0]                read_index;
+  logic                                                     read_last;
+  couple_t     [                 DC_MAX-1:0]                compact_couple;
+  context_t                                                 context_push;
+  context_t                                                 context_head;
+  logic                                                     out_start_q;
+  couple_t     [                 DC_MAX-1:0]                out_couple_q;
+  logic        [                GF_BITS-1:0]                out_parity_q;
+
+  // Delay the start through the whole pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_q <= '0;
+    else start_q <= {start_q[LATENCY-2:0], in_start};
+  end
+
+  assign start_tap = {start_q, in_start};
+
+  // Capture coefficients and flags, which are valid with in_start only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_q <= '0;
+      cz_q   <= '0;
+    end else if (in_start) begin
+      coef_q <= in_coef;
+      cz_q   <= in_cz;
+    end
+  end
+
+  assign coef_now = in_start ? in_coef : coef_q;
+  assign cz_now   = in_start ? in_cz : cz_q;
+
+  bal_cnp_phase #(
+      .LENGTH(NM)
+  ) u_entry_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_start  (in_start),
+      .out_active(entry_active),
+      .out_index (entry_index),
+      .out_last  (entry_last)
+  );
+
+  // Weight the couples and substitute the certain-zero message
+  always_comb begin
+    for (int k = 0; k < DC_MAX; k++) begin
+      if (cz_now[k]) begin
+        weighted[k].llr = (entry_index == '0) ? '0 : LLR_BITS'(LLR_MAX);
+        weighted[k].sym = GF_BITS'(entry_index);
+      end else begin
+        weighted[k].llr = in_couple[k].llr;
+        weighted[k].sym = gf_mul(in_couple[k].sym, coef_now[k]);
+      end
+    end
+  end
+
+  // Form the parity from couple 0
+  always_comb begin
+    parity = '0;
+    for (int k = 0; k < DC_MAX; k++) begin
+      if (!cz_now[k]) parity = parity ^ weighted[k].sym;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_start) parity_q <= parity;
+  end
+
+  // Hold the couples while the ranks form
+  always_ff @(posedge clk) begin
+    if (entry_active) weighted_q <= weighted;
+    weighted_d1_q <= weighted_q;
+    weighted_d2_q <= weighted_d1_q;
+  end
+
+  // Pre-sort on the second LLR, certain-zero inputs last
+  always_comb begin
+    for (int k = 0; k < DC_MAX; k++) begin
+      key[k] = cz_q[k] ? KEY_CERTAIN_ZERO : KEY_BITS'(in_couple[k].llr);
+    end
+  end
+
+  bal_cnp_presort #(
+      .KEY_BITS(KEY_BITS)
+  ) u_presort (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(start_tap[1]),
+      .in_key  (key),
+      .out_rank(rank)
+  );
+
+  bal_cnp_phase #(
+      .LENGTH(T)
+  ) u_switch_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_start  (start_tap[SWITCH_AT]),
+      .out_active(switch_active),
+      .out_index (switch_index),
+      .out_last  (switch_last)
+  );
+
+  // Switch input pi(p) to sorted position p, four invalid positions last.
+  // The ranks are a permutation, so an AND-OR tree replaces a priority chain.
+  always_comb begin
+    for (int k = 0; k < DC_MAX; k++) begin
+      entry_couple[k].valid = 1'b1;
+      entry_couple[k].llr   = weighted_d2_q[k].llr;
+      entry_couple[k].sym   = weighted_d2_q[k].sym;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < DC_MAX; p++) begin
+      sorted_cz[p]     = 1'b0;
+      sorted_couple[p] = '0;
+      for (int k = 0; k < DC_MAX; k++) begin
+        if (rank[k] == RANK_BITS'(p)) begin
+          sorted_cz[p]     = sorted_cz[p] | cz_q[k];
+          sorted_couple[p] = sorted_couple[p] | entry_couple[k];
+        end
+      end
+      if (switch_index >= T_BITS'(NM)) begin
+        sorted_couple[p] = '{valid: 1'b0, llr: LLR_BITS'(LLR_MAX), sym: '0};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (switch_active) begin
+      sorted_cz_q     <= sorted_cz;
+      sorted_couple_q <= sorted_couple;
+    end
+  end
+
+  bal_cnp_network #(
+      .T      (T),
+      .LATENCY(NETWORK_LATENCY)
+  ) u_network (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_start  (start_tap[NETWORK_AT]),
+      .in_cz     (sorted_cz_q),
+      .in_couple (sorted_couple_q),
+      .out_couple(network_couple)
+  );
+
+  bal_cnp_phase #(
+      .LENGTH(T)
+  ) u_compact_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_start  (start_tap[COMPACT_AT]),
+      .out_active(compact_active),
+      .out_index (compact_index),
+      .out_last  (compact_last)
+  );
+
+  bal_cnp_phase #(
+      .LENGTH(NM)
+  ) u_read_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_start  (start_tap[READ_AT]),
+      .out_active(read_active),
+      .out_index (read_index),
+      .out_last  (read_last)
+  );
+
+  // Compact and pad every sorted output
+  for (genvar p = 0; p < DC_MAX; p++) begin : g_compact
+    bal_cnp_compact #(
+        .NM(NM)
+    ) u_compact (
+        .clk       (clk),
+        .in_active (compact_active),
+        .in_first  (start_tap[COMPACT_AT]),
+        .in_last   (compact_last),
+        .in_couple (network_couple[p]),
+        .rd_active (read_active),
+        .rd_index  (read_index),
+        .out_couple(compact_couple[p])
+    );
+  end
+
+  // Queue the permutation, inverse coefficients and parity of every check
+  always_comb begin
+    context_push.rank   = rank;
+    context_push.parity = parity_q;
+    for (int k = 0; k < DC_MAX; k++) context_push.inverse[k] = gf_inv(coef_q[k]);
+  end
+
+  bal_fifo #(
+      .WIDTH($bits(context_t)),
+      .DEPTH(CONTEXT_DEPTH)
+  ) u_context (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(start_tap[SWITCH_AT]),
+      .push_ready(context_push_ready),
+      .push_data (context_push),
+      .pop_valid (context_pop_valid),
+      .pop_ready (read_last),
+      .pop_data  (context_head),
+      .count     (context_count)
+  );
+
+  // Switch back to input order and divide by the coefficient
+  always_ff @(posedge clk) begin
+    if (read_active) begin
+      for (int k = 0; k < DC_MAX; k++) begin
+        out_couple_q[k].llr <= compact_couple[context_head.rank[k]].llr;
+        out_couple_q[k].sym <= gf_mul(
+            compact_couple[context_head.rank[k]].sym, context_head.inverse[k]
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_active && read_index == '0) out_parity_q <= context_head.parity;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_start_q <= 1'b0;
+    else out_start_q <= read_active && (read_index == '0);
+  end
+
+  assign out_start  = out_start_q;
+  assign out_couple = out_couple_q;
+  assign out_parity = out_parity_q;
+
+endmodule

@@ -1,0 +1,271 @@
+// Forward-backward network of elementary check nodes
+
+module bal_cnp_network
+  import bal_pkg::*;
+#(
+    parameter int unsigned T       = 20,
+    parameter int unsigned LATENCY = 27
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     in_start,
+    input  logic        [DC_MAX-1:0] in_cz,
+    input  ecn_couple_t [DC_MAX-1:0] in_couple,
+    output ecn_couple_t [DC_MAX-1:0] out_couple
+);
+
+  localparam int unsigned LAST = DC_MAX - 1;
+
+  typedef enum logic [1:0] {
+    ECN_FWD = 2'd0,
+    ECN_BWD = 2'd1,
+    ECN_MRG = 2'd2
+  } ecn_kind_e;
+
+  // Stream position with its certain-zero flag
+  typedef struct packed {
+    logic        cz;
+    ecn_couple_t couple;
+  } stream_t;
+
+  localparam int unsigned STREAM_BITS = $bits(stream_t);
+  localparam int unsigned COUPLE_BITS = $bits(ecn_couple_t);
+
+  // Bubble rows (a) of the ECN at sorted position p
+  function automatic int unsigned ecn_rows(ecn_kind_e kind, int unsigned p);
+    case (kind)
+      ECN_FWD: return (p <= 3) ? 2 : 1;
+      ECN_BWD: return (p <= 5) ? 2 : 1;
+      default: return (p <= 6) ? 2 : 1;
+    endcase
+  endfunction
+
+  // Bubble columns (b) of the ECN at sorted position p
+  function automatic int unsigned ecn_cols(ecn_kind_e kind, int unsigned p);
+    case (kind)
+      ECN_FWD: return (p <= 10) ? 2 : 1;
+      ECN_BWD: return (p <= 12) ? 2 : 1;
+      default: return (p <= 14) ? 2 : 1;
+    endcase
+  endfunction
+
+  // An ECN delays its stream by its bubble rows, so stream times are sums of rows.
+  // Times count cycles from the sorted inputs to position 0 of a stream.
+
+  // Time of F_p
+  function automatic int unsigned fwd_time(int unsigned p);
+    int unsigned time_sum;
+    time_sum = 0;
+    for (int unsigned q = 1; q <= p; q++) time_sum += ecn_rows(ECN_FWD, q);
+    return time_sum;
+  endfunction
+
+  // Time of B_p
+  function automatic int unsigned bwd_time(int unsigned p);
+    int unsigned time_sum;
+    time_sum = 0;
+    for (int unsigned q = p; q < LAST; q++) time_sum += ecn_rows(ECN_BWD, q);
+    return time_sum;
+  endfunction
+
+  // Time at which the merge ECN at p takes both inputs
+  function automatic int unsigned mrg_time(int unsigned p);
+    int unsigned fwd_in;
+    int unsigned bwd_in;
+    fwd_in = fwd_time(p - 1);
+    bwd_in = bwd_time(p + 1);
+    return (fwd_in > bwd_in) ? fwd_in : bwd_in;
+  endfunction
+
+  // Time of V_p
+  function automatic int unsigned out_time(int unsigned p);
+    if (p == 0) return bwd_time(1);
+    if (p == LAST) return fwd_time(LAST - 1);
+    return mrg_time(p) + ecn_rows(ECN_MRG, p);
+  endfunction
+
+  // Time at which every V_p is aligned
+  function automatic int unsigned latest_out_time();
+    int unsigned latest;
+    latest = 0;
+    for (int unsigned p = 0; p < DC_MAX; p++) begin
+      if (out_time(p) > latest) latest = out_time(p);
+    end
+    return latest;
+  endfunction
+
+  // The parent sizes its pipeline with LATENCY, so it must match the bubble table
+  if (LATENCY != latest_out_time()) begin : g_latency_mismatch
+    $error("bal_cnp_network: LATENCY %0d, bubble table gives %0d", LATENCY, latest_out_time());
+  end
+
+  logic    [LATENCY-1:0] start_q;
+  logic    [  LATENCY:0] start_tap;
+  stream_t               fwd_stream[  LAST];
+  stream_t               bwd_stream[1:LAST];
+
+  // Delay the start to every ECN
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_q <= '0;
+    else start_q <= {start_q[LATENCY-2:0], in_start};
+  end
+
+  assign start_tap        = {start_q, in_start};
+
+  // Chain ends
+  assign fwd_stream[0]    = '{cz: in_cz[0], couple: in_couple[0]};
+  assign bwd_stream[LAST] = '{cz: in_cz[LAST], couple: in_couple[LAST]};
+
+  for (genvar p = 1; p < LAST; p++) begin : g_position
+    localparam int unsigned FWD_AT = fwd_time(p - 1);
+    localparam int unsigned BWD_AT = bwd_time(p + 1);
+    localparam int unsigned MRG_AT = mrg_time(p);
+    localparam int unsigned MRG_DONE = MRG_AT + ecn_rows(ECN_MRG, p);
+    localparam bit FWD_FIRST = (FWD_AT <= BWD_AT);
+    localparam int unsigned NEAR_AT = FWD_FIRST ? FWD_AT : BWD_AT;
+    localparam int unsigned FAR_AT = FWD_FIRST ? BWD_AT : FWD_AT;
+
+    stream_t     input_near;
+    stream_t     input_far;
+    stream_t     fwd_input;
+    stream_t     bwd_input;
+    stream_t     mrg_a;
+    stream_t     mrg_b;
+    logic        fwd_cz;
+    ecn_couple_t fwd_couple;
+    logic        bwd_cz;
+    ecn_couple_t bwd_couple;
+    ecn_couple_t mrg_couple;
+    // A merge result is never read as certain-zero, because a certain-zero
+    // stream already carries the certain-zero message.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic        mrg_cz;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Align U_p with F_(p-1) and B_(p+1)
+    bal_cnp_delay #(
+        .WIDTH(STREAM_BITS),
+        .DELAY(NEAR_AT)
+    ) u_input_near (
+        .clk     (clk),
+        .in_data ({in_cz[p], in_couple[p]}),
+        .out_data(input_near)
+    );
+
+    bal_cnp_delay #(
+        .WIDTH(STREAM_BITS),
+        .DELAY(FAR_AT - NEAR_AT)
+    ) u_input_far (
+        .clk     (clk),
+        .in_data (input_near),
+        .out_data(input_far)
+    );
+
+    assign fwd_input = FWD_FIRST ? input_near : input_far;
+    assign bwd_input = FWD_FIRST ? input_far : input_near;
+
+    // Forward F_p = ECN(F_(p-1), U_p)
+    bal_ecn #(
+        .T          (T),
+        .BUBBLE_ROWS(ecn_rows(ECN_FWD, p)),
+        .BUBBLE_COLS(ecn_cols(ECN_FWD, p))
+    ) u_fwd (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_start   (start_tap[FWD_AT]),
+        .in_a_cz    (fwd_stream[p-1].cz),
+        .in_b_cz    (fwd_input.cz),
+        .in_a_couple(fwd_stream[p-1].couple),
+        .in_b_couple(fwd_input.couple),
+        .out_cz     (fwd_cz),
+        .out_couple (fwd_couple)
+    );
+
+    assign fwd_stream[p] = '{cz: fwd_cz, couple: fwd_couple};
+
+    // Backward B_p = ECN(B_(p+1), U_p)
+    bal_ecn #(
+        .T          (T),
+        .BUBBLE_ROWS(ecn_rows(ECN_BWD, p)),
+        .BUBBLE_COLS(ecn_cols(ECN_BWD, p))
+    ) u_bwd (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_start   (start_tap[BWD_AT]),
+        .in_a_cz    (bwd_stream[p+1].cz),
+        .in_b_cz    (bwd_input.cz),
+        .in_a_couple(bwd_stream[p+1].couple),
+        .in_b_couple(bwd_input.couple),
+        .out_cz     (bwd_cz),
+        .out_couple (bwd_couple)
+    );
+
+    assign bwd_stream[p] = '{cz: bwd_cz, couple: bwd_couple};
+
+    // Align F_(p-1) with B_(p+1)
+    bal_cnp_delay #(
+        .WIDTH(STREAM_BITS),
+        .DELAY(MRG_AT - FWD_AT)
+    ) u_mrg_a (
+        .clk     (clk),
+        .in_data (fwd_stream[p-1]),
+        .out_data(mrg_a)
+    );
+
+    bal_cnp_delay #(
+        .WIDTH(STREAM_BITS),
+        .DELAY(MRG_AT - BWD_AT)
+    ) u_mrg_b (
+        .clk     (clk),
+        .in_data (bwd_stream[p+1]),
+        .out_data(mrg_b)
+    );
+
+    // Merge V_p = ECN(F_(p-1), B_(p+1))
+    bal_ecn #(
+        .T          (T),
+        .BUBBLE_ROWS(ecn_rows(ECN_MRG, p)),
+        .BUBBLE_COLS(ecn_cols(ECN_MRG, p))
+    ) u_mrg (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_start   (start_tap[MRG_AT]),
+        .in_a_cz    (mrg_a.cz),
+        .in_b_cz    (mrg_b.cz),
+        .in_a_couple(mrg_a.couple),
+        .in_b_couple(mrg_b.couple),
+        .out_cz     (mrg_cz),
+        .out_couple (mrg_couple)
+    );
+
+    // Align V_p with the latest output
+    bal_cnp_delay #(
+        .WIDTH(COUPLE_BITS),
+        .DELAY(LATENCY - MRG_DONE)
+    ) u_out (
+        .clk     (clk),
+        .in_data (mrg_couple),
+        .out_data(out_couple[p])
+    );
+  end
+
+  // End outputs V_0 = B_1 and V_23 = F_22
+  bal_cnp_delay #(
+      .WIDTH(COUPLE_BITS),
+      .DELAY(LATENCY - bwd_time(1))
+  ) u_out_first (
+      .clk     (clk),
+      .in_data (bwd_stream[1].couple),
+      .out_data(out_couple[0])
+  );
+
+  bal_cnp_delay #(
+      .WIDTH(COUPLE_BITS),
+      .DELAY(LATENCY - fwd_time(LAST - 1))
+  ) u_out_last (
+      .clk     (clk),
+      .in_data (fwd_stream[LAST-1].couple),
+      .out_data(out_couple[LAST])
+  );
+
+endmodule
