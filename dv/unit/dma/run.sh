@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# Build and run the DMA unit testbench
+set -u
+
+build=${1:?usage: run.sh BUILD_DIR [SEED]}
+seed=${2:-1}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+sources=(
+  "$root/rtl/pkg/bal_pkg.sv"
+  "$root/rtl/dma/bal_dma_pkg.sv"
+  "$root/rtl/common/bal_fifo.sv"
+  "$root/rtl/common/bal_ram_1r1w.sv"
+  "$root/rtl/dma/bal_dma_arbiter.sv"
+  "$root/rtl/dma/bal_dma_funnel.sv"
+  "$root/rtl/dma/bal_dma_rd_split.sv"
+  "$root/rtl/dma/bal_dma_rd_align.sv"
+  "$root/rtl/dma/bal_dma_rd.sv"
+  "$root/rtl/dma/bal_dma_wr_align.sv"
+  "$root/rtl/dma/bal_dma_wr.sv"
+  "$root/rtl/dma/bal_dma.sv"
+  "$root/rtl/check/bal_fifo_chk.sv"
+  "$root/rtl/check/bal_dma_chk.sv"
+  "$root/dv/unit/dma/bal_dma_tb.sv"
+)
+
+passed=0
+failed=0
+for clients in 4 3; do
+  dir="$build/dma_unit_c$clients"
+  echo "dma: building testbench with $clients clients in $dir"
+  # The RTL is linted on its own; the bench drives with blocking assignments on the falling edge
+  if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-lint -Wno-style -j 4 \
+      --top-module bal_dma_tb -GCLIENTS="$clients" -Mdir "$dir" -o sim \
+      "${sources[@]}" > "$dir.build.log" 2>&1; then
+    echo "dma: build failed, see $dir.build.log"
+    failed=$((failed + 1))
+    continue
+  fi
+  echo "dma: running with $clients clients, seed $seed"
+  "$dir/sim" +seed="$seed" | tee "$dir.log"
+  status=${PIPESTATUS[0]}
+  result=$(grep -E '^RESULT: [0-9]+ passed, [0-9]+ failed' "$dir.log" | tail -1)
+  if [ -z "$result" ]; then
+    echo "dma: no result line from the $clients-client run (exit $status)"
+    failed=$((failed + 1))
+    continue
+  fi
+  run_passed=$(echo "$result" | sed -E 's/RESULT: ([0-9]+) passed.*/\1/')
+  run_failed=$(echo "$result" | sed -E 's/.* ([0-9]+) failed/\1/')
+  if [ "$status" -ne 0 ] && [ "$run_failed" -eq 0 ]; then
+    run_failed=1
+  fi
+  passed=$((passed + run_passed))
+  failed=$((failed + run_failed))
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
