@@ -156,10 +156,10 @@ taken, its data is sent and its responses are collected. Requests are still
 accepted and write data is still buffered up to the buffer size, and all of
 it proceeds when ``halt`` falls.
 
-``idle`` is high when no burst is outstanding and every accepted request has
-finished, that is, its last read beat was taken or its ``wr_done`` pulse was
-given. Note that a request that still has a burst to issue keeps ``idle``
-low under ``halt`` until ``halt`` falls and the request finishes.
+``idle`` is high when no address is on the bus and no burst is outstanding.
+Under ``halt`` it rises once the bursts issued before ``halt`` have
+completed, even if accepted requests still have bursts to issue. Those
+requests continue when ``halt`` falls, or are discarded by a reset.
 
 Reset
 -----

@@ -215,8 +215,8 @@ m_axi_*                                                   the AXI4 master of bal
 =====================  =========  ==========================  ==========================
 
 While ``halt`` is high the DMA issues no new burst, and bursts already issued
-complete. ``idle`` is high when no burst is outstanding and no accepted
-request is unfinished.
+complete. ``idle`` is high when no address is on the bus and no burst is
+outstanding, so under ``halt`` it rises once the issued bursts complete.
 
 Decoder core
 ------------

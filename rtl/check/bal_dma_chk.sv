@@ -77,8 +77,6 @@ module bal_dma_chk
   logic [           7:0]                 aw_len_q         [LEN_SLOTS];
   logic [           7:0]                 w_expected_len;
   logic [           1:0]                 opening_q;
-  logic                                  all_rd_closed;
-  logic                                  all_wr_closed;
 
   logic [   CLIENTS-1:0][COUNT_BITS-1:0] rd_open_q;
   logic [   CLIENTS-1:0][COUNT_BITS-1:0] wr_open_q;
@@ -255,15 +253,11 @@ module bal_dma_chk
     assert property (@(posedge clk) disable iff (!rst_n) rd_error[client] |-> rd_last[client]);
   end
 
-  // Idle means nothing outstanding and every accepted request finished
-  assign all_rd_closed = (rd_open_q == '0);
-  assign all_wr_closed = (wr_open_q == '0);
-
+  // Idle means no burst on the bus or outstanding
   assert property (@(posedge clk) disable iff (!rst_n)
-    idle == (all_rd_closed && all_wr_closed && (rd_outstanding_q == '0)
-             && (wr_outstanding_q == '0)));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    idle |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && (rd_valid == '0));
+    idle == ((rd_outstanding_q == '0) && (wr_outstanding_q == '0) && !m_axi_arvalid
+             && !m_axi_awvalid));
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !m_axi_wvalid);
 
 endmodule
 

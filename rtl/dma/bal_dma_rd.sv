@@ -58,7 +58,6 @@ module bal_dma_rd
   logic                                                  r_error_q;
 
   logic         [         CLIENTS-1:0][PENDING_BITS-1:0] pending_q;
-  logic         [         CLIENTS-1:0]                   client_idle;
 
   // Split, buffer and realign per client
   for (genvar client = 0; client < CLIENTS; client++) begin : gen_client
@@ -112,7 +111,6 @@ module bal_dma_rd
       end
     end
 
-    assign client_idle[client] = (pending_q[client] == '0);
   end
 
   // Grant one burst a cycle while the address slot frees up
@@ -190,6 +188,6 @@ module bal_dma_rd
     if (m_axi_rvalid && m_axi_rready) r_data_q <= m_axi_rdata;
   end
 
-  assign idle = (client_idle == '1) && (outstanding_q == '0) && !ar_valid_q;
+  assign idle = (outstanding_q == '0) && !ar_valid_q;
 
 endmodule

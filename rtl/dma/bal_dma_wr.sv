@@ -92,7 +92,6 @@ module bal_dma_wr
   logic                                                   b_error_q;
 
   logic          [         CLIENTS-1:0][PENDING_BITS-1:0] pending_q;
-  logic          [         CLIENTS-1:0]                   client_idle;
 
   // Realign and buffer per client
   for (genvar client = 0; client < CLIENTS; client++) begin : gen_client
@@ -134,7 +133,6 @@ module bal_dma_wr
       end
     end
 
-    assign client_idle[client] = (pending_q[client] == '0);
   end
 
   // Grant one fully buffered burst a cycle
@@ -280,6 +278,6 @@ module bal_dma_wr
     end
   end
 
-  assign idle = (client_idle == '1) && (outstanding_q == '0) && !aw_valid_q;
+  assign idle = (outstanding_q == '0) && !aw_valid_q;
 
 endmodule

@@ -930,7 +930,7 @@ module bal_dma_tb;
     check(ar_bursts == ar_at_halt && aw_bursts == aw_at_halt, "bursts issued during halt");
     check(slave_rd_outstanding == 0 && slave_wr_outstanding == 0,
           "issued bursts did not complete during halt");
-    check(!idle, "idle with requests held by halt");
+    check(idle, "not idle once the bursts issued before halt completed");
     rd_done_at_halt = rd_requests_done;
     wr_done_at_halt = wr_requests_done;
     repeat (200) @(negedge clk);
