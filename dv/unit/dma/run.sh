@@ -28,7 +28,7 @@ sources=(
 
 passed=0
 failed=0
-for clients in 4 3; do
+for clients in ${CLIENTS:-4 3}; do
   dir="$build/dma_unit_c$clients"
   echo "dma: building testbench with $clients clients in $dir"
   # The RTL is linted on its own; the bench drives with blocking assignments on the falling edge
