@@ -1,6 +1,14 @@
 Interface specification
 =======================
 
+Ballater-LDPC is seen by firmware as one AXI4-Lite register block, four
+submission rings and one completion ring in memory, and one level
+interrupt. You load codes and LLR tables through the registers, place 64-byte
+descriptors in a submission ring and write its tail register. The subsystem
+fetches the descriptors, runs the jobs, moves all data through its own AXI4
+master and writes one 16-byte completion record per job into the completion
+ring.
+
 Ports
 -----
 
@@ -82,3 +90,434 @@ rr_rel_ready           in         1      buffer release ready
 rr_rel_addr            out        64     address of the released buffer
 irq                    out        1      interrupt, active high, level
 =====================  =========  =====  ===============================================
+
+The re-read port is not driven yet. ``rr_req_valid`` and ``rr_rel_valid``
+are held low and ``rr_rsp_ready`` is held high, and every response is
+dropped, because RECOVER is not yet supported.
+
+Register access
+---------------
+
+Every register is 32 bits wide at a 4-byte aligned address. A write must
+set all four strobes. The subsystem answers:
+
+* SLVERR, and the write changes nothing, when the address is not in the
+  map below, when ``WSTRB`` is not 1111, or when the register refuses the
+  value (each refusal is listed with its register);
+* SLVERR with data 0 for a read of an address that is not in the map;
+* OKAY otherwise. Reads of write-only registers and of reserved fields
+  return 0. Writes to read-only registers and reserved fields are ignored
+  and answered OKAY.
+
+A read and a write can be in progress together. When they meet on one
+register, the read returns either the old or the new value. Writes take
+effect in the order their responses are sent.
+
+Register map
+------------
+
+Reset values are given in hexadecimal. RW registers read back what was
+written, within their fields.
+
+=================  ======  ======  ===========  ===============================================
+Register           Offset  Access  Reset        Meaning
+=================  ======  ======  ===========  ===============================================
+ID                 0x0000  RO      0xBA1D0100   identifier (31:16), major (15:8), minor (7:0)
+BUILD              0x0004  RO      see below    build parameters
+CTRL               0x0008  RW      0x00000000   ENABLE (0), HALT (1)
+STATUS             0x000C  RO      0x00000000   state of the subsystem
+ERR_STATUS         0x0010  W1C     0x00000000   error causes
+IRQ_ENABLE         0x0014  RW      0x00000000   CPL (0), ERR (1)
+IRQ_STATUS         0x0018  RO      0x00000000   CPL (0), ERR (1)
+COAL_COUNT         0x001C  RW      0x00000001   record count threshold (15:0)
+COAL_TIME          0x0020  RW      0x00000000   time threshold in cycles, 0 disables
+ABORT              0x0024  WO      0x00000000   tag to abort (15:0)
+RR_EPOCH           0x0028  RW      0x00000000   re-read epoch (3:0)
+RR_TIMEOUT         0x002C  RW      0x00000000   re-read timeout in cycles
+SQ_BASE_LO(n)      0x0100  RW      0x00000000   ring base address (31:6), bits 5:0 read 0
+SQ_BASE_HI(n)      0x0104  RW      0x00000000   ring base address (63:32)
+SQ_SIZE(n)         0x0108  RW      0x00000000   log2 of the entry count (4:0)
+SQ_HEAD(n)         0x010C  RO      0x00000000   next entry to fetch (15:0)
+SQ_TAIL(n)         0x0110  RW      0x00000000   doorbell, next entry to fill (15:0)
+SQ_WEIGHT(n)       0x0114  RW      0x00000001   weight (7:0)
+SQ_ERROR(n)        0x0118  RW      0x00000000   STOPPED (0), write 1 to restart
+CQ_BASE_LO         0x0200  RW      0x00000000   ring base address (31:4), bits 3:0 read 0
+CQ_BASE_HI         0x0204  RW      0x00000000   ring base address (63:32)
+CQ_SIZE            0x0208  RW      0x00000000   log2 of the entry count (4:0)
+CQ_HEAD            0x020C  RW      0x00000000   next record firmware reads (15:0)
+CQ_TAIL            0x0210  RO      0x00000000   next record to write (15:0)
+CQ_ERROR           0x0214  RW      0x00000000   STALLED (0), write 1 to retry
+STAT_OK            0x0300  RO      0x00000000   records written with status OK
+STAT_UNCORR        0x0304  RO      0x00000000   records written with UNCORRECTABLE
+STAT_AXI_ERROR     0x0308  RO      0x00000000   records written with AXI_ERROR
+STAT_ABORTED       0x030C  RO      0x00000000   records written with ABORTED
+STAT_ZERO_TO_ONE   0x0310  RO      0x00000000   sum of ZERO_TO_ONE over records written
+STAT_ONE_TO_ZERO   0x0314  RO      0x00000000   sum of ONE_TO_ZERO over records written
+STAT_CORE_BUSY(c)  0x0318  RO      0x00000000   cycles in which core c held a job
+STAT_CLEAR         0x0320  WO      0x00000000   write 1 to bit 0 to clear every statistic
+STG_GEOMETRY       0x1000  RW      0x00000000   Z (7:0), DC (12:8), SHORTENING (26:16)
+STG_DECODE         0x1004  RW      0x00000000   ITER_LIMIT (5:0), VNP_OFFSET (13:8), HARD_TABLE (20:16)
+STG_SHIFT(r, w)    0x1040  RW      0x00000000   four information-column shifts
+STG_COEF(r, w)     0x1080  RW      0x00000000   four coefficients
+SLOT_COMMIT        0x1100  WO      0x00000000   SLOT (3:0), CLEAR (8)
+SLOT_VALID         0x1104  RO      0x00000000   one bit per slot (15:0)
+SLOT_BUSY          0x1108  RO      0x00000000   one bit per slot (15:0)
+LLR_TABLE(t, w)    0x2000  RW      0x00000000   four entries of LLR table t
+=================  ======  ======  ===========  ===============================================
+
+The indexed registers repeat at these addresses:
+
+* ``SQ_*(n)`` at 0x0100 + 0x20 n for ring n = 0 to 3;
+* ``STAT_CORE_BUSY(c)`` at 0x0318 + 4c for core c = 0, 1 (core 1 reads 0 in
+  the small build);
+* ``STG_SHIFT(r, w)`` at 0x1040 + 0x20 r + 4w and ``STG_COEF(r, w)`` at
+  0x1080 + 0x20 r + 4w, for row r = 0, 1 and word w = 0 to 5;
+* ``LLR_TABLE(t, w)`` at 0x2000 + 8t + 4w, for table t = 0 to 31 and
+  word w = 0, 1.
+
+Counters wrap at 2\ :sup:`32`. The ladder table and the per-core iteration
+histograms are not yet built, so their addresses are not mapped. RR_EPOCH
+and RR_TIMEOUT are stored but have no effect until RECOVER is supported.
+
+BUILD
+~~~~~
+
+=====  ==========  ===========  ===========
+Bits   Field       Large        Small
+=====  ==========  ===========  ===========
+3:0    CORES       2            1
+12:8   CNPS        16           4
+20:16  NM          16           12
+24     LARGE       1            0
+=====  ==========  ===========  ===========
+
+CTRL, STATUS and ERR_STATUS
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===========  =====  ==========  =======================================================
+Register     Bits   Name        Meaning
+===========  =====  ==========  =======================================================
+CTRL         0      ENABLE      the fetcher may start descriptor fetches
+CTRL         1      HALT        no new AXI burst is started by any unit
+STATUS       0      IDLE        HALT is set and no AXI burst or re-read is outstanding
+STATUS       1      BUSY        the job table holds at least one job
+STATUS       2      CQ_STALLED  the completion writer is stopped by an error
+STATUS       7:4    SQ_STOPPED  one bit per submission ring stopped by an error
+STATUS       22:16  JOBS        number of jobs in the job table (0 to 64)
+ERR_STATUS   0      FETCH       a descriptor fetch had an error response
+ERR_STATUS   1      CPL         a completion write had an error response
+===========  =====  ==========  =======================================================
+
+Clearing ENABLE stops new descriptor fetches. Jobs already fetched still run
+and complete. Setting HALT freezes the AXI master at a burst boundary: bursts
+already started finish, and no unit starts another until you clear HALT.
+Jobs are not lost, and they continue when HALT is cleared. An ERR_STATUS bit
+is cleared by writing 1 to it. Clearing FETCH does not restart the ring, and
+clearing CPL does not retry the record.
+
+Interrupt
+---------
+
+``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. It is a
+registered level and follows a change of its cause within four cycles.
+
+* IRQ_STATUS.ERR is set while ERR_STATUS is not zero.
+* IRQ_STATUS.CPL is the coalescing condition on the completion ring.
+
+A record is unacknowledged from the time it is written until you move
+CQ_HEAD past it. With P unacknowledged records (CQ_TAIL minus CQ_HEAD,
+modulo the ring size), CPL is set when P is at least COAL_COUNT (a count of
+0 acts as 1), or when P is at least 1 and the coalescing timer has reached
+COAL_TIME (COAL_TIME not 0). The timer holds 0 while P is 0 and counts
+cycles while P is not 0. Every write to CQ_HEAD restarts it at 0. With the
+reset values every record raises the interrupt. Because CPL is a level
+computed from CQ_HEAD, a record written while you are draining the ring
+keeps it set, and no record can go unannounced.
+
+Submission rings
+----------------
+
+A ring is an array of 2\ :sup:`SQ_SIZE` descriptors at SQ_BASE, which must
+be 64-byte aligned. SQ_SIZE is from 1 to 16, and 0 (the reset value) means
+the ring is not configured and is never fetched. HEAD and TAIL count
+entries. The ring is empty when HEAD equals TAIL and full when TAIL + 1
+equals HEAD modulo the size, so a ring holds at most 2\ :sup:`SQ_SIZE` - 1
+descriptors.
+
+To submit, write the descriptors at entries TAIL onward, then write the new
+tail to SQ_TAIL (the doorbell). The subsystem fetches every descriptor from
+HEAD up to the last tail written, in ring order, and moves HEAD past each
+burst once all of its data has arrived without error. You may overwrite an
+entry as soon as HEAD has moved past it.
+
+Refusals with SLVERR:
+
+* SQ_TAIL with a value not below 2\ :sup:`SQ_SIZE`, or while SQ_SIZE is 0;
+* SQ_BASE_LO, SQ_BASE_HI or SQ_SIZE while the ring is not empty or a fetch
+  from it is in flight;
+* SQ_SIZE with a value above 16.
+
+A write to SQ_SIZE sets HEAD and TAIL to 0.
+
+Fetching
+~~~~~~~~
+
+While ENABLE is set and HALT is clear, the fetcher reads descriptors in
+bursts of up to 8 through DMA read client 0. One burst is in flight at a
+time. A burst never crosses the end of the ring or a 4 KiB boundary, and it
+is started only when the job table has a free entry for every descriptor in
+it.
+
+The rings are served in weighted round-robin order. The fetcher visits the
+rings in the order 0, 1, 2, 3, 0 and so on, skipping rings that are empty,
+stopped, unconfigured or have weight 0. On each visit a ring may have up to
+SQ_WEIGHT descriptors fetched, in one or more bursts, and the fetcher moves
+to the next ring when that count is spent or the ring has run empty. A ring
+with weight 0 is never fetched.
+
+The job table holds up to 64 accepted jobs. Decode jobs are handed to the
+cores oldest first, and ENCODE jobs to the encoder oldest first.
+
+Doorbell against fetch: a tail write in the same cycle as a fetch decision
+on that ring is seen by the next decision. No descriptor is skipped or
+fetched twice.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 64 bytes, little endian. Fields not used by the opcode and
+reserved fields are ignored.
+
+======  =====  ==========  ========================================================
+Offset  Bits   Field       Meaning
+======  =====  ==========  ========================================================
+0x00    2:0    OPCODE      ENCODE 1, DECODE_HARD 2, DECODE_SOFT 3, RECOVER 4
+0x00    11:8   CODE_SLOT   code slot 0 to 15
+0x00    15:12  READS       DECODE_SOFT: number of reads, 1 to 7
+0x00    31:16  TAG         returned in the completion record
+0x04    4:0    LLR_TABLE   DECODE_SOFT: LLR table 0 to 31
+0x04    10:8   LADDER      RECOVER: last rung
+0x04    23:16  DIE         RECOVER: die
+0x08    15:0   BLOCK       RECOVER: block
+0x08    31:16  PAGE        RECOVER: page
+0x0C    31:0   STRIDE      DECODE_SOFT: bytes from one read buffer to the next
+0x10    63:0   SRC         source buffer
+0x18    63:0   DST         destination buffer
+0x20           reserved
+======  =====  ==========  ========================================================
+
+=============  ===========================  =============================
+Opcode         SRC                          DST
+=============  ===========================  =============================
+ENCODE         user data, K-S symbols       frame, N-S symbols
+DECODE_HARD    frame                        user data
+DECODE_SOFT    read r at SRC + r x STRIDE   user data
+=============  ===========================  =============================
+
+Buffers may start at any byte. Packing and sizes are given in Decoding and
+encoding algorithm, section Packing.
+
+Validation
+~~~~~~~~~~
+
+A descriptor is invalid when any of these holds:
+
+* OPCODE is not ENCODE, DECODE_HARD or DECODE_SOFT (RECOVER is not yet
+  supported and is always invalid);
+* CODE_SLOT names a slot whose SLOT_VALID bit is clear;
+* the opcode is DECODE_SOFT and READS is 0 or above 7.
+
+An invalid descriptor reads and writes no data and completes ABORTED with
+INVALID set and all counts 0. An ENCODE job on a slot whose staircase is
+singular also completes ABORTED with INVALID set and writes nothing.
+
+Completion ring
+---------------
+
+The completion ring is an array of 2\ :sup:`CQ_SIZE` records of 16 bytes
+at CQ_BASE, which must be 16-byte aligned. CQ_SIZE is from 1 to 16, and 0
+(the reset value) means no record is written. The subsystem writes records
+at CQ_TAIL and moves CQ_TAIL past each record once its write response has
+arrived. Several records can be written in one burst, and CQ_TAIL then
+moves past them one at a time. You read records at CQ_HEAD and write CQ_HEAD
+to hand entries back.
+The ring is full when CQ_TAIL + 1 equals CQ_HEAD modulo the size. The
+writer then waits, so records are delayed and never dropped.
+
+Refusals with SLVERR:
+
+* CQ_HEAD with a value not below 2\ :sup:`CQ_SIZE`;
+* CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE while CQ_HEAD differs from CQ_TAIL or
+  the writer holds a record;
+* CQ_SIZE with a value above 16.
+
+A write to CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0 and the phase to 1.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+A record is 16 bytes, little endian, written in one AXI beat.
+
+======  =====  ===========  ==========================================================
+Offset  Bits   Field        Meaning
+======  =====  ===========  ==========================================================
+0x00    15:0   TAG          the descriptor's tag
+0x00    17:16  STATUS       OK 0, UNCORRECTABLE 1, AXI_ERROR 2, ABORTED 3
+0x00    18     INVALID      ABORTED because the descriptor or slot was invalid
+0x00    31     PHASE        written as 1 on the first pass through the ring
+0x04    5:0    ITERATIONS   decoder iterations
+0x04    10:8   RUNG         ladder rung reached, 0 unless RECOVER
+0x04    26:16  CORRECTED    corrected symbols
+0x08    13:0   ZERO_TO_ONE  bits corrected from 0 to 1
+0x08    29:16  ONE_TO_ZERO  bits corrected from 1 to 0
+0x0C    1:0    RING         submission ring of the descriptor
+======  =====  ===========  ==========================================================
+
+Other bits are written as 0. ITERATIONS, CORRECTED and the two counts are
+defined in Decoding and encoding algorithm, sections Convergence and
+iteration count and Correction counts. They are reported for decode jobs with
+status OK or UNCORRECTABLE and are 0 in every other record.
+
+The writer puts PHASE = 1 in every record of its first pass through the
+ring, PHASE = 0 in the second pass, and so on, flipping each time CQ_TAIL
+wraps to 0. To find new records, clear the ring memory to zero before you
+write CQ_SIZE, start with an expected phase of 1 and your head at 0. The
+record at your head is new when its PHASE equals the expected phase. After
+reading it, advance your head, flip the expected phase when the head wraps
+to 0, and write CQ_HEAD when you are ready to hand entries back. You can
+also read CQ_TAIL, which moves only after the record's write response.
+
+Records come back in any order and are matched by TAG. Every accepted
+descriptor produces exactly one record. A record is written only after
+every data write of its job has had its write response, so a record never
+passes its data.
+
+Code slots
+----------
+
+A code slot holds the parameters of one code, defined in Decoding and encoding
+algorithm, section Codes. You fill the staging registers and then write SLOT_COMMIT,
+which copies the staging registers into the slot and sets its SLOT_VALID
+bit. Writing SLOT_COMMIT with CLEAR set empties the slot instead. The
+staging registers keep their values, so you can commit the same code to
+several slots.
+
+=================  ========  ===========  ================================================
+Register           Bits      Field        Meaning
+=================  ========  ===========  ================================================
+STG_GEOMETRY       7:0       Z            lifting size
+STG_GEOMETRY       12:8      DC           block columns
+STG_GEOMETRY       26:16     SHORTENING   S, shortened information symbols
+STG_DECODE         5:0       ITER_LIMIT   iteration limit L
+STG_DECODE         13:8      VNP_OFFSET   variable node offset
+STG_DECODE         20:16     HARD_TABLE   LLR table used by DECODE_HARD
+STG_SHIFT(r, w)    8i+6:8i   SHIFT        s(r, 4w+i), i = 0 to 3, columns 0 to 21
+STG_COEF(r, w)     8i+5:8i   COEF         h(r, 4w+i), i = 0 to 3, columns 0 to 23
+=================  ========  ===========  ================================================
+
+Coefficients of columns DC-2 and DC-1 are those of the staircase columns A
+and B. STG_SHIFT(r, 5) holds columns 20 and 21 in its low two bytes, and
+its high two bytes are reserved.
+
+A SLOT_COMMIT write is refused with SLVERR, and the slot is unchanged, when:
+
+* the slot is busy (its SLOT_BUSY bit is set), for a commit or a clear;
+* for a commit, Z is not a multiple of 16 from 16 to 128, DC is not from
+  12 to 24, DC x Z exceeds 1,536, SHORTENING is not below (DC-2) x Z,
+  ITER_LIMIT is 0, a coefficient of a column below DC is 0, or a shift of a
+  column below DC-2 is not below Z.
+
+A slot is busy from the time a descriptor naming it is accepted into the job
+table until that job's terminal status is set. Accepting a descriptor and
+writing a slot never happen in the same cycle, so a write either is refused
+or completes before the descriptor is validated against the new contents.
+
+LLR tables
+----------
+
+Each of the 32 tables has eight entries, signed 6-bit values. Entry 4w+i of
+table t is in bits 8i+5 to 8i of LLR_TABLE(t, w), and reads return it sign
+extended to bits 8i+7 to 8i. All entries reset to 0. An LLR table write is
+never refused, and a job that is loading while you rewrite its table can see
+old and new entries mixed. Rewrite a table only while no accepted,
+unfinished job uses it.
+
+Abort
+-----
+
+Writing a tag to ABORT aborts every job in the job table with that tag. The
+write response is sent once the abort has been applied to every matching
+job, and no descriptor is accepted in between. A tag that matches no job is
+ignored.
+
+===================================  ==================================================
+State of the job                     Effect
+===================================  ==================================================
+waiting for dispatch                 completes ABORTED at once, reads and writes nothing
+loading, decoding or encoding        dropped at its next slot or beat boundary, then
+                                     completes ABORTED after its issued DMA transfers
+                                     have drained
+writing output                       ignored, the job completes normally
+finished, record waiting             ignored, the record is written as it stands
+===================================  ==================================================
+
+Abort against finish: the first event to reach the job decides its
+terminal status, which is set exactly once. A job that returns its result
+in the same cycle as the abort reaches it keeps that result.
+
+Errors
+------
+
+===================================  ==========================================================
+Error response on                    Effect
+===================================  ==========================================================
+a descriptor fetch                   the burst is discarded and HEAD stays put, the ring stops
+                                     (SQ_ERROR.STOPPED), ERR_STATUS.FETCH is set. Writing 1 to
+                                     SQ_ERROR restarts the ring at HEAD
+a data read or write of a job        the job completes AXI_ERROR once its transfers have drained
+a completion write                   the writer stops with the record held, CQ_ERROR.STALLED and
+                                     ERR_STATUS.CPL are set. Writing 1 to CQ_ERROR writes the
+                                     record again at the same entry
+===================================  ==========================================================
+
+Other rings keep running while one is stopped. While the completion writer is
+stopped, jobs keep finishing and their records wait, so the job table fills
+and fetching stops until you retry. A record is never lost or written twice
+to two entries.
+
+Reset
+-----
+
+``rst_n`` resets the whole subsystem. Every register returns to its reset
+value, every code slot is emptied, every LLR table is zeroed and every job
+in flight is discarded without a record. No port accepts a transfer while
+``rst_n`` is low and for the first three cycles after it rises, and no
+output is valid during that time.
+
+A response to an AXI transfer issued before a reset must never arrive after
+it. Reset the subsystem only through this sequence:
+
+#. Write CTRL.HALT = 1.
+#. Read STATUS until IDLE is 1. HALT keeps new bursts from starting, so IDLE
+   stays set once it is reached.
+#. Assert ``rst_n``.
+
+After the reset, set up the rings, code slots and LLR tables again, write a
+new RR_EPOCH and set CTRL.ENABLE.
+
+Ordering
+--------
+
+Where two requests meet on one resource, the outcome is as follows.
+
+===================================  ==========================================================
+Requests                             Outcome
+===================================  ==========================================================
+doorbell and fetch on one ring       the fetch uses the tail it saw, the next fetch the new one
+abort and a job finishing            the first to reach the job wins, one record
+slot write and a job on the slot     the write is refused while the slot is busy
+two units finishing together         records in either order, each exactly once
+completion ring full                 the writer waits, no record is dropped
+record and its job's data            the record is written after the data write responses
+register read and write              the read sees the old or the new value
+===================================  ==========================================================

@@ -73,7 +73,9 @@ Job dispatch
 
 The job table hands a decode job to a core on a valid/ready channel carrying
 ``core_job_t`` (job index, code slot, read count, LLR table, destination and
-up to seven source addresses). A core raises ready while it has a free load
+up to seven source addresses). For DECODE_HARD the job table fills
+the LLR table field with the slot's hard table and sets the read count to 1,
+so a core treats both decode modes alike. A core raises ready while it has a free load
 buffer. It returns one ``job_result_t`` per job on a valid/ready channel,
 after the job's last data write has had its response. An abort request
 (valid with a job index) names a job the core holds. The core drops a loading

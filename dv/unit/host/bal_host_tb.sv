@@ -1,0 +1,1476 @@
+// Host interface unit testbench
+
+module bal_host_tb
+  import bal_pkg::*;
+  import bal_host_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE
+);
+
+  localparam int unsigned CORES = build_cores(BUILD);
+  localparam int unsigned UNITS = CORES + 1;
+  localparam int unsigned ENCODER = CORES;
+  localparam int unsigned UNIT_CAPACITY = 4;
+  localparam int unsigned OUTPUT_LEAD = 3;
+  localparam int unsigned DESCS = 4096;
+  localparam longint unsigned SQ_BASE = 64'h0000_0001_0000_0000;
+  localparam longint unsigned SQ_STRIDE = 64'h0000_0000_0010_0000;
+  localparam longint unsigned CQ_BASE = 64'h0000_0002_0000_0000;
+  localparam longint unsigned SRC_BASE = 64'h0000_0003_0000_0000;
+  localparam longint unsigned DST_BASE = 64'h0000_0004_0000_0000;
+  localparam longint unsigned JOB_SPAN = 64'h1000;
+  localparam int unsigned TIMEOUT = 200000;
+
+  // Register offsets, written out here from the interface specification
+  localparam logic [15:0] ID = 16'h0000;
+  localparam logic [15:0] BUILD_REG = 16'h0004;
+  localparam logic [15:0] CTRL = 16'h0008;
+  localparam logic [15:0] STATUS = 16'h000C;
+  localparam logic [15:0] ERR_STATUS = 16'h0010;
+  localparam logic [15:0] IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] IRQ_STATUS = 16'h0018;
+  localparam logic [15:0] COAL_COUNT = 16'h001C;
+  localparam logic [15:0] COAL_TIME = 16'h0020;
+  localparam logic [15:0] ABORT = 16'h0024;
+  localparam logic [15:0] RR_EPOCH = 16'h0028;
+  localparam logic [15:0] RR_TIMEOUT = 16'h002C;
+  localparam logic [15:0] CQ_BASE_LO = 16'h0200;
+  localparam logic [15:0] CQ_BASE_HI = 16'h0204;
+  localparam logic [15:0] CQ_SIZE = 16'h0208;
+  localparam logic [15:0] CQ_HEAD = 16'h020C;
+  localparam logic [15:0] CQ_TAIL = 16'h0210;
+  localparam logic [15:0] CQ_ERROR = 16'h0214;
+  localparam logic [15:0] STAT_OK = 16'h0300;
+  localparam logic [15:0] STAT_ABORTED = 16'h030C;
+  localparam logic [15:0] STAT_ZERO_TO_ONE = 16'h0310;
+  localparam logic [15:0] STAT_CLEAR = 16'h0320;
+  localparam logic [15:0] STG_GEOMETRY = 16'h1000;
+  localparam logic [15:0] STG_DECODE = 16'h1004;
+  localparam logic [15:0] SLOT_COMMIT = 16'h1100;
+  localparam logic [15:0] SLOT_VALID = 16'h1104;
+  localparam logic [15:0] SLOT_BUSY = 16'h1108;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  function automatic logic [15:0] sq_reg(int ring, int offset);
+    return 16'(16'h0100 + 16'h20 * ring + offset);
+  endfunction
+
+  function automatic logic [15:0] stg_shift(int row, int word);
+    return 16'(16'h1040 + 16'h20 * row + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] stg_coef(int row, int word);
+    return 16'(16'h1080 + 16'h20 * row + 4 * word);
+  endfunction
+
+  function automatic logic [15:0] llr_reg(int table_index, int word);
+    return 16'(16'h2000 + 8 * table_index + 4 * word);
+  endfunction
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int   cycle = 0;
+  int   errors = 0;
+  int   checks = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Report a failed check
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, message);
+  endtask
+
+  task automatic expect_eq(string what, longint got, longint want);
+    checks++;
+    if (got != want) fail($sformatf("%s: got 0x%0h, expected 0x%0h", what, got, want));
+  endtask
+
+  // DUT signals
+  logic                                                    s_axil_awvalid;
+  logic                                                    s_axil_awready;
+  logic        [ AXIL_ADDR_BITS-1:0]                       s_axil_awaddr;
+  logic                                                    s_axil_wvalid;
+  logic                                                    s_axil_wready;
+  logic        [ AXIL_DATA_BITS-1:0]                       s_axil_wdata;
+  logic        [                3:0]                       s_axil_wstrb;
+  logic                                                    s_axil_bvalid;
+  logic                                                    s_axil_bready;
+  logic        [                1:0]                       s_axil_bresp;
+  logic                                                    s_axil_arvalid;
+  logic                                                    s_axil_arready;
+  logic        [ AXIL_ADDR_BITS-1:0]                       s_axil_araddr;
+  logic                                                    s_axil_rvalid;
+  logic                                                    s_axil_rready;
+  logic        [ AXIL_DATA_BITS-1:0]                       s_axil_rdata;
+  logic        [                1:0]                       s_axil_rresp;
+  logic                                                    irq;
+
+  logic                                                    ctrl_enable;
+  logic                                                    ctrl_halt;
+  logic                                                    dma_idle;
+  logic        [          RINGS-1:0][   AXI_ADDR_BITS-1:0] sq_base;
+  logic        [          RINGS-1:0][  RING_SIZE_BITS-1:0] sq_size;
+  logic        [          RINGS-1:0][ RING_INDEX_BITS-1:0] sq_tail;
+  logic        [          RINGS-1:0][RING_WEIGHT_BITS-1:0] sq_weight;
+  logic        [          RINGS-1:0]                       sq_reset;
+  logic        [          RINGS-1:0]                       sq_restart;
+  logic        [          RINGS-1:0][ RING_INDEX_BITS-1:0] sq_head;
+  logic        [          RINGS-1:0]                       sq_stopped;
+  logic        [          RINGS-1:0]                       sq_busy;
+  logic                                                    fetch_error;
+  logic        [  AXI_ADDR_BITS-1:0]                       cq_base;
+  logic        [ RING_SIZE_BITS-1:0]                       cq_size;
+  logic        [RING_INDEX_BITS-1:0]                       cq_head;
+  logic                                                    cq_reset;
+  logic                                                    cq_retry;
+  logic        [RING_INDEX_BITS-1:0]                       cq_tail;
+  logic                                                    cq_stalled;
+  logic                                                    cq_holding;
+  logic                                                    cq_error;
+  logic                                                    commit_valid;
+  cpl_rec_t                                                commit_rec;
+  logic                                                    abort_valid;
+  logic                                                    abort_ready;
+  logic        [       TAG_BITS-1:0]                       abort_tag;
+  logic                                                    table_hold;
+  logic        [ JOB_COUNT_BITS-1:0]                       jobs;
+  logic                                                    code_wr_valid;
+  logic        [ CODE_SLOT_BITS-1:0]                       code_wr_slot;
+  code_slot_t                                              code_wr_data;
+  logic                                                    code_wr_refused;
+  logic        [     CODE_SLOTS-1:0]                       slot_valid;
+  logic        [     CODE_SLOTS-1:0][  LLR_TABLE_BITS-1:0] slot_hard_table;
+  logic        [     CODE_SLOTS-1:0]                       slot_busy;
+  logic        [          CORES-1:0][  LLR_TABLE_BITS-1:0] table_sel;
+  llr_table_t  [          CORES-1:0]                       table_data;
+  logic        [          CORES-1:0]                       core_busy;
+  logic        [          UNITS-1:0]                       code_rd_valid;
+  logic        [          UNITS-1:0][  CODE_SLOT_BITS-1:0] code_rd_slot;
+  code_slot_t  [          UNITS-1:0]                       code_rd_data;
+
+  logic                                                    desc_valid;
+  logic                                                    desc_ready;
+  desc_t                                                   desc;
+  logic                                                    desc_invalid;
+  logic        [ JOB_COUNT_BITS-1:0]                       free_entries;
+  logic                                                    record_valid;
+  logic                                                    record_ready;
+  cpl_rec_t                                                record;
+
+  logic                                                    fetch_req_valid;
+  logic                                                    fetch_req_ready;
+  dma_req_t                                                fetch_req;
+  logic                                                    fetch_rd_valid;
+  logic                                                    fetch_rd_ready;
+  logic        [  AXI_DATA_BITS-1:0]                       fetch_rd_data;
+  logic                                                    fetch_rd_last;
+  logic                                                    fetch_rd_error;
+  logic                                                    cpl_req_valid;
+  logic                                                    cpl_req_ready;
+  dma_req_t                                                cpl_req;
+  logic                                                    cpl_wr_valid;
+  logic                                                    cpl_wr_ready;
+  logic        [  AXI_DATA_BITS-1:0]                       cpl_wr_data;
+  logic                                                    cpl_wr_last;
+  logic                                                    cpl_wr_done;
+  logic                                                    cpl_wr_error;
+
+  logic        [          CORES-1:0]                       core_job_valid;
+  logic        [          CORES-1:0]                       core_job_ready;
+  core_job_t   [          CORES-1:0]                       core_job;
+  logic        [          CORES-1:0]                       core_abort_valid;
+  logic        [          CORES-1:0][        JOB_BITS-1:0] core_abort_job;
+  logic        [          CORES-1:0]                       core_result_valid;
+  logic        [          CORES-1:0]                       core_result_ready;
+  job_result_t [          CORES-1:0]                       core_result;
+  logic                                                    enc_job_valid;
+  logic                                                    enc_job_ready;
+  enc_job_t                                                enc_job;
+  logic                                                    enc_abort_valid;
+  logic        [       JOB_BITS-1:0]                       enc_abort_job;
+  logic                                                    enc_result_valid;
+  logic                                                    enc_result_ready;
+  job_result_t                                             enc_result;
+
+  // Unit model signals, encoder last
+  logic        [          UNITS-1:0]                       unit_job_valid;
+  logic        [          UNITS-1:0]                       unit_job_ready;
+  logic        [          UNITS-1:0][        JOB_BITS-1:0] unit_job_index;
+  logic        [          UNITS-1:0][   AXI_ADDR_BITS-1:0] unit_job_dst;
+  logic        [          UNITS-1:0]                       unit_abort_valid;
+  logic        [          UNITS-1:0][        JOB_BITS-1:0] unit_abort_job;
+  logic        [          UNITS-1:0]                       unit_result_valid;
+  logic        [          UNITS-1:0]                       unit_result_ready;
+  job_result_t [          UNITS-1:0]                       unit_result;
+
+  bal_regs #(
+      .BUILD(BUILD)
+  ) u_regs (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awvalid       (s_axil_awvalid),
+      .s_axil_awready       (s_axil_awready),
+      .s_axil_awaddr        (s_axil_awaddr),
+      .s_axil_awprot        (3'b000),
+      .s_axil_wvalid        (s_axil_wvalid),
+      .s_axil_wready        (s_axil_wready),
+      .s_axil_wdata         (s_axil_wdata),
+      .s_axil_wstrb         (s_axil_wstrb),
+      .s_axil_bvalid        (s_axil_bvalid),
+      .s_axil_bready        (s_axil_bready),
+      .s_axil_bresp         (s_axil_bresp),
+      .s_axil_arvalid       (s_axil_arvalid),
+      .s_axil_arready       (s_axil_arready),
+      .s_axil_araddr        (s_axil_araddr),
+      .s_axil_arprot        (3'b000),
+      .s_axil_rvalid        (s_axil_rvalid),
+      .s_axil_rready        (s_axil_rready),
+      .s_axil_rdata         (s_axil_rdata),
+      .s_axil_rresp         (s_axil_rresp),
+      .irq                  (irq),
+      .regs_ctrl_enable     (ctrl_enable),
+      .regs_ctrl_halt       (ctrl_halt),
+      .dma_regs_idle        (dma_idle),
+      .regs_fetch_sq_base   (sq_base),
+      .regs_fetch_sq_size   (sq_size),
+      .regs_fetch_sq_tail   (sq_tail),
+      .regs_fetch_sq_weight (sq_weight),
+      .regs_fetch_sq_reset  (sq_reset),
+      .regs_fetch_sq_restart(sq_restart),
+      .fetch_regs_sq_head   (sq_head),
+      .fetch_regs_sq_stopped(sq_stopped),
+      .fetch_regs_sq_busy   (sq_busy),
+      .fetch_regs_error     (fetch_error),
+      .regs_cpl_base        (cq_base),
+      .regs_cpl_size        (cq_size),
+      .regs_cpl_head        (cq_head),
+      .regs_cpl_reset       (cq_reset),
+      .regs_cpl_retry       (cq_retry),
+      .cpl_regs_tail        (cq_tail),
+      .cpl_regs_stalled     (cq_stalled),
+      .cpl_regs_holding     (cq_holding),
+      .cpl_regs_error       (cq_error),
+      .cpl_regs_commit_valid(commit_valid),
+      .cpl_regs_commit_rec  (commit_rec),
+      .regs_jt_abort_valid  (abort_valid),
+      .jt_regs_abort_ready  (abort_ready),
+      .regs_jt_abort_tag    (abort_tag),
+      .regs_jt_hold         (table_hold),
+      .jt_regs_jobs         (jobs),
+      .regs_code_wr_valid   (code_wr_valid),
+      .regs_code_wr_slot    (code_wr_slot),
+      .regs_code_wr_data    (code_wr_data),
+      .code_regs_wr_refused (code_wr_refused),
+      .code_regs_slot_valid (slot_valid),
+      .jt_regs_slot_busy    (slot_busy),
+      .core_regs_table_sel  (table_sel),
+      .regs_core_table      (table_data),
+      .core_stats_busy      (core_busy)
+  );
+
+  bal_code_table #(
+      .READERS(UNITS)
+  ) u_code_table (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_code_wr_valid  (code_wr_valid),
+      .regs_code_wr_slot   (code_wr_slot),
+      .regs_code_wr_data   (code_wr_data),
+      .code_regs_wr_refused(code_wr_refused),
+      .jt_code_slot_busy   (slot_busy),
+      .code_slot_valid     (slot_valid),
+      .code_slot_hard_table(slot_hard_table),
+      .rd_valid            (code_rd_valid),
+      .rd_slot             (code_rd_slot),
+      .rd_data             (code_rd_data)
+  );
+
+  bal_ring_fetch u_ring_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_ctrl_enable      (ctrl_enable),
+      .regs_ctrl_halt        (ctrl_halt),
+      .regs_fetch_sq_base    (sq_base),
+      .regs_fetch_sq_size    (sq_size),
+      .regs_fetch_sq_tail    (sq_tail),
+      .regs_fetch_sq_weight  (sq_weight),
+      .regs_fetch_sq_reset   (sq_reset),
+      .regs_fetch_sq_restart (sq_restart),
+      .fetch_regs_sq_head    (sq_head),
+      .fetch_regs_sq_stopped (sq_stopped),
+      .fetch_regs_sq_busy    (sq_busy),
+      .fetch_regs_error      (fetch_error),
+      .code_slot_valid       (slot_valid),
+      .jt_fetch_free         (free_entries),
+      .fetch_dma_rd_req_valid(fetch_req_valid),
+      .fetch_dma_rd_req_ready(fetch_req_ready),
+      .fetch_dma_rd_req      (fetch_req),
+      .dma_fetch_rd_valid    (fetch_rd_valid),
+      .dma_fetch_rd_ready    (fetch_rd_ready),
+      .dma_fetch_rd_data     (fetch_rd_data),
+      .dma_fetch_rd_last     (fetch_rd_last),
+      .dma_fetch_rd_error    (fetch_rd_error),
+      .fetch_jt_desc_valid   (desc_valid),
+      .jt_fetch_desc_ready   (desc_ready),
+      .fetch_jt_desc         (desc),
+      .fetch_jt_desc_invalid (desc_invalid)
+  );
+
+  bal_job_table #(
+      .BUILD(BUILD)
+  ) u_job_table (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .fetch_jt_desc_valid    (desc_valid),
+      .jt_fetch_desc_ready    (desc_ready),
+      .fetch_jt_desc          (desc),
+      .fetch_jt_desc_invalid  (desc_invalid),
+      .jt_fetch_free          (free_entries),
+      .regs_jt_hold           (table_hold),
+      .regs_jt_abort_valid    (abort_valid),
+      .jt_regs_abort_ready    (abort_ready),
+      .regs_jt_abort_tag      (abort_tag),
+      .jt_regs_jobs           (jobs),
+      .jt_slot_busy           (slot_busy),
+      .code_slot_hard_table   (slot_hard_table),
+      .sched_core_job_valid   (core_job_valid),
+      .sched_core_job_ready   (core_job_ready),
+      .sched_core_job         (core_job),
+      .sched_core_abort_valid (core_abort_valid),
+      .sched_core_abort_job   (core_abort_job),
+      .core_sched_result_valid(core_result_valid),
+      .core_sched_result_ready(core_result_ready),
+      .core_sched_result      (core_result),
+      .sched_enc_job_valid    (enc_job_valid),
+      .sched_enc_job_ready    (enc_job_ready),
+      .sched_enc_job          (enc_job),
+      .sched_enc_abort_valid  (enc_abort_valid),
+      .sched_enc_abort_job    (enc_abort_job),
+      .enc_sched_result_valid (enc_result_valid),
+      .enc_sched_result_ready (enc_result_ready),
+      .enc_sched_result       (enc_result),
+      .jt_cpl_valid           (record_valid),
+      .cpl_jt_ready           (record_ready),
+      .jt_cpl_rec             (record)
+  );
+
+  bal_cpl_writer u_cpl_writer (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .jt_cpl_valid         (record_valid),
+      .cpl_jt_ready         (record_ready),
+      .jt_cpl_rec           (record),
+      .regs_cpl_base        (cq_base),
+      .regs_cpl_size        (cq_size),
+      .regs_cpl_head        (cq_head),
+      .regs_cpl_reset       (cq_reset),
+      .regs_cpl_retry       (cq_retry),
+      .cpl_regs_tail        (cq_tail),
+      .cpl_regs_stalled     (cq_stalled),
+      .cpl_regs_holding     (cq_holding),
+      .cpl_regs_error       (cq_error),
+      .cpl_regs_commit_valid(commit_valid),
+      .cpl_regs_commit_rec  (commit_rec),
+      .cpl_dma_wr_req_valid (cpl_req_valid),
+      .cpl_dma_wr_req_ready (cpl_req_ready),
+      .cpl_dma_wr_req       (cpl_req),
+      .cpl_dma_wr_valid     (cpl_wr_valid),
+      .cpl_dma_wr_ready     (cpl_wr_ready),
+      .cpl_dma_wr_data      (cpl_wr_data),
+      .cpl_dma_wr_last      (cpl_wr_last),
+      .dma_cpl_wr_done      (cpl_wr_done),
+      .dma_cpl_wr_error     (cpl_wr_error)
+  );
+
+  assign table_sel = '0;
+  logic [UNITS-1:0] unit_busy;
+  int busy_cycles[CORES];
+
+  assign core_busy = unit_busy[CORES-1:0];
+
+  // Count busy cycles as the statistics should
+  always @(posedge clk) begin
+    for (int c = 0; c < CORES; c++) if (rst_n && core_busy[c]) busy_cycles[c]++;
+  end
+  assign code_rd_valid = '0;
+  assign code_rd_slot  = '0;
+
+  // Unit model wiring
+  for (genvar c = 0; c < CORES; c++) begin : g_core_wires
+    assign unit_job_valid[c]    = core_job_valid[c];
+    assign core_job_ready[c]    = unit_job_ready[c];
+    assign unit_job_index[c]    = core_job[c].job;
+    assign unit_job_dst[c]      = core_job[c].dst;
+    assign unit_abort_valid[c]  = core_abort_valid[c];
+    assign unit_abort_job[c]    = core_abort_job[c];
+    assign core_result_valid[c] = unit_result_valid[c];
+    assign unit_result_ready[c] = core_result_ready[c];
+    assign core_result[c]       = unit_result[c];
+  end
+  assign unit_job_valid[ENCODER]    = enc_job_valid;
+  assign enc_job_ready              = unit_job_ready[ENCODER];
+  assign unit_job_index[ENCODER]    = enc_job.job;
+  assign unit_job_dst[ENCODER]      = enc_job.dst;
+  assign unit_abort_valid[ENCODER]  = enc_abort_valid;
+  assign unit_abort_job[ENCODER]    = enc_abort_job;
+  assign enc_result_valid           = unit_result_valid[ENCODER];
+  assign unit_result_ready[ENCODER] = enc_result_ready;
+  assign enc_result                 = unit_result[ENCODER];
+
+  // Memory and error windows
+  logic [7:0] mem[longint unsigned];
+  longint unsigned fetch_error_lo = 0;
+  longint unsigned fetch_error_hi = 0;
+  longint unsigned cpl_error_lo = 0;
+  longint unsigned cpl_error_hi = 0;
+  bit dma_busy_fetch = 0;
+  bit dma_busy_cpl = 0;
+  int fetch_burst_ring[$];
+  int fetch_burst_count[$];
+
+  assign dma_idle = !dma_busy_fetch && !dma_busy_cpl;
+
+  function automatic logic [7:0] mem_read(longint unsigned addr);
+    return mem.exists(addr) ? mem[addr] : 8'h00;
+  endfunction
+
+  function automatic logic [31:0] mem_read32(longint unsigned addr);
+    return {mem_read(addr + 3), mem_read(addr + 2), mem_read(addr + 1), mem_read(addr)};
+  endfunction
+
+  task automatic mem_write32(longint unsigned addr, logic [31:0] value);
+    for (int b = 0; b < 4; b++) mem[addr+b] = value[8*b+:8];
+  endtask
+
+  function automatic bit overlaps(longint unsigned addr, int bytes, longint unsigned lo,
+                                  longint unsigned hi);
+    return (lo < hi) && (addr < hi) && (addr + longint'(bytes) > lo);
+  endfunction
+
+  // Inputs are driven just after the rising edge and handshakes sampled at the falling edge
+  task automatic drive_phase();
+    @(posedge clk);
+    #0.1;
+  endtask
+
+  // Descriptor fetch client, one request at a time
+  initial begin : fetch_model
+    dma_req_t request;
+    int phase;
+    int delay;
+    int beat;
+    int beats;
+    bit failed;
+    bit taken;
+    taken           = 1'b0;
+    fetch_req_ready = 1'b0;
+    fetch_rd_valid  = 1'b0;
+    fetch_rd_data   = '0;
+    fetch_rd_last   = 1'b0;
+    fetch_rd_error  = 1'b0;
+    phase           = 0;
+    forever begin
+      drive_phase();
+      if (!rst_n) phase = 0;
+      if (taken || !rst_n) begin
+        fetch_rd_valid = 1'b0;
+        fetch_rd_last  = 1'b0;
+        fetch_rd_error = 1'b0;
+        taken          = 1'b0;
+      end
+      fetch_req_ready = rst_n && (phase == 0) && ($urandom % 3 != 0);
+      if (phase == 1) begin
+        if (delay == 0) phase = 2;
+        else delay--;
+      end
+      if (phase == 2 && !fetch_rd_valid && ($urandom % 4 != 0)) begin
+        for (int b = 0; b < 32; b++) fetch_rd_data[8*b+:8] = mem_read(request.addr + 32 * beat + b);
+        fetch_rd_valid = 1'b1;
+        fetch_rd_last  = (beat == beats - 1);
+        fetch_rd_error = (beat == beats - 1) && failed;
+      end
+      dma_busy_fetch = (phase != 0);
+      @(negedge clk);
+      if (phase == 0 && fetch_req_valid && fetch_req_ready) begin
+        request = fetch_req;
+        phase = 1;
+        delay = $urandom_range(1, 20);
+        beat = 0;
+        beats = (int'(request.bytes) + 31) / 32;
+        failed = overlaps(request.addr, int'(request.bytes), fetch_error_lo, fetch_error_hi);
+        dma_busy_fetch = 1'b1;
+        fetch_burst_ring.push_back(int'((request.addr - SQ_BASE) / SQ_STRIDE));
+        fetch_burst_count.push_back(int'(request.bytes) / DESC_BYTES);
+        checks++;
+        if (request.bytes == 0 || request.bytes % DESC_BYTES != 0 || request.bytes > 512 ||
+            (32'(request.addr[11:0]) + 32'(request.bytes) > 4096) || request.addr[5:0] != 0) begin
+          fail($sformatf("bad fetch request addr 0x%0h bytes %0d", request.addr, request.bytes));
+        end
+      end else if (phase == 2 && fetch_rd_valid && fetch_rd_ready) begin
+        taken = 1'b1;
+        beat++;
+        if (beat == beats) phase = 0;
+      end
+    end
+  end
+
+  // Completion write client, one request at a time
+  initial begin : cpl_model
+    dma_req_t request;
+    int phase;
+    int delay;
+    int beats;
+    logic [AXI_DATA_BITS-1:0] data[$];
+    cpl_req_ready = 1'b0;
+    cpl_wr_ready  = 1'b0;
+    cpl_wr_done   = 1'b0;
+    cpl_wr_error  = 1'b0;
+    phase         = 0;
+    forever begin
+      drive_phase();
+      if (!rst_n) phase = 0;
+      cpl_wr_done   = 1'b0;
+      cpl_wr_error  = 1'b0;
+      cpl_req_ready = rst_n && (phase == 0) && ($urandom % 3 != 0);
+      cpl_wr_ready  = (phase == 1) && ($urandom % 4 != 0);
+      if (phase == 2) begin
+        if (delay != 0) begin
+          delay--;
+        end else begin
+          if (!overlaps(request.addr, int'(request.bytes), cpl_error_lo, cpl_error_hi)) begin
+            for (int b = 0; b < int'(request.bytes); b++)
+            mem[request.addr+b] = data[b/32][8*(b%32)+:8];
+          end else begin
+            cpl_wr_error = 1'b1;
+          end
+          cpl_wr_done = 1'b1;
+          phase       = 0;
+        end
+      end
+      dma_busy_cpl = (phase != 0) || cpl_wr_done;
+      @(negedge clk);
+      if (phase == 0 && cpl_req_valid && cpl_req_ready) begin
+        request = cpl_req;
+        phase   = 1;
+        beats   = (int'(request.bytes) + 31) / 32;
+        data.delete();
+        dma_busy_cpl = 1'b1;
+        checks++;
+        if (request.bytes == 0 || request.bytes % CPL_BYTES != 0 || request.addr[3:0] != 0) begin
+          fail($sformatf("bad completion request addr 0x%0h bytes %0d", request.addr, request.bytes
+               ));
+        end
+      end else if (phase == 1 && cpl_wr_valid && cpl_wr_ready) begin
+        data.push_back(cpl_wr_data);
+        expect_eq("completion beat last", cpl_wr_last, data.size() == beats);
+        if (data.size() == beats) begin
+          phase = 2;
+          delay = $urandom_range(1, 20);
+        end
+      end
+    end
+  end
+
+  // Descriptor database, indexed by the job number hidden in DST
+  typedef struct {
+    bit              used;
+    int              ring;
+    logic [2:0]      opcode;
+    int              slot;
+    int              reads;
+    int              llr_table;
+    logic [15:0]     tag;
+    logic [31:0]     stride;
+    longint unsigned src;
+    bit              invalid;
+    status_e         planned;
+    bit              planned_invalid;
+    bit              dispatched;
+    bit              unit_aborted;
+    bit              abort_requested;
+    bit              recorded;
+  } desc_info_t;
+
+  desc_info_t db[DESCS];
+  int next_id = 0;
+  bit units_enabled = 1'b1;
+  bit [JOBS-1:0] job_held = '0;
+  bit [CODE_SLOTS-1:0] fw_slot_valid = '0;
+  logic [CODE_SLOTS-1:0][4:0] fw_hard_table;
+
+  function automatic longint unsigned job_dst(int id);
+    return DST_BASE + JOB_SPAN * longint'(id);
+  endfunction
+
+  function automatic int dst_id(longint unsigned dst);
+    return int'((dst - DST_BASE) / JOB_SPAN);
+  endfunction
+
+  // Expected result counters of a decode, a hash of the job number
+  function automatic job_result_t planned_result(int id, logic [JOB_BITS-1:0] job);
+    job_result_t result;
+    result                   = '0;
+    result.job               = job;
+    result.status            = db[id].planned;
+    result.invalid           = db[id].planned_invalid;
+    result.iterations        = 6'(1 + id % 20);
+    result.corrected_symbols = 11'(id * 7 % 1500);
+    result.zero_to_one       = 14'(id * 13 % 9000);
+    result.one_to_zero       = 14'(id * 29 % 9000);
+    return result;
+  endfunction
+
+  // Check a dispatched job against its descriptor
+  task automatic check_dispatch(int unit, logic [JOB_BITS-1:0] job, longint unsigned dst);
+    int id;
+    id = dst_id(dst);
+    checks++;
+    if (id < 0 || id >= DESCS || !db[id].used) begin
+      fail($sformatf("unit %0d got a job for unknown dst 0x%0h", unit, dst));
+      return;
+    end
+    if (db[id].dispatched) fail($sformatf("descriptor %0d dispatched twice", id));
+    if (db[id].invalid) fail($sformatf("invalid descriptor %0d dispatched", id));
+    if (job_held[job]) fail($sformatf("job index %0d handed out while held", job));
+    if ((unit == ENCODER) != (db[id].opcode == OP_ENCODE))
+      fail($sformatf("descriptor %0d sent to unit %0d", id, unit));
+    db[id].dispatched = 1'b1;
+    job_held[job]     = 1'b1;
+    if (unit == ENCODER) begin
+      expect_eq("encoder slot", enc_job.code_slot, db[id].slot);
+      expect_eq("encoder src", enc_job.src, db[id].src);
+    end else begin
+      expect_eq("core slot", core_job[unit].code_slot, db[id].slot);
+      expect_eq("core reads", core_job[unit].read_count,
+                (db[id].opcode == OP_DECODE_SOFT) ? db[id].reads : 1);
+      expect_eq("core table", core_job[unit].llr_table,
+                (db[id].opcode == OP_DECODE_SOFT) ? db[id].llr_table : fw_hard_table[db[id].slot]);
+      for (int r = 0; r < ((db[id].opcode == OP_DECODE_SOFT) ? db[id].reads : 1); r++) begin
+        expect_eq($sformatf("core src %0d", r), core_job[unit].src[r],
+                  db[id].src + longint'(r) * db[id].stride);
+      end
+    end
+  endtask
+
+  // Decode cores and the encoder, each holding up to four jobs
+  for (genvar u = 0; u < UNITS; u++) begin : g_unit
+    initial begin : unit_model
+      logic [JOB_BITS-1:0] held_job[$];
+      longint unsigned held_dst[$];
+      int held_finish[$];
+      bit held_aborted[$];
+      bit presenting;
+      int pick;
+      unit_job_ready[u]    = 1'b0;
+      unit_result_valid[u] = 1'b0;
+      unit_result[u]       = '0;
+      unit_busy[u]         = 1'b0;
+      presenting           = 1'b0;
+      forever begin
+        drive_phase();
+        if (!rst_n) begin
+          held_job.delete();
+          held_dst.delete();
+          held_finish.delete();
+          held_aborted.delete();
+          presenting = 1'b0;
+        end
+        unit_job_ready[u] = rst_n && units_enabled && (held_job.size() < UNIT_CAPACITY) && ($urandom % 4 != 0);
+        if (!presenting) begin
+          pick = -1;
+          for (int i = held_job.size() - 1; i >= 0; i--) if (held_finish[i] <= cycle) pick = i;
+          if (pick > 0) begin
+            held_job.push_front(held_job[pick]);
+            held_job.delete(pick + 1);
+            held_dst.push_front(held_dst[pick]);
+            held_dst.delete(pick + 1);
+            held_finish.push_front(held_finish[pick]);
+            held_finish.delete(pick + 1);
+            held_aborted.push_front(held_aborted[pick]);
+            held_aborted.delete(pick + 1);
+          end
+          if (pick >= 0) begin
+            presenting = 1'b1;
+            unit_result[u] = planned_result(dst_id(held_dst[0]), held_job[0]);
+            if (held_aborted[0]) begin
+              unit_result[u].status  = STATUS_ABORTED;
+              unit_result[u].invalid = 1'b0;
+            end
+          end
+        end
+        unit_result_valid[u] = presenting;
+        unit_busy[u] = (held_job.size() != 0);
+        @(negedge clk);
+        if (rst_n) begin
+          if (unit_abort_valid[u]) begin
+            for (int i = 0; i < held_job.size(); i++) begin
+              if (held_job[i] == unit_abort_job[u] && !(presenting && i == 0) &&
+                  cycle + int'(OUTPUT_LEAD) < held_finish[i]) begin
+                held_aborted[i] = 1'b1;
+                held_finish[i] = cycle + 4;
+                db[dst_id(held_dst[i])].unit_aborted = 1'b1;
+              end
+            end
+          end
+          if (presenting && unit_result_ready[u]) begin
+            job_held[held_job[0]] = 1'b0;
+            held_job.pop_front();
+            held_dst.pop_front();
+            held_finish.pop_front();
+            held_aborted.pop_front();
+            presenting = 1'b0;
+          end
+          if (unit_job_valid[u] && unit_job_ready[u]) begin
+            check_dispatch(u, unit_job_index[u], unit_job_dst[u]);
+            held_job.push_back(unit_job_index[u]);
+            held_dst.push_back(unit_job_dst[u]);
+            held_finish.push_back(cycle + $urandom_range(10, 120));
+            held_aborted.push_back(1'b0);
+          end
+        end
+      end
+    end
+  end
+
+  // AXI4-Lite master
+  task automatic axil_write(logic [15:0] addr, logic [31:0] data, output logic [1:0] resp,
+                            input logic [3:0] strb = 4'hF);
+    drive_phase();
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = strb;
+    do @(negedge clk); while (!(s_axil_awready && s_axil_wready));
+    drive_phase();
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    repeat ($urandom % 3) drive_phase();
+    s_axil_bready = 1'b1;
+    do @(negedge clk); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
+    drive_phase();
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    drive_phase();
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    do @(negedge clk); while (!s_axil_arready);
+    drive_phase();
+    s_axil_arvalid = 1'b0;
+    repeat ($urandom % 3) drive_phase();
+    s_axil_rready = 1'b1;
+    do @(negedge clk); while (!s_axil_rvalid);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    drive_phase();
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic write_ok(logic [15:0] addr, logic [31:0] data);
+    logic [1:0] resp;
+    axil_write(addr, data, resp);
+    expect_eq($sformatf("write response at 0x%0h", addr), resp, OKAY);
+  endtask
+
+  task automatic write_refused(logic [15:0] addr, logic [31:0] data);
+    logic [1:0] resp;
+    axil_write(addr, data, resp);
+    expect_eq($sformatf("refusal at 0x%0h", addr), resp, SLVERR);
+  endtask
+
+  task automatic read_expect(logic [15:0] addr, logic [31:0] want, logic [1:0] want_resp = OKAY);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read(addr, data, resp);
+    expect_eq($sformatf("read response at 0x%0h", addr), resp, want_resp);
+    expect_eq($sformatf("read data at 0x%0h", addr), data, want);
+  endtask
+
+  task automatic read_reg(logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read(addr, data, resp);
+    expect_eq($sformatf("read response at 0x%0h", addr), resp, OKAY);
+  endtask
+
+  // Firmware view of the rings
+  int fw_sq_size[RINGS];
+  int fw_sq_tail[RINGS];
+  int fw_cq_size;
+  int fw_cq_head;
+  bit fw_cq_phase;
+  int outstanding = 0;
+
+  task automatic setup_sq(int ring, int size_log2, int weight);
+    write_ok(sq_reg(ring, 'h00), 32'(SQ_BASE + SQ_STRIDE * longint'(ring) + 64'hE00));
+    write_ok(sq_reg(ring, 'h04), 32'((SQ_BASE + SQ_STRIDE * longint'(ring)) >> 32));
+    write_ok(sq_reg(ring, 'h08), 32'(size_log2));
+    write_ok(sq_reg(ring, 'h14), 32'(weight));
+    fw_sq_size[ring] = 1 << size_log2;
+    fw_sq_tail[ring] = 0;
+  endtask
+
+  task automatic setup_cq(int size_log2);
+    for (int i = 0; i < (1 << size_log2) * CPL_BYTES; i++) mem[CQ_BASE+i] = 8'h00;
+    write_ok(CQ_BASE_LO, 32'(CQ_BASE));
+    write_ok(CQ_BASE_HI, 32'(CQ_BASE >> 32));
+    write_ok(CQ_SIZE, 32'(size_log2));
+    fw_cq_size  = 1 << size_log2;
+    fw_cq_head  = 0;
+    fw_cq_phase = 1'b1;
+  endtask
+
+  // Stage and commit a valid code
+  task automatic load_slot(int slot, int dc, int z, int hard_table);
+    write_ok(STG_GEOMETRY, 32'(z) | (32'(dc) << 8) | (32'(z / 2) << 16));
+    write_ok(STG_DECODE, 32'd20 | (32'd3 << 8) | (32'(hard_table) << 16));
+    for (int r = 0; r < 2; r++) begin
+      for (int w = 0; w < 6; w++) begin
+        write_ok(stg_shift(r, w), {
+                 8'((4 * w + 3 + r) % z),
+                 8'((4 * w + 2 + r) % z),
+                 8'((4 * w + 1 + r) % z),
+                 8'((4 * w + r) % z)
+                 });
+        write_ok(stg_coef(r, w), {
+                 8'(1 + (4 * w + 3 + r) % 63),
+                 8'(1 + (4 * w + 2 + r) % 63),
+                 8'(1 + (4 * w + 1 + r) % 63),
+                 8'(1 + (4 * w + r) % 63)
+                 });
+      end
+    end
+    write_ok(SLOT_COMMIT, 32'(slot));
+    fw_slot_valid[slot] = 1'b1;
+    fw_hard_table[slot] = 5'(hard_table);
+  endtask
+
+  // Place one descriptor in a ring without ringing the doorbell
+  task automatic place(int ring, logic [2:0] opcode, int slot, int reads, logic [15:0] tag,
+                       status_e planned, bit planned_invalid = 1'b0);
+    int id;
+    longint unsigned addr;
+    logic [31:0] head;
+    id = next_id++;
+    db[id] = '{
+        used: 1'b1,
+        ring: ring,
+        opcode: opcode,
+        slot: slot,
+        reads: reads,
+        llr_table: (id * 5) % 32,
+        tag: tag,
+        stride: 32'h0000_0400 + 32'(id),
+        src: SRC_BASE + JOB_SPAN * longint'(id),
+        invalid: 1'b0,
+        planned: planned,
+        planned_invalid: planned_invalid,
+        dispatched: 1'b0,
+        unit_aborted: 1'b0,
+        abort_requested: 1'b0,
+        recorded: 1'b0
+    };
+    db[id].invalid = !(opcode inside {OP_ENCODE, OP_DECODE_HARD, OP_DECODE_SOFT}) || !fw_slot_valid[slot] ||
+                     ((opcode == OP_DECODE_SOFT) && (reads < 1 || reads > 7));
+    forever begin
+      read_reg(sq_reg(ring, 'h0C), head);
+      if (((fw_sq_tail[ring] + 1) % fw_sq_size[ring]) != int'(head)) break;
+      doorbell(ring);
+      drain_some();
+    end
+    addr = SQ_BASE + SQ_STRIDE * longint'(ring) + 64'hE00 + 64 * longint'(fw_sq_tail[ring]);
+    for (int b = 0; b < 64; b++) mem[addr+b] = 8'($urandom);
+    mem_write32(
+        addr,
+        32'(opcode) | (32'(slot) << 8) | (32'(reads) << 12) | (32'(tag) << 16) | 32'h0000_00F8);
+    mem_write32(addr + 4, 32'(db[id].llr_table) | (32'h5 << 8) | (32'h77 << 16));
+    mem_write32(addr + 12, db[id].stride);
+    mem_write32(addr + 16, 32'(db[id].src));
+    mem_write32(addr + 20, 32'(db[id].src >> 32));
+    mem_write32(addr + 24, 32'(job_dst(id)));
+    mem_write32(addr + 28, 32'(job_dst(id) >> 32));
+    fw_sq_tail[ring] = (fw_sq_tail[ring] + 1) % fw_sq_size[ring];
+    outstanding++;
+  endtask
+
+  task automatic doorbell(int ring);
+    write_ok(sq_reg(ring, 'h10), 32'(fw_sq_tail[ring]));
+  endtask
+
+  task automatic submit(int ring, logic [2:0] opcode, int slot, int reads, logic [15:0] tag,
+                        status_e planned);
+    place(ring, opcode, slot, reads, tag, planned);
+    doorbell(ring);
+  endtask
+
+  // Match a record against the descriptors that carry its tag
+  task automatic check_record(logic [31:0] w0, logic [31:0] w1, logic [31:0] w2, logic [31:0] w3);
+    int found;
+    logic [15:0] tag;
+    status_e status;
+    bit invalid;
+    bit aborted;
+    job_result_t want;
+    tag     = w0[15:0];
+    status  = status_e'(w0[17:16]);
+    invalid = w0[18];
+    found   = -1;
+    checks++;
+    for (int id = 0; id < next_id && found < 0; id++) begin
+      if (db[id].used && !db[id].recorded && db[id].tag == tag && db[id].ring == int'(w3[1:0])) begin
+        if (db[id].invalid) begin
+          if (status == STATUS_ABORTED && invalid && w1 == 0 && w2 == 0) found = id;
+        end else begin
+          aborted = db[id].unit_aborted || (db[id].abort_requested && !db[id].dispatched);
+          want    = planned_result(id, '0);
+          if (aborted) begin
+            if (status == STATUS_ABORTED && !invalid && w1 == 0 && w2 == 0) found = id;
+          end else if (status == want.status && invalid == (want.invalid && want.status == STATUS_ABORTED)) begin
+            if (db[id].opcode != OP_ENCODE && (status inside {STATUS_OK, STATUS_UNCORRECTABLE})) begin
+              if (w1 == ((32'(want.corrected_symbols) << 16) | 32'(want.iterations)) &&
+                  w2 == ((32'(want.one_to_zero) << 16) | 32'(want.zero_to_one))) begin
+                found = id;
+              end
+            end else if (w1 == 0 && w2 == 0) begin
+              found = id;
+            end
+          end
+        end
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("unexpected record %08h %08h %08h %08h", w3, w2, w1, w0));
+    end else begin
+      db[found].recorded = 1'b1;
+      outstanding--;
+    end
+    if ((w0 & 32'h7FF8_0000) != 0 || (w1 & 32'hF800_F8C0) != 0 || (w2 & 32'hC000_C000) != 0 ||
+        (w3 & 32'hFFFF_FFFC) != 0) begin
+      fail($sformatf("reserved record bits set %08h %08h %08h %08h", w3, w2, w1, w0));
+    end
+  endtask
+
+  // Consume every new record in the completion ring
+  task automatic drain_some();
+    longint unsigned addr;
+    logic [31:0] w0;
+    int taken;
+    taken = 0;
+    forever begin
+      addr = CQ_BASE + CPL_BYTES * longint'(fw_cq_head);
+      w0   = mem_read32(addr);
+      if (w0[31] != fw_cq_phase) break;
+      check_record(w0, mem_read32(addr + 4), mem_read32(addr + 8), mem_read32(addr + 12));
+      fw_cq_head = (fw_cq_head + 1) % fw_cq_size;
+      if (fw_cq_head == 0) fw_cq_phase = !fw_cq_phase;
+      taken++;
+    end
+    if (taken != 0) write_ok(CQ_HEAD, 32'(fw_cq_head));
+    else wait_cycles(4);
+  endtask
+
+  task automatic drain_all(string what);
+    int start;
+    start = cycle;
+    while (outstanding != 0 && cycle - start < TIMEOUT) drain_some();
+    expect_eq({what, ": records outstanding"}, outstanding, 0);
+    $display("%s: all records in after %0d cycles", what, cycle - start);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) drive_phase();
+  endtask
+
+  // Apply the documented reset sequence
+  task automatic reset_subsystem();
+    logic [31:0] status;
+    int start;
+    start = cycle;
+    if (rst_n) begin
+      write_ok(CTRL, 32'h2);
+      status = 0;
+      while (!status[0] && cycle - start < TIMEOUT) read_reg(STATUS, status);
+      expect_eq("idle before reset", status[0], 1);
+    end
+    drive_phase();
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    for (int i = 0; i < DESCS; i++) db[i].used = 1'b0;
+    next_id       = 0;
+    outstanding   = 0;
+    fw_slot_valid = '0;
+    job_held      = '0;
+  endtask
+
+  // Test: reset values, identification and decoding
+  task automatic test_registers();
+    logic [1:0] resp;
+    $display("test registers: reset values and address decoding");
+    read_expect(ID, 32'hBA1D_0100);
+    read_expect(BUILD_REG, (BUILD == BUILD_LARGE) ? 32'h0110_1002 : 32'h000C_0401);
+    read_expect(CTRL, 0);
+    read_expect(STATUS, 0);
+    read_expect(COAL_COUNT, 1);
+    read_expect(sq_reg(2, 'h14), 1);
+    read_expect(SLOT_VALID, 0);
+    read_expect(16'h0030, 0, SLVERR);
+    read_expect(16'h0002, 0, SLVERR);
+    read_expect(16'h1058, 0, SLVERR);
+    read_expect(16'h2100, 0, SLVERR);
+    read_expect(16'h0180, 0, SLVERR);
+    write_refused(16'h0030, 32'h1);
+    write_refused(16'h4000, 32'h1);
+    axil_write(COAL_TIME, 32'h1234, resp, 4'h3);
+    expect_eq("partial strobe refused", resp, SLVERR);
+    read_expect(COAL_TIME, 0);
+    write_ok(COAL_TIME, 32'hDEAD_BEEF);
+    read_expect(COAL_TIME, 32'hDEAD_BEEF);
+    write_ok(COAL_TIME, 0);
+    write_ok(RR_EPOCH, 32'hFFFF_FFF5);
+    read_expect(RR_EPOCH, 32'h5);
+    write_ok(RR_TIMEOUT, 32'h0001_0000);
+    read_expect(RR_TIMEOUT, 32'h0001_0000);
+    write_ok(ID, 32'h0);
+    read_expect(ID, 32'hBA1D_0100);
+    write_ok(ABORT, 32'h0000_7777);
+    read_expect(ABORT, 0);
+    read_expect(SLOT_COMMIT, 0);
+    read_expect(STAT_CLEAR, 0);
+    write_ok(sq_reg(1, 'h00), 32'h1234_5678);
+    read_expect(sq_reg(1, 'h00), 32'h1234_5640);
+    write_ok(CQ_BASE_LO, 32'h1234_5678);
+    read_expect(CQ_BASE_LO, 32'h1234_5670);
+    write_refused(sq_reg(0, 'h10), 32'h0);
+    write_refused(sq_reg(0, 'h08), 32'd17);
+    write_ok(sq_reg(0, 'h08), 32'd2);
+    write_refused(sq_reg(0, 'h10), 32'd4);
+    write_ok(sq_reg(0, 'h10), 32'd3);
+    write_refused(sq_reg(0, 'h08), 32'd3);
+    write_refused(sq_reg(0, 'h00), 32'h0);
+    write_refused(CQ_HEAD, 32'h1);
+    write_ok(CQ_HEAD, 32'h0);
+    for (int t = 0; t < LLR_TABLES; t += 7) begin
+      logic [7:0] low;
+      low = 8'(8'h1F + t);
+      write_ok(llr_reg(t, 0), {8'hC0, 8'h3F, 8'h20, low});
+      write_ok(llr_reg(t, 1), 32'hFF_E0_01_00);
+      read_expect(llr_reg(t, 0), {8'h00, 8'hFF, 8'hE0, {{2{low[5]}}, low[5:0]}});
+      read_expect(llr_reg(t, 1), 32'hFF_E0_01_00);
+    end
+  endtask
+
+  // Test: code slot commit checks
+  task automatic test_slots();
+    $display("test slots: staging, commit checks and clear");
+    write_ok(STG_GEOMETRY, 32'(64) | (32'(24) << 8) | (32'(100) << 16));
+    write_ok(STG_DECODE, 32'd20 | (32'd3 << 8) | (32'd9 << 16));
+    for (int r = 0; r < 2; r++) begin
+      for (int w = 0; w < 6; w++) begin
+        write_ok(stg_shift(r, w), 32'h0302_0100 + 32'(w));
+        write_ok(stg_coef(r, w), 32'h0102_0304);
+      end
+    end
+    read_expect(stg_shift(1, 5), 32'h0000_0105);
+    read_expect(STG_GEOMETRY, 32'h0064_1840);
+    write_ok(SLOT_COMMIT, 32'd5);
+    read_expect(SLOT_VALID, 32'h0000_0020);
+    write_ok(STG_GEOMETRY, 32'(72) | (32'(24) << 8));
+    write_refused(SLOT_COMMIT, 32'd6);
+    write_ok(STG_GEOMETRY, 32'(128) | (32'(24) << 8));
+    write_refused(SLOT_COMMIT, 32'd6);
+    write_ok(STG_GEOMETRY, 32'(128) | (32'(12) << 8));
+    write_ok(SLOT_COMMIT, 32'd6);
+    write_ok(STG_GEOMETRY, 32'(128) | (32'(12) << 8) | (32'(1280) << 16));
+    write_refused(SLOT_COMMIT, 32'd7);
+    write_ok(STG_GEOMETRY, 32'(16) | (32'(12) << 8));
+    write_ok(stg_shift(0, 2), 32'h0302_0110);
+    write_refused(SLOT_COMMIT, 32'd7);
+    write_ok(STG_GEOMETRY, 32'(32) | (32'(12) << 8));
+    write_ok(SLOT_COMMIT, 32'd8);
+    write_ok(SLOT_COMMIT, 32'h0000_0108);
+    write_ok(stg_shift(0, 2), 32'h0302_0102);
+    write_ok(STG_GEOMETRY, 32'(64) | (32'(11) << 8));
+    write_refused(SLOT_COMMIT, 32'd7);
+    write_ok(STG_GEOMETRY, 32'(64) | (32'(20) << 8));
+    write_ok(stg_coef(1, 4), 32'h0000_0001);
+    write_refused(SLOT_COMMIT, 32'd7);
+    write_ok(STG_GEOMETRY, 32'(64) | (32'(17) << 8));
+    write_ok(SLOT_COMMIT, 32'd7);
+    write_ok(STG_DECODE, 32'd0);
+    write_refused(SLOT_COMMIT, 32'd8);
+    read_expect(SLOT_VALID, 32'h0000_00E0);
+    write_ok(SLOT_COMMIT, 32'h0000_0106);
+    read_expect(SLOT_VALID, 32'h0000_00A0);
+    write_ok(SLOT_COMMIT, 32'h0000_0105);
+    write_ok(SLOT_COMMIT, 32'h0000_0107);
+    read_expect(SLOT_VALID, 32'h0000_0000);
+  endtask
+
+  // Test: a mix of jobs across the four rings
+  task automatic test_traffic(int count);
+    int ring;
+    int pick;
+    logic [2:0] opcode;
+    status_e planned;
+    $display("test traffic: %0d mixed jobs over four rings", count);
+    for (int i = 0; i < count; i++) begin
+      ring = $urandom % RINGS;
+      pick = $urandom % 20;
+      opcode = (pick < 5) ? OP_ENCODE : (pick < 11) ? OP_DECODE_HARD : (pick < 18) ? OP_DECODE_SOFT :
+               (pick == 18) ? OP_RECOVER : 3'($urandom_range(5, 7));
+      planned = (opcode == OP_ENCODE) ? ((pick == 0) ? STATUS_AXI_ERROR : STATUS_OK) :
+                status_e'($urandom % 3);
+      place(ring, opcode, ($urandom % 8 == 0) ? 9 : $urandom % 4,
+            ($urandom % 10 == 0) ? 0 : $urandom_range(1, 7), 16'(i), planned,
+            (opcode == OP_ENCODE) && (pick == 1));
+      if (pick == 1) db[next_id-1].planned = STATUS_ABORTED;
+      if ($urandom % 3 == 0) doorbell(ring);
+      if ($urandom % 5 == 0) drain_some();
+    end
+    for (int r = 0; r < RINGS; r++) doorbell(r);
+    drain_all("traffic");
+  endtask
+
+  // Test: weighted round-robin with every ring loaded
+  task automatic test_weights();
+    localparam int PER_RING = 12;
+    int visits[$];
+    int counts[$];
+    int remaining[RINGS];
+    bit all_loaded;
+    int total;
+    $display("test weights: burst sizes follow the ring weights");
+    write_ok(CTRL, 32'h0);
+    for (int r = 0; r < RINGS; r++) write_ok(sq_reg(r, 'h14), 32'(r + 1));
+    for (int r = 0; r < RINGS; r++) begin
+      for (int i = 0; i < PER_RING; i++)
+      place(r, OP_DECODE_HARD, 0, 1, 16'(16'h4000 + 100 * r + i), STATUS_OK);
+      doorbell(r);
+    end
+    fetch_burst_ring.delete();
+    fetch_burst_count.delete();
+    write_ok(CTRL, 32'h1);
+    drain_all("weights");
+
+    // Merge consecutive bursts of one ring into visits
+    for (int i = 0; i < fetch_burst_ring.size(); i++) begin
+      if (visits.size() != 0 && visits[$] == fetch_burst_ring[i]) begin
+        counts[$] = counts[$] + fetch_burst_count[i];
+      end else begin
+        visits.push_back(fetch_burst_ring[i]);
+        counts.push_back(fetch_burst_count[i]);
+      end
+    end
+
+    // Check visits while every ring still had descriptors, skipping the first
+    for (int r = 0; r < RINGS; r++) remaining[r] = PER_RING;
+    total = 0;
+    for (int v = 0; v < visits.size(); v++) begin
+      all_loaded = 1'b1;
+      for (int r = 0; r < RINGS; r++) if (remaining[r] == 0) all_loaded = 1'b0;
+      if (v > 0 && all_loaded) begin
+        expect_eq($sformatf("visit %0d count", v), counts[v],
+                  (remaining[visits[v]] < visits[v] + 1) ? remaining[visits[v]] : visits[v] + 1);
+        expect_eq($sformatf("visit %0d ring", v), visits[v], (visits[v-1] + 1) % RINGS);
+      end
+      remaining[visits[v]] -= counts[v];
+      total += counts[v];
+    end
+    expect_eq("descriptors fetched", total, RINGS * PER_RING);
+    for (int r = 0; r < RINGS; r++) write_ok(sq_reg(r, 'h14), 32'd1);
+  endtask
+
+  // Test: slot rewrites are refused while a job uses the slot
+  task automatic test_slot_busy();
+    logic [31:0] busy;
+    $display("test slot busy: rewrite refused while in use");
+    units_enabled = 1'b0;
+    submit(0, OP_DECODE_SOFT, 2, 3, 16'h2222, STATUS_OK);
+    busy = 0;
+    while (!busy[2]) read_reg(SLOT_BUSY, busy);
+    write_refused(SLOT_COMMIT, 32'd2);
+    write_refused(SLOT_COMMIT, 32'h0000_0102);
+    read_expect(SLOT_VALID, 32'(fw_slot_valid));
+    write_ok(SLOT_COMMIT, 32'd12);
+    fw_slot_valid[12] = 1'b1;
+    fw_hard_table[12] = fw_hard_table[3];
+    units_enabled = 1'b1;
+    drain_all("slot busy");
+    read_expect(SLOT_BUSY, 0);
+    load_slot(2, 24, 64, 11);
+  endtask
+
+  // Test: abort by tag for queued and running jobs
+  task automatic test_abort();
+    int first;
+    int queued_aborts;
+    int running_aborts;
+    $display("test abort: queued and running jobs");
+    units_enabled = 1'b0;
+    first = next_id;
+    for (int i = 0; i < 6; i++) place(i % RINGS, OP_DECODE_HARD, 1, 1, 16'hA0A0, STATUS_OK);
+    place(0, OP_ENCODE, 1, 1, 16'hA0A0, STATUS_OK);
+    place(1, OP_DECODE_HARD, 1, 1, 16'hB0B0, STATUS_OK);
+    for (int r = 0; r < RINGS; r++) doorbell(r);
+    wait_cycles(400);
+    for (int id = first; id < next_id; id++)
+      if (db[id].tag == 16'hA0A0) db[id].abort_requested = 1'b1;
+    write_ok(ABORT, 32'h0000_A0A0);
+    wait_cycles(50);
+    units_enabled = 1'b1;
+    drain_all("abort queued");
+    for (int id = first; id < next_id; id++)
+      expect_eq("aborted queued job dispatched", db[id].dispatched, db[id].tag == 16'hB0B0);
+    first = next_id;
+    for (int i = 0; i < 24; i++)
+      place(i % RINGS, (i % 3 == 0) ? OP_ENCODE : OP_DECODE_SOFT, 1, 2, 16'(16'hC000 + i % 3),
+            STATUS_OK);
+    for (int r = 0; r < RINGS; r++) doorbell(r);
+    for (int k = 0; k < 6; k++) begin
+      wait_cycles($urandom_range(10, 60));
+      for (int id = first; id < next_id; id++)
+      if (db[id].tag == 16'(16'hC000 + k % 3)) db[id].abort_requested = 1'b1;
+      write_ok(ABORT, 32'(16'hC000 + k % 3));
+    end
+    drain_all("abort running");
+    queued_aborts  = 0;
+    running_aborts = 0;
+    for (int id = first; id < next_id; id++) begin
+      if (db[id].unit_aborted) running_aborts++;
+      else if (db[id].abort_requested && !db[id].dispatched) queued_aborts++;
+    end
+    $display("abort running: %0d aborted in a unit, %0d aborted while queued", running_aborts,
+             queued_aborts);
+    checks++;
+    if (running_aborts == 0) fail("no abort reached a running job");
+  endtask
+
+  // Test: descriptor fetch error stops one ring until restart
+  task automatic test_fetch_error();
+    logic [31:0] value;
+    longint unsigned addr;
+    $display("test fetch error: ring stops and restarts");
+    write_ok(ERR_STATUS, 32'h3);
+    write_ok(IRQ_ENABLE, 32'h2);
+    addr = SQ_BASE + SQ_STRIDE * 2 + 64'hE00 + 64 * longint'(fw_sq_tail[2]);
+    fetch_error_lo = addr;
+    fetch_error_hi = addr + 64;
+    submit(2, OP_DECODE_HARD, 0, 1, 16'hE001, STATUS_OK);
+    submit(1, OP_DECODE_HARD, 0, 1, 16'hE002, STATUS_OK);
+    value = 0;
+    while (!value[0]) read_reg(sq_reg(2, 'h18), value);
+    read_expect(ERR_STATUS, 32'h1);
+    wait_cycles(4);
+    expect_eq("error interrupt", irq, 1);
+    read_reg(STATUS, value);
+    expect_eq("stopped rings in status", value[7:4], 4'b0100);
+    while (outstanding > 1) drain_some();
+    fetch_error_hi = 0;
+    write_ok(ERR_STATUS, 32'h1);
+    write_ok(sq_reg(2, 'h18), 32'h1);
+    read_expect(sq_reg(2, 'h18), 32'h0);
+    drain_all("fetch error");
+    wait_cycles(4);
+    expect_eq("interrupt cleared", irq, 0);
+    write_ok(IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Test: completion write error holds the record until retry
+  task automatic test_cpl_error();
+    logic [31:0] value;
+    $display("test completion error: writer stalls and retries");
+    cpl_error_lo = CQ_BASE + CPL_BYTES * longint'(fw_cq_head);
+    cpl_error_hi = cpl_error_lo + CPL_BYTES;
+    submit(3, OP_DECODE_HARD, 0, 1, 16'hCE01, STATUS_UNCORRECTABLE);
+    submit(3, OP_ENCODE, 0, 1, 16'hCE02, STATUS_OK);
+    value = 0;
+    while (!value[0]) read_reg(CQ_ERROR, value);
+    read_expect(ERR_STATUS, 32'h2);
+    wait_cycles(200);
+    expect_eq("no record while stalled", mem_read32(cpl_error_lo) >> 31, !fw_cq_phase);
+    cpl_error_hi = 0;
+    write_ok(CQ_ERROR, 32'h1);
+    drain_all("completion error");
+    write_ok(ERR_STATUS, 32'h2);
+    read_expect(ERR_STATUS, 32'h0);
+  endtask
+
+  // Test: interrupt coalescing by count and by time
+  task automatic test_coalescing();
+    logic [31:0] value;
+    int start;
+    $display("test coalescing: count and time thresholds");
+    write_ok(IRQ_ENABLE, 32'h1);
+    write_ok(COAL_COUNT, 32'd3);
+    write_ok(COAL_TIME, 32'd0);
+    submit(0, OP_DECODE_HARD, 0, 1, 16'h0C01, STATUS_OK);
+    submit(0, OP_DECODE_HARD, 0, 1, 16'h0C02, STATUS_OK);
+    value = 0;
+    while (value[15:0] != 32'(fw_cq_head + 2) % fw_cq_size) read_reg(CQ_TAIL, value);
+    wait_cycles(10);
+    expect_eq("no interrupt below count", irq, 0);
+    submit(0, OP_DECODE_HARD, 0, 1, 16'h0C03, STATUS_OK);
+    start = cycle;
+    while (!irq && cycle - start < 2000) wait_cycles(1);
+    expect_eq("interrupt at count", irq, 1);
+    drain_all("coalescing count");
+    wait_cycles(6);
+    expect_eq("interrupt after drain", irq, 0);
+    write_ok(COAL_COUNT, 32'd100);
+    write_ok(COAL_TIME, 32'd300);
+    submit(0, OP_DECODE_HARD, 0, 1, 16'h0C04, STATUS_OK);
+    value = 0;
+    while (value[15:0] != 32'(fw_cq_head + 1) % fw_cq_size) read_reg(CQ_TAIL, value);
+    start = cycle;
+    while (!irq && cycle - start < 1000) wait_cycles(1);
+    checks++;
+    if (cycle - start < 280 || cycle - start > 310)
+      fail($sformatf("time interrupt after %0d cycles", cycle - start));
+    read_expect(IRQ_STATUS, 32'h1);
+    drain_all("coalescing time");
+    write_ok(COAL_COUNT, 32'd1);
+    write_ok(COAL_TIME, 32'd0);
+    write_ok(IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Test: a small completion ring fills and the writer waits
+  task automatic test_full_ring();
+    $display("test full ring: records wait for space");
+    setup_cq(2);
+    for (int i = 0; i < 40; i++) begin
+      place(i % RINGS, (i % 4 == 0) ? OP_ENCODE : OP_DECODE_HARD, 0, 1, 16'(16'hF000 + i),
+            STATUS_OK);
+    end
+    for (int r = 0; r < RINGS; r++) doorbell(r);
+    wait_cycles(2000);
+    drain_all("full ring");
+  endtask
+
+  // Test: statistics count written records
+  task automatic test_statistics();
+    logic [31:0] value;
+    $display("test statistics: record counts");
+    write_ok(STAT_CLEAR, 32'h1);
+    for (int c = 0; c < CORES; c++) busy_cycles[c] = 0;
+    read_expect(STAT_OK, 0);
+    read_expect(STAT_ZERO_TO_ONE, 0);
+    submit(0, OP_ENCODE, 0, 1, 16'h5701, STATUS_OK);
+    submit(1, OP_DECODE_HARD, 0, 1, 16'h5702, STATUS_OK);
+    submit(2, OP_RECOVER, 0, 1, 16'h5703, STATUS_OK);
+    drain_all("statistics");
+    read_expect(STAT_OK, 2);
+    read_expect(STAT_ABORTED, 1);
+    read_expect(STAT_ZERO_TO_ONE, 32'(planned_result(next_id - 2, '0).zero_to_one));
+    wait_cycles(10);
+    for (int c = 0; c < 2; c++)
+      read_expect(16'(16'h0318 + 4 * c), (c < CORES) ? 32'(busy_cycles[c]) : 0);
+  endtask
+
+  // Test: resize rings while fetching is enabled
+  task automatic test_resize();
+    logic [31:0] head;
+    $display("test resize: ring sizes rewritten while enabled");
+    for (int r = 0; r < RINGS; r += 2) begin
+      head = 32'hFFFF;
+      while (int'(head) != fw_sq_tail[r]) read_reg(sq_reg(r, 'h0C), head);
+      write_ok(sq_reg(r, 'h08), (r == 0) ? 32'd5 : 32'd1);
+      read_expect(sq_reg(r, 'h0C), 0);
+      read_expect(sq_reg(r, 'h10), 0);
+      fw_sq_size[r] = (r == 0) ? 32 : 2;
+      fw_sq_tail[r] = 0;
+      for (int i = 0; i < 5; i++)
+      submit(r, OP_DECODE_HARD, 0, 1, 16'(16'h7000 + 16 * r + i), STATUS_OK);
+    end
+    drain_all("resize");
+    head = 32'hFFFF;
+    while (int'(head) != fw_sq_tail[2]) read_reg(sq_reg(2, 'h0C), head);
+    write_ok(sq_reg(2, 'h08), 32'd6);
+    fw_sq_size[2] = 64;
+    fw_sq_tail[2] = 0;
+  endtask
+
+  // Bring the subsystem to a running state
+  task automatic bring_up();
+    for (int r = 0; r < RINGS; r++) setup_sq(r, (r == 1) ? 4 : 6, 1);
+    setup_cq(5);
+    load_slot(0, 24, 64, 7);
+    load_slot(1, 12, 128, 30);
+    load_slot(2, 24, 64, 11);
+    load_slot(3, 16, 96, 2);
+    write_ok(CTRL, 32'h1);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("host unit testbench, %0d cores, seed %0d", CORES, seed);
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr  = '0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_wdata   = '0;
+    s_axil_wstrb   = '0;
+    s_axil_bready  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr  = '0;
+    s_axil_rready  = 1'b0;
+    rst_n          = 1'b0;
+    wait_cycles(5);
+
+    // An access offered in the first cycle after reset waits
+    rst_n          = 1'b1;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = ID;
+    @(negedge clk);
+    expect_eq("read taken in first cycle after reset", s_axil_arready, 0);
+    drive_phase();
+    s_axil_arvalid = 1'b0;
+
+    test_registers();
+    reset_subsystem();
+    test_slots();
+    bring_up();
+    test_traffic(300);
+    test_weights();
+    test_slot_busy();
+    test_abort();
+    test_fetch_error();
+    test_cpl_error();
+    test_coalescing();
+    test_statistics();
+    test_resize();
+
+    // Reset under traffic after the halt sequence
+    $display("test reset: halt, idle, reset mid-traffic");
+    for (int i = 0; i < 30; i++)
+    place(i % RINGS, OP_DECODE_HARD, 0, 1, 16'(16'hD000 + i), STATUS_OK);
+    for (int r = 0; r < RINGS; r++) doorbell(r);
+    wait_cycles(150);
+    reset_subsystem();
+    read_expect(CTRL, 0);
+    read_expect(STATUS, 0);
+    read_expect(SLOT_VALID, 0);
+    read_expect(sq_reg(0, 'h0C), 0);
+    read_expect(llr_reg(7, 0), 0);
+    bring_up();
+    test_traffic(100);
+    test_full_ring();
+
+    $display("RESULT: %0d passed, %0d failed", checks - errors, errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * 3000000);
+    $display("ERROR: global timeout");
+    $display("RESULT: %0d passed, %0d failed", checks - errors, errors + 1);
+    $finish;
+  end
+
+endmodule

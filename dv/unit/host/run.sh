@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Build and run the host interface unit testbench
+set -u
+
+build=${1:?usage: run.sh BUILD_DIR [SEED]}
+seed=${2:-1}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+sources=(
+  "$root/rtl/pkg/bal_pkg.sv"
+  "$root/rtl/host/bal_host_pkg.sv"
+  "$root/rtl/common/bal_fifo.sv"
+  "$root/rtl/common/bal_ram_1r1w.sv"
+  "$root/rtl/host/bal_code_stage.sv"
+  "$root/rtl/host/bal_regs.sv"
+  "$root/rtl/host/bal_ring_fetch.sv"
+  "$root/rtl/host/bal_job_table.sv"
+  "$root/rtl/host/bal_cpl_writer.sv"
+  "$root/rtl/top/bal_code_table.sv"
+  "$root/rtl/check/bal_fifo_chk.sv"
+  "$root/rtl/check/bal_regs_chk.sv"
+  "$root/rtl/check/bal_job_table_chk.sv"
+  "$root/dv/unit/host/bal_host_tb.sv"
+)
+
+passed=0
+failed=0
+for build_param in 1 0; do
+  dir="$build/host_unit_b$build_param"
+  echo "host: building testbench with BUILD=$build_param in $dir"
+  if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -j 4 \
+      -CFLAGS -O1 --top-module bal_host_tb -GBUILD="$build_param" -Mdir "$dir" -o sim \
+      "${sources[@]}" > "$dir.build.log" 2>&1; then
+    echo "host: build failed, see $dir.build.log"
+    failed=$((failed + 1))
+    continue
+  fi
+  echo "host: running BUILD=$build_param, seed $seed"
+  "$dir/sim" +seed="$seed" | tee "$dir.log"
+  status=${PIPESTATUS[0]}
+  result=$(grep -E '^RESULT: [0-9]+ passed, [0-9]+ failed' "$dir.log" | tail -1)
+  if [ -z "$result" ]; then
+    echo "host: no result line from BUILD=$build_param (exit $status)"
+    failed=$((failed + 1))
+    continue
+  fi
+  run_passed=$(echo "$result" | sed -E 's/RESULT: ([0-9]+) passed.*/\1/')
+  run_failed=$(echo "$result" | sed -E 's/.* ([0-9]+) failed/\1/')
+  if [ "$status" -ne 0 ] && [ "$run_failed" -eq 0 ]; then
+    run_failed=1
+  fi
+  if grep -q "Assertion failed" "$dir.log" && [ "$run_failed" -eq 0 ]; then
+    run_failed=1
+  fi
+  passed=$((passed + run_passed))
+  failed=$((failed + run_failed))
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,188 @@
+// Job table checker
+
+module bal_job_table_chk
+  import bal_pkg::*;
+  import bal_host_pkg::*;
+#(
+    parameter int unsigned CORES = 2,
+    parameter int unsigned UNITS = 3
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic        [          JOBS-1:0][1:0] state_q,
+    input logic        [          JOBS-1:0][1:0] unit_q,
+    input logic        [          JOBS-1:0]      in_queue_q,
+    input logic        [          JOBS-1:0]      record_due_q,
+    input logic        [JOB_COUNT_BITS-1:0]      jobs_q,
+    input logic                                  accept_fire,
+    input logic        [      JOB_BITS-1:0]      alloc,
+    input logic                                  result_fire,
+    input logic        [      JOB_BITS-1:0]      result_job,
+    input logic                                  emit_fire,
+    input logic        [      JOB_BITS-1:0]      emit_job_q,
+    input logic                                  launch,
+    input logic        [      JOB_BITS-1:0]      launch_job,
+    input logic        [         UNITS-1:0]      abort_pulse_q,
+    input logic        [      JOB_BITS-1:0]      abort_job_q,
+    input logic                                  record_push,
+    input logic                                  record_push_ready,
+    input logic        [         CORES-1:0]      sched_core_job_valid,
+    input logic        [         CORES-1:0]      sched_core_job_ready,
+    input core_job_t   [         CORES-1:0]      sched_core_job,
+    input logic        [         CORES-1:0]      core_sched_result_valid,
+    input job_result_t [         CORES-1:0]      core_sched_result,
+    input logic                                  sched_enc_job_valid,
+    input logic                                  sched_enc_job_ready,
+    input enc_job_t                              sched_enc_job,
+    input logic                                  enc_sched_result_valid,
+    input logic        [      JOB_BITS-1:0]      enc_result_job,
+    input logic                                  fetch_jt_desc_valid,
+    input logic                                  jt_fetch_desc_ready,
+    input desc_t                                 fetch_jt_desc,
+    input logic                                  regs_jt_abort_valid,
+    input logic                                  jt_regs_abort_ready,
+    input logic        [      TAG_BITS-1:0]      regs_jt_abort_tag
+);
+
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] QUEUED = 2'd1;
+  localparam logic [1:0] RUNNING = 2'd2;
+  localparam logic [1:0] ABORTED = 2'd3;
+
+  // Shadow of jobs whose record is still owed
+  logic [JOBS-1:0] owed_q;
+  logic [JOB_COUNT_BITS-1:0] live_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      if (accept_fire) owed_q[alloc] <= 1'b1;
+      if (result_fire) owed_q[result_job] <= 1'b0;
+      if (emit_fire) owed_q[emit_job_q] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    live_count = '0;
+    for (int i = 0; i < JOBS; i++) live_count += JOB_COUNT_BITS'(state_q[i] != FREE);
+  end
+
+  // Occupancy matches the entry states
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_q == live_count);
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_q <= JOB_COUNT_BITS'(JOBS));
+
+  // An entry is never taken while its record is owed
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept_fire && owed_q[alloc]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept_fire && state_q[alloc] != FREE));
+
+  // Every record retires an owed entry, so none is written twice
+  assert property (@(posedge clk) disable iff (!rst_n) !(result_fire && !owed_q[result_job]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(emit_fire && !owed_q[emit_job_q]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(result_fire && emit_fire));
+
+  // No entry is freed while its record is owed, so none is lost
+  for (genvar i = 0; i < JOBS; i++) begin : g_entry
+    assert property (@(posedge clk) disable iff (!rst_n) (state_q[i] == FREE) == !owed_q[i] || (state_q[i] == ABORTED));
+    assert property (@(posedge clk) disable iff (!rst_n) !(state_q[i] == FREE && (owed_q[i] || in_queue_q[i] || record_due_q[i])));
+    assert property (@(posedge clk) disable iff (!rst_n) !(state_q[i] == QUEUED && !in_queue_q[i]));
+    assert property (@(posedge clk) disable iff (!rst_n) !(state_q[i] == RUNNING && (in_queue_q[i] || record_due_q[i])));
+    assert property (@(posedge clk) disable iff (!rst_n) !(record_due_q[i] && state_q[i] != ABORTED));
+    assert property (@(posedge clk) disable iff (!rst_n) !(record_due_q[i] && !owed_q[i]));
+    assert property (@(posedge clk) disable iff (!rst_n) !(state_q[i] == ABORTED && !record_due_q[i] && owed_q[i]));
+
+    // Legal moves of the terminal status
+    assert property (@(posedge clk) disable iff (!rst_n) ($past(
+        state_q[i]
+    ) == FREE) |-> (state_q[i] inside {FREE, QUEUED}));
+    assert property (@(posedge clk) disable iff (!rst_n) ($past(
+        state_q[i]
+    ) == QUEUED) |-> (state_q[i] inside {QUEUED, RUNNING, ABORTED}));
+    assert property (@(posedge clk) disable iff (!rst_n) ($past(
+        state_q[i]
+    ) == RUNNING) |-> (state_q[i] inside {RUNNING, FREE}));
+    assert property (@(posedge clk) disable iff (!rst_n) ($past(
+        state_q[i]
+    ) == ABORTED) |-> (state_q[i] inside {ABORTED, FREE}));
+  end
+
+  // Launches take queued entries only
+  assert property (@(posedge clk) disable iff (!rst_n) !(launch && state_q[launch_job] != QUEUED));
+
+  // Results name a job running on the same unit
+  for (genvar c = 0; c < CORES; c++) begin : g_core
+    assert property (@(posedge clk) disable iff (!rst_n)
+      core_sched_result_valid[c] |-> (state_q[core_sched_result[c].job] == RUNNING) &&
+                                     (unit_q[core_sched_result[c].job] == 2'(c)));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_core_job_valid[c] && !sched_core_job_ready[c] |=> sched_core_job_valid[c] && $stable(
+        sched_core_job[c]
+    ));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enc_sched_result_valid |-> (state_q[enc_result_job] == RUNNING) && (unit_q[enc_result_job] == 2'(CORES)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_enc_job_valid && !sched_enc_job_ready |=> sched_enc_job_valid && $stable(
+      sched_enc_job
+  ));
+
+  // Aborts reach running jobs only
+  for (genvar u = 0; u < UNITS; u++) begin : g_unit
+    assert property (@(posedge clk) disable iff (!rst_n)
+      abort_pulse_q[u] |-> (state_q[abort_job_q] inside {RUNNING, FREE}));
+  end
+
+  // Inputs hold while waiting
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_jt_desc_valid && !jt_fetch_desc_ready |=> fetch_jt_desc_valid && $stable(
+      fetch_jt_desc
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_jt_abort_valid && !jt_regs_abort_ready |=> regs_jt_abort_valid && $stable(
+      regs_jt_abort_tag
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !(record_push && !record_push_ready));
+
+endmodule
+
+bind bal_job_table bal_job_table_chk #(
+    .CORES(CORES),
+    .UNITS(UNITS)
+) u_bal_job_table_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .state_q                (state_q),
+    .unit_q                 (unit_q),
+    .in_queue_q             (in_queue_q),
+    .record_due_q           (record_due_q),
+    .jobs_q                 (jobs_q),
+    .accept_fire            (accept_fire),
+    .alloc                  (alloc),
+    .result_fire            (result_fire),
+    .result_job             (result_job),
+    .emit_fire              (emit_fire),
+    .emit_job_q             (emit_job_q),
+    .launch                 (launch),
+    .launch_job             (launch_job),
+    .abort_pulse_q          (abort_pulse_q),
+    .abort_job_q            (abort_job_q),
+    .record_push            (record_push),
+    .record_push_ready      (record_push_ready),
+    .sched_core_job_valid   (sched_core_job_valid),
+    .sched_core_job_ready   (sched_core_job_ready),
+    .sched_core_job         (sched_core_job),
+    .core_sched_result_valid(core_sched_result_valid),
+    .core_sched_result      (core_sched_result),
+    .sched_enc_job_valid    (sched_enc_job_valid),
+    .sched_enc_job_ready    (sched_enc_job_ready),
+    .sched_enc_job          (sched_enc_job),
+    .enc_sched_result_valid (enc_sched_result_valid),
+    .enc_result_job         (enc_sched_result.job),
+    .fetch_jt_desc_valid    (fetch_jt_desc_valid),
+    .jt_fetch_desc_ready    (jt_fetch_desc_ready),
+    .fetch_jt_desc          (fetch_jt_desc),
+    .regs_jt_abort_valid    (regs_jt_abort_valid),
+    .jt_regs_abort_ready    (jt_regs_abort_ready),
+    .regs_jt_abort_tag      (regs_jt_abort_tag)
+);

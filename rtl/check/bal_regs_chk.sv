@@ -1,0 +1,86 @@
+// Register block checker
+
+module bal_regs_chk
+  import bal_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      live_q,
+    input logic                      s_axil_awvalid,
+    input logic                      s_axil_awready,
+    input logic                      s_axil_wvalid,
+    input logic                      s_axil_wready,
+    input logic                      s_axil_bvalid,
+    input logic                      s_axil_bready,
+    input logic [               1:0] s_axil_bresp,
+    input logic                      s_axil_arready,
+    input logic                      s_axil_rvalid,
+    input logic                      s_axil_rready,
+    input logic [AXIL_DATA_BITS-1:0] s_axil_rdata,
+    input logic [               1:0] s_axil_rresp,
+    input logic                      regs_jt_abort_valid,
+    input logic                      jt_regs_abort_ready,
+    input logic [      TAG_BITS-1:0] regs_jt_abort_tag,
+    input logic                      regs_code_wr_valid,
+    input logic                      regs_jt_hold
+);
+
+  // Nothing is accepted before the port is live
+  assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> !s_axil_awready && !s_axil_wready &&
+                                                                   !s_axil_arready);
+
+  // Address and data are taken together
+  assert property (@(posedge clk) disable iff (!rst_n) (s_axil_awvalid && s_axil_awready) ==
+                                                       (s_axil_wvalid && s_axil_wready));
+
+  // Responses hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10});
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10});
+
+  // One transaction at a time in each direction
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_awready);
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
+
+  // The abort request holds its tag until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_jt_abort_valid && !jt_regs_abort_ready |=> regs_jt_abort_valid && $stable(
+      regs_jt_abort_tag
+  ));
+
+  // Slot writes happen only while job acceptance is held
+  assert property (@(posedge clk) disable iff (!rst_n) regs_code_wr_valid |-> regs_jt_hold);
+
+endmodule
+
+bind bal_regs bal_regs_chk u_bal_regs_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .live_q             (live_q),
+    .s_axil_awvalid     (s_axil_awvalid),
+    .s_axil_awready     (s_axil_awready),
+    .s_axil_wvalid      (s_axil_wvalid),
+    .s_axil_wready      (s_axil_wready),
+    .s_axil_bvalid      (s_axil_bvalid),
+    .s_axil_bready      (s_axil_bready),
+    .s_axil_bresp       (s_axil_bresp),
+    .s_axil_arready     (s_axil_arready),
+    .s_axil_rvalid      (s_axil_rvalid),
+    .s_axil_rready      (s_axil_rready),
+    .s_axil_rdata       (s_axil_rdata),
+    .s_axil_rresp       (s_axil_rresp),
+    .regs_jt_abort_valid(regs_jt_abort_valid),
+    .jt_regs_abort_ready(jt_regs_abort_ready),
+    .regs_jt_abort_tag  (regs_jt_abort_tag),
+    .regs_code_wr_valid (regs_code_wr_valid),
+    .regs_jt_hold       (regs_jt_hold)
+);

@@ -1,0 +1,591 @@
+// Job table
+
+module bal_job_table
+  import bal_pkg::*;
+  import bal_host_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE,
+    localparam int unsigned CORES = build_cores(BUILD)
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 fetch_jt_desc_valid,
+    output logic                                                 jt_fetch_desc_ready,
+    input  desc_t                                                fetch_jt_desc,
+    input  logic                                                 fetch_jt_desc_invalid,
+    output logic        [JOB_COUNT_BITS-1:0]                     jt_fetch_free,
+    input  logic                                                 regs_jt_hold,
+    input  logic                                                 regs_jt_abort_valid,
+    output logic                                                 jt_regs_abort_ready,
+    input  logic        [      TAG_BITS-1:0]                     regs_jt_abort_tag,
+    output logic        [JOB_COUNT_BITS-1:0]                     jt_regs_jobs,
+    output logic        [    CODE_SLOTS-1:0]                     jt_slot_busy,
+    input  logic        [    CODE_SLOTS-1:0][LLR_TABLE_BITS-1:0] code_slot_hard_table,
+    output logic        [         CORES-1:0]                     sched_core_job_valid,
+    input  logic        [         CORES-1:0]                     sched_core_job_ready,
+    output core_job_t   [         CORES-1:0]                     sched_core_job,
+    output logic        [         CORES-1:0]                     sched_core_abort_valid,
+    output logic        [         CORES-1:0][      JOB_BITS-1:0] sched_core_abort_job,
+    input  logic        [         CORES-1:0]                     core_sched_result_valid,
+    output logic        [         CORES-1:0]                     core_sched_result_ready,
+    input  job_result_t [         CORES-1:0]                     core_sched_result,
+    output logic                                                 sched_enc_job_valid,
+    input  logic                                                 sched_enc_job_ready,
+    output enc_job_t                                             sched_enc_job,
+    output logic                                                 sched_enc_abort_valid,
+    output logic        [      JOB_BITS-1:0]                     sched_enc_abort_job,
+    input  logic                                                 enc_sched_result_valid,
+    output logic                                                 enc_sched_result_ready,
+    input  job_result_t                                          enc_sched_result,
+    output logic                                                 jt_cpl_valid,
+    input  logic                                                 cpl_jt_ready,
+    output cpl_rec_t                                             jt_cpl_rec
+);
+
+  localparam int unsigned UNITS = CORES + 1;
+  localparam int unsigned UNIT_BITS = 2;
+  localparam int unsigned ENCODER = CORES;
+  localparam int unsigned SOURCES = UNITS + 2;
+  localparam int unsigned SOURCE_BITS = 3;
+  localparam int unsigned SOURCE_ABORT = 0;
+  localparam int unsigned SOURCE_INVALID = 1;
+  localparam int unsigned SOURCE_UNIT = 2;
+  localparam int unsigned PAYLOAD_BITS = $bits(job_payload_t);
+  localparam int unsigned REC_BITS = $bits(cpl_rec_t);
+
+  typedef enum logic [1:0] {
+    JOB_FREE,
+    JOB_QUEUED,
+    JOB_RUNNING,
+    JOB_ABORTED
+  } job_state_e;
+
+  typedef enum logic [1:0] {
+    DISPATCH_IDLE,
+    DISPATCH_READ,
+    DISPATCH_ADD,
+    DISPATCH_OFFER
+  } dispatch_state_e;
+
+  typedef enum logic [1:0] {
+    ABORT_IDLE,
+    ABORT_MATCH,
+    ABORT_SCAN
+  } abort_state_e;
+
+  // Lowest set bit of an entry vector
+  function automatic logic [JOB_BITS-1:0] first_set(logic [JOBS-1:0] vector);
+    logic [JOB_BITS-1:0] index;
+    index = '0;
+    for (int i = JOBS - 1; i >= 0; i--) begin
+      if (vector[i]) index = JOB_BITS'(i);
+    end
+    return index;
+  endfunction
+
+  // Entry state
+  job_state_e      [           JOBS-1:0]                      state_q;
+  logic            [           JOBS-1:0][      UNIT_BITS-1:0] unit_q;
+  logic            [           JOBS-1:0][       TAG_BITS-1:0] tag_q;
+  logic            [           JOBS-1:0][      RING_BITS-1:0] ring_q;
+  logic            [           JOBS-1:0][ CODE_SLOT_BITS-1:0] slot_q;
+  logic            [           JOBS-1:0]                      in_queue_q;
+  logic            [           JOBS-1:0]                      record_due_q;
+  logic            [ JOB_COUNT_BITS-1:0]                      jobs_q;
+  logic            [     CODE_SLOTS-1:0][SLOT_COUNT_BITS-1:0] slot_count_q;
+
+  // Acceptance
+  logic                                                       accept_open;
+  logic                                                       any_free;
+  logic            [           JOBS-1:0]                      free_entries;
+  logic            [       JOB_BITS-1:0]                      alloc;
+  logic                                                       accept_fire;
+  logic                                                       invalid_fire;
+  job_payload_t                                               accept_payload;
+
+  // Dispatch queues and pipeline
+  logic                                                       dec_push;
+  logic                                                       enc_push;
+  logic                                                       dec_head_valid;
+  logic                                                       enc_head_valid;
+  logic            [       JOB_BITS-1:0]                      dec_head;
+  logic            [       JOB_BITS-1:0]                      enc_head;
+  logic                                                       dec_pop;
+  logic                                                       enc_pop;
+  logic                                                       dec_stale;
+  logic                                                       enc_stale;
+  logic                                                       dec_stale_pop;
+  logic                                                       enc_stale_pop;
+  logic                                                       dispatch_open;
+  logic                                                       dec_can_go;
+  logic                                                       enc_can_go;
+  logic                                                       launch_dec;
+  logic                                                       launch_enc;
+  logic                                                       launch;
+  logic            [       JOB_BITS-1:0]                      launch_job;
+  logic            [      UNIT_BITS-1:0]                      launch_unit;
+  logic            [          CORES-1:0]                      core_pick;
+  logic            [      UNIT_BITS-1:0]                      core_unit;
+  dispatch_state_e                                            dispatch_q;
+  logic            [       JOB_BITS-1:0]                      dispatch_job_q;
+  logic            [      UNIT_BITS-1:0]                      dispatch_unit_q;
+  logic                                                       prefer_enc_q;
+  logic                                                       prefer_core1_q;
+  job_payload_t                                               ram_payload;
+  logic            [ CODE_SLOT_BITS-1:0]                      code_slot_q;
+  logic            [READ_COUNT_BITS-1:0]                      read_count_q;
+  logic            [ LLR_TABLE_BITS-1:0]                      llr_table_q;
+  logic            [  AXI_ADDR_BITS-1:0]                      dst_q;
+  logic            [    STRIDE_BITS-1:0]                      stride_q;
+  logic            [      READS_MAX-1:0][  AXI_ADDR_BITS-1:0] src_q;
+  logic                                                       offer_fire;
+
+  // Completion arbitration
+  logic            [        SOURCES-1:0]                      source_request;
+  logic            [        SOURCES-1:0]                      source_grant;
+  logic            [    SOURCE_BITS-1:0]                      source_last_q;
+  logic                                                       record_push;
+  logic                                                       record_push_ready;
+  cpl_rec_t                                                   record;
+  logic                                                       result_fire;
+  logic            [       JOB_BITS-1:0]                      result_job;
+  job_result_t                                                result;
+  logic                                                       result_is_core;
+  logic                                                       emit_valid_q;
+  logic            [       JOB_BITS-1:0]                      emit_job_q;
+  logic                                                       emit_fire;
+
+  // Abort
+  abort_state_e                                               abort_q;
+  logic            [           JOBS-1:0]                      match_q;
+  logic            [       JOB_BITS-1:0]                      abort_pick;
+  logic                                                       abort_hit_queued;
+  logic                                                       abort_hit_running;
+  logic            [          UNITS-1:0]                      abort_pulse_q;
+  logic            [       JOB_BITS-1:0]                      abort_job_q;
+
+  // Frees and slot counts
+  logic                                                       free_by_result;
+  logic                                                       free_by_emit;
+  logic                                                       free_by_dec_pop;
+  logic                                                       free_by_enc_pop;
+  logic            [                1:0]                      free_count;
+  logic                                                       slot_release_a;
+  logic            [ CODE_SLOT_BITS-1:0]                      slot_release_a_slot;
+  logic                                                       slot_release_b;
+  logic            [ CODE_SLOT_BITS-1:0]                      slot_release_b_slot;
+
+  // Accept descriptors, none during slot writes or an abort
+  assign accept_open = !regs_jt_hold && !regs_jt_abort_valid && (abort_q == ABORT_IDLE);
+  assign any_free    = (jobs_q != JOB_COUNT_BITS'(JOBS));
+  assign alloc       = first_set(free_entries);
+
+  always_comb begin
+    for (int i = 0; i < JOBS; i++) free_entries[i] = (state_q[i] == JOB_FREE);
+  end
+
+  assign accept_fire = fetch_jt_desc_valid && !fetch_jt_desc_invalid && accept_open && any_free;
+  assign invalid_fire = source_grant[SOURCE_INVALID] && record_push;
+  assign jt_fetch_desc_ready = fetch_jt_desc_invalid ? invalid_fire : (accept_open && any_free);
+
+  always_comb begin
+    accept_payload = '0;
+    accept_payload.code_slot = fetch_jt_desc.code_slot;
+    accept_payload.read_count = (fetch_jt_desc.opcode == OP_DECODE_SOFT) ?
+                                READ_COUNT_BITS'(fetch_jt_desc.reads) : READ_COUNT_BITS'(1);
+    accept_payload.llr_table  = (fetch_jt_desc.opcode == OP_DECODE_SOFT) ?
+                                fetch_jt_desc.llr_table : code_slot_hard_table[fetch_jt_desc.code_slot];
+    accept_payload.stride = fetch_jt_desc.stride;
+    accept_payload.src = fetch_jt_desc.src;
+    accept_payload.dst = fetch_jt_desc.dst;
+  end
+
+  bal_ram_1r1w #(
+      .WIDTH(PAYLOAD_BITS),
+      .DEPTH(JOBS)
+  ) u_payload_ram (
+      .clk         (clk),
+      .write_enable(accept_fire),
+      .write_addr  (alloc),
+      .write_data  (accept_payload),
+      .read_enable (launch),
+      .read_addr   (launch_job),
+      .read_data   (ram_payload)
+  );
+
+  // Dispatch queues in acceptance order
+  assign dec_push = accept_fire && (fetch_jt_desc.opcode != OP_ENCODE);
+  assign enc_push = accept_fire && (fetch_jt_desc.opcode == OP_ENCODE);
+
+  // The queues hold one word per entry, so they are never full
+  // verilator lint_off PINCONNECTEMPTY
+  bal_fifo #(
+      .WIDTH(JOB_BITS),
+      .DEPTH(JOBS)
+  ) u_dec_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(dec_push),
+      .push_ready(),
+      .push_data (alloc),
+      .pop_valid (dec_head_valid),
+      .pop_ready (dec_pop),
+      .pop_data  (dec_head),
+      .count     ()
+  );
+
+  bal_fifo #(
+      .WIDTH(JOB_BITS),
+      .DEPTH(JOBS)
+  ) u_enc_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(enc_push),
+      .push_ready(),
+      .push_data (alloc),
+      .pop_valid (enc_head_valid),
+      .pop_ready (enc_pop),
+      .pop_data  (enc_head),
+      .count     ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Drop aborted heads, but never in the cycle their record leaves
+  assign dec_stale = dec_head_valid && (state_q[dec_head] == JOB_ABORTED);
+  assign enc_stale = enc_head_valid && (state_q[enc_head] == JOB_ABORTED);
+  assign dec_stale_pop = dec_stale && !(emit_fire && emit_job_q == dec_head);
+  assign enc_stale_pop = enc_stale && !(emit_fire && emit_job_q == enc_head);
+
+  // Launch the next job when its unit has room
+  assign dispatch_open = (dispatch_q == DISPATCH_IDLE) && !regs_jt_abort_valid && (abort_q == ABORT_IDLE);
+  assign dec_can_go = dec_head_valid && !dec_stale && (sched_core_job_ready != '0);
+  assign enc_can_go = enc_head_valid && !enc_stale && sched_enc_job_ready;
+  assign launch_enc = dispatch_open && enc_can_go && (!dec_can_go || prefer_enc_q);
+  assign launch_dec = dispatch_open && dec_can_go && !launch_enc;
+  assign launch = launch_dec || launch_enc;
+  assign launch_job = launch_enc ? enc_head : dec_head;
+  assign dec_pop = launch_dec || dec_stale_pop;
+  assign enc_pop = launch_enc || enc_stale_pop;
+
+  always_comb begin
+    core_pick = '0;
+    if (CORES > 1 && prefer_core1_q && sched_core_job_ready[CORES-1]) begin
+      core_pick[CORES-1] = 1'b1;
+    end else begin
+      for (int c = CORES - 1; c >= 0; c--) begin
+        if (sched_core_job_ready[c]) core_pick = CORES'(1) << c;
+      end
+    end
+    core_unit = '0;
+    for (int c = 0; c < CORES; c++) begin
+      if (core_pick[c]) core_unit = UNIT_BITS'(c);
+    end
+  end
+
+  assign launch_unit = launch_enc ? UNIT_BITS'(ENCODER) : core_unit;
+
+  // Form the read addresses over two adder stages
+  always_ff @(posedge clk) begin
+    if (dispatch_q == DISPATCH_READ) begin
+      code_slot_q  <= ram_payload.code_slot;
+      read_count_q <= ram_payload.read_count;
+      llr_table_q  <= ram_payload.llr_table;
+      dst_q        <= ram_payload.dst;
+      stride_q     <= ram_payload.stride;
+      src_q[0]     <= ram_payload.src;
+      src_q[1]     <= ram_payload.src + AXI_ADDR_BITS'(ram_payload.stride);
+      src_q[2]     <= ram_payload.src + AXI_ADDR_BITS'({ram_payload.stride, 1'b0});
+      src_q[4]     <= ram_payload.src + AXI_ADDR_BITS'({ram_payload.stride, 2'b00});
+    end
+    if (dispatch_q == DISPATCH_ADD) begin
+      src_q[3] <= src_q[1] + AXI_ADDR_BITS'({stride_q, 1'b0});
+      src_q[5] <= src_q[1] + AXI_ADDR_BITS'({stride_q, 2'b00});
+      src_q[6] <= src_q[2] + AXI_ADDR_BITS'({stride_q, 2'b00});
+    end
+  end
+
+  // Offer the job to its unit
+  for (genvar c = 0; c < CORES; c++) begin : g_core_offer
+    assign sched_core_job_valid[c]         = (dispatch_q == DISPATCH_OFFER) && (dispatch_unit_q == UNIT_BITS'(c));
+    assign sched_core_job[c].job = dispatch_job_q;
+    assign sched_core_job[c].code_slot = code_slot_q;
+    assign sched_core_job[c].read_count = read_count_q;
+    assign sched_core_job[c].llr_table = llr_table_q;
+    assign sched_core_job[c].dst = dst_q;
+    assign sched_core_job[c].src = src_q;
+    assign sched_core_abort_valid[c] = abort_pulse_q[c];
+    assign sched_core_abort_job[c] = abort_job_q;
+  end
+
+  assign sched_enc_job_valid     = (dispatch_q == DISPATCH_OFFER) && (dispatch_unit_q == UNIT_BITS'(ENCODER));
+  assign sched_enc_job.job = dispatch_job_q;
+  assign sched_enc_job.code_slot = code_slot_q;
+  assign sched_enc_job.src = src_q[0];
+  assign sched_enc_job.dst = dst_q;
+  assign sched_enc_abort_valid = abort_pulse_q[ENCODER];
+  assign sched_enc_abort_job = abort_job_q;
+
+  assign offer_fire = ((sched_core_job_valid & sched_core_job_ready) != '0) ||
+                      (sched_enc_job_valid && sched_enc_job_ready);
+
+  // Sequence dispatch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_q      <= DISPATCH_IDLE;
+      dispatch_job_q  <= '0;
+      dispatch_unit_q <= '0;
+      prefer_enc_q    <= 1'b0;
+      prefer_core1_q  <= 1'b0;
+    end else begin
+      unique case (dispatch_q)
+        DISPATCH_IDLE: begin
+          if (launch) begin
+            dispatch_q      <= DISPATCH_READ;
+            dispatch_job_q  <= launch_job;
+            dispatch_unit_q <= launch_unit;
+            prefer_enc_q    <= launch_dec;
+            if (launch_dec) prefer_core1_q <= (core_unit == '0);
+          end
+        end
+        DISPATCH_READ:  dispatch_q <= DISPATCH_ADD;
+        DISPATCH_ADD:   dispatch_q <= DISPATCH_OFFER;
+        DISPATCH_OFFER: if (offer_fire) dispatch_q <= DISPATCH_IDLE;
+        default:        dispatch_q <= DISPATCH_IDLE;
+      endcase
+    end
+  end
+
+  // Collect records, one source a cycle in rotating order
+  always_comb begin
+    source_request                 = '0;
+    source_request[SOURCE_ABORT]   = emit_valid_q;
+    source_request[SOURCE_INVALID] = fetch_jt_desc_valid && fetch_jt_desc_invalid && accept_open;
+    for (int c = 0; c < CORES; c++) source_request[SOURCE_UNIT+c] = core_sched_result_valid[c];
+    source_request[SOURCE_UNIT+ENCODER] = enc_sched_result_valid;
+
+    source_grant = '0;
+    for (int step = SOURCES; step >= 1; step--) begin
+      if (source_request[(int'(source_last_q)+step)%SOURCES]) begin
+        source_grant = SOURCES'(1) << ((int'(source_last_q) + step) % SOURCES);
+      end
+    end
+  end
+
+  assign record_push = (source_request != '0) && record_push_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_last_q <= '0;
+    end else if (record_push) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        if (source_grant[s]) source_last_q <= SOURCE_BITS'(s);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CORES; c++) begin : g_core_result
+    assign core_sched_result_ready[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
+  end
+  assign enc_sched_result_ready = source_grant[SOURCE_UNIT+ENCODER] && record_push_ready;
+
+  // Select the result being recorded
+  always_comb begin
+    result         = enc_sched_result;
+    result_is_core = 1'b0;
+    for (int c = 0; c < CORES; c++) begin
+      if (source_grant[SOURCE_UNIT+c]) begin
+        result         = core_sched_result[c];
+        result_is_core = 1'b1;
+      end
+    end
+    result_fire = record_push && (source_grant[SOURCE_UNIT+UNITS-1:SOURCE_UNIT] != '0);
+    result_job  = result.job;
+  end
+
+  // Build the record
+  always_comb begin
+    record = '0;
+    if (source_grant[SOURCE_INVALID]) begin
+      record.tag     = fetch_jt_desc.tag;
+      record.ring    = fetch_jt_desc.ring;
+      record.status  = STATUS_ABORTED;
+      record.invalid = 1'b1;
+    end else if (source_grant[SOURCE_ABORT]) begin
+      record.tag    = tag_q[emit_job_q];
+      record.ring   = ring_q[emit_job_q];
+      record.status = STATUS_ABORTED;
+    end else begin
+      record.tag     = tag_q[result_job];
+      record.ring    = ring_q[result_job];
+      record.status  = result.status;
+      record.invalid = result.invalid && (result.status == STATUS_ABORTED);
+      if (result_is_core && (result.status inside {STATUS_OK, STATUS_UNCORRECTABLE})) begin
+        record.iterations  = result.iterations;
+        record.corrected   = result.corrected_symbols;
+        record.zero_to_one = result.zero_to_one;
+        record.one_to_zero = result.one_to_zero;
+      end
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  bal_fifo #(
+      .WIDTH(REC_BITS),
+      .DEPTH(CPL_QUEUE_DEPTH)
+  ) u_record_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(record_push),
+      .push_ready(record_push_ready),
+      .push_data (record),
+      .pop_valid (jt_cpl_valid),
+      .pop_ready (cpl_jt_ready),
+      .pop_data  (jt_cpl_rec),
+      .count     ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Emit records of aborted queued jobs one at a time
+  assign emit_fire = source_grant[SOURCE_ABORT] && record_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_valid_q <= 1'b0;
+      emit_job_q   <= '0;
+    end else if (emit_valid_q) begin
+      if (emit_fire) emit_valid_q <= 1'b0;
+    end else if (record_due_q != '0) begin
+      emit_valid_q <= 1'b1;
+      emit_job_q   <= first_set(record_due_q);
+    end
+  end
+
+  // Abort by tag: snapshot the matches, then visit one entry a cycle
+  assign abort_pick = first_set(match_q);
+  assign abort_hit_queued    = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_QUEUED);
+  assign abort_hit_running   = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING);
+  assign jt_regs_abort_ready = (abort_q == ABORT_SCAN) && (match_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q       <= ABORT_IDLE;
+      match_q       <= '0;
+      abort_pulse_q <= '0;
+      abort_job_q   <= '0;
+    end else begin
+      abort_pulse_q <= '0;
+      unique case (abort_q)
+        ABORT_IDLE: if (regs_jt_abort_valid && dispatch_q == DISPATCH_IDLE) abort_q <= ABORT_MATCH;
+        ABORT_MATCH: begin
+          for (int i = 0; i < JOBS; i++) begin
+            match_q[i] <= (state_q[i] inside {JOB_QUEUED, JOB_RUNNING}) && (tag_q[i] == regs_jt_abort_tag);
+          end
+          abort_q <= ABORT_SCAN;
+        end
+        ABORT_SCAN: begin
+          if (match_q == '0) begin
+            abort_q <= ABORT_IDLE;
+          end else begin
+            match_q[abort_pick] <= 1'b0;
+            if (abort_hit_running) begin
+              for (int u = 0; u < UNITS; u++) begin
+                if (unit_q[abort_pick] == UNIT_BITS'(u)) abort_pulse_q[u] <= 1'b1;
+              end
+              abort_job_q <= abort_pick;
+            end
+          end
+        end
+        default:    abort_q <= ABORT_IDLE;
+      endcase
+    end
+  end
+
+  // Entry frees, exactly one event releases each entry
+  assign free_by_result = result_fire;
+  assign free_by_emit = emit_fire && !in_queue_q[emit_job_q];
+  assign free_by_dec_pop = dec_stale_pop && !record_due_q[dec_head];
+  assign free_by_enc_pop = enc_stale_pop && !record_due_q[enc_head];
+  assign free_count      = 2'(free_by_result || free_by_emit) + 2'(free_by_dec_pop) + 2'(free_by_enc_pop);
+
+  // Entry state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= {JOBS{JOB_FREE}};
+      unit_q       <= '0;
+      in_queue_q   <= '0;
+      record_due_q <= '0;
+      jobs_q       <= '0;
+    end else begin
+      jobs_q <= jobs_q + JOB_COUNT_BITS'(accept_fire) - JOB_COUNT_BITS'(free_count);
+
+      if (accept_fire) begin
+        state_q[alloc]    <= JOB_QUEUED;
+        in_queue_q[alloc] <= 1'b1;
+      end
+
+      if (launch) begin
+        state_q[launch_job]    <= JOB_RUNNING;
+        unit_q[launch_job]     <= launch_unit;
+        in_queue_q[launch_job] <= 1'b0;
+      end
+
+      if (abort_hit_queued) begin
+        state_q[abort_pick]      <= JOB_ABORTED;
+        record_due_q[abort_pick] <= 1'b1;
+      end
+
+      if (result_fire) state_q[result_job] <= JOB_FREE;
+
+      if (emit_fire) begin
+        record_due_q[emit_job_q] <= 1'b0;
+        if (free_by_emit) state_q[emit_job_q] <= JOB_FREE;
+      end
+
+      if (dec_stale_pop) begin
+        in_queue_q[dec_head] <= 1'b0;
+        if (free_by_dec_pop) state_q[dec_head] <= JOB_FREE;
+      end
+
+      if (enc_stale_pop) begin
+        in_queue_q[enc_head] <= 1'b0;
+        if (free_by_enc_pop) state_q[enc_head] <= JOB_FREE;
+      end
+    end
+  end
+
+  // Fields of accepted jobs
+  always_ff @(posedge clk) begin
+    if (accept_fire) begin
+      tag_q[alloc]  <= fetch_jt_desc.tag;
+      ring_q[alloc] <= fetch_jt_desc.ring;
+      slot_q[alloc] <= fetch_jt_desc.code_slot;
+    end
+  end
+
+  // Slot use counts, released when the terminal status is set
+  assign slot_release_a      = result_fire;
+  assign slot_release_a_slot = slot_q[result_job];
+  assign slot_release_b      = abort_hit_queued;
+  assign slot_release_b_slot = slot_q[abort_pick];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_count_q <= '0;
+    end else begin
+      for (int s = 0; s < CODE_SLOTS; s++) begin
+        slot_count_q[s] <= slot_count_q[s]
+                         + SLOT_COUNT_BITS'(accept_fire && fetch_jt_desc.code_slot == CODE_SLOT_BITS'(s))
+                         - SLOT_COUNT_BITS'(slot_release_a && slot_release_a_slot == CODE_SLOT_BITS'(s))
+                         - SLOT_COUNT_BITS'(slot_release_b && slot_release_b_slot == CODE_SLOT_BITS'(s));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < CODE_SLOTS; s++) jt_slot_busy[s] = (slot_count_q[s] != '0);
+  end
+
+  assign jt_regs_jobs  = jobs_q;
+  assign jt_fetch_free = JOB_COUNT_BITS'(JOBS) - jobs_q;
+
+endmodule

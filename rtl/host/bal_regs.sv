@@ -1,0 +1,707 @@
+// Register block
+
+module bal_regs
+  import bal_pkg::*;
+  import bal_host_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE,
+    localparam int unsigned CORES = build_cores(BUILD)
+) (
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   s_axil_awvalid,
+    output logic                                                   s_axil_awready,
+    input  logic       [ AXIL_ADDR_BITS-1:0]                       s_axil_awaddr,
+    // verilator lint_off UNUSEDSIGNAL
+    // Protection attributes carry no meaning for this block
+    input  logic       [                2:0]                       s_axil_awprot,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                                   s_axil_wvalid,
+    output logic                                                   s_axil_wready,
+    input  logic       [ AXIL_DATA_BITS-1:0]                       s_axil_wdata,
+    input  logic       [                3:0]                       s_axil_wstrb,
+    output logic                                                   s_axil_bvalid,
+    input  logic                                                   s_axil_bready,
+    output logic       [                1:0]                       s_axil_bresp,
+    input  logic                                                   s_axil_arvalid,
+    output logic                                                   s_axil_arready,
+    input  logic       [ AXIL_ADDR_BITS-1:0]                       s_axil_araddr,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic       [                2:0]                       s_axil_arprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                                   s_axil_rvalid,
+    input  logic                                                   s_axil_rready,
+    output logic       [ AXIL_DATA_BITS-1:0]                       s_axil_rdata,
+    output logic       [                1:0]                       s_axil_rresp,
+    output logic                                                   irq,
+    output logic                                                   regs_ctrl_enable,
+    output logic                                                   regs_ctrl_halt,
+    input  logic                                                   dma_regs_idle,
+    output logic       [          RINGS-1:0][   AXI_ADDR_BITS-1:0] regs_fetch_sq_base,
+    output logic       [          RINGS-1:0][  RING_SIZE_BITS-1:0] regs_fetch_sq_size,
+    output logic       [          RINGS-1:0][ RING_INDEX_BITS-1:0] regs_fetch_sq_tail,
+    output logic       [          RINGS-1:0][RING_WEIGHT_BITS-1:0] regs_fetch_sq_weight,
+    output logic       [          RINGS-1:0]                       regs_fetch_sq_reset,
+    output logic       [          RINGS-1:0]                       regs_fetch_sq_restart,
+    input  logic       [          RINGS-1:0][ RING_INDEX_BITS-1:0] fetch_regs_sq_head,
+    input  logic       [          RINGS-1:0]                       fetch_regs_sq_stopped,
+    input  logic       [          RINGS-1:0]                       fetch_regs_sq_busy,
+    input  logic                                                   fetch_regs_error,
+    output logic       [  AXI_ADDR_BITS-1:0]                       regs_cpl_base,
+    output logic       [ RING_SIZE_BITS-1:0]                       regs_cpl_size,
+    output logic       [RING_INDEX_BITS-1:0]                       regs_cpl_head,
+    output logic                                                   regs_cpl_reset,
+    output logic                                                   regs_cpl_retry,
+    input  logic       [RING_INDEX_BITS-1:0]                       cpl_regs_tail,
+    input  logic                                                   cpl_regs_stalled,
+    input  logic                                                   cpl_regs_holding,
+    input  logic                                                   cpl_regs_error,
+    input  logic                                                   cpl_regs_commit_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the status and correction counts feed the statistics
+    input  cpl_rec_t                                               cpl_regs_commit_rec,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                                   regs_jt_abort_valid,
+    input  logic                                                   jt_regs_abort_ready,
+    output logic       [       TAG_BITS-1:0]                       regs_jt_abort_tag,
+    output logic                                                   regs_jt_hold,
+    input  logic       [ JOB_COUNT_BITS-1:0]                       jt_regs_jobs,
+    output logic                                                   regs_code_wr_valid,
+    output logic       [ CODE_SLOT_BITS-1:0]                       regs_code_wr_slot,
+    output code_slot_t                                             regs_code_wr_data,
+    input  logic                                                   code_regs_wr_refused,
+    input  logic       [     CODE_SLOTS-1:0]                       code_regs_slot_valid,
+    input  logic       [     CODE_SLOTS-1:0]                       jt_regs_slot_busy,
+    input  logic       [          CORES-1:0][  LLR_TABLE_BITS-1:0] core_regs_table_sel,
+    output llr_table_t [          CORES-1:0]                       regs_core_table,
+    input  logic       [          CORES-1:0]                       core_stats_busy
+);
+
+  localparam logic [31:0] ID_VALUE = 32'hBA1D_0100;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int unsigned STAT_BITS = 32;
+  localparam int unsigned STAT_CORES = 2;
+  localparam int unsigned SHIFT_WORDS = 6;
+  localparam int unsigned SQ_SIZE_FIELD = 5;
+
+  typedef enum logic [5:0] {
+    REG_NONE,
+    REG_ID,
+    REG_BUILD,
+    REG_CTRL,
+    REG_STATUS,
+    REG_ERR_STATUS,
+    REG_IRQ_ENABLE,
+    REG_IRQ_STATUS,
+    REG_COAL_COUNT,
+    REG_COAL_TIME,
+    REG_ABORT,
+    REG_RR_EPOCH,
+    REG_RR_TIMEOUT,
+    REG_SQ_BASE_LO,
+    REG_SQ_BASE_HI,
+    REG_SQ_SIZE,
+    REG_SQ_HEAD,
+    REG_SQ_TAIL,
+    REG_SQ_WEIGHT,
+    REG_SQ_ERROR,
+    REG_CQ_BASE_LO,
+    REG_CQ_BASE_HI,
+    REG_CQ_SIZE,
+    REG_CQ_HEAD,
+    REG_CQ_TAIL,
+    REG_CQ_ERROR,
+    REG_STAT_STATUS,
+    REG_STAT_ZERO_TO_ONE,
+    REG_STAT_ONE_TO_ZERO,
+    REG_STAT_CORE_BUSY,
+    REG_STAT_CLEAR,
+    REG_STG_GEOMETRY,
+    REG_STG_DECODE,
+    REG_STG_SHIFT,
+    REG_STG_COEF,
+    REG_SLOT_COMMIT,
+    REG_SLOT_VALID,
+    REG_SLOT_BUSY,
+    REG_LLR_TABLE
+  } reg_e;
+
+  typedef struct packed {
+    reg_e       id;
+    logic [4:0] index;
+    logic       row;
+    logic [2:0] word;
+  } reg_sel_t;
+
+  typedef enum logic [1:0] {
+    WR_IDLE,
+    WR_EXEC,
+    WR_RESP
+  } wr_state_e;
+
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_DATA,
+    RD_RESP
+  } rd_state_e;
+
+  // Map an address to a register
+  function automatic reg_sel_t decode(logic [AXIL_ADDR_BITS-1:0] addr);
+    reg_sel_t sel;
+    sel = '{id: REG_NONE, index: '0, row: 1'b0, word: '0};
+    if (addr[1:0] == 2'b00) begin
+      if (addr[15:6] == 10'h000) begin
+        unique case (addr[5:2])
+          4'h0: sel.id = REG_ID;
+          4'h1: sel.id = REG_BUILD;
+          4'h2: sel.id = REG_CTRL;
+          4'h3: sel.id = REG_STATUS;
+          4'h4: sel.id = REG_ERR_STATUS;
+          4'h5: sel.id = REG_IRQ_ENABLE;
+          4'h6: sel.id = REG_IRQ_STATUS;
+          4'h7: sel.id = REG_COAL_COUNT;
+          4'h8: sel.id = REG_COAL_TIME;
+          4'h9: sel.id = REG_ABORT;
+          4'hA: sel.id = REG_RR_EPOCH;
+          4'hB: sel.id = REG_RR_TIMEOUT;
+          default: sel.id = REG_NONE;
+        endcase
+      end else if (addr[15:7] == 9'h002) begin
+        sel.index = {3'b000, addr[6:5]};
+        unique case (addr[4:2])
+          3'h0: sel.id = REG_SQ_BASE_LO;
+          3'h1: sel.id = REG_SQ_BASE_HI;
+          3'h2: sel.id = REG_SQ_SIZE;
+          3'h3: sel.id = REG_SQ_HEAD;
+          3'h4: sel.id = REG_SQ_TAIL;
+          3'h5: sel.id = REG_SQ_WEIGHT;
+          3'h6: sel.id = REG_SQ_ERROR;
+          default: sel.id = REG_NONE;
+        endcase
+      end else if (addr[15:5] == 11'h010) begin
+        unique case (addr[4:2])
+          3'h0: sel.id = REG_CQ_BASE_LO;
+          3'h1: sel.id = REG_CQ_BASE_HI;
+          3'h2: sel.id = REG_CQ_SIZE;
+          3'h3: sel.id = REG_CQ_HEAD;
+          3'h4: sel.id = REG_CQ_TAIL;
+          3'h5: sel.id = REG_CQ_ERROR;
+          default: sel.id = REG_NONE;
+        endcase
+      end else if (addr[15:6] == 10'h00C) begin
+        unique case (addr[5:2])
+          4'h0, 4'h1, 4'h2, 4'h3: begin
+            sel.id = REG_STAT_STATUS;
+            sel.index = {3'b000, addr[3:2]};
+          end
+          4'h4: sel.id = REG_STAT_ZERO_TO_ONE;
+          4'h5: sel.id = REG_STAT_ONE_TO_ZERO;
+          4'h6, 4'h7: begin
+            sel.id = REG_STAT_CORE_BUSY;
+            sel.index = {4'b0000, addr[2]};
+          end
+          4'h8: sel.id = REG_STAT_CLEAR;
+          default: sel.id = REG_NONE;
+        endcase
+      end else if (addr[15:6] == 10'h040) begin
+        unique case (addr[5:2])
+          4'h0: sel.id = REG_STG_GEOMETRY;
+          4'h1: sel.id = REG_STG_DECODE;
+          default: sel.id = REG_NONE;
+        endcase
+      end else if (addr[15:6] == 10'h041 || addr[15:6] == 10'h042) begin
+        sel.row  = addr[5];
+        sel.word = addr[4:2];
+        if (addr[4:2] < 3'(SHIFT_WORDS)) begin
+          sel.id = addr[7] ? REG_STG_COEF : REG_STG_SHIFT;
+        end
+      end else if (addr[15:4] == 12'h110) begin
+        unique case (addr[3:2])
+          2'h0: sel.id = REG_SLOT_COMMIT;
+          2'h1: sel.id = REG_SLOT_VALID;
+          2'h2: sel.id = REG_SLOT_BUSY;
+          default: sel.id = REG_NONE;
+        endcase
+      end else if (addr[15:8] == 8'h20) begin
+        sel.id    = REG_LLR_TABLE;
+        sel.index = addr[7:3];
+        sel.word  = {2'b00, addr[2]};
+      end
+    end
+    return sel;
+  endfunction
+
+  logic                                                                       live_q;
+
+  wr_state_e                                                                  wr_state_q;
+  logic         [ AXIL_ADDR_BITS-1:0]                                         wr_addr_q;
+  logic         [ AXIL_DATA_BITS-1:0]                                         wr_data_q;
+  logic         [                3:0]                                         wr_strb_q;
+  logic         [                1:0]                                         wr_resp_q;
+  reg_sel_t                                                                   wr_sel;
+  logic                                                                       wr_accept;
+  logic                                                                       wr_exec;
+  logic                                                                       wr_done;
+  logic                                                                       wr_refused;
+  logic                                                                       wr_apply;
+
+  rd_state_e                                                                  rd_state_q;
+  logic         [ AXIL_ADDR_BITS-1:0]                                         rd_addr_q;
+  logic         [ AXIL_DATA_BITS-1:0]                                         rd_data_q;
+  logic         [                1:0]                                         rd_resp_q;
+  reg_sel_t                                                                   rd_sel;
+  logic         [ AXIL_DATA_BITS-1:0]                                         rd_value;
+  logic                                                                       rd_mapped;
+
+  logic                                                                       ctrl_enable_q;
+  logic                                                                       ctrl_halt_q;
+  logic         [                1:0]                                         err_status_q;
+  logic         [                1:0]                                         irq_enable_q;
+  logic         [               15:0]                                         coal_count_q;
+  logic         [               31:0]                                         coal_time_q;
+  logic         [                3:0]                                         rr_epoch_q;
+  logic         [               31:0]                                         rr_timeout_q;
+  logic                                                                       idle_q;
+
+  logic         [          RINGS-1:0][   AXI_ADDR_BITS-1:0]                   sq_base_q;
+  logic         [          RINGS-1:0][  RING_SIZE_BITS-1:0]                   sq_size_q;
+  logic         [          RINGS-1:0][ RING_INDEX_BITS-1:0]                   sq_tail_q;
+  logic         [          RINGS-1:0][RING_WEIGHT_BITS-1:0]                   sq_weight_q;
+  logic         [          RINGS-1:0]                                         sq_restart_q;
+  logic         [          RINGS-1:0]                                         sq_reset;
+
+  logic         [  AXI_ADDR_BITS-1:0]                                         cq_base_q;
+  logic         [ RING_SIZE_BITS-1:0]                                         cq_size_q;
+  logic         [RING_INDEX_BITS-1:0]                                         cq_head_q;
+  logic                                                                       cq_reset_q;
+  logic                                                                       cq_retry_q;
+
+  logic         [RING_INDEX_BITS-1:0]                                         cq_pending_q;
+  logic         [               31:0]                                         coal_timer_q;
+  logic                                                                       coal_time_hit_q;
+  logic                                                                       cpl_cond_q;
+  logic                                                                       irq_q;
+  logic         [               15:0]                                         coal_count_eff;
+
+  logic                                                                       stage_wr_valid;
+  stage_field_e                                                               stage_wr_field;
+  code_slot_t                                                                 stage_code;
+  logic                                                                       stg_ok;
+
+  logic         [     LLR_TABLES-1:0][         REGIONS-1:0][BIT_LLR_BITS-1:0] llr_table_q;
+
+  logic         [                3:0][       STAT_BITS-1:0]                   stat_status_q;
+  logic         [      STAT_BITS-1:0]                                         stat_zero_to_one_q;
+  logic         [      STAT_BITS-1:0]                                         stat_one_to_zero_q;
+  logic         [     STAT_CORES-1:0][       STAT_BITS-1:0]                   stat_core_busy_q;
+  logic         [     STAT_CORES-1:0]                                         core_busy;
+  logic                                                                       stat_clear;
+
+  // Hold every port closed in reset and the cycle after
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  // Write channel, address and data taken together
+  assign s_axil_awready = live_q && (wr_state_q == WR_IDLE) && s_axil_wvalid;
+  assign s_axil_wready  = live_q && (wr_state_q == WR_IDLE) && s_axil_awvalid;
+  assign wr_accept      = live_q && (wr_state_q == WR_IDLE) && s_axil_awvalid && s_axil_wvalid;
+  assign s_axil_bvalid  = (wr_state_q == WR_RESP);
+  assign s_axil_bresp   = wr_resp_q;
+  assign wr_exec        = (wr_state_q == WR_EXEC);
+  assign wr_sel         = decode(wr_addr_q);
+
+  always_ff @(posedge clk) begin
+    if (wr_accept) begin
+      wr_addr_q <= s_axil_awaddr;
+      wr_data_q <= s_axil_wdata;
+      wr_strb_q <= s_axil_wstrb;
+    end
+  end
+
+  // Decide refusal of the write in execution
+  always_comb begin
+    wr_refused = 1'b0;
+    unique case (wr_sel.id)
+      REG_NONE: wr_refused = 1'b1;
+      REG_SQ_BASE_LO, REG_SQ_BASE_HI: begin
+        wr_refused = (fetch_regs_sq_head[wr_sel.index[1:0]] != sq_tail_q[wr_sel.index[1:0]]) ||
+                     fetch_regs_sq_busy[wr_sel.index[1:0]];
+      end
+      REG_SQ_SIZE: begin
+        wr_refused = (fetch_regs_sq_head[wr_sel.index[1:0]] != sq_tail_q[wr_sel.index[1:0]]) ||
+                     fetch_regs_sq_busy[wr_sel.index[1:0]] ||
+                     (wr_data_q[SQ_SIZE_FIELD-1:0] > SQ_SIZE_FIELD'(RING_SIZE_MAX));
+      end
+      REG_SQ_TAIL: begin
+        wr_refused = (sq_size_q[wr_sel.index[1:0]] == '0) ||
+            ((wr_data_q & ~{16'h0000, ring_mask(sq_size_q[wr_sel.index[1:0]])}) != '0);
+      end
+      REG_CQ_BASE_LO, REG_CQ_BASE_HI: begin
+        wr_refused = (cq_head_q != cpl_regs_tail) || cpl_regs_holding;
+      end
+      REG_CQ_SIZE: begin
+        wr_refused = (cq_head_q != cpl_regs_tail) || cpl_regs_holding ||
+                     (wr_data_q[SQ_SIZE_FIELD-1:0] > SQ_SIZE_FIELD'(RING_SIZE_MAX));
+      end
+      REG_CQ_HEAD: begin
+        wr_refused = (wr_data_q & ~{16'h0000, ring_mask(cq_size_q)}) != '0;
+      end
+      REG_SLOT_COMMIT: begin
+        wr_refused = code_regs_wr_refused || (!wr_data_q[8] && !stg_ok);
+      end
+      default:  wr_refused = 1'b0;
+    endcase
+    if (wr_strb_q != 4'hF) wr_refused = 1'b1;
+  end
+
+  // An abort holds the write until the job table takes it
+  assign regs_jt_abort_valid = wr_exec && (wr_sel.id == REG_ABORT) && (wr_strb_q == 4'hF);
+  assign regs_jt_abort_tag   = wr_data_q[TAG_BITS-1:0];
+  assign wr_done             = wr_exec && (!regs_jt_abort_valid || jt_regs_abort_ready);
+  assign wr_apply            = wr_exec && !wr_refused;
+
+  // Sequence the write channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_state_q <= WR_IDLE;
+      wr_resp_q  <= RESP_OKAY;
+    end else begin
+      unique case (wr_state_q)
+        WR_IDLE: if (wr_accept) wr_state_q <= WR_EXEC;
+        WR_EXEC: begin
+          if (wr_done) begin
+            wr_state_q <= WR_RESP;
+            wr_resp_q  <= wr_refused ? RESP_SLVERR : RESP_OKAY;
+          end
+        end
+        WR_RESP: if (s_axil_bready) wr_state_q <= WR_IDLE;
+        default: wr_state_q <= WR_IDLE;
+      endcase
+    end
+  end
+
+  // Code slot writes, with job acceptance held off for the cycle
+  assign regs_jt_hold       = wr_exec && (wr_sel.id == REG_SLOT_COMMIT);
+  assign regs_code_wr_valid = wr_apply && (wr_sel.id == REG_SLOT_COMMIT);
+  assign regs_code_wr_slot  = wr_data_q[CODE_SLOT_BITS-1:0];
+
+  always_comb begin
+    regs_code_wr_data       = stage_code;
+    regs_code_wr_data.valid = !wr_data_q[8];
+  end
+
+  // Control, interrupt and re-read registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_enable_q <= 1'b0;
+      ctrl_halt_q   <= 1'b0;
+      irq_enable_q  <= '0;
+      coal_count_q  <= 16'd1;
+      coal_time_q   <= '0;
+      rr_epoch_q    <= '0;
+      rr_timeout_q  <= '0;
+    end else if (wr_apply) begin
+      unique case (wr_sel.id)
+        REG_CTRL: begin
+          ctrl_enable_q <= wr_data_q[0];
+          ctrl_halt_q   <= wr_data_q[1];
+        end
+        REG_IRQ_ENABLE: irq_enable_q <= wr_data_q[1:0];
+        REG_COAL_COUNT: coal_count_q <= wr_data_q[15:0];
+        REG_COAL_TIME:  coal_time_q <= wr_data_q;
+        REG_RR_EPOCH:   rr_epoch_q <= wr_data_q[3:0];
+        REG_RR_TIMEOUT: rr_timeout_q <= wr_data_q;
+        default:        ;
+      endcase
+    end
+  end
+
+  // Error causes, a new cause wins over a clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_status_q <= '0;
+    end else begin
+      err_status_q <= (err_status_q & ~((wr_apply && wr_sel.id == REG_ERR_STATUS) ? wr_data_q[1:0] : 2'b00))
+                    | {cpl_regs_error, fetch_regs_error};
+    end
+  end
+
+  // The head is cleared in the same cycle as the tail so no stale count is seen
+  always_comb begin
+    sq_reset = '0;
+    if (wr_apply && wr_sel.id == REG_SQ_SIZE) sq_reset[wr_sel.index[1:0]] = 1'b1;
+  end
+
+  // Submission ring registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_base_q    <= '0;
+      sq_size_q    <= '0;
+      sq_tail_q    <= '0;
+      sq_weight_q  <= {RINGS{RING_WEIGHT_BITS'(1)}};
+      sq_restart_q <= '0;
+    end else begin
+      sq_restart_q <= '0;
+      if (wr_apply) begin
+        unique case (wr_sel.id)
+          REG_SQ_BASE_LO:
+          sq_base_q[wr_sel.index[1:0]][31:0] <= {wr_data_q[31:DESC_BYTE_BITS], DESC_BYTE_BITS'(0)};
+          REG_SQ_BASE_HI: sq_base_q[wr_sel.index[1:0]][63:32] <= wr_data_q;
+          REG_SQ_SIZE: begin
+            sq_size_q[wr_sel.index[1:0]] <= wr_data_q[RING_SIZE_BITS-1:0];
+            sq_tail_q[wr_sel.index[1:0]] <= '0;
+          end
+          REG_SQ_TAIL: sq_tail_q[wr_sel.index[1:0]] <= wr_data_q[RING_INDEX_BITS-1:0];
+          REG_SQ_WEIGHT: sq_weight_q[wr_sel.index[1:0]] <= wr_data_q[RING_WEIGHT_BITS-1:0];
+          REG_SQ_ERROR: sq_restart_q[wr_sel.index[1:0]] <= wr_data_q[0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Completion ring registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_base_q  <= '0;
+      cq_size_q  <= '0;
+      cq_head_q  <= '0;
+      cq_reset_q <= 1'b0;
+      cq_retry_q <= 1'b0;
+    end else begin
+      cq_reset_q <= 1'b0;
+      cq_retry_q <= 1'b0;
+      if (wr_apply) begin
+        unique case (wr_sel.id)
+          REG_CQ_BASE_LO: cq_base_q[31:0] <= {wr_data_q[31:CPL_BYTE_BITS], CPL_BYTE_BITS'(0)};
+          REG_CQ_BASE_HI: cq_base_q[63:32] <= wr_data_q;
+          REG_CQ_SIZE: begin
+            cq_size_q  <= wr_data_q[RING_SIZE_BITS-1:0];
+            cq_head_q  <= '0;
+            cq_reset_q <= 1'b1;
+          end
+          REG_CQ_HEAD:    cq_head_q <= wr_data_q[RING_INDEX_BITS-1:0];
+          REG_CQ_ERROR:   cq_retry_q <= wr_data_q[0];
+          default:        ;
+        endcase
+      end
+    end
+  end
+
+  // Staging registers for code slots
+  assign stage_wr_valid = wr_apply &&
+      (wr_sel.id inside {REG_STG_GEOMETRY, REG_STG_DECODE, REG_STG_SHIFT, REG_STG_COEF});
+
+  always_comb begin
+    unique case (wr_sel.id)
+      REG_STG_GEOMETRY: stage_wr_field = STAGE_GEOMETRY;
+      REG_STG_DECODE:   stage_wr_field = STAGE_DECODE;
+      REG_STG_SHIFT:    stage_wr_field = STAGE_SHIFT;
+      default:          stage_wr_field = STAGE_COEF;
+    endcase
+  end
+
+  bal_code_stage u_code_stage (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_stage_wr_valid(stage_wr_valid),
+      .regs_stage_wr_field(stage_wr_field),
+      .regs_stage_wr_row  (wr_sel.row),
+      .regs_stage_wr_word (wr_sel.word),
+      .regs_stage_wr_data (wr_data_q),
+      .stage_regs_code    (stage_code),
+      .stage_regs_ok      (stg_ok)
+  );
+
+  // LLR tables
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_table_q <= '0;
+    end else if (wr_apply && wr_sel.id == REG_LLR_TABLE) begin
+      for (int i = 0; i < 4; i++) begin
+        llr_table_q[wr_sel.index][4*wr_sel.word[0]+i] <= wr_data_q[8*i+:BIT_LLR_BITS];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CORES; c++) begin : g_table_port
+    assign regs_core_table[c] = llr_table_q[core_regs_table_sel[c]];
+  end
+
+  // Coalesce completions by count and by time
+  assign coal_count_eff = (coal_count_q == '0) ? 16'd1 : coal_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_pending_q    <= '0;
+      coal_timer_q    <= '0;
+      coal_time_hit_q <= 1'b0;
+      cpl_cond_q      <= 1'b0;
+      irq_q           <= 1'b0;
+      idle_q          <= 1'b0;
+    end else begin
+      cq_pending_q <= (cpl_regs_tail - cq_head_q) & ring_mask(cq_size_q);
+      if ((wr_apply && wr_sel.id == REG_CQ_HEAD) || (cq_pending_q == '0)) coal_timer_q <= '0;
+      else if (coal_timer_q != '1) coal_timer_q <= coal_timer_q + 32'd1;
+      coal_time_hit_q <= (coal_time_q != '0) && (coal_timer_q >= coal_time_q);
+      cpl_cond_q <= (cq_pending_q >= coal_count_eff) || ((cq_pending_q != '0) && coal_time_hit_q);
+      irq_q <= |({(err_status_q != '0), cpl_cond_q} & irq_enable_q);
+      idle_q <= ctrl_halt_q && dma_regs_idle;
+    end
+  end
+
+  assign irq = irq_q;
+
+  // Statistics
+  assign stat_clear = wr_apply && (wr_sel.id == REG_STAT_CLEAR) && wr_data_q[0];
+  assign core_busy = STAT_CORES'(core_stats_busy);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_status_q      <= '0;
+      stat_zero_to_one_q <= '0;
+      stat_one_to_zero_q <= '0;
+      stat_core_busy_q   <= '0;
+    end else if (stat_clear) begin
+      stat_status_q      <= '0;
+      stat_zero_to_one_q <= '0;
+      stat_one_to_zero_q <= '0;
+      stat_core_busy_q   <= '0;
+    end else begin
+      if (cpl_regs_commit_valid) begin
+        stat_status_q[cpl_regs_commit_rec.status] <= stat_status_q[cpl_regs_commit_rec.status] + 1'b1;
+        stat_zero_to_one_q <= stat_zero_to_one_q + STAT_BITS'(cpl_regs_commit_rec.zero_to_one);
+        stat_one_to_zero_q <= stat_one_to_zero_q + STAT_BITS'(cpl_regs_commit_rec.one_to_zero);
+      end
+      for (int c = 0; c < STAT_CORES; c++) begin
+        if (core_busy[c]) stat_core_busy_q[c] <= stat_core_busy_q[c] + 1'b1;
+      end
+    end
+  end
+
+  // Read channel
+  assign s_axil_arready = live_q && (rd_state_q == RD_IDLE);
+  assign s_axil_rvalid  = (rd_state_q == RD_RESP);
+  assign s_axil_rdata   = rd_data_q;
+  assign s_axil_rresp   = rd_resp_q;
+  assign rd_sel         = decode(rd_addr_q);
+
+  // Select read data
+  always_comb begin
+    rd_value  = '0;
+    rd_mapped = 1'b1;
+    unique case (rd_sel.id)
+      REG_NONE:             rd_mapped = 1'b0;
+      REG_ID:               rd_value = ID_VALUE;
+      REG_BUILD: begin
+        rd_value[3:0]   = 4'(build_cores(BUILD));
+        rd_value[12:8]  = 5'(build_cnps(BUILD));
+        rd_value[20:16] = 5'(build_nm(BUILD));
+        rd_value[24]    = (BUILD == BUILD_LARGE);
+      end
+      REG_CTRL:             rd_value[1:0] = {ctrl_halt_q, ctrl_enable_q};
+      REG_STATUS: begin
+        rd_value[0]     = idle_q;
+        rd_value[1]     = (jt_regs_jobs != '0);
+        rd_value[2]     = cpl_regs_stalled;
+        rd_value[7:4]   = fetch_regs_sq_stopped;
+        rd_value[22:16] = jt_regs_jobs;
+      end
+      REG_ERR_STATUS:       rd_value[1:0] = err_status_q;
+      REG_IRQ_ENABLE:       rd_value[1:0] = irq_enable_q;
+      REG_IRQ_STATUS:       rd_value[1:0] = {(err_status_q != '0), cpl_cond_q};
+      REG_COAL_COUNT:       rd_value[15:0] = coal_count_q;
+      REG_COAL_TIME:        rd_value = coal_time_q;
+      REG_RR_EPOCH:         rd_value[3:0] = rr_epoch_q;
+      REG_RR_TIMEOUT:       rd_value = rr_timeout_q;
+      REG_SQ_BASE_LO:       rd_value = sq_base_q[rd_sel.index[1:0]][31:0];
+      REG_SQ_BASE_HI:       rd_value = sq_base_q[rd_sel.index[1:0]][63:32];
+      REG_SQ_SIZE:          rd_value[RING_SIZE_BITS-1:0] = sq_size_q[rd_sel.index[1:0]];
+      REG_SQ_HEAD:          rd_value[RING_INDEX_BITS-1:0] = fetch_regs_sq_head[rd_sel.index[1:0]];
+      REG_SQ_TAIL:          rd_value[RING_INDEX_BITS-1:0] = sq_tail_q[rd_sel.index[1:0]];
+      REG_SQ_WEIGHT:        rd_value[RING_WEIGHT_BITS-1:0] = sq_weight_q[rd_sel.index[1:0]];
+      REG_SQ_ERROR:         rd_value[0] = fetch_regs_sq_stopped[rd_sel.index[1:0]];
+      REG_CQ_BASE_LO:       rd_value = cq_base_q[31:0];
+      REG_CQ_BASE_HI:       rd_value = cq_base_q[63:32];
+      REG_CQ_SIZE:          rd_value[RING_SIZE_BITS-1:0] = cq_size_q;
+      REG_CQ_HEAD:          rd_value[RING_INDEX_BITS-1:0] = cq_head_q;
+      REG_CQ_TAIL:          rd_value[RING_INDEX_BITS-1:0] = cpl_regs_tail;
+      REG_CQ_ERROR:         rd_value[0] = cpl_regs_stalled;
+      REG_STAT_STATUS:      rd_value = stat_status_q[rd_sel.index[1:0]];
+      REG_STAT_ZERO_TO_ONE: rd_value = stat_zero_to_one_q;
+      REG_STAT_ONE_TO_ZERO: rd_value = stat_one_to_zero_q;
+      REG_STAT_CORE_BUSY:   rd_value = stat_core_busy_q[rd_sel.index[0]];
+      REG_STG_GEOMETRY: begin
+        rd_value[7:0]   = stage_code.z;
+        rd_value[12:8]  = stage_code.dc;
+        rd_value[26:16] = stage_code.shortening;
+      end
+      REG_STG_DECODE: begin
+        rd_value[5:0]   = stage_code.iter_limit;
+        rd_value[13:8]  = stage_code.vnp_offset;
+        rd_value[20:16] = stage_code.hard_table;
+      end
+      REG_STG_SHIFT: begin
+        for (int i = 0; i < 4; i++) begin
+          if (4 * int'(rd_sel.word) + i < INFO_COLS_MAX) begin
+            rd_value[8*i+:SHIFT_BITS] = stage_code.shift[rd_sel.row][4*rd_sel.word+i];
+          end
+        end
+      end
+      REG_STG_COEF: begin
+        for (int i = 0; i < 4; i++) begin
+          rd_value[8*i+:GF_BITS] = stage_code.coef[rd_sel.row][4*rd_sel.word+i];
+        end
+      end
+      REG_SLOT_VALID:       rd_value[CODE_SLOTS-1:0] = code_regs_slot_valid;
+      REG_SLOT_BUSY:        rd_value[CODE_SLOTS-1:0] = jt_regs_slot_busy;
+      REG_LLR_TABLE: begin
+        for (int i = 0; i < 4; i++) begin
+          rd_value[8*i+:8] = 8'($signed(llr_table_q[rd_sel.index][4*rd_sel.word[0]+i]));
+        end
+      end
+      default:              rd_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) rd_addr_q <= s_axil_araddr;
+    if (rd_state_q == RD_DATA) begin
+      rd_data_q <= rd_value;
+      rd_resp_q <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
+    end
+  end
+
+  // Sequence the read channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_state_q <= RD_IDLE;
+    end else begin
+      unique case (rd_state_q)
+        RD_IDLE: if (s_axil_arvalid && s_axil_arready) rd_state_q <= RD_DATA;
+        RD_DATA: rd_state_q <= RD_RESP;
+        RD_RESP: if (s_axil_rready) rd_state_q <= RD_IDLE;
+        default: rd_state_q <= RD_IDLE;
+      endcase
+    end
+  end
+
+  // Outputs to the ring units
+  assign regs_ctrl_enable      = ctrl_enable_q;
+  assign regs_ctrl_halt        = ctrl_halt_q;
+  assign regs_fetch_sq_base    = sq_base_q;
+  assign regs_fetch_sq_size    = sq_size_q;
+  assign regs_fetch_sq_tail    = sq_tail_q;
+  assign regs_fetch_sq_weight  = sq_weight_q;
+  assign regs_fetch_sq_reset   = sq_reset;
+  assign regs_fetch_sq_restart = sq_restart_q;
+  assign regs_cpl_base         = cq_base_q;
+  assign regs_cpl_size         = cq_size_q;
+  assign regs_cpl_head         = cq_head_q;
+  assign regs_cpl_reset        = cq_reset_q;
+  assign regs_cpl_retry        = cq_retry_q;
+
+endmodule

@@ -1,0 +1,56 @@
+// Code slot table
+
+module bal_code_table
+  import bal_pkg::*;
+#(
+    parameter int unsigned READERS = 3
+) (
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                regs_code_wr_valid,
+    input  logic       [CODE_SLOT_BITS-1:0]                     regs_code_wr_slot,
+    input  code_slot_t                                          regs_code_wr_data,
+    output logic                                                code_regs_wr_refused,
+    input  logic       [    CODE_SLOTS-1:0]                     jt_code_slot_busy,
+    output logic       [    CODE_SLOTS-1:0]                     code_slot_valid,
+    output logic       [    CODE_SLOTS-1:0][LLR_TABLE_BITS-1:0] code_slot_hard_table,
+    input  logic       [       READERS-1:0]                     rd_valid,
+    input  logic       [       READERS-1:0][CODE_SLOT_BITS-1:0] rd_slot,
+    output code_slot_t [       READERS-1:0]                     rd_data
+);
+
+  code_slot_t [CODE_SLOTS-1:0] slot_q;
+  logic       [CODE_SLOTS-1:0] valid_q;
+  logic                        wr_enable;
+
+  // Refuse writes to a slot that a live job names
+  assign code_regs_wr_refused = jt_code_slot_busy[regs_code_wr_slot];
+  assign wr_enable            = regs_code_wr_valid && !code_regs_wr_refused;
+
+  // Slot contents need no reset because the valid bits gate every use
+  always_ff @(posedge clk) begin
+    if (wr_enable) slot_q[regs_code_wr_slot] <= regs_code_wr_data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_q <= '0;
+    else if (wr_enable) valid_q[regs_code_wr_slot] <= regs_code_wr_data.valid;
+  end
+
+  assign code_slot_valid = valid_q;
+
+  for (genvar s = 0; s < CODE_SLOTS; s++) begin : g_hard_table
+    assign code_slot_hard_table[s] = slot_q[s].hard_table;
+  end
+
+  // Registered read ports
+  for (genvar r = 0; r < READERS; r++) begin : g_reader
+    always_ff @(posedge clk) begin
+      if (rd_valid[r]) begin
+        rd_data[r]       <= slot_q[rd_slot[r]];
+        rd_data[r].valid <= valid_q[rd_slot[r]];
+      end
+    end
+  end
+
+endmodule
