@@ -27,7 +27,7 @@ sources=(
 
 passed=0
 failed=0
-for build_param in 1 0; do
+for build_param in ${BUILDS:-1 0}; do
   dir="$build/host_unit_b$build_param"
   echo "host: building testbench with BUILD=$build_param in $dir"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -j 4 \
