@@ -34,7 +34,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"valid|ready|state|_en\b|enable|count|start|busy|done|abort|last|full|empty|credit|pending")
-SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|logic|localparam|parameter|typedef|assert|cover|bind|\)|\(|end|begin|always|assign\s*$)")
+SKIP = re.compile(r"^\s*(//|for\b|import|module|endmodule|input|output|logic|localparam|parameter|typedef|assert|cover|bind|\)|\(|end|begin|always|assign\s*$)")
 
 
 def mutate(text):
