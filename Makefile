@@ -24,23 +24,28 @@ all: lint elab test
 help:
 	@echo "make lint | elab | test [BUILD=large|small] [TEST=name] [SEED=n] | model"
 
-# Lint every shipped build with Verilator and slang
+# Lint every shipped build with Verilator and slang. Waivers: UNUSEDPARAM
+# because bal_pkg constants are shared by all units, SYNCASYNCNET because the
+# bound checkers sample rst_n in disable iff while the flops use it as an
+# asynchronous reset.
+LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
+
 lint:
-	@for build in 1 0; do \
-	  echo "lint: verilator BUILD=$$build"; \
-	  verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module bal_top -GBUILD=$$build \
+	@for build in LARGE SMALL; do \
+	  echo "lint: verilator BUILD_$$build"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module bal_top -GBUILD=bal_pkg::BUILD_$$build \
 	    $(RTL_FILES) $(CHECK_FILES) || exit 1; \
-	  echo "lint: slang BUILD=$$build"; \
-	  slang --quiet --top bal_top -G BUILD=$$build $(RTL_FILES) $(CHECK_FILES) || exit 1; \
+	  echo "lint: slang BUILD_$$build"; \
+	  slang --quiet --top bal_top -G BUILD=bal_pkg::BUILD_$$build $(RTL_FILES) $(CHECK_FILES) || exit 1; \
 	done
 	@echo "lint: clean"
 
 # Elaborate in Yosys and look for latches, loops and bad drivers
 elab:
 	@mkdir -p $(OUT)/elab
-	@for build in 1 0; do \
-	  echo "elab: yosys BUILD=$$build"; \
-	  yosys -q -l $(OUT)/elab/yosys_$$build.log -p "read_slang --top bal_top -G BUILD=$$build $(RTL_FILES); \
+	@for build in LARGE SMALL; do \
+	  echo "elab: yosys BUILD_$$build"; \
+	  yosys -q -l $(OUT)/elab/yosys_$$build.log -p "read_slang --top bal_top -G BUILD=bal_pkg::BUILD_$$build $(RTL_FILES); \
 	    hierarchy -top bal_top; proc; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" \
 	    || exit 1; \
 	done
