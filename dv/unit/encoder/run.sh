@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# Build and run the encoder unit testbench
+set -u
+
+build_name=${1:-large}
+seed=${2:-1}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${3:-$root/build/enc_unit}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+case "$build_name" in
+  large) build_param=1 ;;
+  small) build_param=0 ;;
+  *) echo "encoder: unknown build $build_name"; exit 2 ;;
+esac
+
+sources=(
+  "$root/rtl/pkg/bal_pkg.sv"
+  "$root/rtl/enc/bal_encoder_pkg.sv"
+  "$root/rtl/common/bal_fifo.sv"
+  "$root/rtl/common/bal_ram_1r1w.sv"
+  "$root/rtl/enc/bal_encoder_setup.sv"
+  "$root/rtl/enc/bal_encoder_unpack.sv"
+  "$root/rtl/enc/bal_encoder_accum.sv"
+  "$root/rtl/enc/bal_encoder_chain.sv"
+  "$root/rtl/enc/bal_encoder_output.sv"
+  "$root/rtl/enc/bal_encoder.sv"
+  "$root/rtl/check/bal_fifo_chk.sv"
+  "$root/rtl/check/bal_encoder_chk.sv"
+  "$root/dv/unit/encoder/bal_encoder_tb.sv"
+)
+
+models=()
+for file in "$root"/dv/model/bal_model_*.c; do
+  case "$file" in
+    *_test.c) ;;
+    *) models+=("$file") ;;
+  esac
+done
+
+dir="$build/encoder_$build_name"
+mkdir -p "$dir"
+echo "encoder: compiling the reference model"
+vltstd="$(verilator --getenv VERILATOR_ROOT)/include/vltstd"
+objects=()
+for file in "${models[@]}" "$root/dv/unit/encoder/bal_encoder_dpi.c"; do
+  object="$dir/$(basename "${file%.c}").o"
+  if ! gcc -O2 -std=gnu11 -I"$root/dv/model" -I"$vltstd" -c "$file" -o "$object"; then
+    echo "encoder: model build failed"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  objects+=("$object")
+done
+
+echo "encoder: building testbench for the $build_name build in $dir"
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
+    --x-assign unique --x-initial unique \
+    --top-module bal_encoder_tb -GBUILD="$build_param" -Mdir "$dir" -o sim \
+    -CFLAGS -O2 -LDFLAGS -lm \
+    "${sources[@]}" "${objects[@]}" > "$dir.build.log" 2>&1; then
+  echo "encoder: build failed, see $dir.build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+echo "encoder: running seed $seed"
+"$dir/sim" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 | tee "$dir.log"
+status=${PIPESTATUS[0]}
+result=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$dir.log" | tail -1)
+if [ -z "$result" ]; then
+  echo "encoder: no result line (exit $status)"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+if [ "$status" -ne 0 ]; then
+  echo "encoder: simulator exit $status"
+  exit 1
+fi
+failed=$(echo "$result" | sed -E 's/.* ([0-9]+) failed/\1/')
+[ "$failed" -eq 0 ]
