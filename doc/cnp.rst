@@ -31,9 +31,10 @@ Context queue            ``bal_fifo``             ranks, inverse coefficients an
 =======================  =======================  =====================================================
 
 ``bal_cnp_network`` holds the bubble table and the constant functions that
-place every ECN in time, and checks at elaboration that the network latency
-assumed by ``bal_cnp`` (27 cycles) matches the table. ``bal_cnp_phase`` is the position counter used by each
-block, and ``bal_cnp_delay`` is a plain shift register.
+place every ECN in time. It checks at elaboration that the network latency
+assumed by ``bal_cnp`` (27 cycles) matches the table. ``bal_cnp_phase`` is the
+position counter used by each block, and ``bal_cnp_delay`` is a plain shift
+register.
 
 A certain-zero (CZ) input is replaced on entry by the certain-zero message
 itself, unweighted. Every ECN passes the other stream through unchanged when
@@ -107,8 +108,11 @@ selection, because cell (1, 0) always goes before the first cell of column 0.
 The critical path of the node is a loop of one cycle. It runs from a line
 index through the buffer read multiplexer and a 7-bit adder to the
 comparison of up to four sums, the selection multiplexer and the 64-to-1
-read of the mask. A 7-bit add, a small compare tree and two multiplexers fit
-in the 2.78 ns period, and this is the path to watch in synthesis.
+read of the mask. Mapped by Yosys and ABC to the ASAP7 RVT slow-corner cells
+without wire load, this path takes 1.77 ns in a (2, 2) node and 1.35 ns in a
+(1, 1) node, against the 2.78 ns period. It is the path to watch after
+placement. In the same flow the worst stage of the pre-sort takes 0.91 ns and
+the compaction read 0.46 ns.
 
 Network timing
 --------------
@@ -123,8 +127,8 @@ builds.
 Delay lines
 -----------
 
-Because the node buffers hold one check only, every input of a node must
-arrive within one cycle of its partner. Four kinds of delay lines align them.
+Because the node buffers hold one check only, both inputs of a node must
+arrive in the same cycle. Three kinds of delay lines align them.
 
 ==========================================  =======  ============
 Delay                                       Stages   Width (bits)
@@ -149,16 +153,19 @@ and the output register, about 600 flip-flops in the large build. The 66
 nodes take about 41,000 flip-flops per CNP, against 11,449 in delay lines,
 about 5,800 in compaction (NM couples, counts and presence masks for 24
 streams), about 2,100 at the entry and 1,080 in the context queue (four
-entries of 270 bits). The read multiplexers of the node buffers, one per line,
-are the largest block of logic.
+entries of 270 bits). The same mapping gives cell areas of 414, 454 and
+491 square micrometres for a (1, 1), (1, 2) and (2, 2) node at T = 20,
+about 29,000 square micrometres for the 66 nodes of one CNP.
 
 Reset
 -----
 
 ``rst_n`` clears every start and phase register and the context queue. A
 check that is in flight when reset is asserted is lost, and ``out_start``
-stays low until a check started after the reset has passed through. Data
-registers are not reset, because a check always overwrites what it reads.
+stays low until a check started after the reset has passed through. It is
+also forced low while ``rst_n`` is low, so it cannot pulse before a clock edge
+has cleared its register. Data registers are not reset, because a check
+always overwrites what it reads.
 
 Assertions
 ----------

@@ -309,7 +309,8 @@ module bal_cnp
     else out_start_q <= read_active && (read_index == '0);
   end
 
-  assign out_start  = out_start_q;
+  // Hold out_start low in reset even before the first clock edge clears the flop
+  assign out_start  = out_start_q && rst_n;
   assign out_couple = out_couple_q;
   assign out_parity = out_parity_q;
 

@@ -26,6 +26,7 @@ module bal_cnp_tb;
 
   class bal_cnp_check;
     int id;
+    int style;
     string name;
     int in_llr[DPI_MESSAGES];
     int in_sym[DPI_MESSAGES];
@@ -67,6 +68,7 @@ module bal_cnp_tb;
   int checks_failed;
   int errors;
   int measured_latency;
+  int padded_couples;
   bal_cnp_check expected[$];
 
   // Collection of one result
@@ -133,6 +135,7 @@ module bal_cnp_tb;
     int live_b;
 
     c = new();
+    c.style = style;
     c.name = $sformatf("style %0d dc %0d", style, dc);
     for (int k = 0; k < INPUTS; k++) begin
       c.coef[k] = $urandom_range(1, 63);
@@ -300,6 +303,9 @@ module bal_cnp_tb;
                      c.name, k, n, observed_llr[index], observed_sym[index], c.expect_llr[index],
                      c.expect_sym[index]);
         end
+        // Padding symbols are the only ones outside the multiples of 4 in this style
+        if (c.style == STYLE_PADDING && c.cz[k] == 0 && gf_mul(6'(observed_sym[index]), 6'(c.coef[k])) % 4 != 0)
+          padded_couples++;
         if (n == 0 && observed_llr[index] != 0) broken++;
         if (n > 0 && observed_llr[index] < observed_llr[index-1]) broken++;
         if (seen[observed_sym[index]]) broken++;
@@ -379,26 +385,29 @@ module bal_cnp_tb;
   endtask
 
   initial begin
-    int status;
+    int seed;
     int gap;
     int back_to_back;
     longint phase_start;
     real throughput;
 
-    status = $urandom(SEED);
+    seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
     cycle = 0;
     checks_sent = 0;
     checks_passed = 0;
     checks_failed = 0;
     errors = 0;
     measured_latency = -1;
+    padded_couples = 0;
     collecting = 1'b0;
     results_seen = 0;
     in_start = 1'b0;
     in_coef = '0;
     in_cz = '0;
     in_couple = '0;
-    $display("bal_cnp unit test: NM %0d, T %0d, seed %0d", NM, T, SEED);
+    $display("bal_cnp unit test: NM %0d, T %0d, seed %0d", NM, T, seed);
 
     // Reset from power-up; the edge at time 1 makes sure every asynchronous reset sees it
     rst_n = 1'b1;
@@ -453,6 +462,8 @@ module bal_cnp_tb;
 
     repeat (20) drive_idle();
     if (measured_latency < 0) error("latency never measured");
+    if (padded_couples == 0) error("no padded couple seen");
+    $display("padded couples seen: %0d", padded_couples);
     $display("latency %0d cycles, throughput one check per %0d cycles", measured_latency, T);
     $display("%0d passed, %0d failed", checks_passed, checks_failed + errors);
     if (errors != 0 || checks_failed != 0) begin

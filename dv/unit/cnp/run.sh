@@ -52,7 +52,7 @@ ar rcs "$out/model/libbal_model.a" "${objects[@]}"
 
 echo "== verilator, BUILD=$build NM=$nm"
 verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-  -j 2 --Mdir "$out/obj" --top-module bal_cnp_tb -GNM=$nm -GSEED=$seed \
+  -j 2 --Mdir "$out/obj" --top-module bal_cnp_tb -GNM=$nm \
   "$root/rtl/pkg/bal_pkg.sv" "$root"/rtl/common/*.sv "${cnp_files[@]}" "${checkers[@]}" \
   "$root/dv/model/bal_model_dpi_pkg.sv" "$root/dv/unit/cnp/bal_cnp_tb.sv" \
   "$out/model/libbal_model.a" -LDFLAGS -lm > "$out/verilator.log" 2>&1 || {
@@ -64,7 +64,7 @@ verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial un
 
 echo "== simulation, SEED=$seed"
 set +e
-"$out/obj/Vbal_cnp_tb" +verilator+seed+$seed +verilator+rand+reset+2 2>&1 | tee "$out/sim.log"
+"$out/obj/Vbal_cnp_tb" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 2>&1 | tee "$out/sim.log"
 status=${PIPESTATUS[0]}
 set -e
 if ! grep -q "^[0-9]* passed, [0-9]* failed" "$out/sim.log"; then
