@@ -170,18 +170,32 @@ two streams into one.
   (c < b) holds cells (i, c) for i = a to T-1. The line order is row 0 to
   row a-1, then column 0 to column b-1. Cells outside the lines are never
   examined.
-* Exactly T selections are made. Selection s takes the head cell of smallest
-  sum among the lines that still have cells. On equal sums the earlier line
-  wins. The cell leaves its line.
-* Output position s has the selected cell's sum saturated at 63 and its
-  symbol. It is valid when the cell is valid and its symbol differs from the
-  symbols of all valid output positions before s.
+
+The selections follow a cycle schedule counted from the first position of
+the inputs. Position m of A and of B is available from cycle m, and a cell
+is available when both of its positions are.
+
+* In each cycle c from 0 to T-1, up to two selections are made, one after
+  the other. A selection is made only when every line that still has cells
+  has an available head cell. It takes the head cell of smallest sum, the
+  earlier line winning on equal sums, and removes it from its line. No
+  selection is made after cycle T-1.
+* A selected cell is kept when it is valid and its symbol differs from the
+  symbols of all cells kept before it.
+* The output positions take the kept cells in the order they were kept.
+  Position k takes the next kept cell not yet placed if that cell was kept
+  by the end of cycle k+a, and is then valid, with the cell's sum saturated
+  at 63 and its symbol. Otherwise position k is invalid, with the LLR of
+  position k-1 and symbol 0, and the cell waits for a later position. Kept
+  cells left over after position T-1 are dropped.
 * The result is not CZ.
 
-Because each line is sorted and the selections follow the smallest head, the
-output is sorted. Position 0 is cell (0, 0), valid with LLR 0. Selection s
-never needs a line head beyond A[a+s] or B[s+1], so a streaming ECN can
-start a cycles after its inputs.
+The kept cells come out in selection order, so the output is sorted, and
+every cell taken is the smallest one left in the lines. Selections start at
+cycle a at the latest, because every line's first cell is then available,
+and the first selection is cell (0, 0), so position 0 is valid with LLR 0.
+Two selections a cycle let a node pass over duplicates without leaving a
+gap, and the invalid positions that remain are rare.
 
 Forward-backward network
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -212,8 +226,10 @@ The output message for input pi(p) is formed from V_p. A CZ stream gives the
 certain-zero message. Otherwise the valid positions are taken in order, the
 first n_m are kept, and if fewer than n_m are valid the message is padded
 with LLR 63 and the smallest symbols not already present, in ascending
-order. Every symbol is then divided by the input's edge coefficient. Outputs
-for inputs dc to 23 are discarded.
+order. Every symbol is then divided by the input's edge coefficient, also
+when the message is the certain-zero message, and a coefficient of 0 (on
+inputs beyond dc) divides to symbol 0. Outputs for inputs dc to 23 are
+discarded.
 
 Decoding schedule
 -----------------

@@ -54,6 +54,11 @@ void bal_ecn(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_
     bal_stream_t result;
     int head[4] = {0, 0, 0, 0};
     int lines = rows + cols;
+    uint8_t used[64];
+    int kept_llr[2 * BAL_T_MAX];
+    int kept_sym[2 * BAL_T_MAX];
+    int kept_cycle[2 * BAL_T_MAX];
+    int kept = 0;
 
     /* pass through a certain-zero operand */
     if (a->cz) {
@@ -65,47 +70,63 @@ void bal_ecn(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_
         return;
     }
 
-    memset(&result, 0, sizeof result);
-    for (int s = 0; s < t; s++) {
-        int best = -1;
-        int best_sum = 0;
-        int best_i = 0;
-        int best_j = 0;
+    memset(used, 0, sizeof used);
+    for (int c = 0; c < t; c++) {
+        for (int n = 0; n < 2; n++) {
+            int best = -1;
+            int best_sum = 0;
+            int best_i = 0;
+            int best_j = 0;
+            int blocked = 0;
 
-        /* pick the smallest head, earlier line on ties */
-        for (int line = 0; line < lines; line++) {
-            int i, j, sum;
-
-            if (line < rows) {
-                if (head[line] >= t)
+            /* every line with cells needs an available head */
+            for (int line = 0; line < lines; line++) {
+                int i = line < rows ? line : rows + head[line];
+                int j = line < rows ? head[line] : line - rows;
+                if (i >= t || j >= t)
                     continue;
-                i = line;
-                j = head[line];
-            } else {
-                if (rows + head[line] >= t)
-                    continue;
-                i = rows + head[line];
-                j = line - rows;
+                if (i > c || j > c) {
+                    blocked = 1;
+                    break;
+                }
+                int sum = a->pos[i].llr + b->pos[j].llr;
+                if (best < 0 || sum < best_sum) {
+                    best = line;
+                    best_sum = sum;
+                    best_i = i;
+                    best_j = j;
+                }
             }
-            sum = a->pos[i].llr + b->pos[j].llr;
-            if (best < 0 || sum < best_sum) {
-                best = line;
-                best_sum = sum;
-                best_i = i;
-                best_j = j;
+            if (blocked || best < 0)
+                break;
+            head[best]++;
+
+            /* keep valid cells with a new symbol */
+            uint8_t sym = a->pos[best_i].sym ^ b->pos[best_j].sym;
+            if (a->pos[best_i].valid && b->pos[best_j].valid && !used[sym]) {
+                used[sym] = 1;
+                kept_llr[kept] = best_sum > BAL_LLR_MAX ? BAL_LLR_MAX : best_sum;
+                kept_sym[kept] = sym;
+                kept_cycle[kept] = c;
+                kept++;
             }
         }
-        head[best]++;
+    }
 
-        /* emit, marking repeated symbols invalid */
-        uint8_t sym = a->pos[best_i].sym ^ b->pos[best_j].sym;
-        int valid = a->pos[best_i].valid && b->pos[best_j].valid;
-        for (int q = 0; q < s && valid; q++)
-            if (result.pos[q].valid && result.pos[q].sym == sym)
-                valid = 0;
-        result.pos[s].llr = (uint8_t)(best_sum > BAL_LLR_MAX ? BAL_LLR_MAX : best_sum);
-        result.pos[s].sym = sym;
-        result.pos[s].valid = (uint8_t)valid;
+    /* positions take kept cells in order, each once kept by cycle k+a */
+    memset(&result, 0, sizeof result);
+    int placed = 0;
+    for (int k = 0; k < t; k++) {
+        if (placed < kept && kept_cycle[placed] <= k + rows) {
+            result.pos[k].valid = 1;
+            result.pos[k].llr = (uint8_t)kept_llr[placed];
+            result.pos[k].sym = (uint8_t)kept_sym[placed];
+            placed++;
+        } else {
+            result.pos[k].valid = 0;
+            result.pos[k].llr = k ? result.pos[k - 1].llr : 0;
+            result.pos[k].sym = 0;
+        }
     }
     result.cz = 0;
     *out = result;
