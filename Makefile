@@ -17,12 +17,15 @@ endif
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/bal.f)
 CHECK_FILES := $(shell sed -e 's/\#.*//' rtl/bal_check.f)
 
-.PHONY: all lint elab test model help
+.PHONY: all lint elab test model help mutants ci fer formal
+
+include syn/synth.mk
+include syn/pnr.mk
 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test [BUILD=large|small] [TEST=name] [SEED=n] | model"
+	@echo "make lint | elab | test [BUILD=large|small] [TEST=name] [SEED=n] | mutants | fer | formal | model | synth | pnr"
 
 # Lint every shipped build with Verilator and slang. Waivers: UNUSEDPARAM
 # because bal_pkg constants are shared by all units, SYNCASYNCNET because the
@@ -52,7 +55,43 @@ elab:
 	@echo "elab: clean"
 
 test:
-	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) sh dv/scripts/run_tests.sh
+	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) bash dv/scripts/run_tests.sh
+
+# Run the drawn RTL mutants of the units whose tests pass
+MUTANT_UNITS ?= cnp dma host encoder
+
+mutants:
+	@python3 dv/mutants/bal_mutants.py run --out $(OUT)/mutants $(MUTANT_UNITS)
+
+# Continuous integration
+ci: lint elab
+	@BAL_SKIP_KNOWN=1 $(MAKE) --no-print-directory test BUILD=large SEED=7
+	@BAL_SKIP_KNOWN=1 $(MAKE) --no-print-directory test BUILD=small SEED=7
+	@$(MAKE) --no-print-directory mutants
+
+# Frame error rate of the fixed-point model against the floating-point decoder
+ifeq ($(BUILD),large)
+  FER_NM := 16
+else
+  FER_NM := 12
+endif
+
+fer:
+	@mkdir -p $(OUT)/fer
+	cc -O2 -Wall -Idv/model -o $(OUT)/fer/bal_fer dv/fer/bal_fer.c dv/model/bal_channel.c \
+	  $(filter-out %_test.c,$(wildcard dv/model/bal_model_*.c)) -lm
+	@for point in 0 1 2; do \
+	  $(OUT)/fer/bal_fer --nm=$(FER_NM) --frames=$(FRAMES) --seed=$(SEED) --point=$$point \
+	    > $(OUT)/fer/point_$$point.log 2>&1 & \
+	done; wait
+	@head -2 $(OUT)/fer/point_0.log
+	@for point in 0 1 2; do sed -n 3p $(OUT)/fer/point_$$point.log; done
+	@met=$$(grep -l "fer: 1 passed, 0 failed" $(OUT)/fer/point_*.log | wc -l); \
+	  echo "fer: $$met passed, $$((3 - met)) failed"; test $$met -eq 3
+
+# Run the SymbiYosys proofs
+formal:
+	@bash dv/formal/run.sh $(OUT)/formal
 
 # Model-check the re-read protocol (outside CI)
 model:

@@ -53,7 +53,7 @@ ar rcs "$out/model/libbal_model.a" "${objects[@]}"
 echo "== verilator, BUILD=$build NM=$nm"
 verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
   -j 2 --Mdir "$out/obj" --top-module bal_cnp_tb -GNM=$nm \
-  "$root/rtl/pkg/bal_pkg.sv" "$root"/rtl/common/*.sv "${cnp_files[@]}" "${checkers[@]}" \
+  "$root/rtl/pkg/bal_pkg.sv" "$root"/rtl/common/*.sv "$root"/rtl/macros/*.sv "${cnp_files[@]}" "${checkers[@]}" \
   "$root/dv/model/bal_model_dpi_pkg.sv" "$root/dv/unit/cnp/bal_cnp_tb.sv" \
   "$out/model/libbal_model.a" -LDFLAGS -lm > "$out/verilator.log" 2>&1 || {
   tail -40 "$out/verilator.log"

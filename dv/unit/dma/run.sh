@@ -13,6 +13,7 @@ sources=(
   "$root/rtl/dma/bal_dma_pkg.sv"
   "$root/rtl/common/bal_fifo.sv"
   "$root/rtl/common/bal_ram_1r1w.sv"
+  "$root"/rtl/macros/*.sv
   "$root/rtl/dma/bal_dma_arbiter.sv"
   "$root/rtl/dma/bal_dma_funnel.sv"
   "$root/rtl/dma/bal_dma_rd_split.sv"

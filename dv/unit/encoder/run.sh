@@ -20,6 +20,7 @@ sources=(
   "$root/rtl/enc/bal_encoder_pkg.sv"
   "$root/rtl/common/bal_fifo.sv"
   "$root/rtl/common/bal_ram_1r1w.sv"
+  "$root"/rtl/macros/*.sv
   "$root/rtl/enc/bal_encoder_setup.sv"
   "$root/rtl/enc/bal_encoder_unpack.sv"
   "$root/rtl/enc/bal_encoder_accum.sv"

@@ -13,6 +13,7 @@ sources=(
   "$root/rtl/host/bal_host_pkg.sv"
   "$root/rtl/common/bal_fifo.sv"
   "$root/rtl/common/bal_ram_1r1w.sv"
+  "$root"/rtl/macros/*.sv
   "$root/rtl/host/bal_code_stage.sv"
   "$root/rtl/host/bal_regs.sv"
   "$root/rtl/host/bal_ring_fetch.sv"

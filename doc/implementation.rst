@@ -1,0 +1,183 @@
+Implementation
+==============
+
+The design is implemented with OpenROAD-flow-scripts on the ASAP7 PDK at
+360 MHz (2.78 ns), one clock for the whole subsystem. Two make targets
+cover it. ``make synth`` synthesizes the full ``bal_top`` of both builds
+hierarchically with Yosys and lists cells and area per unit. ``make pnr``
+takes the units one at a time through the stock flow, from one shared
+constraint file, to a routed layout timed at the slow and fast corners.
+Both targets need ``FLOW_HOME`` to point at the flow and fail if it is not
+set.
+
+RAM mapping
+-----------
+
+Every memory sits behind ``bal_ram_1r1w`` (one read and one write port) or
+``bal_ram_sp`` (one port). An array of 4,096 bits or less stays as flops in
+the wrapper, because the flow refuses larger memories. A larger array is
+tiled over platform macros in depth and width. The wrapper picks, at
+elaboration, the macro whose tiling has the smallest total macro area.
+``bal_ram_1r1w`` uses the 1R1W register files (fakeregfile 32x46, 64x64 and
+128x64) with the write mask tied high, and ``bal_ram_sp`` uses the
+single-port RAMs (fakeram7, all nine sizes). The last column of a tiling is
+padded with unused bits, and a tile row is selected by the address bits
+above the macro depth.
+
+Read data is registered and appears one cycle after the read enable, as in
+the flop version. A read and a write to one address in the same cycle of
+``bal_ram_1r1w`` return the old word, because both land in the same tile
+and the register file reads before it writes. The wrappers keep their read
+data between reads by relying on the macros to hold their output while the
+read port is idle. If a replacement macro does not hold its output, the
+wrappers need an output register.
+
+The platform ships no simulation models of the macros, so ``rtl/macros``
+contains one behavioral model per macro used, with the port names of the
+platform LEF. The simulation file lists must include them. The flow does
+not read them, because it takes the macros from their Liberty views.
+
+================  ===========  =================  =====================  =====================
+Wrapper           Build        User               Shape (width x depth)  Macros
+================  ===========  =================  =====================  =====================
+bal_ram_1r1w      both         bal_job_table      172 x 64               3 fakeregfile_64x64
+bal_ram_1r1w      both         bal_encoder        256 x 128              4 fakeregfile_128x64
+bal_ram_1r1w      both         bal_dma read       257 x 64               5 fakeregfile_64x64
+bal_ram_1r1w      both         bal_dma write      288 x 32               7 fakeregfile_32x46
+bal_ram_1r1w      both         bal_loader         768 x 36               12 fakeregfile_64x64
+bal_ram_1r1w      small        bal_c2v_mem        48 x 384               3 fakeregfile_128x64
+bal_ram_1r1w      small        bal_loader         76 x 384               6 fakeregfile_128x64
+bal_ram_sp        small        bal_intr_mem       48 x 192               6 fakeram7_64x25
+bal_ram_1r1w      large        bal_c2v_mem        192 x 128              3 fakeregfile_128x64
+bal_ram_1r1w      large        bal_slot_align     192 x 64               3 fakeregfile_64x64
+bal_ram_1r1w      large        bal_loader         304 x 96               5 fakeregfile_128x64
+bal_ram_sp        large        bal_intr_mem       192 x 64               7 fakeram7_64x28
+================  ===========  =================  =====================  =====================
+
+The counts are per wrapper instance. A core has 48 C2V banks and 72
+intrinsic banks, so the small core alone holds 432 intrinsic and 144 C2V
+macros.
+
+Constraints
+-----------
+
+``syn/constraint.sdc`` is shared by every unit and by ``bal_top``. Port
+delays are fractions of the clock period, with separate minimum and maximum
+values on every port. ``rst_n`` is constrained as a data input. In
+``bal_top`` it is released synchronously through ``bal_rst_sync``, and a
+unit laid out alone sees it as a plain input.
+
+=======================  ==============================
+Constraint               Value
+=======================  ==============================
+clock ``clk``            2,780 ps (360 MHz)
+clock uncertainty        20 ps
+input delay, maximum     30 % of the period (834 ps)
+input delay, minimum     5 % of the period (139 ps)
+output delay, maximum    30 % of the period (834 ps)
+output delay, minimum    -5 % of the period (-139 ps)
+input driver             BUFx2_ASAP7_75t_R
+=======================  ==============================
+
+A path from an input straight to an output therefore has 40 % of the
+period. There are no timing exceptions.
+
+Synthesis
+---------
+
+``make synth`` runs ``syn/synth.tcl`` in Yosys for ``bal_top`` with
+``BUILD`` small and then large (``SYNTH_BUILDS`` selects them). It reads the
+RTL from ``rtl/bal.f`` through the slang frontend, keeps the hierarchy so
+that each unique module is mapped once, reads the macros as blackboxes from
+their Liberty files and maps to the slow-corner RVT cells with ABC at the
+clock period. It then prints cells, macros and area per unit of
+``bal_top`` and per unit of each decoder core. The netlist and the full
+``stat`` report are written under ``build/synth/<build>``. Synthesis does not
+time the design. Timing comes from the layouts.
+
+Layout
+------
+
+``make pnr BUILD=small`` runs the units listed in ``PNR_UNITS`` in turn,
+each with its own ``syn/<unit>/config.mk``, which includes
+``syn/common.mk``. The shared settings are:
+
+* the slang frontend, with unit parameters passed as ``VERILOG_TOP_PARAMS``
+* ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``, because the
+  platform's adder map builds slow ripple chains
+* timing at the WC and BC corners (``CORNERS = WC BC``, with the macro
+  Liberty files added to both)
+* the macro LEF and Liberty files of the wrappers, ``MACRO_PLACE_HALO = 2 2``
+  and ``GDS_ALLOW_EMPTY = fake.*``.
+
+The build selects the unit parameters.
+
+=============  ==================================  =============  =======
+Unit           Parameters (small)                  Utilization %  Density
+=============  ==================================  =============  =======
+bal_vnp        NM = 12                             50             0.65
+bal_ecn        T = 16, 2 x 2 bubbles               50             0.65
+bal_llr_gen    NM = 12                             50             0.65
+bal_dma        CLIENTS = 3                         35             0.60
+bal_regs       BUILD small                         40             0.60
+bal_job_table  BUILD small                         40             0.60
+bal_encoder    BUILD small                         40             0.60
+=============  ==================================  =============  =======
+
+After each unit is routed, ``syn/pnr_report.tcl`` loads the final database
+with its extracted parasitics and records cells (without fill, decap and
+tap cells), macros, area, the worst and total negative slack for setup and
+hold at each corner, the number of signal nets without wires, and the
+router's final violation count. ``make pnr`` ends with a table of these
+figures and fails when a unit's flow fails, a figure is missing, any slack
+is negative, a net is unrouted or the router reports a violation. The flow
+runs with ``PNR_CORES`` threads (3 by default), and ``PNR_UNITS`` selects
+the units.
+
+Two units are too large to lay out whole. ``bal_cnp`` alone synthesizes to
+about 259,000 cells in the small build, so its largest elementary check node
+(``bal_ecn``) is laid out in its place. ``bal_core`` holds 96 VNP lanes and
+four check node processors, well over a million cells, and is covered by its
+units and by ``make synth``. Both are far past the 40,000 cells that the flow
+handles in reasonable time and memory.
+
+Results
+-------
+
+Cell counts and areas are for the small build with the slow-corner
+library.
+
+=============  ===================  ==========  ========  =========================================
+Unit           Target               Cells       Area um2  Timing
+=============  ===================  ==========  ========  =========================================
+bal_vnp        ``make pnr``         7,217       940.4     after CTS: setup WNS +1,332 ps, hold WNS +0.9 ps
+bal_vnp        ``make synth``       5,822       822.9     not timed
+bal_cnp        ``make synth``       259,427     40,255.4  not timed
+=============  ===================  ==========  ========  =========================================
+
+The ``bal_vnp`` layout timing is the flow's own report after clock tree
+synthesis, worst over both corners. Its routing had not finished, so the
+routed figures of ``make pnr`` (per corner, DRC and unrouted nets) are not
+available yet.
+
+The RAM wrappers were checked in simulation with their macro models by the
+DMA testbench (both client counts), the host testbench (both builds) and the
+encoder testbench (small build), all without a failure, and by a directed
+random comparison against a flop array for the depth-tiled and width-tiled
+shapes used by the cores, including same-address collisions and idle
+cycles.
+
+What was not run
+----------------
+
+* ``make synth`` to the end. ``bal_core`` and ``bal_top`` of the small build
+  and every run of the large build were not finished, so there is no total
+  for the design yet.
+* ``make pnr`` for every unit except ``bal_vnp``, whose routing was still
+  running.
+* Gate-level simulation of a synthesized netlist and the reset check from X
+  in Icarus.
+* A passing decoder core testbench with the mapped wrappers. The run
+  reported failures, but the core designers' own runs of the same testbench
+  with the flop wrappers failed at the same time, so the failures cannot be
+  put down to the wrappers. The run must be repeated once the core passes.

@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# Build and run the decoder core testbench
+set -u
+
+build_name=${1:-large}
+seed=${2:-1}
+test=${3:-all}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${4:-$root/build/core_unit}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+case "$build_name" in
+  large) build_param=1 ;;
+  small) build_param=0 ;;
+  *) echo "core: unknown build $build_name"; exit 2 ;;
+esac
+
+sources=(
+  "$root/rtl/pkg/bal_pkg.sv"
+  "$root/rtl/core/bal_core_pkg.sv"
+  "$root/rtl/core/bal_slot_pkg.sv"
+  "$root/rtl/common/bal_fifo.sv"
+  "$root/rtl/common/bal_ram_1r1w.sv"
+  "$root"/rtl/macros/*.sv
+  "$root/rtl/common/bal_ram_sp.sv"
+)
+for file in "$root"/rtl/cnp/*_pkg.sv; do
+  [ -f "$file" ] && sources+=("$file")
+done
+for file in "$root"/rtl/cnp/*.sv "$root"/rtl/core/*.sv; do
+  case "$file" in
+    *_pkg.sv) ;;
+    *) sources+=("$file") ;;
+  esac
+done
+for file in bal_fifo_chk bal_vnp_chk bal_cnp_chk bal_core_chk bal_iter_ctrl_chk; do
+  if [ -f "$root/rtl/check/$file.sv" ]; then
+    sources+=("$root/rtl/check/$file.sv")
+  fi
+done
+sources+=("$root/dv/unit/core/bal_core_tb.sv")
+
+models=("$root/dv/unit/core/bal_core_dpi.c")
+for file in "$root"/dv/model/bal_model_*.c; do
+  case "$file" in
+    *_test.c) ;;
+    *) models+=("$file") ;;
+  esac
+done
+
+dir="$build/core_$build_name"
+mkdir -p "$dir"
+echo "core: compiling the reference model"
+vltstd="$(verilator --getenv VERILATOR_ROOT)/include/vltstd"
+objects=()
+for file in "${models[@]}"; do
+  object="$dir/$(basename "${file%.c}").o"
+  if ! gcc -O2 -std=gnu11 -I"$root/dv/model" -I"$vltstd" -c "$file" -o "$object"; then
+    echo "core: model build failed"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  objects+=("$object")
+done
+
+if [ -z "${CORE_NO_BUILD:-}" ] || [ ! -x "$dir/sim" ]; then
+  echo "core: building the $build_name testbench in $dir"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$(nproc)" \
+      --x-assign unique --x-initial unique \
+      --top-module bal_core_tb -GBUILD_SEL="$build_param" -Mdir "$dir" -o sim \
+      -CFLAGS -O1 -LDFLAGS -lm "${sources[@]}" "${objects[@]}" > "$dir.build.log" 2>&1; then
+    echo "core: build failed, see $dir.build.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+fi
+
+echo "core: running $test on the $build_name build, seed $seed"
+"$dir/sim" +seed="$seed" +test="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 | tee "$dir.$test.log"
+status=${PIPESTATUS[0]}
+if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$dir.$test.log"; then
+  echo "core: no result line (exit $status)"
+  exit 1
+fi
+exit "$status"

@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Symbol LLR generator unit test
+# Usage: run.sh [BUILD=large|small] [SEED=n] [build directory]
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${BUILD:-large}
+seed=${SEED:-1}
+out=""
+for arg in "$@"; do
+  case $arg in
+    BUILD=*) build=${arg#BUILD=} ;;
+    SEED=*) seed=${arg#SEED=} ;;
+    *) out=$arg ;;
+  esac
+done
+
+case $build in
+  large) nm=16 ;;
+  small) nm=12 ;;
+  *) echo "run.sh: BUILD must be large or small"; exit 2 ;;
+esac
+out=${out:-$root/build/unit/llr_gen_$build}
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+# Collect sources; a missing unit fails the test
+if [ ! -f "$root/rtl/core/bal_llr_gen.sv" ]; then
+  echo "bal_llr_gen RTL not found under rtl/core"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+shopt -s nullglob
+packages=("$root"/rtl/core/*_pkg.sv)
+checkers=()
+[ -f "$root/rtl/check/bal_llr_gen_chk.sv" ] && checkers+=("$root/rtl/check/bal_llr_gen_chk.sv")
+
+# Build the reference model with the C compiler
+echo "== model library"
+mkdir -p "$out/model"
+objects=()
+for source in "$root"/dv/model/bal_model_*.c; do
+  case $source in *_test.c) continue ;; esac
+  object="$out/model/$(basename "${source%.c}").o"
+  gcc -std=c11 -O2 -fPIC -Wall -c "$source" -o "$object"
+  objects+=("$object")
+done
+rm -f "$out/model/libbal_model.a"
+ar rcs "$out/model/libbal_model.a" "${objects[@]}"
+
+echo "== verilator, BUILD=$build NM=$nm"
+verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+  -j 2 --Mdir "$out/obj" --top-module bal_llr_gen_tb -GNM=$nm \
+  -y "$root/rtl/core" -y "$root/rtl/common" -y "$root/rtl/macros" \
+  "$root/rtl/pkg/bal_pkg.sv" "${packages[@]}" "$root/rtl/core/bal_llr_gen.sv" "${checkers[@]}" \
+  "$root/dv/model/bal_model_dpi_pkg.sv" "$root/dv/unit/llr_gen/bal_llr_gen_tb.sv" \
+  "$out/model/libbal_model.a" -LDFLAGS -lm > "$out/verilator.log" 2>&1 || {
+  tail -40 "$out/verilator.log"
+  echo "build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+echo "== simulation, SEED=$seed"
+set +e
+"$out/obj/Vbal_llr_gen_tb" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 2>&1 | tee "$out/sim.log"
+status=${PIPESTATUS[0]}
+set -e
+if ! grep -q "^[0-9]* passed, [0-9]* failed" "$out/sim.log"; then
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+exit "$status"

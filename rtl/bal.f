@@ -1,0 +1,64 @@
+# Ballater-LDPC RTL, packages first
+rtl/pkg/bal_pkg.sv
+rtl/dma/bal_dma_pkg.sv
+rtl/host/bal_host_pkg.sv
+rtl/core/bal_core_pkg.sv
+rtl/core/bal_slot_pkg.sv
+rtl/enc/bal_encoder_pkg.sv
+rtl/cnp/bal_cnp.sv
+rtl/cnp/bal_cnp_compact.sv
+rtl/cnp/bal_cnp_delay.sv
+rtl/cnp/bal_cnp_network.sv
+rtl/cnp/bal_cnp_phase.sv
+rtl/cnp/bal_cnp_presort.sv
+rtl/cnp/bal_ecn.sv
+rtl/common/bal_fifo.sv
+rtl/common/bal_ram_1r1w.sv
+rtl/common/bal_ram_sp.sv
+rtl/common/bal_rst_sync.sv
+rtl/core/bal_addr_gen.sv
+rtl/core/bal_c2v_mem.sv
+rtl/core/bal_chd_mem.sv
+rtl/core/bal_core.sv
+rtl/core/bal_dec_mem.sv
+rtl/core/bal_intr_mem.sv
+rtl/core/bal_iter_ctrl.sv
+rtl/core/bal_llr_gen.sv
+rtl/core/bal_loader.sv
+rtl/core/bal_loader_fetch.sv
+rtl/core/bal_loader_gather.sv
+rtl/core/bal_loader_sweep.sv
+rtl/core/bal_output.sv
+rtl/core/bal_rotate.sv
+rtl/core/bal_slot_align.sv
+rtl/core/bal_slot_decide.sv
+rtl/core/bal_slot_read.sv
+rtl/core/bal_slot_ring.sv
+rtl/core/bal_slot_write.sv
+rtl/core/bal_vnp.sv
+rtl/dma/bal_dma.sv
+rtl/dma/bal_dma_arbiter.sv
+rtl/dma/bal_dma_funnel.sv
+rtl/dma/bal_dma_rd.sv
+rtl/dma/bal_dma_rd_align.sv
+rtl/dma/bal_dma_rd_split.sv
+rtl/dma/bal_dma_wr.sv
+rtl/dma/bal_dma_wr_align.sv
+rtl/enc/bal_encoder.sv
+rtl/enc/bal_encoder_accum.sv
+rtl/enc/bal_encoder_chain.sv
+rtl/enc/bal_encoder_output.sv
+rtl/enc/bal_encoder_setup.sv
+rtl/enc/bal_encoder_unpack.sv
+rtl/host/bal_code_stage.sv
+rtl/host/bal_cpl_writer.sv
+rtl/host/bal_job_table.sv
+rtl/host/bal_regs.sv
+rtl/host/bal_ring_fetch.sv
+rtl/macros/fakeram7_64x25.sv
+rtl/macros/fakeram7_64x28.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/top/bal_code_table.sv
+rtl/top/bal_top.sv

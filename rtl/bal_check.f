@@ -1,0 +1,14 @@
+# Bound checker modules
+rtl/check/bal_cnp_chk.sv
+rtl/check/bal_core_chk.sv
+rtl/check/bal_dma_chk.sv
+rtl/check/bal_ecn_chk.sv
+rtl/check/bal_encoder_chk.sv
+rtl/check/bal_fifo_chk.sv
+rtl/check/bal_iter_ctrl_chk.sv
+rtl/check/bal_job_table_chk.sv
+rtl/check/bal_loader_chk.sv
+rtl/check/bal_output_chk.sv
+rtl/check/bal_regs_chk.sv
+rtl/check/bal_top_chk.sv
+rtl/check/bal_vnp_chk.sv

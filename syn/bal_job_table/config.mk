@@ -1,0 +1,9 @@
+# Job table
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME = bal_job_table
+export VERILOG_TOP_PARAMS = BUILD $(BAL_BUILD_ENUM)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60

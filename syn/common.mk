@@ -1,0 +1,48 @@
+# Shared ORFS settings for every unit
+
+export PLATFORM = asap7
+
+# Locate the repository from this file
+BAL_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BAL_ROOT := $(abspath $(BAL_SYN_DIR)/..)
+
+# Select the build parameters
+BAL_BUILD ?= small
+ifeq ($(BAL_BUILD),large)
+  BAL_NM = 16
+  BAL_SLOT = 20
+  BAL_CLIENTS = 4
+  BAL_BUILD_ENUM = bal_pkg::BUILD_LARGE
+else
+  BAL_NM = 12
+  BAL_SLOT = 16
+  BAL_CLIENTS = 3
+  BAL_BUILD_ENUM = bal_pkg::BUILD_SMALL
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)_$(BAL_BUILD)
+
+# Read the RTL file list, the macros come from their Liberty views
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(addprefix $(BAL_ROOT)/,$(filter-out rtl/macros/%, \
+                         $(shell sed -e 's/\#.*//' $(BAL_ROOT)/rtl/bal.f)))
+export SDC_FILE = $(BAL_SYN_DIR)/constraint.sdc
+
+# Keep adders generic, the ASAP7 adder map gives slow ripple chains
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Time both corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Add the RAM macros that the wrappers pick
+BAL_MACROS = fakeram7_64x25 fakeram7_64x28 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(BAL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BAL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
