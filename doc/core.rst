@@ -1,0 +1,216 @@
+Decoder core
+============
+
+A decoder core decodes two frames at once on one set of check node
+processors (CNPs) and variable node lanes (VNPs), and loads a third frame and
+writes out a fourth while it does. ``bal_core`` holds the load and output
+side (loader, intrinsic and channel decision memories, output writer, VNP
+lanes) and the decode engine described here: iteration control
+(``bal_iter_ctrl``), the address generator (``bal_addr_gen``), the slot
+pipeline (``bal_slot_*``), the check-to-variable memory (``bal_c2v_mem``),
+the decision memory (``bal_dec_mem``) and the lane rotators
+(``bal_rotate``).
+
+Schedule
+--------
+
+The engine works in slots. Slot j of block row r holds the P checks
+k = j + iW (CNP i, W = Z/P), and an iteration is row 0's W slots followed by
+row 1's. Every slot reads, for each column, group (j + s) mod W and rotates
+its P lanes by (j + s) div W into CNP order, where s is the column's shift in
+row r. The rotation is undone on the way back.
+
+The two decoding frames alternate rows: frame A row 0, frame B row 0,
+frame A row 1, and so on. A row is issued only when every write-back of its
+frame's previous row has completed, so every read sees every message of the
+previous row and the result is that of the layered schedule of the algorithm
+chapter. When the frame whose turn it is cannot issue, the other frame's row
+goes first. When neither can, the engine waits. The slots of one row are
+issued back to back.
+
+Each slot carries its frame's buffers and code context (coefficients, dc,
+known-zero lanes, offset) down the pipeline in a ring of eight slot
+contexts, so frames of different codes decode side by side without a drain.
+Nothing is cleared between frames. Row 0 of a frame's first iteration sends
+"no message" to the VNPs, so stale check-to-variable words are never used.
+
+Convergence
+~~~~~~~~~~~
+
+Every VNP result carries the symbol's decision. The engine reads the stored
+decision in the frame's decision buffer as the result starts, compares the
+two and writes the new decision back. Row 0 of the first iteration decides
+the channel hard symbol, so it writes without a compare. Every CNP returns
+its check's parity with its first output couple.
+
+When row 1 of iteration i has written back, the iteration converged if no
+parity was nonzero and no decision changed. The frame then finishes with OK
+and iteration count i. Otherwise it finishes with UNCORRECTABLE and the
+iteration limit when i has reached the limit (a limit of 0 counts as 1), or
+starts iteration i + 1. The verdict is taken before the frame's next row
+could issue, so no work is ever started speculatively.
+
+Slot timing
+-----------
+
+Iteration control sends a slot request to the address generator, which
+returns the slot's bank, row, phase and rotation for every column five
+cycles later. The slot then runs through these stages:
+
+==================  ============================================================
+Stage               Work
+==================  ============================================================
+Read                n_m words of every active column from the intrinsic and
+                    check-to-variable banks, one word per column per cycle
+VNP                 ``bal_vnp``, fixed latency 2 n_m + 2
+Decide              stored decision read, compare and write, per column
+Align               columns read in earlier phases are delayed to the last
+Rotate in           lanes into CNP order, certain-zero flags and coefficients
+CNP                 ``bal_cnp``, fixed latency
+Rotate back         lanes back into memory order
+Write-back          n_m words per column, delayed columns after the others
+==================  ============================================================
+
+Slots start at least T = n_m + 4 cycles apart, which is the CNP and VNP
+spacing. The read-to-write-back latency of a slot is measured by the core
+testbench from the first read to the last write. The nominal code needs no
+idle slot when it is at most (W + 1) T plus the address generator's five
+cycles.
+
+Latency budget
+~~~~~~~~~~~~~~
+
+The figures below are from the design (cycles after the slot request) and,
+where marked, from the core testbench.
+
+======================================  =========  =========
+Step                                    Large      Small
+======================================  =========  =========
+Address generator                       5          5
+First read to VNP start                 3          3
+VNP                                     34         26
+Align and rotate                        1          1
+CNP (``LATENCY``)                       51         47
+Write-back of n_m words                 n_m + 1    n_m + 1
+Request to last write, design           110        94
+Request to last write, measured         not run    94
+First read to last write, measured      not run    89
+======================================  =========  =========
+
+Bank conflicts
+--------------
+
+Groups are packed into banks in column order, so for some shapes (Z = 96
+with dc = 16, and every Z that is not a multiple of 64 / P x P) two
+neighbouring columns can read the same bank in one slot. The address
+generator gives each active column a phase, the number of lower columns that
+read the same bank in that slot, which is at most 3. A slot with phases
+0 to h-1 reads phase p in cycles p n_m to p n_m + n_m - 1, so each bank
+serves one column per cycle and every VNP still sees n_m consecutive words.
+The align stage holds the early phases in a 64-word delay RAM per column
+until the last phase arrives, so the CNPs see all inputs together. On the way
+back the write stage writes phase 0 at once and holds phase p for p n_m
+cycles in a second delay RAM per column. A slot counts as written back only
+after its last delayed write.
+
+A slot with h phases occupies the slot period given below, so neither the
+VNPs, the CNPs nor the write port of a bank can see two slots overlap.
+
+========  ==========================  =======  =======
+Phases    Slot period                 Large    Small
+========  ==========================  =======  =======
+1         T                           20       16
+2         max(T + n_m, 3 n_m)         48       36
+3         max(T + 2 n_m, 5 n_m)       80       60
+4         7 n_m                       112      84
+========  ==========================  =======  =======
+
+Only shapes with Z = 16 reach four phases. The nominal code and every shape
+whose Z is a multiple of 64 never conflict.
+
+Buffer allocation
+-----------------
+
+A core holds at most four jobs. Each job owns one of the four decision
+buffers from acceptance until its result is taken, and the buffer index is
+the job's entry in iteration control. A decision buffer is therefore never
+loaded again while the output writer may still read it.
+
+=======================  ======  ===============================================
+Resource                 Count   Held
+=======================  ======  ===============================================
+Decision buffer          4       from job acceptance to result handshake
+Intrinsic buffer         3       from job acceptance to the end of decoding
+Decoding frame area      2       from the start of decoding to its end
+Slot context             8       from slot request to last write-back
+=======================  ======  ===============================================
+
+A job is accepted (``sched_core_job_ready``) when a decision buffer and an
+intrinsic buffer are free and no other job is loading. The engine then reads
+the code slot, sends the load command and waits for the loader's answer. A
+loaded job takes a decoding frame area as soon as one is free, and gives its
+intrinsic buffer and frame area back when it finishes. It then waits for the
+output writer, which decodes one job at a time, and returns its result after
+the writer's answer.
+
+Abort
+~~~~~
+
+An abort names a job index. A job that is loading gets a
+``ctrl_load_abort`` pulse, and its result is ABORTED after the loader's
+answer. A loaded job that has not started decoding returns ABORTED at once.
+A decoding job issues no further slot, and returns ABORTED once its issued
+slots have written back. An abort for a job whose verdict has been taken, or
+whose output has begun, is ignored.
+
+Verification
+------------
+
+The core testbench (``dv/unit/core``) drives ``bal_core`` through its ports.
+It serves the code slot and LLR table ports, models the DMA client with
+random latency and backpressure, and compares every result (status,
+iteration count, correction counts) and every output byte with
+``bal_decode`` of the reference model. Frames are made with ``bal_encode``
+and corrupted by the testbench.
+
+.. code-block:: text
+
+   dv/unit/core/run.sh BUILD SEED TEST BUILD_DIR
+
+BUILD is ``large`` or ``small`` and TEST is ``all`` or one of the names
+below. The run prints each test as it goes and ends with a line
+``N passed, N failed``.
+
+==============  ===============================================================
+Test            Frames
+==============  ===============================================================
+nominal         dc 24, Z 64, random errors
+codeword        frames that are already codewords (iteration 1, no corrections)
+dc12_z128       dc 12, Z 128, every column over two banks
+dc16_z96        dc 16, Z 96, neighbouring columns sharing banks
+shortened       S = 150, errors next to the shortened range
+parity          one symbol error at every parity position of dc 12, Z 32
+mixed           one core alternating dc 12 and dc 24 frames
+limit           too many errors for an iteration limit of 3
+throughput      back-to-back and lone nominal frames, with the figures below
+==============  ===============================================================
+
+The checkers ``bal_core_chk`` and ``bal_iter_ctrl_chk`` are bound into the
+design. They check that a row issues only after its frame's previous row has
+written back, that no two jobs share a buffer and none is freed twice, that
+every accepted job produces exactly one result, that each bank serves one
+column per cycle and that the output writer never reads a buffer the engine
+writes.
+
+Results
+~~~~~~~
+
+Only the small build has been simulated so far, with behavioral stand-ins
+for the loader, the output writer and the intrinsic and channel decision
+memories. In those runs every status, iteration count and correction count
+matched the model (nominal, codeword, dc16_z96, shortened, parity, limit,
+throughput). Output bytes matched for the first job of each run only, and
+dc12_z128 and mixed stopped on a VNP checker assertion. The throughput
+figures of that run (599 cycles per iteration back to back, 670 for a lone
+frame, against 560) are limited by the stand-in loader, which takes about
+4,600 cycles per frame. The large build has not been simulated.

@@ -1,0 +1,123 @@
+// Iteration control checker
+
+module bal_iter_ctrl_chk
+  import bal_pkg::*;
+  import bal_core_pkg::*;
+  import bal_slot_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [DEC_BUFS-1:0]                    entry_free,
+    input logic [DEC_BUFS-1:0]                    entry_loading,
+    input logic [DEC_BUFS-1:0]                    entry_holds_intr,
+    input logic [DEC_BUFS-1:0]                    entry_decoding,
+    input logic [DEC_BUFS-1:0][INTR_BUF_BITS-1:0] entry_intr_buf,
+    input logic [INTR_BUFS-1:0]                   intr_busy,
+    input logic [FRAMES-1:0]                      frame_active,
+    input logic [FRAMES-1:0][DEC_BUF_BITS-1:0]    frame_entry,
+    input logic [FRAMES-1:0][SLOT_TAG_BITS:0]     frame_outstanding,
+    input logic                                   issue_now,
+    input logic                                   issue_frame,
+    input logic [5:0]                             issue_slot,
+    input logic [SLOT_TAG_BITS:0]                 in_flight,
+    input logic                                   job_valid,
+    input logic                                   job_ready,
+    input logic                                   result_valid,
+    input logic                                   result_ready,
+    input job_result_t                            result,
+    input logic                                   load_valid,
+    input logic                                   load_ready,
+    input load_cmd_t                              load,
+    input logic                                   out_valid,
+    input logic                                   out_ready,
+    input out_cmd_t                               out
+);
+
+  logic [7:0] jobs_held_q;
+
+  // At most one job loads at a time
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_loading));
+
+  // An intrinsic buffer is busy exactly while one job holds it
+  for (genvar i = 0; i < INTR_BUFS; i++) begin : g_intr
+    logic [DEC_BUFS-1:0] holders;
+    for (genvar e = 0; e < DEC_BUFS; e++) begin : g_entry
+      assign holders[e] = entry_holds_intr[e] && (entry_intr_buf[e] == INTR_BUF_BITS'(i));
+    end
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(holders));
+    assert property (@(posedge clk) disable iff (!rst_n) intr_busy[i] == (|holders));
+  end
+
+  // Two decoding frames never share a job, and each holds a decoding job
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(frame_active[0] && frame_active[1] && frame_entry[0] == frame_entry[1]));
+  for (genvar f = 0; f < FRAMES; f++) begin : g_frame
+    assert property (@(posedge clk) disable iff (!rst_n) frame_active[f] |-> entry_decoding[frame_entry[f]]);
+    assert property (@(posedge clk) disable iff (!rst_n) !frame_active[f] |-> frame_outstanding[f] == '0);
+  end
+
+  // A row issues only after its frame's previous row has written back
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_now && issue_slot == '0 |-> frame_outstanding[issue_frame] == '0);
+
+  // Slots in flight never exceed the ring
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= (SLOT_TAG_BITS + 1)'(SLOT_TAGS));
+
+  // Handshakes hold their payload
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid && !result_ready |=> result_valid && $stable(result));
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid && !load_ready |=> load_valid && $stable(load));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(out));
+
+  // A load never names a decision buffer that is still held
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> !entry_free[load.dec_buf]);
+
+  // Every accepted job gives exactly one result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_held_q <= '0;
+    end else begin
+      jobs_held_q <= jobs_held_q + 8'(job_valid && job_ready) - 8'(result_valid && result_ready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    jobs_held_q == 8'($countones(~entry_free)));
+
+endmodule
+
+bind bal_iter_ctrl bal_iter_ctrl_chk u_bal_iter_ctrl_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .entry_free       ({entry_q[3].state == ENTRY_FREE, entry_q[2].state == ENTRY_FREE,
+                        entry_q[1].state == ENTRY_FREE, entry_q[0].state == ENTRY_FREE}),
+    .entry_loading    ({entry_q[3].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD},
+                        entry_q[2].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD},
+                        entry_q[1].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD},
+                        entry_q[0].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD}}),
+    .entry_holds_intr ({entry_q[3].state inside {[ENTRY_CODE:ENTRY_DECODE]},
+                        entry_q[2].state inside {[ENTRY_CODE:ENTRY_DECODE]},
+                        entry_q[1].state inside {[ENTRY_CODE:ENTRY_DECODE]},
+                        entry_q[0].state inside {[ENTRY_CODE:ENTRY_DECODE]}}),
+    .entry_decoding   ({entry_q[3].state == ENTRY_DECODE, entry_q[2].state == ENTRY_DECODE,
+                        entry_q[1].state == ENTRY_DECODE, entry_q[0].state == ENTRY_DECODE}),
+    .entry_intr_buf   ({entry_q[3].intr_buf, entry_q[2].intr_buf, entry_q[1].intr_buf, entry_q[0].intr_buf}),
+    .intr_busy        (intr_busy_q),
+    .frame_active     ({frame_q[1].state != FRAME_FREE, frame_q[0].state != FRAME_FREE}),
+    .frame_entry      ({frame_q[1].entry, frame_q[0].entry}),
+    .frame_outstanding({frame_q[1].outstanding, frame_q[0].outstanding}),
+    .issue_now        (issue_now),
+    .issue_frame      (issue_frame),
+    .issue_slot       (issue_slot),
+    .in_flight        (in_flight_q),
+    .job_valid        (sched_core_job_valid),
+    .job_ready        (sched_core_job_ready),
+    .result_valid     (core_sched_result_valid),
+    .result_ready     (core_sched_result_ready),
+    .result           (core_sched_result),
+    .load_valid       (ctrl_load_valid),
+    .load_ready       (ctrl_load_ready),
+    .load             (ctrl_load),
+    .out_valid        (ctrl_out_valid),
+    .out_ready        (ctrl_out_ready),
+    .out              (ctrl_out)
+);

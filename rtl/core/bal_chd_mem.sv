@@ -1,0 +1,79 @@
+// Channel hard decision memory
+
+module bal_chd_mem
+  import bal_pkg::*;
+  import bal_core_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE,
+    localparam int unsigned P = build_cnps(BUILD),
+    localparam int unsigned ROW_BITS = build_row_bits(BUILD)
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      load_chd_wr_valid,
+    input  logic [DEC_BUF_BITS-1:0]                   load_chd_wr_buf,
+    input  logic [BANK_BITS-1:0]                      load_chd_wr_bank,
+    input  logic [ROW_BITS-1:0]                       load_chd_wr_row,
+    input  logic [P-1:0][GF_BITS-1:0]                 load_chd_wr_data,
+    input  logic                                      eng_chd_rd_valid,
+    input  logic [DEC_BUF_BITS-1:0]                   eng_chd_rd_buf,
+    input  logic [BANKS-1:0]                          eng_chd_rd_bank_en,
+    input  logic [BANKS-1:0][ROW_BITS-1:0]            eng_chd_rd_row,
+    output logic [BANKS-1:0][P-1:0][GF_BITS-1:0]      chd_eng_rd_data,
+    input  logic                                      out_chd_rd_valid,
+    input  logic [DEC_BUF_BITS-1:0]                   out_chd_rd_buf,
+    input  logic [BANK_BITS-1:0]                      out_chd_rd_bank,
+    input  logic [ROW_BITS-1:0]                       out_chd_rd_row,
+    output logic [P-1:0][GF_BITS-1:0]                 chd_out_rd_data
+);
+
+  localparam int unsigned G = build_groups_per_bank(BUILD);
+  localparam int unsigned DEPTH = DEC_BUFS * G;
+
+  logic [BANK_BITS-1:0]                        out_bank_q;
+  logic [BANKS-1:0][P-1:0][GF_BITS-1:0]        out_bank_data;
+
+  // Remember the bank the output writer asked for
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_bank_q <= '0;
+    else if (out_chd_rd_valid) out_bank_q <= out_chd_rd_bank;
+  end
+
+  // Keep one copy per reader so both can read every cycle
+  for (genvar j = 0; j < BANKS; j++) begin : g_bank
+
+    logic write;
+
+    assign write = load_chd_wr_valid && (load_chd_wr_bank == BANK_BITS'(j));
+
+    bal_ram_1r1w #(
+        .WIDTH(P * GF_BITS),
+        .DEPTH(DEPTH)
+    ) u_engine_ram (
+        .clk         (clk),
+        .write_enable(write),
+        .write_addr  ({load_chd_wr_buf, load_chd_wr_row}),
+        .write_data  (load_chd_wr_data),
+        .read_enable (eng_chd_rd_valid && eng_chd_rd_bank_en[j]),
+        .read_addr   ({eng_chd_rd_buf, eng_chd_rd_row[j]}),
+        .read_data   (chd_eng_rd_data[j])
+    );
+
+    bal_ram_1r1w #(
+        .WIDTH(P * GF_BITS),
+        .DEPTH(DEPTH)
+    ) u_output_ram (
+        .clk         (clk),
+        .write_enable(write),
+        .write_addr  ({load_chd_wr_buf, load_chd_wr_row}),
+        .write_data  (load_chd_wr_data),
+        .read_enable (out_chd_rd_valid && (out_chd_rd_bank == BANK_BITS'(j))),
+        .read_addr   ({out_chd_rd_buf, out_chd_rd_row}),
+        .read_data   (out_bank_data[j])
+    );
+
+  end
+
+  assign chd_out_rd_data = out_bank_data[out_bank_q];
+
+endmodule

@@ -1,0 +1,74 @@
+// Decoder core shared definitions
+
+package bal_core_pkg;
+
+  import bal_pkg::*;
+
+  // Memory organisation
+  localparam int unsigned BANKS = 24;
+  localparam int unsigned BANK_BITS = 5;
+  localparam int unsigned INTR_BUFS = 3;
+  localparam int unsigned INTR_BUF_BITS = 2;
+  localparam int unsigned DEC_BUFS = 4;
+  localparam int unsigned DEC_BUF_BITS = 2;
+  localparam int unsigned SYMS_PER_CYCLE = 8;
+  localparam int unsigned LLR_GEN_LATENCY = 10;
+
+  // Groups of P symbols held by one bank in one frame
+  function automatic int unsigned build_groups_per_bank(build_e build);
+    return BANK_DEPTH_SYMBOLS / build_cnps(build);
+  endfunction
+
+  function automatic int unsigned build_row_bits(build_e build);
+    return $clog2(build_groups_per_bank(build));
+  endfunction
+
+  // Intrinsic words per bank and buffer
+  function automatic int unsigned build_intr_depth(build_e build);
+    return build_groups_per_bank(build) * build_nm(build);
+  endfunction
+
+  function automatic int unsigned build_intr_addr_bits(build_e build);
+    return $clog2(build_intr_depth(build));
+  endfunction
+
+  // Groups of one frame, at most N_MAX / P
+  function automatic int unsigned build_groups(build_e build);
+    return N_MAX / build_cnps(build);
+  endfunction
+
+  // Load command from the engine
+  typedef struct packed {
+    core_job_t                 job;
+    code_slot_t                code;
+    logic                      hard;
+    logic [INTR_BUF_BITS-1:0]  intr_buf;
+    logic [DEC_BUF_BITS-1:0]   dec_buf;
+  } load_cmd_t;
+
+  // Load answer
+  typedef struct packed {
+    logic [JOB_BITS-1:0]       job;
+    logic [INTR_BUF_BITS-1:0]  intr_buf;
+    logic [DEC_BUF_BITS-1:0]   dec_buf;
+    logic                      error;
+    logic                      aborted;
+  } load_done_t;
+
+  // Output command from the engine
+  typedef struct packed {
+    core_job_t                 job;
+    code_slot_t                code;
+    logic [DEC_BUF_BITS-1:0]   dec_buf;
+    status_e                   status;
+    logic [ITER_BITS-1:0]      iterations;
+  } out_cmd_t;
+
+  // Output answer, result ready to return to the scheduler
+  typedef struct packed {
+    job_result_t               result;
+    logic [DEC_BUF_BITS-1:0]   dec_buf;
+    logic                      error;
+  } out_done_t;
+
+endpackage

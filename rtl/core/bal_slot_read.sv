@@ -1,0 +1,176 @@
+// Slot read sequencer
+
+module bal_slot_read
+  import bal_pkg::*;
+  import bal_core_pkg::*;
+  import bal_slot_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE,
+    localparam int unsigned P = build_cnps(BUILD),
+    localparam int unsigned NM = build_nm(BUILD),
+    localparam int unsigned G = BANK_DEPTH_SYMBOLS / P,
+    localparam int unsigned INTR_ADDR_BITS = $clog2(G * NM),
+    localparam int unsigned C2V_ADDR_BITS = $clog2(FRAMES * G * NM)
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      addr_read_start,
+    output logic                                      read_busy,
+    output logic [SLOT_TAG_BITS-1:0]                  read_ring_tag,
+    // The decision buffer is not read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t                                     ring_read_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  slot_col_t [DC_MAX-1:0]                    ring_read_col,
+    input  logic [DC_MAX-1:0][P-1:0]                  ring_read_known_zero,
+    output logic                                      eng_intr_rd_valid,
+    output logic [INTR_BUF_BITS-1:0]                  eng_intr_rd_buf,
+    output logic [BANKS-1:0]                          eng_intr_rd_bank_en,
+    output logic [BANKS-1:0][INTR_ADDR_BITS-1:0]      eng_intr_rd_addr,
+    input  couple_t [BANKS-1:0][P-1:0]                intr_eng_rd_data,
+    output logic                                      eng_c2v_rd_row,
+    output logic [BANKS-1:0]                          eng_c2v_rd_bank_en,
+    output logic [BANKS-1:0][C2V_ADDR_BITS-1:0]       eng_c2v_rd_addr,
+    input  couple_t [BANKS-1:0][P-1:0]                c2v_eng_rd_data,
+    output logic [DC_MAX-1:0]                         read_vnp_start,
+    output couple_t [DC_MAX-1:0][P-1:0]               read_vnp_intrinsic,
+    output couple_t [DC_MAX-1:0][P-1:0]               read_vnp_c2v,
+    output logic                                      read_vnp_no_message,
+    output logic [DC_MAX-1:0][P-1:0]                  read_vnp_known_zero,
+    output logic [LLR_BITS-1:0]                       read_vnp_offset
+);
+
+  localparam int unsigned WORD_BITS = $clog2(NM);
+  localparam int unsigned G_BITS = $clog2(G);
+  localparam bank_map_t REACH = bank_reach_table(P);
+
+  logic                              busy_q;
+  logic [PHASE_BITS-1:0]             phase_q;
+  logic [WORD_BITS-1:0]              word_q;
+  logic [SLOT_TAG_BITS-1:0]          tag_q;
+  logic                              last_word;
+  logic [DC_MAX-1:0][BANKS-1:0]      hit_s0;
+  logic [DC_MAX-1:0][BANKS-1:0]      hit_s1;
+  logic [DC_MAX-1:0]                 column_s1;
+  logic                              first_word_s1;
+  couple_t [DC_MAX-1:0][P-1:0]       intrinsic_s1;
+  couple_t [DC_MAX-1:0][P-1:0]       c2v_s1;
+
+  assign last_word = (word_q == WORD_BITS'(NM - 1));
+
+  // Walk the phases of the slot, one word of every column per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      phase_q <= '0;
+      word_q <= '0;
+      tag_q <= '0;
+    end else begin
+      if (addr_read_start) begin
+        busy_q <= 1'b1;
+        phase_q <= '0;
+        word_q <= '0;
+      end else if (busy_q) begin
+        word_q <= last_word ? '0 : word_q + 1'b1;
+        if (last_word) begin
+          phase_q <= phase_q + 1'b1;
+          if (phase_q == ring_read_slot.phases_m1) begin
+            busy_q <= 1'b0;
+            tag_q <= tag_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign read_busy = busy_q;
+  assign read_ring_tag = tag_q;
+
+  // Match every active column of this phase to its bank
+  always_comb begin
+    for (int c = 0; c < DC_MAX; c++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        hit_s0[c][b] = REACH[c][b] && busy_q && (c < int'(ring_read_slot.dc))
+                       && (ring_read_col[c].phase == phase_q) && (ring_read_col[c].bank == BANK_BITS'(b));
+      end
+    end
+  end
+
+  // Drive per-bank enables and addresses
+  always_comb begin
+    eng_intr_rd_valid = busy_q;
+    eng_intr_rd_buf = ring_read_slot.intr_buf;
+    eng_c2v_rd_row = !ring_read_slot.row;
+    for (int b = 0; b < BANKS; b++) begin
+      logic [G_BITS-1:0] row;
+      row = '0;
+      eng_intr_rd_bank_en[b] = 1'b0;
+      for (int c = 0; c < DC_MAX; c++) begin
+        if (hit_s0[c][b]) begin
+          eng_intr_rd_bank_en[b] = 1'b1;
+          row = row | ring_read_col[c].row[G_BITS-1:0];
+        end
+      end
+      eng_intr_rd_addr[b] = INTR_ADDR_BITS'(row) * INTR_ADDR_BITS'(NM) + INTR_ADDR_BITS'(word_q);
+      eng_c2v_rd_bank_en[b] = eng_intr_rd_bank_en[b] && !ring_read_slot.no_message;
+      eng_c2v_rd_addr[b] = C2V_ADDR_BITS'(ring_read_slot.frame) * C2V_ADDR_BITS'(G * NM)
+                           + C2V_ADDR_BITS'(eng_intr_rd_addr[b]);
+    end
+  end
+
+  // Remember which bank answers for each column
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_s1 <= '0;
+    end else begin
+      hit_s1 <= hit_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first_word_s1 <= (word_q == '0);
+  end
+
+  // Steer bank data to columns
+  always_comb begin
+    for (int c = 0; c < DC_MAX; c++) begin
+      column_s1[c] = |hit_s1[c];
+      intrinsic_s1[c] = '0;
+      c2v_s1[c] = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (hit_s1[c][b]) begin
+          intrinsic_s1[c] = intrinsic_s1[c] | intr_eng_rd_data[b];
+          c2v_s1[c] = c2v_s1[c] | c2v_eng_rd_data[b];
+        end
+      end
+    end
+  end
+
+  // Register the VNP inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_vnp_start <= '0;
+    end else begin
+      for (int c = 0; c < DC_MAX; c++) begin
+        read_vnp_start[c] <= column_s1[c] && first_word_s1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < DC_MAX; c++) begin
+      if (column_s1[c]) begin
+        read_vnp_intrinsic[c] <= intrinsic_s1[c];
+        read_vnp_c2v[c] <= c2v_s1[c];
+      end
+      if (column_s1[c] && first_word_s1) begin
+        read_vnp_known_zero[c] <= ring_read_known_zero[c];
+      end
+    end
+    if (first_word_s1 && (|column_s1)) begin
+      read_vnp_no_message <= ring_read_slot.no_message;
+      read_vnp_offset <= ring_read_slot.offset;
+    end
+  end
+
+endmodule

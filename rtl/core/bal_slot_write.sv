@@ -1,0 +1,175 @@
+// Slot write-back
+
+module bal_slot_write
+  import bal_pkg::*;
+  import bal_core_pkg::*;
+  import bal_slot_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE,
+    localparam int unsigned P = build_cnps(BUILD),
+    localparam int unsigned NM = build_nm(BUILD),
+    localparam int unsigned G = BANK_DEPTH_SYMBOLS / P,
+    localparam int unsigned C2V_ADDR_BITS = $clog2(FRAMES * G * NM)
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  cnp_write_start,
+    input  couple_t [P-1:0][DC_MAX-1:0]           cnp_write_couple,
+    input  logic [P-1:0][GF_BITS-1:0]             cnp_write_parity,
+    output logic [SLOT_TAG_BITS-1:0]              write_ring_tag,
+    // Buffers, offset and known-zero state are not needed on the way back
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t                                 ring_write_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  slot_col_t [DC_MAX-1:0]                ring_write_col,
+    output logic                                  eng_c2v_wr_row,
+    output logic [BANKS-1:0]                      eng_c2v_wr_bank_en,
+    output logic [BANKS-1:0][C2V_ADDR_BITS-1:0]   eng_c2v_wr_addr,
+    output couple_t [BANKS-1:0][P-1:0]            eng_c2v_wr_data,
+    output logic                                  write_ctrl_done,
+    output logic                                  write_ctrl_done_frame,
+    output logic                                  write_ctrl_parity_valid,
+    output logic                                  write_ctrl_parity_frame,
+    output logic                                  write_ctrl_parity_bad
+);
+
+  localparam int unsigned LANE_BITS = $clog2(P);
+  localparam int unsigned G_BITS = $clog2(G);
+  localparam int unsigned WORD_BITS = $clog2(NM);
+  localparam int unsigned DELAY_DEPTH = 64;
+  localparam int unsigned TIME_BITS = $clog2(DELAY_DEPTH);
+  localparam int unsigned LANE_WORD_BITS = P * $bits(couple_t);
+  localparam bank_map_t REACH = bank_reach_table(P);
+
+  logic [SLOT_TAG_BITS-1:0]              tag_q;
+  logic [TIME_BITS-1:0]                  time_q;
+  logic                                  running_q;
+  logic [PHASE_BITS-1:0]                 phase_q;
+  logic [WORD_BITS-1:0]                  word_q;
+  logic                                  generate_valid;
+  logic [PHASE_BITS-1:0]                 phase;
+  logic [WORD_BITS-1:0]                  word;
+  logic                                  word_last;
+  logic                                  last;
+  logic [PHASE_BITS-1:0]                 next_phase;
+  couple_t [DC_MAX-1:0][P-1:0]           by_column;
+  couple_t [DC_MAX-1:0][P-1:0]           rotated;
+  logic [DC_MAX-1:0][LANE_WORD_BITS-1:0] delayed;
+  logic                                  last_q;
+  logic                                  frame_q;
+
+  assign write_ring_tag = cnp_write_start ? tag_q + 1'b1 : tag_q;
+  assign generate_valid = cnp_write_start || running_q;
+  assign phase = cnp_write_start ? '0 : phase_q;
+  assign word = cnp_write_start ? '0 : word_q;
+  assign word_last = (word == WORD_BITS'(NM - 1));
+  assign last = (phase == ring_write_slot.phases_m1) && word_last;
+  assign next_phase = word_last ? phase + 1'b1 : phase;
+
+  // Count phases and words of the write-back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '1;
+      time_q <= '0;
+      running_q <= 1'b0;
+      phase_q <= '0;
+      word_q <= '0;
+    end else begin
+      tag_q <= write_ring_tag;
+      time_q <= time_q + 1'b1;
+      if (generate_valid) begin
+        running_q <= !last;
+        word_q <= word_last ? '0 : word + 1'b1;
+        phase_q <= next_phase;
+      end
+    end
+  end
+
+  // Rotate lanes back into memory order
+  always_comb begin
+    for (int c = 0; c < DC_MAX; c++) begin
+      for (int i = 0; i < P; i++) begin
+        by_column[c][i] = cnp_write_couple[i][c];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < DC_MAX; c++) begin : g_column
+    bal_rotate #(
+        .LANES(P),
+        .WIDTH($bits(couple_t)),
+        .BACK (1'b1)
+    ) u_rotate (
+        .amount   (ring_write_col[c].rot[LANE_BITS-1:0]),
+        .in_lanes (by_column[c]),
+        .out_lanes(rotated[c])
+    );
+
+    // Hold columns that wait for their bank, read one cycle ahead of their phase
+    bal_ram_1r1w #(
+        .WIDTH(LANE_WORD_BITS),
+        .DEPTH(DELAY_DEPTH)
+    ) u_delay (
+        .clk         (clk),
+        .write_enable(1'b1),
+        .write_addr  (time_q),
+        .write_data  (rotated[c]),
+        .read_enable (generate_valid && !last && (next_phase != '0) && (ring_write_col[c].phase == next_phase)),
+        .read_addr   (time_q + 1'b1 - TIME_BITS'(TIME_BITS'(next_phase) * TIME_BITS'(NM))),
+        .read_data   (delayed[c])
+    );
+  end
+
+  // Steer the columns of this phase to their banks and register the write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_c2v_wr_bank_en <= '0;
+      last_q <= 1'b0;
+    end else begin
+      last_q <= generate_valid && last;
+      for (int b = 0; b < BANKS; b++) begin
+        logic enable;
+        enable = 1'b0;
+        for (int c = 0; c < DC_MAX; c++) begin
+          if (REACH[c][b] && generate_valid && (c < int'(ring_write_slot.dc))
+              && (ring_write_col[c].phase == phase) && (ring_write_col[c].bank == BANK_BITS'(b))) begin
+            enable = 1'b1;
+          end
+        end
+        eng_c2v_wr_bank_en[b] <= enable;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (generate_valid) begin
+      eng_c2v_wr_row <= ring_write_slot.row;
+      frame_q <= ring_write_slot.frame;
+      for (int b = 0; b < BANKS; b++) begin
+        logic [G_BITS-1:0] row;
+        couple_t [P-1:0]   data;
+        row = '0;
+        data = '0;
+        for (int c = 0; c < DC_MAX; c++) begin
+          if (REACH[c][b] && (ring_write_col[c].phase == phase) && (ring_write_col[c].bank == BANK_BITS'(b))) begin
+            row = row | ring_write_col[c].row[G_BITS-1:0];
+            data = data | ((phase == '0) ? rotated[c] : delayed[c]);
+          end
+        end
+        eng_c2v_wr_addr[b] <= C2V_ADDR_BITS'(ring_write_slot.frame) * C2V_ADDR_BITS'(G * NM)
+                              + C2V_ADDR_BITS'(row) * C2V_ADDR_BITS'(NM) + C2V_ADDR_BITS'(word);
+        eng_c2v_wr_data[b] <= data;
+      end
+    end
+  end
+
+  // The last write lands at the end of this cycle, before any read can follow it
+  assign write_ctrl_done = last_q;
+  assign write_ctrl_done_frame = frame_q;
+
+  // Parity of every check of the slot
+  assign write_ctrl_parity_valid = cnp_write_start;
+  assign write_ctrl_parity_frame = ring_write_slot.frame;
+  assign write_ctrl_parity_bad = |cnp_write_parity;
+
+endmodule
