@@ -274,6 +274,14 @@ write client, counts corrections over all stored symbols and answers on
 write's done pulse. The engine then frees the decision buffer and returns
 the job result.
 
+The loader writes the intrinsic banks on ``load_intr_wr_valid``,
+``load_intr_wr_buf``, ``load_intr_wr_bank_en``, ``load_intr_wr_addr`` and
+``load_intr_wr_data``, and the channel hard symbols on the
+``load_chd_wr_*`` port. ``bal_chd_mem`` keeps a copy behind each of its two
+read ports (``eng_chd_rd_*`` and ``out_chd_rd_*``). The output writer names
+the decision buffer it reads on ``out_dec_rd_buf``. A load answer can carry
+both ``error`` and ``aborted``.
+
 ``bal_llr_gen`` turns the bit LLRs of eight symbols a cycle into their
 intrinsic messages. It takes ``in_valid`` and ``in_bit_llr`` (eight symbols
 of six signed 6-bit LLRs, bit i of the symbol first) and returns
