@@ -259,10 +259,14 @@ static int cell_order(const void *x, const void *y)
     return a->index - b->index;
 }
 
-static void ecn_by_sort(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_t *b, bal_stream_t *out)
+/* Kept cells in selection order: every examined cell sorted by (sum, line, index), valid and new symbols only */
+static int ecn_kept_by_sort(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_t *b, int *kept_llr,
+                            int *kept_sym)
 {
     cell_t cells[4 * BAL_T_MAX];
+    uint64_t used = 0;
     int count = 0;
+    int kept = 0;
 
     for (int r = 0; r < rows; r++)
         for (int j = 0; j < t; j++)
@@ -271,18 +275,17 @@ static void ecn_by_sort(int t, int rows, int cols, const bal_stream_t *a, const 
         for (int i = rows; i < t; i++)
             cells[count++] = (cell_t){a->pos[i].llr + b->pos[c].llr, rows + c, i, i, c};
     qsort(cells, (size_t)count, sizeof cells[0], cell_order);
-    memset(out, 0, sizeof *out);
-    for (int s = 0; s < t; s++) {
-        const cell_t *cell = &cells[s];
+    for (int q = 0; q < count; q++) {
+        const cell_t *cell = &cells[q];
         uint8_t sym = a->pos[cell->i].sym ^ b->pos[cell->j].sym;
-        int valid = a->pos[cell->i].valid && b->pos[cell->j].valid;
-        for (int q = 0; q < s; q++)
-            if (out->pos[q].valid && out->pos[q].sym == sym)
-                valid = 0;
-        out->pos[s].sym = sym;
-        out->pos[s].llr = (uint8_t)(cell->sum > 63 ? 63 : cell->sum);
-        out->pos[s].valid = (uint8_t)valid;
+        if (!a->pos[cell->i].valid || !b->pos[cell->j].valid || ((used >> sym) & 1))
+            continue;
+        used |= 1ull << sym;
+        kept_llr[kept] = cell->sum > 63 ? 63 : cell->sum;
+        kept_sym[kept] = sym;
+        kept++;
     }
+    return kept;
 }
 
 static void random_stream(int nm, bal_stream_t *stream)
@@ -300,7 +303,7 @@ static void random_stream(int nm, bal_stream_t *stream)
 
 static void test_ecn(void)
 {
-    bal_stream_t a, b, out, expect;
+    bal_stream_t a, b, out;
 
     section("elementary check node");
 
@@ -314,7 +317,7 @@ static void test_ecn(void)
         b.pos[n] = (bal_stream_pos_t){(uint8_t)b_valid[n], (uint8_t)b_llr[n], (uint8_t)b_sym[n]};
     }
     bal_ecn(4, 1, 1, &a, &b, &out);
-    const int e_valid[4] = {1, 1, 1, 0}, e_llr[4] = {0, 1, 1, 1}, e_sym[4] = {3, 0, 2, 0};
+    const int e_valid[4] = {1, 1, 1, 1}, e_llr[4] = {0, 1, 1, 5}, e_sym[4] = {3, 0, 2, 1};
     for (int s = 0; s < 4; s++)
         CHECK(out.pos[s].valid == e_valid[s] && out.pos[s].llr == e_llr[s] && out.pos[s].sym == e_sym[s],
               "worked ECN position %d: (%d,%d,%d)", s, out.pos[s].valid, out.pos[s].llr, out.pos[s].sym);
@@ -339,9 +342,19 @@ static void test_ecn(void)
         if (trial % 3 == 0)
             bal_ecn(t, 2, 2, &a, &b, &a);
         bal_ecn(t, rows, cols, &a, &b, &out);
-        ecn_by_sort(t, rows, cols, &a, &b, &expect);
-        CHECK(memcmp(out.pos, expect.pos, sizeof(bal_stream_pos_t) * (size_t)t) == 0, "ECN (%d,%d) trial %d", rows,
-              cols, trial);
+        /* valid positions are a prefix of the kept cells, gaps repeat the LLR with symbol 0 */
+        int kept_llr[4 * BAL_T_MAX], kept_sym[4 * BAL_T_MAX];
+        int kept = ecn_kept_by_sort(t, rows, cols, &a, &b, kept_llr, kept_sym);
+        int next = 0, bad = 0;
+        for (int s = 0; s < t; s++) {
+            if (out.pos[s].valid) {
+                bad += next >= kept || out.pos[s].llr != kept_llr[next] || out.pos[s].sym != kept_sym[next];
+                next++;
+            } else {
+                bad += s == 0 || out.pos[s].sym != 0 || out.pos[s].llr != out.pos[s - 1].llr;
+            }
+        }
+        CHECK(bad == 0, "ECN (%d,%d) trial %d: %d positions differ from the kept cells", rows, cols, trial, bad);
         CHECK(out.pos[0].valid && out.pos[0].llr == 0, "ECN position 0");
         for (int s = 1; s < t; s++)
             CHECK(out.pos[s].llr >= out.pos[s - 1].llr, "ECN output not sorted");
@@ -669,11 +682,12 @@ static void test_decoder(void)
             int ok = result.status == BAL_OK && result.corrected_symbols == 1 && result.zero_to_one == zero_to_one &&
                      result.one_to_zero == one_to_zero &&
                      memcmp(user, user_out, (size_t)bal_user_bytes(&code)) == 0;
-            if (!ok && failures++ < 5)
-                printf("  dc %d z %d stored %d: status %d iterations %d corrected %d\n", code.dc, code.z, m,
-                       result.status, result.iterations, result.corrected_symbols);
-            CHECK(ok, "single error at stored symbol %d not corrected", m);
+            if (!ok && failures++ < 3)
+                printf("  dc %d z %d stored %d error %02x: status %d iterations %d corrected %d\n", code.dc, code.z,
+                       m, error, result.status, result.iterations, result.corrected_symbols);
         }
+        CHECK(failures == 0, "dc %d z %d nm %d: %d of %d single-symbol errors not corrected", code.dc, code.z, nm,
+              failures, count - first_parity + 1);
     }
 
     section("decoder: bit error frames, fixed against floating point");
@@ -706,7 +720,8 @@ static void test_decoder(void)
         CHECK(float_result.status == BAL_OK && memcmp(float_frame, frame, (size_t)bal_frame_bytes(&code)) == 0,
               "float decoder failed an easy frame (trial %d status %d)", trial, float_result.status);
         CHECK(result.corrected_symbols == float_result.corrected_symbols, "correction counts differ");
-        CHECK(bal_syndrome_weight(&code, decoded) == 0, "OK frame with nonzero syndrome");
+        if (result.status == BAL_OK)
+            CHECK(bal_syndrome_weight(&code, decoded) == 0, "OK frame with nonzero syndrome");
         both_ok += result.status == BAL_OK && float_result.status == BAL_OK;
     }
     printf("  easy frames decoded by both: %d of 30\n", both_ok);

@@ -1,0 +1,160 @@
+Unit verification
+=================
+
+The check node processor, the variable node lane and the symbol LLR
+generator each have a testbench of their own, because their results are
+hard to trace from the subsystem ports. Every testbench drives the unit by
+its port contract in the microarchitecture chapter and compares each output
+with the C reference model over DPI. The model is written from the algorithm
+chapter alone, and the testbenches never read the RTL.
+
+Reference model
+---------------
+
+The model is a plain C library in ``dv/model``. You can build it with any
+C11 compiler and without Verilator.
+
+======================  ==============================================================
+File                    Contents
+======================  ==============================================================
+bal_model.h             API shared with the subsystem testbench
+bal_model_gf.c          GF(64) multiply, inverse, divide and power
+bal_model_cnp.c         streams, ECN, pre-sort, forward-backward network, output
+bal_model_vnp.c         symbol LLRs and the variable node merge
+bal_model_code.c        code geometry, packing, staircase condition, syndrome weight
+bal_model_encode.c      closed-staircase encoder
+bal_model_decode.c      read combining and the fixed-point layered decoder
+bal_model_float.c       floating-point layered EMS reference decoder
+bal_model_dpi.c         DPI-C wrappers on flat ``int`` arrays
+bal_model_dpi_pkg.sv    SystemVerilog import declarations for the wrappers
+bal_model_test.c        self-test
+======================  ==============================================================
+
+A message crosses DPI as two flat ``int`` arrays, with couple n of input k
+at index 16k + n in both builds. A code slot crosses as 99 words, in the
+order of ``bal_code_t``. Frames and user data cross as one byte per ``int``.
+
+The self-test checks properties that the model could get wrong, not values
+copied from the model itself:
+
+=============================  ==================================================================
+Area                           Checks
+=============================  ==================================================================
+GF(64)                         exhaustive field axioms, inverses, alpha^6 = alpha + 1, order 63
+Symbol LLRs                    every hard pattern, zero magnitudes, -32, against an enumeration
+Variable node                  two worked examples (ties, normalize before saturate), known zero,
+                               no message, validity of 20,000 random outputs
+ECN                            a worked example, CZ pass-through, and 20,000 random cases whose
+                               valid positions must be a prefix of the kept cells of a second
+                               implementation that sorts every examined cell, with every gap
+                               repeating the LLR before it at symbol 0
+Check node                     output invariants, parity, first symbol of every output, pre-sort
+                               order, CZ input couples ignored, two live inputs exchange their
+                               messages, padding with the smallest unused symbols
+Encoder                        zero syndrome on six code shapes, systematic copy, zero tail bits,
+                               one symbol error gives two failed checks, singular slots refused
+Decoder                        codewords converge in iteration 1 with no corrections, single
+                               errors at every parity position and the last information symbol,
+                               fixed and floating point agree on frames with a few bit errors,
+                               random frames end UNCORRECTABLE at the limit, read combining
+=============================  ==================================================================
+
+The GF checker ``dv/scripts/bal_gf_check.py`` builds the model as a shared
+library and compares it with the galois package. It checks the multiply,
+inverse and divide tables, and for every slot in ``dv/tests/cases/codes.txt``
+it builds H from the code definition, compares the rank of the staircase
+columns with ``bal_code_singular``, checks that encoded frames have zero
+syndrome under H, and checks ``bal_syndrome_weight`` against H on random and
+corrupted words. The list holds the nominal code, dc 12 with Z = 128, dc 16
+with Z = 96, two shortened codes and two singular slots (rho = 1, and rho of
+order 3 with Z = 48).
+
+Unit testbenches
+----------------
+
+Every testbench drives random data on every input that the contract marks
+as unused, so a unit that reads a value outside its valid cycle fails. Each
+one measures its latency from the first result, fails if any later result
+arrives with a different latency or if the measured value differs from the
+unit's ``LATENCY``, and fails on any output while reset is asserted. Reset is
+asserted asynchronously in mid-traffic at random points, and the next input
+is presented in the first cycle after reset ends. The invariants of every
+output message (first LLR 0, sorted, distinct symbols) are checked directly
+as well as by comparison with the model.
+
+==================  ====================================================================
+Testbench           Stimulus
+==================  ====================================================================
+bal_cnp_tb          dc 12, 16, 20 and 24 with the other inputs CZ, CZ inputs inside dc
+                    carrying arbitrary couples, ties between second LLRs, many LLRs at 63,
+                    all LLRs 0, steep and flat messages, identical inputs, two live inputs,
+                    identical weighted inputs in the multiples of 4 (forcing padding),
+                    checks every T cycles and with random gaps
+bal_vnp_tb          channel-like intrinsics, no message with junk C2V, known zero with junk
+                    on both inputs, offsets 0 to 63, sums far above 63, ties by symbol,
+                    equal and disjoint symbol sets, C2V tails at 63
+bal_llr_gen_tb      all 64 hard patterns in each of seven kinds (equal magnitudes, ties,
+                    saturation, zeros, -32, small values, random), one beat a cycle and
+                    with idle cycles
+==================  ====================================================================
+
+The check node testbench compares all NM couples of all 24 outputs and the
+parity. It also prints the throughput over 200 back-to-back checks and fails
+unless the results come exactly one every T cycles. The padding style must
+produce at least one padded couple, or the test fails.
+
+Running
+-------
+
+Each testbench has a ``run.sh`` that takes the build (NM 16 or 12), the seed
+and an optional build directory. It compiles the model with gcc, builds the
+testbench with Verilator (``--binary --timing --assert``, random initial
+state), prints progress, ends with a line of the form ``N passed, N failed``
+and exits non-zero on any failure. A missing RTL file counts as a failure.
+
+.. code-block:: text
+
+   dv/unit/cnp/run.sh BUILD=large SEED=7
+   dv/unit/vnp/run.sh BUILD=small SEED=3 build/unit/vnp_small
+   dv/unit/llr_gen/run.sh BUILD=large SEED=4
+
+   gcc -std=c11 -O2 -o build/bal_model_test dv/model/bal_model_*.c -lm
+   build/bal_model_test 1
+
+   python3 dv/scripts/bal_gf_check.py --seed 1
+
+Results
+-------
+
+=================  ======  =========================  ==========================
+Testbench          Build   Measured latency (cycles)  Result
+=================  ======  =========================  ==========================
+bal_cnp_tb         large   73                         2,001 checks, all pass
+bal_cnp_tb         small   69                         2,001 checks, all pass
+bal_vnp_tb         large   34                         4,372 messages, all pass
+bal_vnp_tb         small   26                         4,372 messages, all pass
+bal_llr_gen_tb     large   10                         6,150 beats, all pass
+bal_llr_gen_tb     small   10                         6,148 beats, all pass
+bal_gf_check.py    both    not applicable             141 checks, all pass
+=================  ======  =========================  ==========================
+
+These figures come from seeds 7, 5 and 4 in the large build and 2, 3 and 3
+in the small build. Each testbench counts only the results it compared, so
+inputs lost to a reset in mid-traffic are not in the totals.
+
+The check node sustains one check every T cycles in both builds.
+
+The model self-test passes with seeds 1 and 2 (868,213 and 868,024
+checks). Every single symbol error in a parity position is corrected, and
+the fixed-point and floating-point decoders agree on all 30 frames with a
+few bit errors.
+
+Not covered
+-----------
+
+* A check with fewer than two live inputs, and a zero edge coefficient. The
+  testbench never drives either, and uses nonzero coefficients on all 24
+  inputs, including those beyond dc.
+* ``bal_ecn`` on its own. It is covered only through the check node.
+* Random initial state is applied only through Verilator's random reset of
+  variables, not through X propagation.
