@@ -1,0 +1,522 @@
+// Firmware model and scoreboard
+
+package bal_tb_env_pkg;
+  import bal_tb_pkg::*;
+  import bal_tb_axil_pkg::*;
+
+  localparam int unsigned RINGS = 4;
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned STATUS_OK = 0;
+  localparam int unsigned STATUS_UNCORRECTABLE = 1;
+  localparam int unsigned STATUS_AXI_ERROR = 2;
+  localparam int unsigned STATUS_ABORTED = 3;
+
+  typedef struct {
+    int     handle;
+    int     tag;
+    int     ring;
+    int     accept;
+    longint submit_cycle;
+  } pending_t;
+
+  typedef struct {
+    int tag;
+    int status;
+    int invalid;
+    int phase;
+    int iterations;
+    int rung;
+    int corrected;
+    int zero_to_one;
+    int one_to_zero;
+    int ring;
+  } record_t;
+
+  typedef struct {
+    int sq_log[RINGS];
+    int sq_weight[RINGS];
+    int cq_log;
+    int coal_count;
+    int coal_time;
+    int irq_enable;
+  } setup_t;
+
+  class bal_tb_env;
+    virtual bal_tb_axil_if vif;
+    bal_tb_axil            axil;
+    bit                    is_large;
+    string                 cases_dir;
+
+    // Rings
+    longint                sq_base          [RINGS];
+    int                    sq_log           [RINGS];
+    int                    sq_tail          [RINGS];
+    int                    sq_head          [RINGS];
+    longint                cq_base;
+    int                    cq_log;
+    int                    cq_head;
+    bit                    cq_phase;
+    bit                    cq_auto_ack;
+    bit                    poll_enable;
+
+    // Scoreboard
+    pending_t              pending          [int]                     [$];
+    int                    outstanding;
+    int                    records_seen;
+    int                    status_count     [4];
+    longint                zero_to_one_total;
+    longint                one_to_zero_total;
+    record_t               last_record;
+    int                    slot_code        [SLOTS];
+    int                    ring_region_ids  [$];
+    int                    next_tag;
+    int                    iteration_histogram[64];
+    longint                first_submit_cycle;
+    longint                last_record_cycle;
+
+    function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
+      this.vif = vif;
+      this.is_large = is_large;
+      this.cases_dir = cases_dir;
+      axil = new(vif);
+      cq_auto_ack = 1;
+      poll_enable = 0;
+      next_tag = 16'h0100;
+      first_submit_cycle = -1;
+      foreach (slot_code[s]) slot_code[s] = -1;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Basic register access by name
+
+    function automatic int reg_addr(string name, int index = 0);
+      return tb_reg(name, index);
+    endfunction
+
+    task automatic reg_write(string name, int data, int index = 0);
+      axil.write(reg_addr(name, index), data);
+    endtask
+
+    task automatic reg_read(string name, output int data, input int index = 0);
+      axil.read(reg_addr(name, index), data);
+    endtask
+
+    task automatic reg_write_expect(string name, int data, logic [1:0] resp, int index = 0);
+      axil.write_expect(reg_addr(name, index), data, resp);
+    endtask
+
+    task automatic wait_cycles(int count);
+      repeat (count) @(vif.cb);
+    endtask
+
+    // Poll a register until (value & mask) == expected
+    task automatic poll(string name, int mask, int expected, int limit, input int index = 0);
+      int value;
+      for (int i = 0; i < limit; i++) begin
+        reg_read(name, value, index);
+        if ((value & mask) == expected) return;
+        wait_cycles(16);
+      end
+      fail($sformatf("%s(%0d) & 0x%08h never reached 0x%08h (last 0x%08h)", name, index, mask, expected, value));
+    endtask
+
+    // ------------------------------------------------------------------
+    // Reset
+
+    task automatic reset_pulse(int cycles);
+      @(negedge vif.clk);
+      vif.rst_n <= 0;
+      repeat (cycles) @(negedge vif.clk);
+      vif.rst_n <= 1;
+    endtask
+
+    // Forget every job in flight, as a reset discards them without a record
+    function automatic void forget_all();
+      foreach (pending[tag]) begin
+        foreach (pending[tag][i]) tb_job_forget(pending[tag][i].handle);
+      end
+      pending.delete();
+      outstanding = 0;
+      foreach (slot_code[s]) slot_code[s] = -1;
+    endfunction
+
+    // Halt, wait for idle, then reset, as the interface requires
+    task automatic safe_reset();
+      int ctrl;
+      reg_read("CTRL", ctrl);
+      reg_write("CTRL", ctrl | tb_const("CTRL_HALT"));
+      poll("STATUS", tb_const("STATUS_IDLE"), tb_const("STATUS_IDLE"), 4000);
+      poll_enable = 0;
+      if (outstanding > 0) cover_hit("reset with jobs in flight");
+      reset_pulse(between(2, 12));
+      forget_all();
+      foreach (ring_region_ids[i]) tb_region_disable(ring_region_ids[i]);
+      ring_region_ids.delete();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Setup
+
+    function automatic setup_t default_setup();
+      setup_t cfg;
+      foreach (cfg.sq_log[r]) begin
+        cfg.sq_log[r] = 6;
+        cfg.sq_weight[r] = 1 + r;
+      end
+      cfg.cq_log = 8;
+      cfg.coal_count = 1;
+      cfg.coal_time = 0;
+      cfg.irq_enable = tb_const("IRQ_CPL") | tb_const("IRQ_ERR");
+      return cfg;
+    endfunction
+
+    // Hard tables differ in magnitude so that the selected table matters. Table 31
+    // has the largest magnitude, at which the nominal code converges fastest.
+    function automatic void define_llr_tables();
+      for (int t = 0; t < 32; t++) begin
+        int magnitude;
+        magnitude = t == 31 ? 31 : 16 + (t * 5) % 16;
+        for (int e = 0; e < 8; e++) tb_llr_set(t, e, int'($urandom % 64) - 32);
+        tb_llr_set(t, 0, magnitude);
+        tb_llr_set(t, 1, -magnitude);
+      end
+    endfunction
+
+    task automatic check_identity();
+      int value;
+      int expected;
+      reg_read("ID", value);
+      if (value != tb_const("ID_VALUE")) fail($sformatf("ID reads 0x%08h", value));
+      reg_read("BUILD", value);
+      expected = ((is_large ? 2 : 1) << tb_const("BUILD_CORES_SHIFT")) |
+          ((is_large ? 16 : 4) << tb_const("BUILD_CNPS_SHIFT")) | (tb_nm() << tb_const("BUILD_NM_SHIFT")) |
+          (is_large ? tb_const("BUILD_LARGE_MASK") : 0);
+      if (value != expected) fail($sformatf("BUILD reads 0x%08h, expected 0x%08h", value, expected));
+    endtask
+
+    task automatic load_llr_tables();
+      for (int t = 0; t < 32; t++) begin
+        reg_write("LLR_TABLE", tb_llr_word(t, 0), 2 * t);
+        reg_write("LLR_TABLE", tb_llr_word(t, 1), 2 * t + 1);
+      end
+    endtask
+
+    task automatic stage_code(int code);
+      int addr;
+      int data;
+      int word;
+      int slot_commit;
+      slot_commit = tb_reg("SLOT_COMMIT", 0);
+      word = 0;
+      while (tb_slot_word(code, 0, word, addr, data) != 0) begin
+        if (addr != slot_commit) axil.write(addr, data);
+        word++;
+      end
+    endtask
+
+    task automatic load_slot(int slot, int code);
+      stage_code(code);
+      reg_write("SLOT_COMMIT", slot);
+      slot_code[slot] = code;
+    endtask
+
+    task automatic setup_rings(setup_t cfg);
+      int bytes;
+
+      // Completion ring, cleared before its size is written
+      cq_log = cfg.cq_log;
+      bytes = 16 << cq_log;
+      cq_base = tb_alloc_ring(bytes);
+      tb_mem_fill(cq_base, bytes, 0);
+      ring_region_ids.push_back(tb_region_ring(cq_base, bytes, 1));
+      reg_write("CQ_BASE_LO", int'(cq_base[31:0]));
+      reg_write("CQ_BASE_HI", int'(cq_base[63:32]));
+      reg_write("CQ_SIZE", cq_log);
+      cq_head = 0;
+      cq_phase = 1;
+
+      // Submission rings
+      for (int r = 0; r < RINGS; r++) begin
+        sq_log[r] = cfg.sq_log[r];
+        sq_tail[r] = 0;
+        sq_head[r] = 0;
+        if (sq_log[r] == 0) continue;
+        bytes = 64 << sq_log[r];
+        sq_base[r] = tb_alloc_ring(bytes);
+        ring_region_ids.push_back(tb_region_ring(sq_base[r], bytes, 0));
+        reg_write("SQ_BASE_LO", int'(sq_base[r][31:0]), r);
+        reg_write("SQ_BASE_HI", int'(sq_base[r][63:32]), r);
+        reg_write("SQ_SIZE", sq_log[r], r);
+        reg_write("SQ_WEIGHT", cfg.sq_weight[r], r);
+      end
+
+      reg_write("COAL_COUNT", cfg.coal_count);
+      reg_write("COAL_TIME", cfg.coal_time);
+      reg_write("IRQ_ENABLE", cfg.irq_enable);
+    endtask
+
+    // Bring the subsystem up with the listed codes in slots 0 onward
+    task automatic setup(setup_t cfg, int codes[$]);
+      reg_write("CTRL", 0);
+      check_identity();
+      load_llr_tables();
+      foreach (codes[i]) load_slot(i, codes[i]);
+      setup_rings(cfg);
+      reg_write("RR_EPOCH", int'($urandom % 16));
+      reg_write("CTRL", tb_const("CTRL_ENABLE"));
+      records_seen = 0;
+      status_count = '{0, 0, 0, 0};
+      zero_to_one_total = 0;
+      one_to_zero_total = 0;
+      poll_enable = 1;
+    endtask
+
+    // ------------------------------------------------------------------
+    // Submission
+
+    function automatic int new_tag();
+      next_tag = (next_tag + 1) & 16'hFFFF;
+      return next_tag;
+    endfunction
+
+    function automatic int slot_of(int code);
+      foreach (slot_code[s]) if (slot_code[s] == code) return s;
+      fail($sformatf("code %0d is in no slot", code));
+      return 0;
+    endfunction
+
+    function automatic int ring_free(int ring);
+      int size;
+      size = 1 << sq_log[ring];
+      return size - 1 - ((sq_tail[ring] - sq_head[ring] + size) % size);
+    endfunction
+
+    // Write one descriptor, waiting for room, and optionally ring the doorbell
+    task automatic submit(int ring, int handle, int opcode, int slot, int tag, int accept, bit doorbell = 1,
+                          int reads = 1, int llr_table = 0);
+      longint addr;
+      pending_t entry;
+      int tries;
+
+      tries = 0;
+      if (ring_free(ring) == 0) ring_doorbell(ring);
+      while (ring_free(ring) == 0) begin
+        int head;
+        reg_read("SQ_HEAD", head, ring);
+        sq_head[ring] = head;
+        if (ring_free(ring) == 0) wait_cycles(32);
+        if (++tries > 20000) begin
+          fail($sformatf("submission ring %0d never drained", ring));
+          return;
+        end
+      end
+      addr = sq_base[ring] + 64 * sq_tail[ring];
+      tb_desc_write(addr, opcode, slot, reads, tag, llr_table, 0, tb_job_src(handle), tb_job_dst(handle));
+      tb_job_bind(handle, tag);
+      entry = '{handle: handle, tag: tag, ring: ring, accept: accept, submit_cycle: longint'(cycle)};
+      pending[tag].push_back(entry);
+      outstanding++;
+      if (first_submit_cycle < 0) first_submit_cycle = longint'(cycle);
+      sq_tail[ring] = (sq_tail[ring] + 1) % (1 << sq_log[ring]);
+      if (doorbell) ring_doorbell(ring);
+    endtask
+
+    task automatic ring_doorbell(int ring);
+      reg_write("SQ_TAIL", sq_tail[ring], ring);
+    endtask
+
+    task automatic submit_decode(int code, int ring, int errors, int src_align, int dst_align, output int handle,
+                                 input int accept = 0, input bit doorbell = 1);
+      int slot;
+      slot = slot_of(code);
+      handle = tb_job_decode(code, slot, errors, src_align, dst_align);
+      submit(ring, handle, tb_const("OP_DECODE_HARD"), slot, new_tag(), accept, doorbell);
+    endtask
+
+    task automatic submit_encode(int code, int ring, int src_align, int dst_align, output int handle,
+                                 input int accept = 0);
+      int slot;
+      slot = slot_of(code);
+      handle = tb_job_encode(code, slot, src_align, dst_align);
+      submit(ring, handle, tb_const("OP_ENCODE"), slot, new_tag(), accept);
+    endtask
+
+    // ------------------------------------------------------------------
+    // Completions
+
+    function automatic bit record_matches(int handle, record_t record);
+      if (record.status != tb_job_expect_status(handle)) return 0;
+      if (record.status > STATUS_UNCORRECTABLE) return 1;
+      return record.iterations == tb_job_expect_iterations(handle) &&
+          record.zero_to_one == tb_job_expect_z2o(handle) && record.one_to_zero == tb_job_expect_o2z(handle) &&
+          tb_job_data_ready(handle) != 0;
+    endfunction
+
+    virtual function void process_record(record_t record);
+      int pick;
+      pending_t entry;
+
+      if (!pending.exists(record.tag) || pending[record.tag].size() == 0) begin
+        fail($sformatf("record for tag 0x%04h, which has no job outstanding (status %0d)", record.tag,
+                       record.status));
+        return;
+      end
+
+      // Jobs sharing a tag are told apart by ring and by their expected result
+      pick = -1;
+      foreach (pending[record.tag][i]) begin
+        if (pick < 0 && pending[record.tag][i].ring == record.ring &&
+            record_matches(pending[record.tag][i].handle, record))
+          pick = i;
+      end
+      if (pick < 0) begin
+        foreach (pending[record.tag][i]) if (pick < 0 && pending[record.tag][i].ring == record.ring) pick = i;
+      end
+      if (pick < 0) begin
+        fail($sformatf("record for tag 0x%04h names ring %0d, where no job with that tag was submitted",
+                       record.tag, record.ring));
+        pick = 0;
+      end
+      entry = pending[record.tag][pick];
+      pending[record.tag].delete(pick);
+      if (pending[record.tag].size() == 0) pending.delete(record.tag);
+      outstanding--;
+
+      void'(tb_job_check(entry.handle, entry.accept, record.status, record.invalid, record.iterations, record.rung,
+                         record.corrected, record.zero_to_one, record.one_to_zero));
+      records_seen++;
+      status_count[record.status]++;
+      cover_hit($sformatf("record status %0d%s", record.status, record.invalid ? " invalid" : ""));
+      cover_hit($sformatf("record from ring %0d", record.ring));
+      if (record.iterations == 1 && record.status == STATUS_OK) cover_hit("record OK in iteration 1");
+      if (pending.exists(record.tag)) cover_hit("record while its tag is shared");
+      zero_to_one_total += record.zero_to_one;
+      one_to_zero_total += record.one_to_zero;
+      if (record.status <= STATUS_UNCORRECTABLE && record.iterations < 64)
+        iteration_histogram[record.iterations]++;
+      last_record = record;
+      last_record_cycle = longint'(cycle);
+      progress();
+    endfunction
+
+    // Read every new record at the head; returns how many were read
+    function automatic int read_records();
+      int count;
+      count = 0;
+      forever begin
+        record_t record;
+        longint  addr;
+        addr = cq_base + 16 * cq_head;
+        if (tb_cpl_read(addr, record.tag, record.status, record.invalid, record.phase, record.iterations,
+                        record.rung, record.corrected, record.zero_to_one, record.one_to_zero, record.ring) == 0)
+          fail($sformatf("record at entry %0d has reserved bits set", cq_head));
+        if (record.phase != cq_phase) break;
+        process_record(record);
+        count++;
+        cq_head = (cq_head + 1) % (1 << cq_log);
+        if (cq_head == 0) begin
+          cq_phase = !cq_phase;
+          cover_hit("completion ring wrap");
+        end
+      end
+      return count;
+    endfunction
+
+    task automatic drain();
+      if (read_records() > 0 && cq_auto_ack) reg_write("CQ_HEAD", cq_head);
+    endtask
+
+    // Background completion handling
+    task automatic completion_loop();
+      forever begin
+        if (poll_enable && vif.rst_n) drain();
+        @(vif.cb);
+      end
+    endtask
+
+    task automatic wait_outstanding(int target = 0);
+      while (outstanding > target) @(vif.cb);
+    endtask
+
+    // Compare the statistics registers with the records read
+    task automatic check_stats();
+      int value;
+      string names[4] = '{"STAT_OK", "STAT_UNCORR", "STAT_AXI_ERROR", "STAT_ABORTED"};
+      for (int s = 0; s < 4; s++) begin
+        reg_read(names[s], value);
+        if (value != status_count[s])
+          fail($sformatf("%s reads %0d, %0d such records were read", names[s], value, status_count[s]));
+      end
+      reg_read("STAT_ZERO_TO_ONE", value);
+      if (value != int'(zero_to_one_total))
+        fail($sformatf("STAT_ZERO_TO_ONE reads %0d, records sum to %0d", value, zero_to_one_total));
+      reg_read("STAT_ONE_TO_ZERO", value);
+      if (value != int'(one_to_zero_total))
+        fail($sformatf("STAT_ONE_TO_ZERO reads %0d, records sum to %0d", value, one_to_zero_total));
+    endtask
+
+    // Quiet state at the end of a test
+    task automatic check_quiet();
+      int value;
+      wait_cycles(64);
+      void'(read_records());
+      if (outstanding != 0) fail($sformatf("%0d jobs never completed", outstanding));
+      reg_read("STATUS", value);
+      if ((value & tb_const("STATUS_BUSY")) != 0 || (value & tb_const("STATUS_JOBS_MASK")) != 0)
+        fail($sformatf("STATUS 0x%08h shows jobs after every record was read", value));
+      reg_read("SLOT_BUSY", value);
+      if (value != 0) fail($sformatf("SLOT_BUSY 0x%04h with no job in flight", value));
+      check_stats();
+    endtask
+
+    task automatic finish_phase(string label);
+      wait_outstanding();
+      $display("[%0d] %s: %0d records checked, %0d errors so far", cycle, label, records_seen, tb_errors());
+      $fflush();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Codes
+
+    int test_codes[$];
+    int nominal;
+
+    task automatic load_codes();
+      int count;
+      count = tb_codes_load({cases_dir, "/codes.txt"});
+      if (count == 0) fail("no test codes available");
+      test_codes.delete();
+      for (int c = 0; c < count; c++) test_codes.push_back(c);
+      nominal = tb_code_find_shape(1536, 24, 0);
+      if (nominal < 0) fail("the test codes hold no nominal code (N = 1536, dc = 24, no shortening)");
+      $display("[%0d] %0d test codes loaded, nominal code %s", cycle, count,
+               nominal >= 0 ? tb_code_name(nominal) : "missing");
+    endtask
+
+    // Up to 16 codes for slots, nominal first
+    function automatic void slot_set(output int codes[$], input int limit = SLOTS);
+      codes.delete();
+      if (nominal >= 0) codes.push_back(nominal);
+      foreach (test_codes[i]) begin
+        if (codes.size() >= limit) break;
+        if (test_codes[i] != nominal && !tb_code_singular(test_codes[i])) codes.push_back(test_codes[i]);
+      end
+    endfunction
+
+    function automatic int random_errors(int code, int per_mille);
+      int bits;
+      bits = 8 * tb_code_frame_bytes(code);
+      return int'($urandom % (bits * per_mille / 1000 + 1));
+    endfunction
+
+    function automatic int random_align();
+      case ($urandom % 3)
+        0: return 32;
+        1: return 1;
+        default: return 4;
+      endcase
+    endfunction
+
+  endclass
+
+endpackage

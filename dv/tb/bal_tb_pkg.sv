@@ -1,0 +1,222 @@
+// Testbench shared state and model imports
+
+package bal_tb_pkg;
+
+  // Errors and progress
+  import "DPI-C" function void tb_error(input string message);
+  import "DPI-C" function int tb_errors();
+
+  // Memory
+  import "DPI-C" function void tb_mem_reset();
+  import "DPI-C" function void tb_mem_fill(input longint addr, input int bytes, input int value);
+  import "DPI-C" function int tb_mem_read32(input longint addr);
+  import "DPI-C" function void tb_mem_write32(input longint addr, input int value);
+  import "DPI-C" function void tb_mem_read_beat(input longint addr, output bit [255:0] data);
+  import "DPI-C" function void tb_mem_corrupt_beat(output bit [255:0] data);
+  import "DPI-C" function void tb_mem_write_issue(input longint addr, input int len);
+  import "DPI-C" function int tb_mem_stage_open();
+  import "DPI-C" function void tb_mem_stage_beat(input int handle, input longint addr, input bit [255:0] data,
+                                                 input bit [31:0] strb);
+  import "DPI-C" function int tb_mem_stage_close(input int handle, input int commit, input longint aw_cycle,
+                                                  input longint b_cycle);
+  import "DPI-C" function void tb_mem_flip_bits(input longint addr, input int bits, input int count);
+  import "DPI-C" function int tb_region_ring(input longint addr, input int bytes, input int completion);
+  import "DPI-C" function void tb_region_disable(input int id);
+  import "DPI-C" function longint tb_alloc(input int bytes, input int align);
+  import "DPI-C" function longint tb_alloc_ring(input int bytes);
+
+  // Codes and tables
+  import "DPI-C" function int tb_codes_load(input string path);
+  import "DPI-C" function int tb_code_count();
+  import "DPI-C" function int tb_code_find(input string name);
+  import "DPI-C" function int tb_code_find_shape(input int n, input int dc, input int shortening);
+  import "DPI-C" function int tb_code_derive(input int base, input int singular, input int iter_limit,
+                                             input int vnp_offset, input int hard_table);
+  import "DPI-C" function int tb_code_singular(input int code);
+  import "DPI-C" function int tb_code_user_bytes(input int code);
+  import "DPI-C" function int tb_code_frame_bytes(input int code);
+  import "DPI-C" function int tb_code_dc(input int code);
+  import "DPI-C" function int tb_code_iter_limit(input int code);
+  import "DPI-C" function string tb_code_name(input int code);
+  import "DPI-C" function int tb_slot_word(input int code, input int slot, input int word, output int addr,
+                                           output int data);
+  import "DPI-C" function void tb_llr_set(input int table_index, input int entry, input int value);
+  import "DPI-C" function int tb_llr_word(input int table_index, input int word);
+
+  // Register map, descriptors and records
+  import "DPI-C" function int tb_reg(input string name, input int index);
+  import "DPI-C" function int tb_const(input string name);
+  import "DPI-C" function void tb_desc_write(input longint addr, input int opcode, input int slot, input int reads,
+                                             input int tag, input int llr_table, input int stride,
+                                             input longint src, input longint dst);
+  import "DPI-C" function int tb_cpl_read(input longint addr, output int tag, output int status,
+                                          output int invalid, output int phase, output int iterations,
+                                          output int rung, output int corrected, output int zero_to_one,
+                                          output int one_to_zero, output int ring);
+
+  // Jobs
+  import "DPI-C" function int tb_job_decode(input int code, input int slot, input int bit_errors,
+                                            input int src_align, input int dst_align);
+  import "DPI-C" function int tb_job_decode_at(input int code, input int slot, input longint src,
+                                               input int bit_errors, input int dst_align);
+  import "DPI-C" function int tb_job_encode(input int code, input int slot, input int src_align,
+                                            input int dst_align);
+  import "DPI-C" function int tb_job_invalid(input int code, input int slot);
+  import "DPI-C" function longint tb_job_src(input int handle);
+  import "DPI-C" function longint tb_job_dst(input int handle);
+  import "DPI-C" function int tb_job_src_bytes(input int handle);
+  import "DPI-C" function int tb_job_dst_bytes(input int handle);
+  import "DPI-C" function longint tb_job_src_read(input int handle);
+  import "DPI-C" function longint tb_job_dst_written(input int handle);
+  import "DPI-C" function int tb_job_pending(input int handle);
+  import "DPI-C" function int tb_job_expect_status(input int handle);
+  import "DPI-C" function int tb_job_expect_iterations(input int handle);
+  import "DPI-C" function int tb_job_expect_z2o(input int handle);
+  import "DPI-C" function int tb_job_expect_o2z(input int handle);
+  import "DPI-C" function int tb_job_user_bytes(input int handle);
+  import "DPI-C" function void tb_job_bind(input int handle, input int tag);
+  import "DPI-C" function void tb_job_forget(input int handle);
+  import "DPI-C" function int tb_job_data_ready(input int handle);
+  import "DPI-C" function int tb_job_check(input int handle, input int accept, input int status, input int invalid,
+                                           input int iterations, input int rung, input int corrected,
+                                           input int zero_to_one, input int one_to_zero);
+
+  // Flash buffers
+  import "DPI-C" function longint tb_flash_buffer(input int bytes);
+  import "DPI-C" function int tb_flash_release(input longint addr);
+
+  // Setup
+  import "DPI-C" function void tb_init(input int large_build, input int seed);
+  import "DPI-C" function int tb_nm();
+
+  localparam int unsigned RANGES = 4;
+
+  // Memory model settings, changed by tests between phases
+  typedef struct {
+    int unsigned ar_ready_pct;
+    int unsigned aw_ready_pct;
+    int unsigned w_ready_pct;
+    int unsigned r_valid_pct;
+    int unsigned b_valid_pct;
+    int unsigned read_latency_min;
+    int unsigned read_latency_max;
+    int unsigned write_latency_min;
+    int unsigned write_latency_max;
+    bit          read_interleave;
+  } mem_cfg_t;
+
+  mem_cfg_t mem_cfg;
+
+  // SLVERR address ranges, inclusive low and exclusive high
+  longint unsigned read_error_lo[RANGES];
+  longint unsigned read_error_hi[RANGES];
+  longint unsigned write_error_lo[RANGES];
+  longint unsigned write_error_hi[RANGES];
+  int unsigned read_errors_given;
+  int unsigned write_errors_given;
+
+  // Run state shared by the bench modules
+  longint unsigned cycle;
+  longint unsigned progress_cycle;
+  longint unsigned last_cq_b_cycle;
+  int unsigned flash_enabled;
+  int unsigned reads_outstanding;
+  int unsigned writes_outstanding;
+
+  // Cover point counts, printed at the end of a test
+  int unsigned cover_count[string];
+
+  function automatic void cover_hit(string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
+
+  function automatic void fail(string message);
+    tb_error($sformatf("[cycle %0d] %s", cycle, message));
+  endfunction
+
+  function automatic void progress();
+    progress_cycle = cycle;
+  endfunction
+
+  function automatic void mem_fast();
+    mem_cfg = '{
+        ar_ready_pct: 100,
+        aw_ready_pct: 100,
+        w_ready_pct: 100,
+        r_valid_pct: 100,
+        b_valid_pct: 100,
+        read_latency_min: 8,
+        read_latency_max: 24,
+        write_latency_min: 8,
+        write_latency_max: 24,
+        read_interleave: 0
+    };
+  endfunction
+
+  function automatic void mem_random();
+    mem_cfg = '{
+        ar_ready_pct: 70,
+        aw_ready_pct: 70,
+        w_ready_pct: 80,
+        r_valid_pct: 80,
+        b_valid_pct: 70,
+        read_latency_min: 4,
+        read_latency_max: 120,
+        write_latency_min: 4,
+        write_latency_max: 120,
+        read_interleave: 1
+    };
+  endfunction
+
+  function automatic void mem_slow();
+    mem_cfg = '{
+        ar_ready_pct: 20,
+        aw_ready_pct: 25,
+        w_ready_pct: 30,
+        r_valid_pct: 25,
+        b_valid_pct: 20,
+        read_latency_min: 40,
+        read_latency_max: 400,
+        write_latency_min: 40,
+        write_latency_max: 400,
+        read_interleave: 1
+    };
+  endfunction
+
+  function automatic void clear_errors();
+    for (int i = 0; i < RANGES; i++) begin
+      read_error_lo[i] = 0;
+      read_error_hi[i] = 0;
+      write_error_lo[i] = 0;
+      write_error_hi[i] = 0;
+    end
+  endfunction
+
+  function automatic void set_read_error(int index, longint unsigned lo, longint unsigned bytes);
+    read_error_lo[index] = lo;
+    read_error_hi[index] = lo + bytes;
+  endfunction
+
+  function automatic void set_write_error(int index, longint unsigned lo, longint unsigned bytes);
+    write_error_lo[index] = lo;
+    write_error_hi[index] = lo + bytes;
+  endfunction
+
+  function automatic bit range_hit(bit is_write, longint unsigned lo, longint unsigned hi);
+    for (int i = 0; i < RANGES; i++) begin
+      if (is_write && lo < write_error_hi[i] && write_error_lo[i] < hi) return 1;
+      if (!is_write && lo < read_error_hi[i] && read_error_lo[i] < hi) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic int unsigned between(int unsigned low, int unsigned high);
+    return (high > low) ? low + ($urandom % (high - low + 1)) : low;
+  endfunction
+
+endpackage

@@ -1,0 +1,892 @@
+// Top-level tests
+
+package bal_tb_tests_pkg;
+  import bal_tb_pkg::*;
+  import bal_tb_axil_pkg::*;
+  import bal_tb_env_pkg::*;
+
+  class bal_tb_tests extends bal_tb_env;
+    bit expect_codeword;
+
+    function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
+      super.new(vif, is_large, cases_dir);
+    endfunction
+
+    // Run one test by name; returns 0 when the name is unknown
+    task automatic run(string name, output bit known);
+      known = 1;
+      load_codes();
+      case (name)
+        "smoke_decode_hard": test_smoke_decode_hard();
+        "decode_hard_random": test_decode_hard_random();
+        "codeword": test_codeword();
+        "unaligned": test_unaligned();
+        "backpressure": test_backpressure();
+        "slverr_read": test_slverr_data(0);
+        "slverr_write": test_slverr_data(1);
+        "slverr_desc": test_slverr_desc();
+        "slverr_cpl": test_slverr_cpl();
+        "abort_queued": test_abort_queued();
+        "abort_decode": test_abort_decode();
+        "abort_full_ring": test_abort_full_ring();
+        "tag_reuse": test_tag_reuse();
+        "slot_busy": test_slot_busy();
+        "reset_traffic": test_reset_traffic();
+        "invalid_desc": test_invalid_desc();
+        "encode": test_encode();
+        "encode_decode": test_encode_decode();
+        "irq_coalesce": test_irq_coalesce();
+        "throughput_hard": test_throughput_hard();
+        default: known = 0;
+      endcase
+    endtask
+
+    // ------------------------------------------------------------------
+    // Helpers
+
+    virtual function void process_record(record_t record);
+      if (expect_codeword && (record.status != STATUS_OK || record.iterations != 1 || record.corrected != 0 ||
+                              record.zero_to_one != 0 || record.one_to_zero != 0))
+        fail($sformatf("codeword tag 0x%04h: status %0d iterations %0d corrected %0d counts %0d %0d", record.tag,
+                       record.status, record.iterations, record.corrected, record.zero_to_one,
+                       record.one_to_zero));
+      super.process_record(record);
+    endfunction
+
+    task automatic start(setup_t cfg, int codes[$]);
+      setup(cfg, codes);
+    endtask
+
+    // Wait for a job's output and write responses, bounded
+    task automatic wait_data(int handle, int limit = 200000);
+      for (int i = 0; i < limit; i++) begin
+        if (tb_job_data_ready(handle) != 0 && tb_job_pending(handle) == 0) return;
+        @(vif.cb);
+      end
+      fail($sformatf("the output of job %0d never landed", handle));
+    endtask
+
+    task automatic wait_source_read(int handle, longint bytes, int limit = 200000);
+      for (int i = 0; i < limit; i++) begin
+        if (tb_job_src_read(handle) >= bytes) return;
+        @(vif.cb);
+      end
+      fail($sformatf("job %0d never read %0d source bytes", handle, bytes));
+    endtask
+
+    function automatic int make_decode(int code, int errors, int src_align, int dst_align);
+      return tb_job_decode(code, slot_of(code), errors, src_align, dst_align);
+    endfunction
+
+    task automatic submit_job(int ring, int handle, int code, bit encode, int accept, bit doorbell = 1);
+      submit(ring, handle, tb_const(encode ? "OP_ENCODE" : "OP_DECODE_HARD"), slot_of(code), new_tag(), accept,
+             doorbell);
+    endtask
+
+    // A frame that the slot's iteration limit cannot correct
+    function automatic int make_hopeless(int code, int dst_align);
+      int handle;
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        handle = make_decode(code, 8 * tb_code_frame_bytes(code) / 16, 32, dst_align);
+        if (tb_job_expect_status(handle) == STATUS_UNCORRECTABLE) return handle;
+      end
+      fail("could not draw an uncorrectable frame");
+      return handle;
+    endfunction
+
+    task automatic wait_irq(bit level, int limit, string what);
+      for (int i = 0; i < limit; i++) begin
+        if (vif.cb.irq == level) return;
+        @(vif.cb);
+      end
+      fail($sformatf("irq did not go %0d within %0d cycles (%s)", level, limit, what));
+    endtask
+
+    task automatic expect_irq_stays(bit level, int cycles, string what);
+      for (int i = 0; i < cycles; i++) begin
+        @(vif.cb);
+        if (vif.cb.irq != level) begin
+          fail($sformatf("irq went %0d (%s)", !level, what));
+          return;
+        end
+      end
+    endtask
+
+    task automatic expect_reg(string name, int mask, int expected, input int index = 0);
+      int value;
+      reg_read(name, value, index);
+      if ((value & mask) != expected)
+        fail($sformatf("%s(%0d) reads 0x%08h, expected 0x%08h under mask 0x%08h", name, index, value, expected,
+                       mask));
+    endtask
+
+    // ------------------------------------------------------------------
+    // Decode tests
+
+    task automatic test_smoke_decode_hard();
+      int codes[$];
+      int handle;
+      mem_fast();
+      codes = '{nominal};
+      start(default_setup(), codes);
+      submit_decode(nominal, 0, 6, 32, 32, handle);
+      finish_phase("smoke");
+      if (status_count[STATUS_OK] != 1) fail("the smoke job did not complete OK");
+      check_quiet();
+    endtask
+
+    task automatic test_decode_hard_random();
+      int codes[$];
+      int handle;
+      int count;
+      setup_t cfg;
+      mem_random();
+      cfg = default_setup();
+      foreach (cfg.sq_weight[r]) cfg.sq_weight[r] = 1 + $urandom % 8;
+      slot_set(codes);
+      start(cfg, codes);
+      count = is_large ? 96 : 48;
+      for (int i = 0; i < count; i++) begin
+        int code;
+        code = codes[$urandom%codes.size()];
+        submit_decode(code, $urandom % RINGS, random_errors(code, 2), random_align(), random_align(), handle, 0,
+                      ($urandom % 3) != 0);
+        if (i % 16 == 15) $display("[%0d] %0d jobs submitted", cycle, i + 1);
+      end
+      for (int r = 0; r < RINGS; r++) ring_doorbell(r);
+      finish_phase("random decode");
+      $display("[%0d] OK %0d, UNCORRECTABLE %0d", cycle, status_count[STATUS_OK],
+               status_count[STATUS_UNCORRECTABLE]);
+      $fflush();
+      check_quiet();
+    endtask
+
+    task automatic test_codeword();
+      int codes[$];
+      int handle;
+      mem_random();
+      slot_set(codes);
+      start(default_setup(), codes);
+      expect_codeword = 1;
+      for (int i = 0; i < 2 * codes.size(); i++)
+        submit_decode(codes[i%codes.size()], i % RINGS, 0, random_align(), random_align(), handle);
+      finish_phase("codewords");
+      expect_codeword = 0;
+      check_quiet();
+    endtask
+
+    task automatic test_unaligned();
+      int codes[$];
+      int handle;
+      mem_random();
+      slot_set(codes);
+      start(default_setup(), codes);
+      for (int i = 0; i < 32; i++) begin
+        int code;
+        code = codes[$urandom%codes.size()];
+        if (i % 3 == 2) submit_encode(code, i % RINGS, 1, 1, handle);
+        else submit_decode(code, i % RINGS, random_errors(code, 1), 1, 1, handle);
+      end
+      finish_phase("byte-aligned buffers");
+      check_quiet();
+    endtask
+
+    task automatic test_backpressure();
+      int codes[$];
+      int handle;
+      mem_slow();
+      axil.delay_pct = 40;
+      slot_set(codes);
+      start(default_setup(), codes);
+      for (int i = 0; i < 28; i++) begin
+        int code;
+        code = codes[$urandom%codes.size()];
+        if (i % 4 == 3) submit_encode(code, $urandom % RINGS, random_align(), random_align(), handle);
+        else submit_decode(code, $urandom % RINGS, random_errors(code, 2), random_align(), random_align(), handle);
+      end
+      finish_phase("heavy backpressure");
+      axil.delay_pct = 0;
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Error tests
+
+    // SLVERR on the data reads or writes of chosen jobs
+    task automatic test_slverr_data(bit on_write);
+      int codes[$];
+      int handles[$];
+      int job_codes[$];
+      bit victim[$];
+      int given;
+      mem_random();
+      clear_errors();
+      slot_set(codes);
+      start(default_setup(), codes);
+
+      // Draw jobs, then arm errors on three of them before submission
+      for (int i = 0; i < 12; i++) begin
+        int code;
+        code = codes[$urandom%codes.size()];
+        job_codes.push_back(code);
+        handles.push_back(i % 4 == 1 ? tb_job_encode(code, slot_of(code), random_align(), random_align()) :
+                                       make_decode(code, random_errors(code, 1), random_align(), random_align()));
+        victim.push_back(i == 1 || i == 4 || i == 10);
+      end
+      given = 0;
+      foreach (handles[i]) begin
+        if (!victim[i]) continue;
+        if (on_write) set_write_error(given, tb_job_dst(handles[i]), tb_job_dst_bytes(handles[i]));
+        else set_read_error(given, tb_job_src(handles[i]), tb_job_src_bytes(handles[i]));
+        given++;
+      end
+      read_errors_given = 0;
+      write_errors_given = 0;
+      foreach (handles[i])
+        submit_job(i % RINGS, handles[i], job_codes[i], i % 4 == 1, victim[i] ? (1 << STATUS_AXI_ERROR) : 0);
+      finish_phase(on_write ? "write errors" : "read errors");
+      if ((on_write ? write_errors_given : read_errors_given) == 0) fail("no SLVERR was given");
+      if (status_count[STATUS_AXI_ERROR] != 3)
+        fail($sformatf("%0d AXI_ERROR records, expected 3", status_count[STATUS_AXI_ERROR]));
+
+      // Jobs after the errors run normally
+      clear_errors();
+      for (int i = 0; i < 12; i++) begin
+        int code;
+        int handle;
+        code = codes[$urandom%codes.size()];
+        if (i % 3 == 0) submit_encode(code, i % RINGS, random_align(), random_align(), handle);
+        else submit_decode(code, i % RINGS, random_errors(code, 1), random_align(), random_align(), handle);
+      end
+      finish_phase("after errors");
+      check_quiet();
+    endtask
+
+    task automatic test_slverr_desc();
+      int codes[$];
+      int handle;
+      int stopped_ring;
+      mem_random();
+      clear_errors();
+      slot_set(codes);
+      start(default_setup(), codes);
+      stopped_ring = 1;
+
+      // Fetches from ring 1 fail, the other rings keep running
+      set_read_error(0, sq_base[stopped_ring], 64 * 8);
+      read_errors_given = 0;
+      for (int i = 0; i < 5; i++) submit_decode(nominal, stopped_ring, random_errors(nominal, 1), 32, 32, handle);
+      for (int i = 0; i < 8; i++) submit_decode(codes[i%codes.size()], (i % 2) * 2, 4, random_align(), 32, handle);
+      poll("STATUS", 1 << (tb_const("STATUS_SQ_STOPPED_SHIFT") + stopped_ring),
+           1 << (tb_const("STATUS_SQ_STOPPED_SHIFT") + stopped_ring), 4000);
+      wait_outstanding(5);
+      if (read_errors_given == 0) fail("no descriptor fetch error was given");
+      expect_reg("SQ_ERROR", tb_const("SQ_ERROR_STOPPED"), tb_const("SQ_ERROR_STOPPED"), stopped_ring);
+      expect_reg("SQ_HEAD", 16'hFFFF, 0, stopped_ring);
+      expect_reg("ERR_STATUS", tb_const("ERR_FETCH"), tb_const("ERR_FETCH"));
+      expect_reg("IRQ_STATUS", tb_const("IRQ_ERR"), tb_const("IRQ_ERR"));
+      wait_irq(1, 8, "fetch error");
+      wait_cycles(500);
+      if (outstanding != 5) fail($sformatf("%0d jobs outstanding while the ring is stopped, expected 5", outstanding));
+
+      // Clearing the cause leaves the ring stopped
+      clear_errors();
+      reg_write("ERR_STATUS", tb_const("ERR_FETCH"));
+      expect_reg("ERR_STATUS", tb_const("ERR_FETCH"), 0);
+      wait_irq(0, 8, "error cleared");
+      wait_cycles(300);
+      expect_reg("SQ_ERROR", tb_const("SQ_ERROR_STOPPED"), tb_const("SQ_ERROR_STOPPED"), stopped_ring);
+      if (outstanding != 5) fail("the stopped ring ran before its restart");
+
+      // Restart at HEAD
+      reg_write("SQ_ERROR", tb_const("SQ_ERROR_RESTART"), stopped_ring);
+      finish_phase("ring restarted");
+      expect_reg("SQ_ERROR", tb_const("SQ_ERROR_STOPPED"), 0, stopped_ring);
+      expect_reg("SQ_HEAD", 16'hFFFF, sq_tail[stopped_ring], stopped_ring);
+      for (int i = 0; i < 4; i++) submit_decode(nominal, stopped_ring, 4, 1, 1, handle);
+      finish_phase("after restart");
+      check_quiet();
+    endtask
+
+    task automatic test_slverr_cpl();
+      int codes[$];
+      int handle;
+      int first;
+      mem_random();
+      clear_errors();
+      slot_set(codes);
+      start(default_setup(), codes);
+
+      for (int round = 0; round < 2; round++) begin
+        int entry;
+        int tail;
+
+        // Fail the write of the next record only
+        entry = cq_head;
+        set_write_error(0, cq_base + 16 * entry, 16);
+        write_errors_given = 0;
+        submit_decode(nominal, 0, 5, random_align(), random_align(), first);
+        poll("STATUS", tb_const("STATUS_CQ_STALLED"), tb_const("STATUS_CQ_STALLED"), 4000);
+        if (tb_job_data_ready(first) == 0) fail("the record's write failed before its data had landed");
+        expect_reg("CQ_ERROR", tb_const("CQ_ERROR_STALLED"), tb_const("CQ_ERROR_STALLED"));
+        expect_reg("ERR_STATUS", tb_const("ERR_CPL"), tb_const("ERR_CPL"));
+        expect_reg("CQ_TAIL", 16'hFFFF, entry);
+        wait_irq(1, 8, "completion write error");
+        if (write_errors_given == 0) fail("no completion write error was given");
+
+        // Records wait while the writer is stopped
+        for (int i = 0; i < 3; i++) submit_decode(codes[i%codes.size()], i % RINGS, 3, 32, 32, handle);
+        wait_cycles(3000);
+        if (outstanding != 4) fail($sformatf("%0d jobs outstanding during the stall, expected 4", outstanding));
+        if (records_seen != round * 4) fail("a record appeared while the writer was stopped");
+        reg_read("CQ_TAIL", tail);
+        if (tail != entry) fail($sformatf("CQ_TAIL moved to %0d during the stall", tail));
+
+        // Retry writes the held record once, then the rest follow
+        clear_errors();
+        reg_write("ERR_STATUS", tb_const("ERR_CPL"));
+        reg_write("CQ_ERROR", tb_const("CQ_ERROR_RETRY"));
+        finish_phase($sformatf("retry %0d", round));
+        expect_reg("CQ_ERROR", tb_const("CQ_ERROR_STALLED"), 0);
+        expect_reg("STATUS", tb_const("STATUS_CQ_STALLED"), 0);
+      end
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Abort tests
+
+    task automatic test_abort_queued();
+      int codes[$];
+      int handles[$];
+      int queued;
+      int total;
+      mem_fast();
+      mem_cfg.read_latency_min = 2500;
+      mem_cfg.read_latency_max = 3000;
+      slot_set(codes);
+      start(default_setup(), codes);
+
+      // Cores hold at most four jobs each, so the last ones must wait
+      total = is_large ? 14 : 10;
+      queued = 4;
+      for (int i = 0; i < total; i++) handles.push_back(make_decode(nominal, 6, 32, 32));
+      for (int i = 0; i < total; i++)
+        submit_job(0, handles[i], nominal, 0, i >= total - queued ? (1 << STATUS_ABORTED) : 0, i == total - 1);
+      poll("SQ_HEAD", 16'hFFFF, total, 8000, 0);
+
+      // Abort the waiting jobs and a tag nobody uses
+      for (int i = total - queued; i < total; i++) reg_write("ABORT", next_tag - (total - 1 - i));
+      reg_write("ABORT", 16'hFFFF);
+      for (int i = 0; i < 5000 && status_count[STATUS_ABORTED] < queued; i++) @(vif.cb);
+      if (status_count[STATUS_ABORTED] != queued)
+        fail($sformatf("%0d ABORTED records 5000 cycles after the aborts, expected %0d",
+                       status_count[STATUS_ABORTED], queued));
+      for (int i = total - queued; i < total; i++)
+        if (tb_job_src_read(handles[i]) != 0) fail("an aborted waiting job read its source");
+      finish_phase("queued aborts");
+      mem_fast();
+      for (int i = 0; i < 4; i++) begin
+        int handle;
+        submit_decode(nominal, i % RINGS, 5, random_align(), random_align(), handle);
+      end
+      finish_phase("after aborts");
+      check_quiet();
+    endtask
+
+    task automatic test_abort_decode();
+      int codes[$];
+      int long_code;
+      int handle;
+      int tag;
+      mem_fast();
+      slot_set(codes, SLOTS - 1);
+      long_code = tb_code_derive(nominal, 0, 63, -1, -1);
+      codes.push_back(long_code);
+      start(default_setup(), codes);
+
+      // Abort while decoding
+      for (int round = 0; round < 3; round++) begin
+        handle = make_hopeless(long_code, 32);
+        submit_job(round % RINGS, handle, long_code, 0, 1 << STATUS_ABORTED);
+        tag = next_tag;
+        wait_source_read(handle, tb_job_src_bytes(handle));
+        wait_cycles(300 + $urandom % 600);
+        reg_write("ABORT", tag);
+        finish_phase("abort while decoding");
+        for (int i = 0; i < 4; i++) submit_decode(codes[$urandom%codes.size()], i % RINGS, 5, 1, 1, handle);
+        finish_phase("after decode abort");
+      end
+
+      // Abort while loading, under slow reads
+      for (int round = 0; round < 3; round++) begin
+        mem_fast();
+        mem_cfg.read_latency_min = 200;
+        mem_cfg.read_latency_max = 600;
+        mem_cfg.r_valid_pct = 30;
+        handle = make_decode(nominal, 6, 1, 32);
+        submit_job(0, handle, nominal, 0, 1 << STATUS_ABORTED);
+        tag = next_tag;
+        wait_source_read(handle, 1);
+        wait_cycles($urandom % 40);
+        reg_write("ABORT", tag);
+        mem_fast();
+        finish_phase("abort while loading");
+        for (int i = 0; i < 6; i++) submit_decode(nominal, i % RINGS, 5, random_align(), random_align(), handle);
+        finish_phase("after load abort");
+      end
+
+      // Abort while encoding
+      for (int round = 0; round < 3; round++) begin
+        mem_cfg.read_latency_min = 200;
+        mem_cfg.read_latency_max = 600;
+        mem_cfg.r_valid_pct = 30;
+        handle = tb_job_encode(nominal, slot_of(nominal), 1, 1);
+        submit_job(1, handle, nominal, 1, 1 << STATUS_ABORTED);
+        tag = next_tag;
+        wait_source_read(handle, 1);
+        wait_cycles($urandom % 40);
+        reg_write("ABORT", tag);
+        mem_fast();
+        finish_phase("abort while encoding");
+        for (int i = 0; i < 4; i++) submit_encode(codes[i%codes.size()], i % RINGS, 1, 1, handle);
+        finish_phase("after encode abort");
+      end
+      check_quiet();
+    endtask
+
+    task automatic test_abort_full_ring();
+      int codes[$];
+      int handles[$];
+      int tags[$];
+      int long_code;
+      int late;
+      setup_t cfg;
+      mem_fast();
+      slot_set(codes, SLOTS - 1);
+      long_code = tb_code_derive(nominal, 0, 63, -1, -1);
+      codes.push_back(long_code);
+      cfg = default_setup();
+      cfg.cq_log = 2;
+      start(cfg, codes);
+      cq_auto_ack = 0;
+
+      // Fill the completion ring and let the other jobs finish behind it
+      for (int i = 0; i < 8; i++) begin
+        int handle;
+        submit_decode(codes[i%codes.size()], i % RINGS, 4, random_align(), random_align(), handle);
+        handles.push_back(handle);
+        tags.push_back(next_tag);
+      end
+      foreach (handles[i]) wait_data(handles[i]);
+      wait_cycles(400);
+      if (records_seen != 3) fail($sformatf("%0d records in a ring that holds 3", records_seen));
+
+      // Aborts of finished jobs are ignored, and a job decoding behind them is aborted
+      foreach (tags[i]) reg_write("ABORT", tags[i]);
+      late = make_hopeless(long_code, 32);
+      submit_job(0, late, long_code, 0, 1 << STATUS_ABORTED);
+      wait_source_read(late, tb_job_src_bytes(late));
+      wait_cycles(300);
+      reg_write("ABORT", next_tag);
+      wait_cycles(200);
+
+      // Hand the entries back
+      cq_auto_ack = 1;
+      while (outstanding > 0) begin
+        reg_write("CQ_HEAD", cq_head);
+        wait_cycles(50);
+      end
+      finish_phase("full ring");
+      if (status_count[STATUS_ABORTED] != 1)
+        fail($sformatf("%0d ABORTED records, expected 1", status_count[STATUS_ABORTED]));
+      check_quiet();
+    endtask
+
+    task automatic test_tag_reuse();
+      int codes[$];
+      int handle;
+      int tag;
+      mem_random();
+      slot_set(codes);
+      start(default_setup(), codes);
+
+      // One tag after another, each reused once its record is read
+      for (int i = 0; i < 24; i++) begin
+        int code;
+        code = codes[$urandom%codes.size()];
+        tag = 16'h0A00 + (i % 3);
+        handle = make_decode(code, random_errors(code, 1), random_align(), random_align());
+        submit(i % RINGS, handle, tb_const("OP_DECODE_HARD"), slot_of(code), tag, 0);
+        if (i % 3 == 2) wait_outstanding();
+      end
+      finish_phase("sequential reuse");
+
+      // Several jobs in flight with one tag
+      for (int i = 0; i < 12; i++) begin
+        int code;
+        code = codes[$urandom%codes.size()];
+        handle = make_decode(code, random_errors(code, 1), random_align(), random_align());
+        submit(i % RINGS, handle, tb_const("OP_DECODE_HARD"), slot_of(code), 16'h0B00 + (i % 2), 0);
+      end
+      finish_phase("shared tags in flight");
+
+      // Abort hits every job with the tag
+      mem_slow();
+      for (int i = 0; i < RINGS; i++) begin
+        handle = make_decode(nominal, 5, 32, 32);
+        submit(i % RINGS, handle, tb_const("OP_DECODE_HARD"), slot_of(nominal), 16'h0C00,
+               (1 << tb_job_expect_status(handle)) | (1 << STATUS_ABORTED));
+      end
+      wait_cycles(200);
+      reg_write("ABORT", 16'h0C00);
+      finish_phase("abort of a shared tag");
+      mem_fast();
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Slot and register tests
+
+    task automatic test_slot_busy();
+      int codes[$];
+      int handle;
+      int slot;
+      int other;
+      int first_code;
+      mem_fast();
+      slot_set(codes, 4);
+      start(default_setup(), codes);
+      slot = 2;
+      first_code = codes[slot];
+      other = codes[3];
+
+      // A job holds its slot, so a rewrite is refused and changes nothing
+      mem_cfg.read_latency_min = 1500;
+      mem_cfg.read_latency_max = 2000;
+      handle = make_decode(first_code, random_errors(first_code, 1), 32, 32);
+      submit_job(0, handle, first_code, 0, 0);
+      poll("SLOT_BUSY", 1 << slot, 1 << slot, 2000);
+      stage_code(other);
+      reg_write_expect("SLOT_COMMIT", slot, RESP_SLVERR);
+      reg_write_expect("SLOT_COMMIT", slot | tb_const("SLOT_COMMIT_CLEAR"), RESP_SLVERR);
+      expect_reg("SLOT_VALID", 1 << slot, 1 << slot);
+      mem_fast();
+      finish_phase("busy slot");
+      expect_reg("SLOT_BUSY", 1 << slot, 0);
+
+      // Once free, the slot takes the new code
+      reg_write_expect("SLOT_COMMIT", slot, RESP_OKAY);
+      slot_code[slot] = other;
+      handle = tb_job_decode(other, slot, random_errors(other, 1), 32, 32);
+      submit(0, handle, tb_const("OP_DECODE_HARD"), slot, new_tag(), 0);
+      finish_phase("rewritten slot");
+
+      // A cleared slot makes its descriptors invalid
+      reg_write_expect("SLOT_COMMIT", slot | tb_const("SLOT_COMMIT_CLEAR"), RESP_OKAY);
+      slot_code[slot] = -1;
+      expect_reg("SLOT_VALID", 1 << slot, 0);
+      handle = tb_job_invalid(other, slot);
+      submit(0, handle, tb_const("OP_DECODE_HARD"), slot, new_tag(), 1 << STATUS_ABORTED);
+      finish_phase("cleared slot");
+
+      // Malformed slot contents are refused
+      for (int bad = 0; bad < 8; bad++) begin
+        stage_code(nominal);
+        case (bad)
+          0: reg_write("STG_GEOMETRY", (20 << 0) | (24 << 8));
+          1: reg_write("STG_GEOMETRY", (64 << 0) | (11 << 8));
+          2: reg_write("STG_GEOMETRY", (64 << 0) | (25 << 8));
+          3: reg_write("STG_GEOMETRY", (128 << 0) | (24 << 8));
+          4: reg_write("STG_GEOMETRY", (64 << 0) | (24 << 8) | ((22 * 64) << 16));
+          5: reg_write("STG_DECODE", 0);
+          6: reg_write("STG_COEF", 32'h0101_0100, 0);
+          default: reg_write("STG_SHIFT", 32'h0000_0040, 0);
+        endcase
+        reg_write_expect("SLOT_COMMIT", 9, RESP_SLVERR);
+        expect_reg("SLOT_VALID", 1 << 9, 0);
+      end
+
+      // Strobes other than 1111 are refused
+      begin
+        logic [ 1:0] resp;
+        logic [31:0] data;
+        axil.write_raw(16'(tb_reg("COAL_TIME", 0)), 32'h1234, 4'b0011, resp);
+        if (resp != RESP_SLVERR) fail("a partial-strobe write was answered OKAY");
+        expect_reg("COAL_TIME", -1, 0);
+        axil.read_raw(16'h0FFC, data, resp);
+        if (resp != RESP_SLVERR || data != 0) fail("a read of an unmapped address was not SLVERR with data 0");
+      end
+      check_quiet();
+    endtask
+
+    task automatic test_reset_traffic();
+      int codes[$];
+      int handle;
+      mem_random();
+      slot_set(codes);
+      start(default_setup(), codes);
+
+      for (int round = 0; round < 2; round++) begin
+        int value;
+        int count;
+        count = 20;
+        for (int i = 0; i < count; i++) begin
+          int code;
+          code = codes[$urandom%codes.size()];
+          if (i % 5 == 4) submit_encode(code, i % RINGS, random_align(), random_align(), handle);
+          else submit_decode(code, i % RINGS, random_errors(code, 2), random_align(), random_align(), handle);
+        end
+        wait_outstanding(count - 4 - 4 * round);
+        $display("[%0d] reset with %0d jobs in flight", cycle, outstanding);
+        $fflush();
+        safe_reset();
+
+        // Access in the first cycle after reset ends
+        fork
+          begin
+            reg_read("ID", value);
+            if (value != tb_const("ID_VALUE")) fail($sformatf("ID right after reset reads 0x%08h", value));
+          end
+          reg_write("COAL_COUNT", 7);
+        join
+        expect_reg("COAL_COUNT", 16'hFFFF, 7);
+        expect_reg("CTRL", -1, 0);
+        expect_reg("SLOT_VALID", 16'hFFFF, 0);
+        expect_reg("CQ_TAIL", -1, 0);
+        expect_reg("IRQ_STATUS", -1, 0);
+        expect_reg("STAT_OK", -1, 0);
+        if (vif.cb.irq) fail("irq high after reset");
+
+        // Old rings and buffers are retired, so any write there is flagged
+        start(default_setup(), codes);
+        for (int i = 0; i < 12; i++) begin
+          int code;
+          code = codes[$urandom%codes.size()];
+          submit_decode(code, i % RINGS, random_errors(code, 2), random_align(), random_align(), handle);
+        end
+        finish_phase($sformatf("after reset %0d", round));
+      end
+      check_quiet();
+    endtask
+
+    task automatic test_invalid_desc();
+      int codes[$];
+      int handle;
+      int opcodes[$];
+      int reads[$];
+      int slots[$];
+      mem_random();
+      slot_set(codes, 12);
+      start(default_setup(), codes);
+
+      opcodes = '{0, 5, 6, 7, tb_const("OP_RECOVER"), tb_const("OP_DECODE_HARD"), tb_const("OP_ENCODE"),
+                  tb_const("OP_DECODE_SOFT"), tb_const("OP_DECODE_SOFT"), tb_const("OP_DECODE_SOFT"),
+                  tb_const("OP_DECODE_SOFT")};
+      reads = '{1, 1, 1, 1, 1, 1, 1, 0, 8, 15, 3};
+      slots = '{0, 1, 0, 2, 0, 13, 14, 0, 1, 0, 15};
+      for (int round = 0; round < 2; round++) begin
+        foreach (opcodes[i]) begin
+          int valid_handle;
+          handle = tb_job_invalid(codes[0], slots[i]);
+          submit(i % RINGS, handle, opcodes[i], slots[i], new_tag(), 1 << STATUS_ABORTED, 1, reads[i], 3);
+          submit_decode(codes[i%codes.size()], (i + 1) % RINGS, 4, random_align(), random_align(), valid_handle);
+        end
+      end
+      finish_phase("invalid descriptors");
+      if (status_count[STATUS_ABORTED] != 2 * opcodes.size())
+        fail($sformatf("%0d ABORTED records, expected %0d", status_count[STATUS_ABORTED], 2 * opcodes.size()));
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Encoder tests
+
+    task automatic test_encode();
+      int batch[$];
+      int handle;
+      int singular;
+      int done;
+      mem_random();
+      singular = tb_code_derive(nominal, 1, -1, -1, -1);
+      done = 0;
+      while (done < test_codes.size()) begin
+        batch.delete();
+        while (batch.size() < SLOTS - 1 && done < test_codes.size()) begin
+          batch.push_back(test_codes[done]);
+          done++;
+        end
+        batch.push_back(singular);
+        if (done <= SLOTS - 1) start(default_setup(), batch);
+        else foreach (batch[i]) load_slot(i, batch[i]);
+        foreach (batch[i]) begin
+          submit_encode(batch[i], i % RINGS, random_align(), random_align(), handle);
+          submit_encode(batch[i], (i + 2) % RINGS, 1, 1, handle);
+        end
+        finish_phase($sformatf("encode, %0d of %0d codes", done, test_codes.size()));
+      end
+      if (status_count[STATUS_ABORTED] == 0) fail("the singular slot gave no ABORTED record");
+      check_quiet();
+    endtask
+
+    task automatic test_encode_decode();
+      int codes[$];
+      int encodes[$];
+      int encode_codes[$];
+      int handle;
+      mem_random();
+      slot_set(codes);
+      start(default_setup(), codes);
+      foreach (codes[i]) begin
+        submit_encode(codes[i], i % RINGS, random_align(), random_align(), handle);
+        encodes.push_back(handle);
+        encode_codes.push_back(codes[i]);
+      end
+      finish_phase("encode");
+      foreach (encodes[i]) begin
+        int code;
+        code = encode_codes[i];
+        handle = tb_job_decode_at(code, slot_of(code), tb_job_dst(encodes[i]), random_errors(code, 2),
+                                  random_align());
+        submit(i % RINGS, handle, tb_const("OP_DECODE_HARD"), slot_of(code), new_tag(), 0);
+      end
+      finish_phase("decode of encoded frames");
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Interrupt coalescing
+
+    task automatic test_irq_coalesce();
+      int codes[$];
+      int handle;
+      setup_t cfg;
+      longint written;
+      longint rise;
+      mem_fast();
+      codes = '{nominal};
+      cfg = default_setup();
+      cfg.coal_count = 4;
+      cfg.irq_enable = tb_const("IRQ_CPL");
+      start(cfg, codes);
+      poll_enable = 0;
+
+      // Count: three records keep irq low, the fourth raises it
+      for (int i = 0; i < 3; i++) submit_decode(nominal, 0, 4, 32, 32, handle);
+      poll("CQ_TAIL", 16'hFFFF, 3, 4000);
+      expect_irq_stays(0, 300, "three records under a count of four");
+      submit_decode(nominal, 0, 4, 32, 32, handle);
+      poll("CQ_TAIL", 16'hFFFF, 4, 4000);
+      wait_irq(1, 4, "fourth record");
+      expect_reg("IRQ_STATUS", tb_const("IRQ_CPL"), tb_const("IRQ_CPL"));
+
+      // Acknowledging below the count drops it
+      reg_write("CQ_HEAD", 2);
+      wait_irq(0, 4, "two records acknowledged");
+      void'(read_records());
+      reg_write("CQ_HEAD", cq_head);
+      expect_irq_stays(0, 50, "all acknowledged");
+
+      // A count of 0 acts as 1
+      reg_write("COAL_COUNT", 0);
+      submit_decode(nominal, 0, 4, 32, 32, handle);
+      poll("CQ_TAIL", 16'hFFFF, 5, 4000);
+      wait_irq(1, 4, "count of 0");
+      void'(read_records());
+      reg_write("CQ_HEAD", cq_head);
+      wait_irq(0, 4, "acknowledged");
+
+      // Time: irq follows the record by COAL_TIME cycles
+      reg_write("COAL_COUNT", 100);
+      reg_write("COAL_TIME", 300);
+      last_cq_b_cycle = 0;
+      submit_decode(nominal, 0, 4, 32, 32, handle);
+      while (last_cq_b_cycle == 0) @(vif.cb);
+      written = longint'(last_cq_b_cycle);
+      wait_irq(1, 400, "coalescing time");
+      rise = longint'(cycle);
+      if (rise < written + 300 || rise > written + 300 + 24)
+        fail($sformatf("irq rose %0d cycles after the record's write response, COAL_TIME is 300", rise - written));
+      void'(read_records());
+      reg_write("CQ_HEAD", cq_head);
+      wait_irq(0, 4, "time acknowledged");
+
+      // A CQ_HEAD write restarts the timer
+      last_cq_b_cycle = 0;
+      submit_decode(nominal, 0, 4, 32, 32, handle);
+      while (last_cq_b_cycle == 0) @(vif.cb);
+      wait_cycles(150);
+      reg_write("CQ_HEAD", cq_head);
+      written = longint'(cycle);
+      expect_irq_stays(0, 250, "timer restarted by CQ_HEAD");
+      wait_irq(1, 120, "restarted timer");
+      void'(read_records());
+      reg_write("CQ_HEAD", cq_head);
+
+      // A disabled cause sets IRQ_STATUS only
+      reg_write("IRQ_ENABLE", 0);
+      reg_write("COAL_COUNT", 1);
+      submit_decode(nominal, 0, 4, 32, 32, handle);
+      poll("IRQ_STATUS", tb_const("IRQ_CPL"), tb_const("IRQ_CPL"), 4000);
+      expect_irq_stays(0, 20, "IRQ_ENABLE clear");
+      void'(read_records());
+      reg_write("CQ_HEAD", cq_head);
+      poll_enable = 1;
+      finish_phase("coalescing");
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Throughput
+
+    task automatic test_throughput_hard();
+      int codes[$];
+      int handles[$];
+      int jobs;
+      int errors;
+      int code;
+      setup_t cfg;
+      longint start_cycle;
+      longint cycles;
+      real bytes;
+      real rate;
+      real target;
+      mem_fast();
+      code = tb_code_derive(nominal, 0, -1, 8, 31);
+      codes = '{code};
+      cfg = default_setup();
+      foreach (cfg.sq_log[r]) cfg.sq_log[r] = 7;
+      cfg.cq_log = 10;
+      start(cfg, codes);
+      jobs = 500;
+      errors = 4;
+
+      // Draw every frame first, so the model is out of the timed part
+      for (int i = 0; i < jobs; i++) handles.push_back(make_decode(code, errors, 32, 32));
+      $display("[%0d] %0d frames drawn with %0d bit errors each", cycle, jobs, errors);
+      $fflush();
+
+      start_cycle = longint'(cycle);
+      first_submit_cycle = -1;
+      for (int i = 0; i < jobs; i++) begin
+        submit_job(i % RINGS, handles[i], code, 0, 0, (i % 8 == 7) || (i >= jobs - RINGS));
+        if (i % 100 == 99) $display("[%0d] %0d jobs submitted, %0d records read", cycle, i + 1, records_seen);
+      end
+      for (int r = 0; r < RINGS; r++) ring_doorbell(r);
+      wait_outstanding();
+      cycles = last_record_cycle - start_cycle;
+      bytes = real'(jobs) * real'(tb_code_user_bytes(code));
+      rate = bytes * 360.0e6 / real'(cycles);
+      target = is_large ? 1.0e9 : 180.0e6;
+      $display("throughput_hard: %0d jobs, %0.0f user bytes in %0d cycles", jobs, bytes, cycles);
+      $fflush();
+      for (int i = 1; i < 64; i++)
+        if (iteration_histogram[i] != 0) $display("  iterations %0d: %0d frames", i, iteration_histogram[i]);
+      $display("throughput_hard: %0.3f GB/s at 360 MHz, target %0.3f GB/s: %s", rate / 1.0e9, target / 1.0e9,
+               rate >= target ? "met" : "NOT met");
+      check_quiet();
+    endtask
+
+  endclass
+
+endpackage

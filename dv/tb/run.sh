@@ -1,0 +1,131 @@
+#!/usr/bin/env bash
+# Build and run the subsystem testbench
+
+set -u
+
+ROOT=$(cd "$(dirname "$0")/../.." && pwd)
+BUILD=${BUILD:-large}
+TEST=${TEST:-all}
+SEED=${SEED:-1}
+OUT=${OUT:-build/tb}
+JOBS=${JOBS:-$(nproc 2>/dev/null || echo 2)}
+TIMEOUT=${BAL_TB_TIMEOUT:-3600}
+
+# The generated C++ is large, so it is compiled at -O1 to keep build time reasonable
+OPT="OPT_FAST=${BAL_TB_OPT:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+ALL_TESTS="smoke_decode_hard decode_hard_random codeword unaligned backpressure slverr_read slverr_write
+slverr_desc slverr_cpl abort_queued abort_decode abort_full_ring tag_reuse slot_busy reset_traffic
+invalid_desc encode encode_decode irq_coalesce throughput_hard"
+
+for arg in "$@"; do
+  case $arg in
+    BUILD=*) BUILD=${arg#BUILD=} ;;
+    TEST=*) TEST=${arg#TEST=} ;;
+    SEED=*) SEED=${arg#SEED=} ;;
+    OUT=*) OUT=${arg#OUT=} ;;
+    JOBS=*) JOBS=${arg#JOBS=} ;;
+    *) echo "run.sh: unknown argument $arg" >&2; exit 2 ;;
+  esac
+done
+
+case $BUILD in
+  large) DEFINES="" ;;
+  small) DEFINES="-DBAL_TB_SMALL" ;;
+  *) echo "run.sh: BUILD must be large or small" >&2; exit 2 ;;
+esac
+
+if [ "$TEST" = all ]; then
+  TESTS=$ALL_TESTS
+else
+  TESTS=$TEST
+fi
+
+case $OUT in
+  /*) ;;
+  *) OUT=$ROOT/$OUT ;;
+esac
+WORK=$OUT/$BUILD
+mkdir -p "$WORK"
+
+# Collect sources from the file lists, or packages first when there are none
+if [ ! -f "$ROOT/rtl/top/bal_top.sv" ]; then
+  echo "run.sh: rtl/top/bal_top.sv does not exist, nothing to test"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+if [ -f "$ROOT/rtl/bal.f" ]; then
+  RTL=$(cd "$ROOT" && sed -e 's/#.*//' rtl/bal.f $([ -f rtl/bal_check.f ] && echo rtl/bal_check.f) |
+    awk 'NF { print ($1 ~ /^\// ? $1 : "'"$ROOT"'/" $1) }')
+else
+  RTL=$(find "$ROOT/rtl/pkg" -name '*.sv' | sort)
+  RTL="$RTL $(find "$ROOT/rtl" -name '*_pkg.sv' -not -path '*/rtl/pkg/*' | sort)"
+  RTL="$RTL $(find "$ROOT/rtl" -name '*.sv' -not -name '*_pkg.sv' | sort)"
+fi
+TB="$ROOT/dv/tb/bal_tb_pkg.sv $ROOT/dv/tb/bal_tb_axil.sv $ROOT/dv/tb/bal_tb_env.sv $ROOT/dv/tb/bal_tb_tests.sv
+$ROOT/dv/tb/bal_tb_axi_mem.sv $ROOT/dv/tb/bal_tb_flash.sv $ROOT/dv/tb/bal_tb.sv"
+CSRC="$ROOT/dv/tb/bal_tb_dpi.c $(find "$ROOT/dv/model" -name '*.c' -not -name '*_test.c' | sort)"
+
+# Build the model and the DPI glue as C, since Verilator compiles its sources as C++
+echo "== building $BUILD testbench in $WORK"
+START=$(date +%s)
+VROOT=$(verilator --getenv VERILATOR_ROOT)
+mkdir -p "$WORK/c"
+rm -f "$WORK/c/"*.o
+for src in $CSRC; do
+  if ! gcc -std=gnu11 -O2 -g -Wall -c -I"$ROOT/include" -I"$ROOT/dv/model" -I"$VROOT/include" \
+      -I"$VROOT/include/vltstd" "$src" -o "$WORK/c/$(basename "$src" .c).o"; then
+    echo "== C build failed for $src"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+    --timescale 1ps/1ps --top-module bal_tb -j "$JOBS" --build-jobs "$JOBS" \
+    --x-assign unique --x-initial unique $DEFINES -MAKEFLAGS "$OPT" \
+    --Mdir "$WORK/obj" -o Vbal_tb $RTL $TB "$WORK"/c/*.o >"$WORK/build.log" 2>&1; then
+  grep -E '%Error' "$WORK/build.log" | head -40
+  echo "== build failed, see $WORK/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+echo "== built in $(($(date +%s) - START)) s"
+
+# Run one test, leaving its log and a result line
+run_one() {
+  local name=$1
+  local log=$WORK/$name.log
+  local begin
+  begin=$(date +%s)
+  (cd "$ROOT" && timeout "$TIMEOUT" "$WORK/obj/Vbal_tb" +TEST="$name" +SEED="$SEED" \
+    +CASES="$ROOT/dv/tests/cases" +verilator+seed+"$SEED" +verilator+rand+reset+2 +verilator+error+limit+1000) >"$log" 2>&1
+  local code=$?
+  local took=$(($(date +%s) - begin))
+  if [ $code -eq 0 ] && grep -q "^TEST $name PASSED" "$log" && ! grep -q "Assertion failed" "$log"; then
+    echo "PASS $name (${took} s)"
+  else
+    echo "FAIL $name (exit $code, ${took} s): $(grep -m1 -E 'ERROR|Assertion failed|TEST .* FAILED' "$log")"
+  fi
+  grep -E '^throughput_hard:' "$log" || true
+}
+export -f run_one
+export WORK SEED ROOT TIMEOUT
+
+echo "== running $(echo $TESTS | wc -w) tests, seed $SEED"
+if [ "$(echo $TESTS | wc -w)" -eq 1 ]; then
+  (cd "$ROOT" && timeout "$TIMEOUT" "$WORK/obj/Vbal_tb" +TEST="$TESTS" +SEED="$SEED" \
+    +CASES="$ROOT/dv/tests/cases" +verilator+seed+"$SEED" +verilator+rand+reset+2 +verilator+error+limit+1000) 2>&1 | tee "$WORK/$TESTS.log"
+  if [ "${PIPESTATUS[0]}" -eq 0 ] && grep -q "^TEST $TESTS PASSED" "$WORK/$TESTS.log" &&
+    ! grep -q "Assertion failed" "$WORK/$TESTS.log"; then
+    RESULTS="PASS $TESTS"
+  else
+    RESULTS="FAIL $TESTS"
+  fi
+else
+  RESULTS=$(printf '%s\n' $TESTS | xargs -P "$JOBS" -I{} bash -c 'run_one {}' | tee /dev/stderr)
+fi
+
+PASSED=$(printf '%s\n' "$RESULTS" | grep -c '^PASS')
+FAILED=$(printf '%s\n' "$RESULTS" | grep -c '^FAIL')
+echo "$PASSED passed, $FAILED failed"
+[ "$FAILED" -eq 0 ] && [ "$PASSED" -gt 0 ]
