@@ -1,0 +1,138 @@
+/* Frame error rate against the floating-point EMS decoder */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "bal_channel.h"
+#include "bal_model.h"
+
+#define POINTS 3
+#define FER_RATIO_LIMIT 1.5
+
+/* Raw bit error points of the hard-read channel */
+static const double sigma_points[POINTS] = {0.37, 0.39, 0.41};
+
+/* Fixed-point LLR scale and offsets */
+#define LLR_SCALE 4.0
+#define VNP_OFFSET 4
+
+/* Build the nominal code with seeded shifts and coefficients */
+static void nominal_code(bal_code_t *code, uint64_t *state)
+{
+    memset(code, 0, sizeof(*code));
+    code->valid = 1;
+    code->z = 64;
+    code->dc = 24;
+    code->shortening = 0;
+    code->iter_limit = 12;
+    code->vnp_offset = VNP_OFFSET;
+    code->hard_table = 0;
+    do {
+        for (int r = 0; r < 2; r++) {
+            for (int b = 0; b < code->dc - 2; b++) code->shift[r][b] = (int)(bal_rand_next(state) % 64);
+            for (int b = 0; b < code->dc; b++) code->coef[r][b] = 1 + (int)(bal_rand_next(state) % 63);
+        }
+    } while (bal_code_singular(code));
+}
+
+int main(int argc, char **argv)
+{
+    int nm = 16;
+    int frames = 2000;
+    uint64_t seed = 1;
+    int only = -1;
+    for (int i = 1; i < argc; i++) {
+        if (!strncmp(argv[i], "--nm=", 5)) nm = atoi(argv[i] + 5);
+        else if (!strncmp(argv[i], "--frames=", 9)) frames = atoi(argv[i] + 9);
+        else if (!strncmp(argv[i], "--seed=", 7)) seed = strtoull(argv[i] + 7, NULL, 0);
+        else if (!strncmp(argv[i], "--point=", 8)) only = atoi(argv[i] + 8);
+        else {
+            fprintf(stderr, "usage: bal_fer [--nm=N] [--frames=N] [--seed=N] [--point=0..2]\n");
+            return 2;
+        }
+    }
+
+    uint64_t state = seed;
+    bal_code_t code;
+    nominal_code(&code, &state);
+    int user_bytes = bal_user_bytes(&code);
+    int frame_bytes = bal_frame_bytes(&code);
+    int stored_bits = 6 * (bal_code_n(&code) - code.shortening);
+    int k_symbols = bal_code_k(&code) - code.shortening;
+
+    uint8_t *user = malloc((size_t)user_bytes);
+    uint8_t *frame = malloc((size_t)frame_bytes);
+    uint8_t *read = malloc((size_t)frame_bytes);
+    uint8_t *fixed_out = malloc((size_t)user_bytes);
+    uint8_t *float_out = malloc((size_t)user_bytes);
+    double *bit_llr = malloc(sizeof(double) * (size_t)stored_bits);
+    int failed = 0;
+
+    printf("fer: n_m %d, nominal code N %d dc %d Z %d, %d frames per point, hard reads\n", nm, bal_code_n(&code),
+           code.dc, code.z, frames);
+    printf("%-8s %-10s %-12s %-12s %-10s %-8s %-8s\n", "sigma", "raw BER", "fixed FER", "float FER", "ratio", "iters",
+           "verdict");
+
+    int points = 0;
+    for (int point = 0; point < POINTS; point++) {
+        if (only >= 0 && point != only) continue;
+        points++;
+        bal_channel_t channel = {sigma_points[point], sigma_points[point], 1, {0.0}};
+        int8_t table[8];
+        double region_llr[8];
+        bal_channel_table(&channel, LLR_SCALE, table);
+        bal_channel_region_llr(&channel, region_llr);
+
+        long raw_errors = 0;
+        long iterations = 0;
+        int fixed_errors = 0;
+        int float_errors = 0;
+
+        for (int f = 0; f < frames; f++) {
+            for (int i = 0; i < user_bytes; i++) user[i] = (uint8_t)bal_rand_next(&state);
+            if ((6 * k_symbols) % 8) user[user_bytes - 1] &= (uint8_t)((1u << ((6 * k_symbols) % 8)) - 1u);
+            if (bal_encode(&code, user, frame)) {
+                fprintf(stderr, "fer: encoder refused the code\n");
+                return 1;
+            }
+
+            uint8_t *reads[1] = {read};
+            bal_channel_read(&channel, frame, stored_bits, reads, &state);
+            for (int bit = 0; bit < stored_bits; bit++) {
+                int sent = (frame[bit / 8] >> (bit % 8)) & 1;
+                int seen = (read[bit / 8] >> (bit % 8)) & 1;
+                raw_errors += sent != seen;
+                bit_llr[bit] = region_llr[seen];
+            }
+
+            const uint8_t *read_list[1] = {read};
+            bal_decode_result_t fixed_result;
+            bal_decode(nm, &code, 1, read_list, table, fixed_out, &fixed_result);
+            iterations += fixed_result.iterations;
+            if (memcmp(fixed_out, user, (size_t)user_bytes)) fixed_errors++;
+
+            bal_decode_result_t float_result;
+            bal_float_decode(nm, &code, bit_llr, VNP_OFFSET / LLR_SCALE, float_out, &float_result);
+            if (memcmp(float_out, user, (size_t)user_bytes)) float_errors++;
+        }
+
+        double ratio = float_errors ? (double)fixed_errors / float_errors : (fixed_errors ? INFINITY : 1.0);
+        int pass = fixed_errors <= FER_RATIO_LIMIT * float_errors || fixed_errors == 0;
+        failed += !pass;
+        printf("%-8.3f %-10.2e %-12.3e %-12.3e %-10.2f %-8.2f %-8s\n", sigma_points[point],
+               (double)raw_errors / ((double)frames * stored_bits), (double)fixed_errors / frames,
+               (double)float_errors / frames, ratio, (double)iterations / frames, pass ? "met" : "MISSED");
+        fflush(stdout);
+    }
+
+    printf("fer: %d passed, %d failed\n", points - failed, failed);
+    free(user);
+    free(frame);
+    free(read);
+    free(fixed_out);
+    free(float_out);
+    free(bit_llr);
+    return failed ? 1 : 0;
+}
