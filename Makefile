@@ -35,8 +35,9 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
 
 lint:
 	@for build in LARGE SMALL; do \
+	  value=$$([ $$build = LARGE ] && echo 1 || echo 0); \
 	  echo "lint: verilator BUILD_$$build"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module bal_top -GBUILD=bal_pkg::BUILD_$$build \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module bal_top -GBUILD=$$value \
 	    $(RTL_FILES) $(CHECK_FILES) || exit 1; \
 	  echo "lint: slang BUILD_$$build"; \
 	  slang --quiet --top bal_top -G BUILD=bal_pkg::BUILD_$$build $(RTL_FILES) $(CHECK_FILES) || exit 1; \
