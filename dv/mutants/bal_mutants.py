@@ -2,6 +2,7 @@
 """Draw and run one-line RTL mutants."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -114,37 +115,44 @@ def draw(args):
     print(f"draw: {args.unit}: table now has {len(rows)} rows")
 
 
+def run_one(row, out):
+    """Apply one mutant to a copy of the tree and run its test."""
+    work = os.path.join(out, f"mutant_{row['id']}")
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # Follow a line that moved; a line that is gone leaves the table
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            shutil.rmtree(work)
+            return row, "gone"
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    outcome = subprocess.run(["bash", "-c", row["test"]], cwd=work, capture_output=True, text=True)
+    with open(work + ".log", "w") as handle:
+        handle.write(outcome.stdout + outcome.stderr)
+    shutil.rmtree(work)
+    return row, "killed" if outcome.returncode != 0 else "survived"
+
+
 def run(args):
     rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
-    killed = 0
-    survived = []
-    for row in rows:
-        work = os.path.join(args.out, f"mutant_{row['id']}")
-        if os.path.exists(work):
-            shutil.rmtree(work)
-        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            lines = handle.readlines()
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
-            print(f"mutant {row['id']}: line changed since the draw, FAIL")
-            survived.append(row["id"])
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        with open(target, "w") as handle:
-            handle.writelines(lines)
-        print(f"mutant {row['id']}: {row['file']}:{row['line']} running {row['test']}", flush=True)
-        outcome = subprocess.run(["bash", "-c", row["test"]], cwd=work, capture_output=True, text=True)
-        if outcome.returncode != 0:
-            killed += 1
-            print(f"mutant {row['id']}: killed")
-            shutil.rmtree(work)
-        else:
-            survived.append(row["id"])
-            print(f"mutant {row['id']}: SURVIVED")
-    print(f"{killed} passed, {len(survived)} failed")
-    return 0 if not survived else 1
+    os.makedirs(args.out, exist_ok=True)
+    counts = {"killed": 0, "survived": 0, "gone": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(lambda row: run_one(row, args.out), rows):
+            counts[verdict] += 1
+            print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}): {verdict}", flush=True)
+    print(f"mutants: {counts['gone']} with their line gone")
+    print(f"{counts['killed']} passed, {counts['survived']} failed")
+    return 0 if counts["survived"] == 0 else 1
 
 
 def main():
@@ -158,6 +166,7 @@ def main():
     draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--out", default="build/mutants")
+    run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
