@@ -20,6 +20,8 @@ module bal_job_table_chk
     input logic        [      JOB_BITS-1:0]      result_job,
     input logic                                  emit_fire,
     input logic        [      JOB_BITS-1:0]      emit_job_q,
+    input logic                                  abort_hit_queued,
+    input logic        [      JOB_BITS-1:0]      abort_pick,
     input logic                                  launch,
     input logic        [      JOB_BITS-1:0]      launch_job,
     input logic        [         UNITS-1:0]      abort_pulse_q,
@@ -60,6 +62,19 @@ module bal_job_table_chk
       if (accept_fire) owed_q[alloc] <= 1'b1;
       if (result_fire) owed_q[result_job] <= 1'b0;
       if (emit_fire) owed_q[emit_job_q] <= 1'b0;
+    end
+  end
+
+  // Shadow of jobs whose terminal status is set
+  logic [JOBS-1:0] terminal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      terminal_q <= '0;
+    end else begin
+      if (accept_fire) terminal_q[alloc] <= 1'b0;
+      if (result_fire) terminal_q[result_job] <= 1'b1;
+      if (abort_hit_queued) terminal_q[abort_pick] <= 1'b1;
     end
   end
 
@@ -105,6 +120,11 @@ module bal_job_table_chk
         state_q[i]
     ) == ABORTED) |-> (state_q[i] inside {ABORTED, FREE}));
   end
+
+  // A terminal status is set once per accepted job
+  assert property (@(posedge clk) disable iff (!rst_n) !(result_fire && terminal_q[result_job]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(abort_hit_queued && terminal_q[abort_pick]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(result_fire && abort_hit_queued && result_job == abort_pick));
 
   // Launches take queued entries only
   assert property (@(posedge clk) disable iff (!rst_n) !(launch && state_q[launch_job] != QUEUED));
@@ -163,6 +183,8 @@ bind bal_job_table bal_job_table_chk #(
     .result_job             (result_job),
     .emit_fire              (emit_fire),
     .emit_job_q             (emit_job_q),
+    .abort_hit_queued       (abort_hit_queued),
+    .abort_pick             (abort_pick),
     .launch                 (launch),
     .launch_job             (launch_job),
     .abort_pulse_q          (abort_pulse_q),

@@ -5,6 +5,7 @@ module bal_job_table
   import bal_host_pkg::*;
 #(
     parameter build_e BUILD = BUILD_LARGE,
+    parameter int unsigned ENTRIES = JOBS,
     localparam int unsigned CORES = build_cores(BUILD)
 ) (
     input  logic                                                 clk,
@@ -74,30 +75,30 @@ module bal_job_table
   } abort_state_e;
 
   // Lowest set bit of an entry vector
-  function automatic logic [JOB_BITS-1:0] first_set(logic [JOBS-1:0] vector);
+  function automatic logic [JOB_BITS-1:0] first_set(logic [ENTRIES-1:0] vector);
     logic [JOB_BITS-1:0] index;
     index = '0;
-    for (int i = JOBS - 1; i >= 0; i--) begin
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (vector[i]) index = JOB_BITS'(i);
     end
     return index;
   endfunction
 
   // Entry state
-  job_state_e      [           JOBS-1:0]                      state_q;
-  logic            [           JOBS-1:0][      UNIT_BITS-1:0] unit_q;
-  logic            [           JOBS-1:0][       TAG_BITS-1:0] tag_q;
-  logic            [           JOBS-1:0][      RING_BITS-1:0] ring_q;
-  logic            [           JOBS-1:0][ CODE_SLOT_BITS-1:0] slot_q;
-  logic            [           JOBS-1:0]                      in_queue_q;
-  logic            [           JOBS-1:0]                      record_due_q;
+  job_state_e      [        ENTRIES-1:0]                      state_q;
+  logic            [        ENTRIES-1:0][      UNIT_BITS-1:0] unit_q;
+  logic            [        ENTRIES-1:0][       TAG_BITS-1:0] tag_q;
+  logic            [        ENTRIES-1:0][      RING_BITS-1:0] ring_q;
+  logic            [        ENTRIES-1:0][ CODE_SLOT_BITS-1:0] slot_q;
+  logic            [        ENTRIES-1:0]                      in_queue_q;
+  logic            [        ENTRIES-1:0]                      record_due_q;
   logic            [ JOB_COUNT_BITS-1:0]                      jobs_q;
   logic            [     CODE_SLOTS-1:0][SLOT_COUNT_BITS-1:0] slot_count_q;
 
   // Acceptance
   logic                                                       accept_open;
   logic                                                       any_free;
-  logic            [           JOBS-1:0]                      free_entries;
+  logic            [        ENTRIES-1:0]                      free_entries;
   logic            [       JOB_BITS-1:0]                      alloc;
   logic                                                       accept_fire;
   logic                                                       invalid_fire;
@@ -157,7 +158,7 @@ module bal_job_table
 
   // Abort
   abort_state_e                                               abort_q;
-  logic            [           JOBS-1:0]                      match_q;
+  logic            [        ENTRIES-1:0]                      match_q;
   logic            [       JOB_BITS-1:0]                      abort_pick;
   logic                                                       abort_hit_queued;
   logic                                                       abort_hit_running;
@@ -177,11 +178,11 @@ module bal_job_table
 
   // Accept descriptors, none during slot writes or an abort
   assign accept_open = !regs_jt_hold && !regs_jt_abort_valid && (abort_q == ABORT_IDLE);
-  assign any_free    = (jobs_q != JOB_COUNT_BITS'(JOBS));
+  assign any_free    = (jobs_q != JOB_COUNT_BITS'(ENTRIES));
   assign alloc       = first_set(free_entries);
 
   always_comb begin
-    for (int i = 0; i < JOBS; i++) free_entries[i] = (state_q[i] == JOB_FREE);
+    for (int i = 0; i < ENTRIES; i++) free_entries[i] = (state_q[i] == JOB_FREE);
   end
 
   assign accept_fire = fetch_jt_desc_valid && !fetch_jt_desc_invalid && accept_open && any_free;
@@ -202,7 +203,7 @@ module bal_job_table
 
   bal_ram_1r1w #(
       .WIDTH(PAYLOAD_BITS),
-      .DEPTH(JOBS)
+      .DEPTH(ENTRIES)
   ) u_payload_ram (
       .clk         (clk),
       .write_enable(accept_fire),
@@ -221,7 +222,7 @@ module bal_job_table
   // verilator lint_off PINCONNECTEMPTY
   bal_fifo #(
       .WIDTH(JOB_BITS),
-      .DEPTH(JOBS)
+      .DEPTH(ENTRIES)
   ) u_dec_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -236,7 +237,7 @@ module bal_job_table
 
   bal_fifo #(
       .WIDTH(JOB_BITS),
-      .DEPTH(JOBS)
+      .DEPTH(ENTRIES)
   ) u_enc_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -477,7 +478,7 @@ module bal_job_table
       unique case (abort_q)
         ABORT_IDLE: if (regs_jt_abort_valid && dispatch_q == DISPATCH_IDLE) abort_q <= ABORT_MATCH;
         ABORT_MATCH: begin
-          for (int i = 0; i < JOBS; i++) begin
+          for (int i = 0; i < ENTRIES; i++) begin
             match_q[i] <= (state_q[i] inside {JOB_QUEUED, JOB_RUNNING}) && (tag_q[i] == regs_jt_abort_tag);
           end
           abort_q <= ABORT_SCAN;
@@ -510,7 +511,7 @@ module bal_job_table
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= {JOBS{JOB_FREE}};
+      state_q      <= {ENTRIES{JOB_FREE}};
       unit_q       <= '0;
       in_queue_q   <= '0;
       record_due_q <= '0;
@@ -586,6 +587,6 @@ module bal_job_table
   end
 
   assign jt_regs_jobs  = jobs_q;
-  assign jt_fetch_free = JOB_COUNT_BITS'(JOBS) - jobs_q;
+  assign jt_fetch_free = JOB_COUNT_BITS'(ENTRIES) - jobs_q;
 
 endmodule

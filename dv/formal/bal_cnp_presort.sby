@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top bal_cnp_presort_formal -G LLR_WIDTH=2 bal_pkg.sv bal_cnp_presort.sv bal_cnp_presort_formal.sv
+prep -top bal_cnp_presort_formal
+
+[files]
+../../rtl/pkg/bal_pkg.sv
+../../rtl/cnp/bal_cnp_presort.sv
+bal_cnp_presort_formal.sv
