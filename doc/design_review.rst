@@ -53,14 +53,17 @@ Plan review
      - critical
      - The re-read id carries a firmware-set epoch and a generation. No id
        is reissued while a request with it may still be answered.
-     - Murphi model of the re-read protocol (``make model``), planned
-       top-level tests once the recovery sequencer exists
+     - Murphi model of the re-read protocol (``make model``); with the
+       generation and epoch check removed the model finds a job decoding
+       another page's buffer. Subsystem tests wait for the recovery
+       sequencer.
    * - Aborting a loading or encoding job frees its DMA client while its
        bursts are outstanding, and the next job takes the old beats.
      - critical
      - An aborted job drains and discards the beats of transfers already
        issued before it completes ABORTED.
-     - ``abort_decode`` top-level test, encoder unit bench (planned)
+     - encoder unit bench (aborted jobs drain and the next job matches the
+       model), ``abort_decode`` subsystem test
    * - An abort reaching a job whose outcome is decided but whose record is
        not written gives a second record.
      - major
@@ -71,7 +74,8 @@ Plan review
        cycle for dc below 24.
      - minor
      - Look-ahead chain with constants composed per slot.
-     - encoder unit bench throughput measurement
+     - encoder unit bench throughput measurement (36 cycles per frame for
+       dc 12, 16 and 24)
 
 Second review
 -------------
@@ -97,14 +101,17 @@ Second review
      - critical
      - A release channel returns every buffer after its job's last read of
        it, and at once for a dropped response.
-     - Murphi model (buffer ownership), flash model checks (planned)
+     - Murphi model (a buffer is released exactly once and never recycled
+       while a job holds it). The release channel is in the port list; the
+       recovery sequencer that drives it is not built.
    * - New AXI bursts can start after firmware has read the idle bit and
        before reset arrives.
      - critical
      - A halt control stops new bursts and re-read requests. Idle is
        reported only when halted and drained, and the reset sequence
        requires it.
-     - ``reset_traffic`` top-level test (planned), DMA unit bench
+     - DMA unit bench (halt holds new bursts, idle once issued bursts
+       complete), ``reset_traffic`` subsystem test
    * - Columns that share a bank write to it in the same cycles on
        write-back, where nothing can stall.
      - major
@@ -116,3 +123,30 @@ Second review
      - Not built yet. The rule is to refuse writes to tables that an
        accepted, unfinished job can use, as for code slots.
      - planned
+
+Protocol model
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A response for an id whose request timed out arrives after the same
+       entry has issued a new request, and is taken as current.
+     - critical
+     - A timed-out or aborted id stays reserved until a response with it
+       arrives or the epoch changes, and its generation is not reissued
+       meanwhile. A job that finds no free generation waits under the same
+       timeout.
+     - Murphi model (``make model``)
+   * - Firmware reuses an epoch value while the flash sequencer still holds
+       a request of that epoch.
+     - major
+     - The interface specification requires that an epoch value is not
+       reused while the sequencer may hold a request carrying it.
+     - Murphi model (reset is only taken when no message of the next epoch
+       is in flight)

@@ -95,6 +95,26 @@ The re-read port is not driven yet. ``rr_req_valid`` and ``rr_rel_valid``
 are held low and ``rr_rsp_ready`` is held high, and every response is
 dropped, because RECOVER is not yet supported.
 
+The rules below fix the re-read protocol that the recovery sequencer will
+follow. They were checked with a Murphi model of two jobs, two tags, two
+epochs and two generations.
+
+* A request's id holds the epoch from RR_EPOCH, the waiting entry, the read
+  and a generation count.
+* A response is taken only when its epoch is the current one and its entry
+  waits on exactly that read and generation. Every other response is
+  accepted on the port, dropped and counted, and its buffer is released at
+  once.
+* A request that timed out or was aborted keeps its id reserved until a
+  response with that id arrives or the epoch changes, and the generation is
+  not reissued meanwhile. A job that finds no free generation waits under
+  the same request timeout.
+* You must not reuse an epoch value while the flash sequencer may still hold
+  a request or response that carries it.
+* A buffer is released on ``rr_rel_*`` exactly once: after the job's last
+  read of it, at once on an error response or a dropped response, or when
+  the job is aborted. The sequencer must keep a buffer unchanged until then.
+
 Register access
 ---------------
 

@@ -53,12 +53,75 @@ The test command of this repository is `make ci`.
 
 ## Features
 
-STATUS_TABLE
+The units below are built and pass their own tests in both builds. "Subsystem"
+means the unit has run inside `bal_top` under the subsystem testbench.
+
+| Unit | State |
+|------|-------|
+| Check node processor (`bal_cnp`): weighting, pre-sort by second LLR, switches, 3 x 22 two-selection S-bubble elementary nodes, compaction, division | unit bench against the model passes, both builds |
+| Variable node lane (`bal_vnp`), symbol LLR generator (`bal_llr_gen`) | unit benches against the model pass, both builds |
+| DMA (`bal_dma`): 16 outstanding bursts each way, realignment, per-client buffers, halt and idle | unit bench passes, 3 and 4 clients |
+| Registers, rings, job table, completion writer (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`) | unit bench passes, both builds; job table bounded proof |
+| Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
+| Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule, output writer | built and linted; core and subsystem tests fail on some code shapes (known issues) |
+| DECODE_HARD and ENCODE through rings, DMA and completions | subsystem smoke, codeword, encode and encode-then-decode tests passed on the small build |
+| RECOVER, re-read port, ladder | not built: RECOVER completes ABORTED with the INVALID reason and the re-read port is held idle |
 
 ## Measured results
 
-RESULTS_TABLE
+Every figure names the command that measured it. Figures marked "model" come
+from the C reference model, which the unit benches hold bit-exact to the RTL
+of the units it covers.
+
+| Figure | Large | Small | Measured by |
+|--------|-------|-------|-------------|
+| CNP latency, new check every n_m + 4 cycles | LATENCY_LARGE cycles | LATENCY_SMALL cycles | `make test TEST=cnp` |
+| VNP lane latency | 34 cycles | 26 cycles | `make test TEST=vnp` |
+| Symbol LLR generator latency, eight symbols a cycle | 10 cycles | 10 cycles | `make test TEST=llr_gen` |
+| DMA read and write streaming | 1.00 beat a cycle each way | same | `make test TEST=dma` |
+| Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
+| Target 1, cycles per iteration of the nominal code (at most 180 / 560) | not measured | not measured | core test fails, see known issues |
+| Target 2, sustained DECODE_HARD throughput (at least 1.0 GB/s / 180 MB/s) | not measured | not measured | subsystem `throughput_hard` did not finish |
+| Target 3, frame errors against floating-point EMS (at most 1.5 times) | FER_LARGE | FER_SMALL | `make fer` (model) |
+| Layout at 360 MHz on ASAP7 | not run | not run | `make pnr`, see known issues |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a failing test, a missed or unmeasured target, or a feature not
+yet built.
+
+1. The decoder core decodes codes whose columns span two banks (dc 12 with
+   Z 128 in the small build) wrongly: frames the model corrects end
+   UNCORRECTABLE, and the VNP checker reports a repeated symbol. The core test
+   (`make test TEST=core`) and most subsystem tests fail on this shape.
+2. The core test also shows wrong output bytes after the first job and one
+   hang of a lone frame in the small build. The cause is not yet found.
+3. Under random initial state the subsystem testbench reported checker
+   failures at the first clock edge in reset (`bal_dma_chk`, `bal_loader_chk`,
+   `bal_output_chk`). They have not been rerun since the loader and output
+   writer changed.
+4. Subsystem test `abort_queued`: an aborted job that should still have been
+   waiting read its source buffer. Not yet triaged between test and design.
+5. Subsystem test `tag_reuse` reports false errors: the bench's check that a
+   record follows its data can pick the wrong job when several jobs share a tag.
+6. The large build's subsystem testbench did not finish compiling within 30
+   minutes on a loaded machine, so no subsystem test has run on it.
+7. Targets 1 and 2 are not measured. With the CNP latency above and the VNP's
+   34 cycles, the large build's read-to-write-back latency is estimated at
+   about 130 cycles, over the 120 cycles at which target 1 still holds.
+8. RECOVER, the recovery ladder, the re-read port and its timeouts are not
+   built. The `recover_abort` test does not exist yet.
+9. DECODE_SOFT runs through the loader's combiner in the unit bench but has no
+   subsystem test.
+10. Writes to LLR tables that a running job uses are not refused.
+11. Per-core iteration histograms are not built.
+12. `make pnr` has not completed on any unit. `bal_cnp` (about 259,000 cells in
+    the small build) is too large to lay out whole, so the flow lays out its
+    largest elementary node instead. `make synth` has not completed.
+13. Formal: the job table is proved only to a depth of 10 cycles, the pre-sort
+    proof does not finish (it fails), and the switch inversion is not proved.
+14. Coverage is not collected yet.
+15. Continuous integration skips the core and subsystem suites (items 1 to 6),
+    which run and report under `make test`.
+16. The encoder can return results out of job order when a job is dropped,
+    and honours an abort only until its output write starts.
