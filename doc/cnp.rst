@@ -32,7 +32,7 @@ Context queue            ``bal_fifo``             ranks, inverse coefficients an
 
 ``bal_cnp_network`` holds the bubble table and the constant functions that
 place every ECN in time. It checks at elaboration that the network latency
-assumed by ``bal_cnp`` (27 cycles) matches the table. ``bal_cnp_phase`` is the
+assumed by ``bal_cnp`` (49 cycles) matches the table. ``bal_cnp_phase`` is the
 position counter used by each block, and ``bal_cnp_delay`` is a plain shift
 register.
 
@@ -56,9 +56,9 @@ Cycle                  Step
 2                      ranks counted by an adder tree, registered
 3                      input switch, sorted position 0 registered, context pushed
 4                      sorted streams enter the network
-4 + 27                 V_p position 0 enters compaction, all 24 streams aligned
-4 + 27 + T - 1         couple 0 read, switched back and divided
-LATENCY = 31 + T       ``out_start`` and couple 0 at the outputs
+4 + 49                 V_p position 0 enters compaction, all 24 streams aligned
+4 + 49 + T - 1         couple 0 read, switched back and divided
+LATENCY = 53 + T       ``out_start`` and couple 0 at the outputs
 =====================  ==============================================================
 
 The latency therefore depends on the build only through T.
@@ -66,8 +66,8 @@ The latency therefore depends on the build only through T.
 =======  ====  ==  =======
 Build    NM    T   LATENCY
 =======  ====  ==  =======
-large    16    20  51
-small    12    16  47
+large    16    20  73
+small    12    16  69
 =======  ====  ==  =======
 
 Compaction has to wait for the whole stream. Couple 1 of a result can come
@@ -81,47 +81,67 @@ Elementary check node
 ``bal_ecn`` has parameters ``T``, ``BUBBLE_ROWS`` (a) and ``BUBBLE_COLS``
 (b), set from the bubble table of the algorithm chapter. Both input streams
 arrive aligned, one position per cycle, and are written into two T-entry
-buffers. Each line keeps only the index of its head. Every cycle the ECN reads
-all line heads, from the buffer or straight from the input port for the
-position arriving in that cycle, adds the two LLRs, picks the smallest sum
-with the earlier line winning a tie, and registers the output position.
-Selection 0 is always cell (0, 0) and needs no comparison.
+buffers. Cycle c of the chapter's selection schedule is the cycle in which
+position c arrives, so a line head at position c is read straight from the
+input port and older positions from the buffers. Each line keeps only the
+index of its head.
 
-Before selection s, a column head lies at most at A[a+s-1] and a row head at
-most at B[s], so selection s can run in the cycle in which A[a+s-1] arrives.
-An ECN therefore delays its stream by a cycles, 1 for a = 1 and 2 for a = 2.
-The bound checker asserts that no line head ever points past the arrived
-data.
+Every cycle from a to T-1 the node reads the head cell of every line and the
+cell after it, and makes up to two selections:
 
-Duplicates are removed with a 64-bit mask of the valid symbols output in the
-current check. The mask is read with the selected symbol and updated with the
-symbol of every valid cell. When one input is CZ the choice is forced (row 0
-walks B, or rows then column 0 walk A), the zero couple stands in for
-position 0 of the CZ stream, and the mask is bypassed, so the other stream
-comes out bit for bit.
+#. The head sums are compared, and the first smallest head is the first
+   pick (earlier line on a tie). A line with no cells left has a key above
+   every sum.
+#. For every line that could be the first pick, the second pick is found
+   among the heads with that line advanced by one. The first pick then
+   chooses one of these results, so both comparisons run side by side.
+#. The first selection is made only when every line with cells has an
+   arrived head. The second also needs the advanced line's next cell to
+   have arrived, when that line has one.
+#. A selected cell is kept when it is valid and its symbol is not set in
+   the 64-bit mask of symbols kept in the current check. The second cell is
+   also compared with the first. The mask is then updated and the picked
+   lines advance, by two when both picks hit the same line.
 
-A line that runs out of cells presents the sum 127, larger than any real
-sum, so it is never chosen. Only a column of an a = 2 node can run out, and
-with streams whose position 0 has LLR 0 even that happens only after the last
-selection, because cell (1, 0) always goes before the first cell of column 0.
+Kept cells go into a queue of T/2 entries (10 in the large build, 8 in the
+small). Output position k is formed in cycle k + a from the oldest queued
+cell, or from the first cell kept in that cycle when the queue is empty, and
+is registered. If there is none, the position is invalid with the previous
+LLR and symbol 0. No more than T/2 queued cells can still have a position
+to go to, so a cell that finds the queue full is dropped.
 
-The critical path of the node is a loop of one cycle. It runs from a line
-index through the buffer read multiplexer and a 7-bit adder to the
-comparison of up to four sums, the selection multiplexer and the 64-to-1
-read of the mask. Mapped by Yosys and ABC to the ASAP7 RVT slow-corner cells
-without wire load, this path takes 1.77 ns in a (2, 2) node and 1.35 ns in a
-(1, 1) node, against the 2.78 ns period. It is the path to watch after
-placement. In the same flow the worst stage of the pre-sort takes 0.91 ns and
-the compaction read 0.46 ns.
+Note that position k can take a cell selected in cycle k + a, which may use
+input position k + a arriving in that same cycle. Because the output is
+registered, an ECN delays its stream by a + 1 cycles, one more than a node
+that makes one selection per cycle. Along the backward chain of 22 nodes
+these extra cycles make up 22 of the 49 cycles of network latency.
+
+When one input is CZ, the other stream enters an a-stage delay line and is
+registered as the output, so it comes out bit for bit with the same delay.
+The selection logic runs but its result is not used. The result flag, the
+pass-through choice and the queue restart in cycle a, so the last positions
+of one check can leave while the next check arrives.
+
+The critical path is a loop of one cycle. It runs from a line index through
+the buffer read (T to 1, with the port bypass) and a 7-bit adder, through
+the comparison of up to four sums, the second-pick multiplexer, the symbol
+multiplexer and the 64-to-1 mask read, to the keep decision of the second
+cell and the queue and mask updates. Mapped by Yosys and ABC to the ASAP7
+RVT slow-corner cells without wire load, this path takes 2.04 ns in a
+(2, 2) node, 2.03 ns in a (1, 2) node and 1.86 ns in a (1, 1) node at
+T = 20, against the 2.78 ns period. It is the path to watch after placement.
+If it fails there, you can move the mask reads ahead of the picks by reading
+the mask with the symbol of every head and next cell, at the cost of more
+64-to-1 multiplexers per node.
 
 Network timing
 --------------
 
 With stream times counted from the sorted inputs, F_p leaves the forward
-chain at the sum of the bubble rows of the forward nodes 1 to p (F_22 at 25)
-and B_p leaves the backward chain at the sum for nodes 22 down to p (B_1 at
-27). Each merge node starts when the later of F_(p-1) and B_(p+1) arrives.
-The latest output, V_0 = B_1, sets the network latency to 27 cycles in both
+chain at the sum of the node delays (a + 1) of the forward nodes 1 to p
+(F_22 at 47) and B_p leaves the backward chain at the sum for nodes 22 down
+to p (B_1 at 49). Each merge node starts when the later of F_(p-1) and B_(p+1) arrives.
+The latest output, V_0 = B_1, sets the network latency to 49 cycles in both
 builds.
 
 Delay lines
@@ -133,29 +153,31 @@ arrive in the same cycle. Three kinds of delay lines align them.
 ==========================================  =======  ============
 Delay                                       Stages   Width (bits)
 ==========================================  =======  ============
-U_p to the forward and backward nodes       397      14
-F_(p-1) and B_(p+1) to the merge nodes      262      14
-V_p to the common output time               171      13
+U_p to the forward and backward nodes       748      14
+F_(p-1) and B_(p+1) to the merge nodes      502      14
+V_p to the common output time               282      13
 ==========================================  =======  ============
 
 One line per U_p serves both of its nodes through a tap. The lines take
-11,449 flip-flops per CNP in both builds. They shift on every cycle, so a gap
-between checks never disturbs a check in flight. Each line is at most 27
-stages deep, so groups of four lines could be packed into a 32 x 64
+21,166 flip-flops per CNP in both builds. They shift on every cycle, so a gap
+between checks never disturbs a check in flight. Each line is at most 46
+stages deep, so groups of four lines could be packed into a 64 x 64
 register-file macro behind a RAM wrapper if flip-flop area has to come down.
 
 Area
 ----
 
 The node buffers dominate. Each ECN stores 2 x T positions of 13 bits (520
-flip-flops at T = 20, 416 at T = 16), plus the 64-bit mask, its line indices
-and the output register, about 600 flip-flops in the large build. The 66
-nodes take about 41,000 flip-flops per CNP, against 11,449 in delay lines,
-about 5,800 in compaction (NM couples, counts and presence masks for 24
-streams), about 2,100 at the entry and 1,080 in the context queue (four
-entries of 270 bits). The same mapping gives cell areas of 414, 454 and
-491 square micrometres for a (1, 1), (1, 2) and (2, 2) node at T = 20,
-about 29,000 square micrometres for the 66 nodes of one CNP.
+flip-flops at T = 20, 416 at T = 16), plus the 64-bit mask, the queue of
+T/2 kept cells (130 flip-flops at T = 20), the line indices, the
+pass-through delay and the output register, about 780 flip-flops in a
+(2, 2) node of the large build. The 66 nodes take about 51,000 flip-flops
+per CNP, against 21,166 in delay lines, about 5,800 in compaction (NM
+couples, counts and presence masks for 24 streams), about 2,100 at the entry
+and 1,350 in the context queue (five entries of 270 bits). The same mapping
+gives cell areas of 614, 699 and 789 square micrometres for a (1, 1),
+(1, 2) and (2, 2) node at T = 20, about 45,000 square micrometres for the
+66 nodes of one CNP (30, 22 and 14 nodes of each kind).
 
 Reset
 -----
@@ -175,6 +197,9 @@ Assertions
 output with a nonzero coefficient starts at LLR 0, is sorted and has distinct
 symbols, that the context queue neither overflows nor runs dry, and that the
 ranks form a permutation. ``bal_ecn_chk`` checks every node output stream
-(position 0 valid at LLR 0, sorted, valid symbols distinct), the start
-spacing, and that no line head points past the arrived data or at an
-exhausted line when it is chosen.
+(position 0 valid at LLR 0, sorted, valid symbols distinct) and the start
+spacing. On the selection side it checks that selections happen only in
+cycles a to T-1, that each pick is one-hot, that no selection is made while
+a line with cells has a head that has not arrived, that no picked cell lies
+past the arrived data or beyond the end of its line, and that the line
+heads advance by at most two in total per cycle.

@@ -23,7 +23,7 @@ module bal_cnp
 
   // Set by the bubble table, which is the same in both builds; the network
   // checks this value at elaboration.
-  localparam int unsigned NETWORK_LATENCY = 27;
+  localparam int unsigned NETWORK_LATENCY = 49;
 
   // Entry pipeline: weighting (1), key compare (2), rank count (3), switch (4)
   localparam int unsigned SWITCH_AT = 3;

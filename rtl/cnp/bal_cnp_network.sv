@@ -49,14 +49,18 @@ module bal_cnp_network
     endcase
   endfunction
 
-  // An ECN delays its stream by its bubble rows, so stream times are sums of rows.
+  // Stream delay of an ECN, one cycle more than its bubble rows
+  function automatic int unsigned ecn_delay(ecn_kind_e kind, int unsigned p);
+    return ecn_rows(kind, p) + 1;
+  endfunction
+
   // Times count cycles from the sorted inputs to position 0 of a stream.
 
   // Time of F_p
   function automatic int unsigned fwd_time(int unsigned p);
     int unsigned time_sum;
     time_sum = 0;
-    for (int unsigned q = 1; q <= p; q++) time_sum += ecn_rows(ECN_FWD, q);
+    for (int unsigned q = 1; q <= p; q++) time_sum += ecn_delay(ECN_FWD, q);
     return time_sum;
   endfunction
 
@@ -64,7 +68,7 @@ module bal_cnp_network
   function automatic int unsigned bwd_time(int unsigned p);
     int unsigned time_sum;
     time_sum = 0;
-    for (int unsigned q = p; q < LAST; q++) time_sum += ecn_rows(ECN_BWD, q);
+    for (int unsigned q = p; q < LAST; q++) time_sum += ecn_delay(ECN_BWD, q);
     return time_sum;
   endfunction
 
@@ -81,7 +85,7 @@ module bal_cnp_network
   function automatic int unsigned out_time(int unsigned p);
     if (p == 0) return bwd_time(1);
     if (p == LAST) return fwd_time(LAST - 1);
-    return mrg_time(p) + ecn_rows(ECN_MRG, p);
+    return mrg_time(p) + ecn_delay(ECN_MRG, p);
   endfunction
 
   // Time at which every V_p is aligned
@@ -120,7 +124,7 @@ module bal_cnp_network
     localparam int unsigned FWD_AT = fwd_time(p - 1);
     localparam int unsigned BWD_AT = bwd_time(p + 1);
     localparam int unsigned MRG_AT = mrg_time(p);
-    localparam int unsigned MRG_DONE = MRG_AT + ecn_rows(ECN_MRG, p);
+    localparam int unsigned MRG_DONE = MRG_AT + ecn_delay(ECN_MRG, p);
     localparam bit FWD_FIRST = (FWD_AT <= BWD_AT);
     localparam int unsigned NEAR_AT = FWD_FIRST ? FWD_AT : BWD_AT;
     localparam int unsigned FAR_AT = FWD_FIRST ? BWD_AT : FWD_AT;
