@@ -80,8 +80,9 @@ cycles.
 Latency budget
 ~~~~~~~~~~~~~~
 
-The figures below are from the design (cycles after the slot request) and,
-where marked, from the core testbench.
+The figures below are from the design (cycles after the slot request). The
+core testbench measured 94 cycles in the small build with the earlier CNP
+latency of 47, before the elementary node change, and has not run since.
 
 ======================================  =========  =========
 Step                                    Large      Small
@@ -90,11 +91,11 @@ Address generator                       5          5
 First read to VNP start                 3          3
 VNP                                     34         26
 Align and rotate                        1          1
-CNP (``LATENCY``)                       51         47
+CNP (``LATENCY``)                       73         69
 Write-back of n_m words                 n_m + 1    n_m + 1
-Request to last write, design           110        94
-Request to last write, measured         not run    94
-First read to last write, measured      not run    89
+Request to last write, design           132        116
+Request to last write, measured         not run    not run
+First read to last write, measured      not run    not run
 ======================================  =========  =========
 
 Bank conflicts

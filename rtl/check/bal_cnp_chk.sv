@@ -4,7 +4,7 @@ module bal_cnp_chk
   import bal_pkg::*;
 #(
     parameter int unsigned NM            = 16,
-    parameter int unsigned LATENCY       = 51,
+    parameter int unsigned LATENCY       = 73,
     parameter int unsigned CONTEXT_DEPTH = 4
 ) (
     input logic                                     clk,

@@ -75,7 +75,7 @@ of the units it covers.
 
 | Figure | Large | Small | Measured by |
 |--------|-------|-------|-------------|
-| CNP latency, new check every n_m + 4 cycles | LATENCY_LARGE cycles | LATENCY_SMALL cycles | `make test TEST=cnp` |
+| CNP latency, new check every n_m + 4 cycles | 73 cycles | 69 cycles | `make test TEST=cnp` |
 | VNP lane latency | 34 cycles | 26 cycles | `make test TEST=vnp` |
 | Symbol LLR generator latency, eight symbols a cycle | 10 cycles | 10 cycles | `make test TEST=llr_gen` |
 | DMA read and write streaming | 1.00 beat a cycle each way | same | `make test TEST=dma` |
