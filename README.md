@@ -108,7 +108,7 @@ yet built.
    minutes on a loaded machine, so no subsystem test has run on it.
 7. Targets 1 and 2 are not measured. With the CNP latency above and the VNP's
    34 cycles, the large build's read-to-write-back latency is estimated at
-   about 130 cycles, over the 120 cycles at which target 1 still holds.
+   about 132 cycles, over the 120 cycles at which target 1 still holds.
 8. RECOVER, the recovery ladder, the re-read port and its timeouts are not
    built. The `recover_abort` test does not exist yet.
 9. DECODE_SOFT runs through the loader's combiner in the unit bench but has no
