@@ -59,10 +59,11 @@ test:
 	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) bash dv/scripts/run_tests.sh
 
 # Run the drawn RTL mutants of the units whose tests pass
-MUTANT_UNITS ?= cnp dma host encoder
+MUTANT_UNITS ?= cnp dma host encoder vnp llr_gen
+MUTANT_JOBS ?= 4
 
 mutants:
-	@python3 dv/mutants/bal_mutants.py run --out $(OUT)/mutants $(MUTANT_UNITS)
+	@python3 dv/mutants/bal_mutants.py run --out $(OUT)/mutants --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
 # Continuous integration
 ci: lint elab
