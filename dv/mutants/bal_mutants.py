@@ -11,7 +11,7 @@ import subprocess
 import sys
 
 TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # Fixed operator list, tried in order on a drawn line
 OPERATORS = [
@@ -107,7 +107,7 @@ def draw(args):
             with open(path) as handle:
                 old = handle.readlines()[int(number) - 1].rstrip("\n")
             rows.append({"id": str(next_id), "unit": args.unit, "kind": kind, "file": path, "line": number,
-                         "old": old.strip(), "new": mutate(old).strip(), "test": args.test})
+                         "old": old.strip(), "new": mutate(old).strip(), "test": args.test, "waiver": ""})
             taken.add((path, number))
             next_id += 1
             count -= 1
@@ -145,12 +145,15 @@ def run_one(row, out):
 def run(args):
     rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
     os.makedirs(args.out, exist_ok=True)
-    counts = {"killed": 0, "survived": 0, "gone": 0}
+    counts = {"killed": 0, "survived": 0, "gone": 0, "waived": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(lambda row: run_one(row, args.out), rows):
+            if verdict == "survived" and row.get("waiver"):
+                verdict = "waived"
             counts[verdict] += 1
-            print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}): {verdict}", flush=True)
-    print(f"mutants: {counts['gone']} with their line gone")
+            note = f" ({row['waiver']})" if verdict == "waived" else ""
+            print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}): {verdict}{note}", flush=True)
+    print(f"mutants: {counts['gone']} with their line gone, {counts['waived']} survivors waived")
     print(f"{counts['killed']} passed, {counts['survived']} failed")
     return 0 if counts["survived"] == 0 else 1
 

@@ -115,13 +115,13 @@ module bal_ecn
   endfunction
 
   // First smallest key, earlier line on a tie
-  function automatic logic [LINES-1:0] first_smallest(key_t [LINES-1:0] key);
+  function automatic logic [LINES-1:0] first_smallest(key_t [LINES-1:0] keys);
     logic [LINES-1:0] pick;
     for (int l = 0; l < LINES; l++) begin
       pick[l] = 1'b1;
       for (int m = 0; m < LINES; m++) begin
-        if (m < l && key[l] >= key[m]) pick[l] = 1'b0;
-        if (m > l && key[l] > key[m]) pick[l] = 1'b0;
+        if (m < l && keys[l] >= keys[m]) pick[l] = 1'b0;
+        if (m > l && keys[l] > keys[m]) pick[l] = 1'b0;
       end
     end
     return pick;
