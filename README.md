@@ -64,7 +64,7 @@ means the unit has run inside `bal_top` under the subsystem testbench.
 | Registers, rings, job table, completion writer (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`) | unit bench passes, both builds; job table bounded proof |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
 | Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule, output writer | built and linted; core and subsystem tests fail on some code shapes (known issues) |
-| DECODE_HARD and ENCODE through rings, DMA and completions | subsystem smoke, codeword, encode and encode-then-decode tests passed on the small build |
+| DECODE_HARD and ENCODE through rings, DMA and completions | on the small build, the data and record checks of the subsystem smoke, codeword, encode and encode-then-decode tests passed, but the runs failed on bound checkers firing in reset (known issue 3) |
 | RECOVER, re-read port, ladder | not built: RECOVER completes ABORTED with the INVALID reason and the re-read port is held idle |
 
 ## Measured results
