@@ -96,10 +96,11 @@ yet built.
    (`make test TEST=core`) and most subsystem tests fail on this shape.
 2. The core test also shows wrong output bytes after the first job and one
    hang of a lone frame in the small build. The cause is not yet found.
-3. Under random initial state the subsystem testbench reported checker
-   failures at the first clock edge in reset (`bal_dma_chk`, `bal_loader_chk`,
-   `bal_output_chk`). They have not been rerun since the loader and output
-   writer changed.
+3. Under random initial state, `bal_dma_chk` (and earlier `bal_loader_chk`
+   and `bal_output_chk`) fail at the first clock edge in reset, which makes
+   every subsystem test fail. When the synchronized reset starts low there
+   is no falling edge, so the flops are only reset by that first edge and the
+   checker samples their random values. The checkers must skip that edge.
 4. Subsystem test `abort_queued`: an aborted job that should still have been
    waiting read its source buffer. Not yet triaged between test and design.
 5. Subsystem test `tag_reuse` reports false errors: the bench's check that a
@@ -125,3 +126,8 @@ yet built.
     which run and report under `make test`.
 16. The encoder can return results out of job order when a job is dropped,
     and honours an abort only until its output write starts.
+17. Mutant 17 (encoder, `bal_encoder_unpack.sv`, `&&` to `||` in the emit
+    condition) survives the encoder unit bench, so the encoder's share of the
+    mutants has not joined CI. The decoder core's share is not drawn yet.
+    Two survivors are waived as equivalent, each with its reason in
+    `dv/mutants/mutants.tsv`.
