@@ -198,8 +198,14 @@ module bal_dma_chk
     end
   end
 
+  // Skip the first edge. A synchronized reset that starts low gives no
+  // falling edge, so the flops are first reset by that clock edge.
+  logic first_edge_done;
+  initial first_edge_done = 1'b0;
+  always @(posedge clk) first_edge_done <= 1'b1;
+
   assert property (@(posedge clk)
-    opening_q[1] |-> (rd_req_ready == '0) && (wr_req_ready == '0) && (wr_ready == '0)
+    first_edge_done && opening_q[1] |-> (rd_req_ready == '0) && (wr_req_ready == '0) && (wr_ready == '0)
                                && !m_axi_rready && !m_axi_bready && (rd_valid == '0)
                                && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
 

@@ -53,7 +53,13 @@ module bal_loader_chk
   end
 
   // Nothing is accepted or offered in reset
-  assert property (@(posedge clk) !rst_n |-> !ctrl_load_ready && !load_ctrl_done_valid && !core_dma_rd_req_valid
+  // Skip the first edge. A synchronized reset that starts low gives no
+  // falling edge, so the flops are first reset by that clock edge.
+  logic first_edge_done;
+  initial first_edge_done = 1'b0;
+  always @(posedge clk) first_edge_done <= 1'b1;
+
+  assert property (@(posedge clk) first_edge_done && !rst_n |-> !ctrl_load_ready && !load_ctrl_done_valid && !core_dma_rd_req_valid
                                              && !dma_core_rd_ready && !load_intr_wr_valid && !load_chd_wr_valid);
 
   // Held channels keep their payload

@@ -60,7 +60,13 @@ module bal_output_chk
   end
 
   // Nothing is accepted or offered in reset
-  assert property (@(posedge clk) !rst_n |-> !ctrl_out_ready && !out_ctrl_done_valid && !core_dma_wr_req_valid
+  // Skip the first edge. A synchronized reset that starts low gives no
+  // falling edge, so the flops are first reset by that clock edge.
+  logic first_edge_done;
+  initial first_edge_done = 1'b0;
+  always @(posedge clk) first_edge_done <= 1'b1;
+
+  assert property (@(posedge clk) first_edge_done && !rst_n |-> !ctrl_out_ready && !out_ctrl_done_valid && !core_dma_wr_req_valid
                                              && !core_dma_wr_valid);
 
   // Held channels keep their payload
