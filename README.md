@@ -64,7 +64,7 @@ means the unit has run inside `bal_top` under the subsystem testbench.
 | Registers, rings, job table, completion writer (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`) | unit bench passes, both builds; job table bounded proof |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
 | Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule, output writer | built and linted; core and subsystem tests fail on some code shapes (known issues) |
-| DECODE_HARD and ENCODE through rings, DMA and completions | on the small build, the data and record checks of the subsystem smoke, codeword, encode and encode-then-decode tests passed, but the runs failed on bound checkers firing in reset (known issue 3) |
+| DECODE_HARD and ENCODE through rings, DMA and completions | subsystem tests `smoke_decode_hard`, `codeword`, `encode`, `encode_decode`, `slot_busy` and `irq_coalesce` pass on the small build (`make test BUILD=small TEST=<name>`); the others fail (known issues) |
 | RECOVER, re-read port, ladder | not built: RECOVER completes ABORTED with the INVALID reason and the re-read port is held idle |
 
 ## Measured results
@@ -82,7 +82,7 @@ of the units it covers.
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | not measured | not measured | core test fails, see known issues |
 | Target 2, sustained DECODE_HARD throughput (at least 1.0 GB/s / 180 MB/s) | not measured | not measured | subsystem `throughput_hard` did not finish |
-| Target 3, frame errors against floating-point EMS (at most 1.5 times) | FER_LARGE | FER_SMALL | `make fer` (model) |
+| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | not run | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
 | Layout at 360 MHz on ASAP7 | not run | not run | `make pnr`, see known issues |
 
 ## Known issues
@@ -96,11 +96,12 @@ yet built.
    (`make test TEST=core`) and most subsystem tests fail on this shape.
 2. The core test also shows wrong output bytes after the first job and one
    hang of a lone frame in the small build. The cause is not yet found.
-3. Under random initial state, `bal_dma_chk` (and earlier `bal_loader_chk`
-   and `bal_output_chk`) fail at the first clock edge in reset, which makes
-   every subsystem test fail. When the synchronized reset starts low there
-   is no falling edge, so the flops are only reset by that first edge and the
-   checker samples their random values. The checkers must skip that edge.
+3. Subsystem tests on the small build that use the dc 12, Z 128 code fail
+   through item 1: `unaligned`, `backpressure`, `slverr_read`,
+   `slverr_write`, `slverr_desc`, `slverr_cpl`, `decode_hard_random`,
+   `abort_decode`, `abort_full_ring` and `reset_traffic`. Their other checks
+   (data, records, error paths, aborts, retries, reset) passed before the
+   failure. `invalid_desc` and `throughput_hard` have not finished a run.
 4. Subsystem test `abort_queued`: an aborted job that should still have been
    waiting read its source buffer. Not yet triaged between test and design.
 5. Subsystem test `tag_reuse` reports false errors: the bench's check that a
