@@ -64,7 +64,7 @@ means the unit has run inside `bal_top` under the subsystem testbench.
 | Registers, rings, job table, completion writer (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`) | unit bench passes, both builds; job table bounded proof |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
 | Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule, output writer | built and linted; core and subsystem tests fail on some code shapes (known issues) |
-| DECODE_HARD and ENCODE through rings, DMA and completions | subsystem tests `smoke_decode_hard`, `codeword`, `encode`, `encode_decode`, `slot_busy` and `irq_coalesce` pass on the small build (`make test BUILD=small TEST=<name>`); the others fail (known issues) |
+| DECODE_HARD and ENCODE through rings, DMA and completions | subsystem tests `smoke_decode_hard`, `codeword`, `encode`, `encode_decode`, `slot_busy`, `irq_coalesce` and `throughput_hard` pass on the small build (`make test BUILD=small TEST=<name>`); the others fail (known issues) |
 | RECOVER, re-read port, ladder | not built: RECOVER completes ABORTED with the INVALID reason and the re-read port is held idle |
 
 ## Measured results
@@ -81,7 +81,7 @@ of the units it covers.
 | DMA read and write streaming | 1.00 beat a cycle each way | same | `make test TEST=dma` |
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | not measured | not measured | core test fails, see known issues |
-| Target 2, sustained DECODE_HARD throughput (at least 1.0 GB/s / 180 MB/s) | not measured | not measured | subsystem `throughput_hard` did not finish |
+| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 0.245 GB/s at 360 MHz (528,000 user bytes in 775,313 cycles; 492 frames took 3 iterations, 8 took 4 or 5), met | `make test BUILD=small TEST=throughput_hard` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | not run | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
 | Layout at 360 MHz on ASAP7 | not run | not run | `make pnr`, see known issues |
 
@@ -101,14 +101,14 @@ yet built.
    `slverr_write`, `slverr_desc`, `slverr_cpl`, `decode_hard_random`,
    `abort_decode`, `abort_full_ring` and `reset_traffic`. Their other checks
    (data, records, error paths, aborts, retries, reset) passed before the
-   failure. `invalid_desc` and `throughput_hard` have not finished a run.
+   failure. `invalid_desc` fails the same way.
 4. Subsystem test `abort_queued`: an aborted job that should still have been
    waiting read its source buffer. Not yet triaged between test and design.
 5. Subsystem test `tag_reuse` reports false errors: the bench's check that a
    record follows its data can pick the wrong job when several jobs share a tag.
 6. The large build's subsystem testbench did not finish compiling within 30
    minutes on a loaded machine, so no subsystem test has run on it.
-7. Targets 1 and 2 are not measured. With the CNP latency above and the VNP's
+7. Target 1 is not measured, and target 2 only on the small build. With the CNP latency above and the VNP's
    34 cycles, the large build's read-to-write-back latency is estimated at
    about 132 cycles, over the 120 cycles at which target 1 still holds.
 8. RECOVER, the recovery ladder, the re-read port and its timeouts are not
