@@ -44,14 +44,23 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Elaborate in Yosys and look for latches, loops and bad drivers
+# Elaborate in Yosys and look for latches, loops and bad drivers. The small
+# build is read whole. The large build's top does not fit in this machine's
+# memory when read whole, so its units that differ from the small build are
+# read one by one at their large parameters.
+ELAB_CHECK = hierarchy -check; proc; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr
+ELAB_LARGE_UNITS := bal_cnp:NM=16 bal_vnp:NM=16 bal_llr_gen:NM=16 bal_dma:CLIENTS=4
+
 elab:
 	@mkdir -p $(OUT)/elab
-	@for build in LARGE SMALL; do \
-	  echo "elab: yosys BUILD_$$build"; \
-	  yosys -q -l $(OUT)/elab/yosys_$$build.log -p "read_slang --top bal_top -G BUILD=bal_pkg::BUILD_$$build $(RTL_FILES); \
-	    hierarchy -top bal_top; proc; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" \
-	    || exit 1; \
+	@echo "elab: yosys bal_top BUILD_SMALL"
+	@yosys -q -l $(OUT)/elab/yosys_small.log -p "read_slang --top bal_top -G BUILD=bal_pkg::BUILD_SMALL \
+	  $(RTL_FILES); $(ELAB_CHECK)"
+	@for unit in $(ELAB_LARGE_UNITS); do \
+	  top=$${unit%%:*}; param=$${unit#*:}; \
+	  echo "elab: yosys $$top $$param"; \
+	  yosys -q -l $(OUT)/elab/yosys_$$top.log -p "read_slang --top $$top -G $$param $(RTL_FILES); \
+	    $(ELAB_CHECK)" || exit 1; \
 	done
 	@echo "elab: clean"
 

@@ -40,7 +40,7 @@ There are two builds with the same ports, register map and 16 code slots.
 | Command | What it runs |
 |---------|--------------|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | Yosys elaboration of both builds, failing on latches, loops and bad drivers |
+| `make elab` | Yosys elaboration of the whole small build and of the large build's CNP, VNP, LLR generator and DMA, failing on latches, loops and bad drivers |
 | `make test BUILD=large SEED=7` | every unit and subsystem suite of one build |
 | `make test BUILD=small TEST=cnp` | one suite (a unit name or a subsystem test name) |
 | `make mutants` | the drawn RTL mutants of the units whose tests pass |
@@ -132,3 +132,7 @@ yet built.
     mutants has not joined CI. The decoder core's share is not drawn yet.
     Two survivors are waived as equivalent, each with its reason in
     `dv/mutants/mutants.tsv`.
+18. `make elab` does not read the large build's top whole, because Yosys
+    needed over 21 GB for it. Only its units that differ from the small
+    build are elaborated at large parameters, so the large core's engine and
+    the second core's wiring are covered by lint only.
