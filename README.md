@@ -82,7 +82,7 @@ of the units it covers.
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | not measured | not measured | core test fails, see known issues |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 0.245 GB/s at 360 MHz (528,000 user bytes in 775,313 cycles; 492 frames took 3 iterations, 8 took 4 or 5), met | `make test BUILD=small TEST=throughput_hard` |
-| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | not run | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
+| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
 | Layout at 360 MHz on ASAP7 | not run | not run | `make pnr`, see known issues |
 
 ## Known issues
