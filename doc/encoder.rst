@@ -151,7 +151,10 @@ issued only when the queue has room for it.
 Results
 -------
 
-Every job returns exactly one result, and results return in job order.
+Every job returns exactly one result, which carries its job number. Results
+return in job order, except that a job dropped before its output stage can
+return ahead of an earlier job that still waits for the DMA's ``done`` pulse.
+The job table takes each result by its job number, so the order is free.
 
 =======================================  ==========  =========  =============================
 Case                                     Status      invalid    Data moved
