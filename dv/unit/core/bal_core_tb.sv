@@ -529,7 +529,7 @@ module bal_core_tb;
         int     phases_m1;
         turnaround = cycle - slot_release_start.pop_front();
         phases_m1 = slot_release_phases.pop_front();
-        if (turnaround > turnaround_max) turnaround_max = turnaround;
+        if (phases_m1 == 0 && turnaround > turnaround_max) turnaround_max = turnaround;
         if (turnaround != longint'(design_turnaround(phases_m1))) begin
           if (latency_errors == 0) begin
             fail($sformatf("slot release %0d cycles after its start, budget %0d", turnaround,
