@@ -35,25 +35,28 @@ int bal_core_tb_encode(const svOpenArrayHandle param, const svOpenArrayHandle co
     return bal_encode(&code, (const uint8_t *)svGetArrayPtr(user), (uint8_t *)svGetArrayPtr(frame));
 }
 
-/* Decode one read with an LLR table; result is status, iterations, corrected, 0-to-1, 1-to-0 */
+/* Decode R reads, each frame_stride bytes apart in frames, with an LLR table;
+   result is status, iterations, corrected, 0-to-1, 1-to-0 */
 void bal_core_tb_decode(int nm, const svOpenArrayHandle param, const svOpenArrayHandle coef,
-                        const svOpenArrayHandle shift, const svOpenArrayHandle frame,
-                        const svOpenArrayHandle table, const svOpenArrayHandle user,
-                        const svOpenArrayHandle result)
+                        const svOpenArrayHandle shift, int reads, int frame_stride,
+                        const svOpenArrayHandle frames, const svOpenArrayHandle table,
+                        const svOpenArrayHandle user, const svOpenArrayHandle result)
 {
     bal_code_t code;
     bal_decode_result_t outcome;
-    const uint8_t *frames[1];
+    const uint8_t *read_frames[BAL_READS_MAX];
     int8_t llr_table[8];
     const int *table_values = (const int *)svGetArrayPtr(table);
+    const uint8_t *frame_bytes = (const uint8_t *)svGetArrayPtr(frames);
     int *result_values = (int *)svGetArrayPtr(result);
 
     load_code(&code, (const int *)svGetArrayPtr(param), (const int *)svGetArrayPtr(coef),
               (const int *)svGetArrayPtr(shift));
     for (int i = 0; i < 8; i++)
         llr_table[i] = (int8_t)table_values[i];
-    frames[0] = (const uint8_t *)svGetArrayPtr(frame);
-    bal_decode(nm, &code, 1, frames, llr_table, (uint8_t *)svGetArrayPtr(user), &outcome);
+    for (int r = 0; r < reads && r < BAL_READS_MAX; r++)
+        read_frames[r] = frame_bytes + (size_t)r * (size_t)frame_stride;
+    bal_decode(nm, &code, reads, read_frames, llr_table, (uint8_t *)svGetArrayPtr(user), &outcome);
     result_values[0] = outcome.status;
     result_values[1] = outcome.iterations;
     result_values[2] = outcome.corrected_symbols;

@@ -17,7 +17,9 @@ module bal_core_tb;
     input int param[],
     input int coef[],
     input int shift[],
-    input byte unsigned frame[],
+    input int reads,
+    input int frame_stride,
+    input byte unsigned frames[],
     input int table_values[],
     inout byte unsigned user[],
     inout int result[]
@@ -38,6 +40,8 @@ module bal_core_tb;
   localparam int TARGET_CYCLES = (BUILD == BUILD_LARGE) ? 180 : 560;
   localparam int MAX_BYTES = 1152;
   localparam int HARD_TABLE = 3;
+  localparam int SOFT_TABLE_BASE = 8;
+  localparam int READS = 7;
   localparam int STALL_LIMIT = 100000;
 
   // Clock and reset
@@ -208,7 +212,9 @@ module bal_core_tb;
   // Jobs
   typedef struct {
     int              slot;
-    longint unsigned src;
+    int              reads;
+    int              llr_table;
+    longint unsigned src[READS];
     longint unsigned dst;
     int              status;
     int              iterations;
@@ -228,9 +234,17 @@ module bal_core_tb;
 
   // Encode random user data, corrupt the chosen stored symbols and compute the expected outcome
   function automatic int prepare_job(int slot, int errors[$]);
+    return prepare_reads(slot, errors, 1, HARD_TABLE, 0);
+  endfunction
+
+  // Prepare a job of several reads. Every read flips each bit of an error symbol's pattern with
+  // probability 3/4 and a further noise_bits random bits, so region indices take every value.
+  function automatic int prepare_reads(int slot, int errors[$], int reads, int llr_table, int noise_bits);
     byte unsigned user[MAX_BYTES];
     byte unsigned frame[MAX_BYTES];
+    byte unsigned read_frames[READS*MAX_BYTES];
     byte unsigned expect_user[MAX_BYTES];
+    int           flips[$];
     int           table_values[8];
     int           result[5];
     int           job;
@@ -249,18 +263,30 @@ module bal_core_tb;
     if (bal_core_tb_encode(code_param[slot], code_coef[slot], code_shift[slot], user, frame) != 0) begin
       fail($sformatf("slot %0d could not be encoded", slot));
     end
-    foreach (errors[e]) begin
-      int flip;
-      flip = 1 + ($urandom % 63);
-      for (int i = 0; i < 6; i++) begin
-        if (flip[i]) frame[(6*errors[e]+i)/8][(6*errors[e]+i)%8] ^= 1'b1;
+    foreach (errors[e]) flips.push_back(1 + ($urandom % 63));
+    for (int r = 0; r < READS; r++) begin
+      for (int b = 0; b < MAX_BYTES; b++) read_frames[r*MAX_BYTES+b] = frame[b];
+      if (r >= reads) continue;
+      foreach (errors[e]) begin
+        for (int i = 0; i < 6; i++) begin
+          if (flips[e][i] && (reads == 1 || ($urandom % 4) != 0)) begin
+            read_frames[r*MAX_BYTES+(6*errors[e]+i)/8][(6*errors[e]+i)%8] ^= 1'b1;
+          end
+        end
+      end
+      for (int n = 0; n < noise_bits; n++) begin
+        int bit_index;
+        bit_index = $urandom % (6 * stored_symbols(slot));
+        read_frames[r*MAX_BYTES+bit_index/8][bit_index%8] ^= 1'b1;
       end
     end
-    for (int i = 0; i < 8; i++) table_values[i] = $signed(tables[HARD_TABLE][i]);
-    bal_core_tb_decode(NM, code_param[slot], code_coef[slot], code_shift[slot], frame, table_values,
-                       expect_user, result);
+    for (int i = 0; i < 8; i++) table_values[i] = $signed(tables[llr_table][i]);
+    bal_core_tb_decode(NM, code_param[slot], code_coef[slot], code_shift[slot], reads, MAX_BYTES, read_frames,
+                       table_values, expect_user, result);
     jobs[job].slot = slot;
-    jobs[job].src = next_addr + 64'($urandom % 32);
+    jobs[job].reads = reads;
+    jobs[job].llr_table = llr_table;
+    for (int r = 0; r < READS; r++) jobs[job].src[r] = next_addr + 64'h1000 * 64'(r) + 64'($urandom % 32);
     jobs[job].dst = next_addr + 64'h8000 + 64'($urandom % 32);
     next_addr += 64'h10000;
     jobs[job].status = result[0];
@@ -273,7 +299,9 @@ module bal_core_tb;
     jobs[job].submitted = 1'b0;
     jobs[job].written = 1'b0;
     jobs[job].results = 0;
-    for (int b = 0; b < frame_bytes(slot); b++) mem[jobs[job].src+64'(b)] = frame[b];
+    for (int r = 0; r < reads; r++) begin
+      for (int b = 0; b < frame_bytes(slot); b++) mem[jobs[job].src[r]+64'(b)] = read_frames[r*MAX_BYTES+b];
+    end
     for (int b = 0; b < user_bytes(slot) + 32; b++) mem[jobs[job].dst+64'(b)] = 8'hA5;
     return job;
   endfunction
@@ -294,10 +322,10 @@ module bal_core_tb;
     payload = '0;
     payload.job = JOB_BITS'(job);
     payload.code_slot = CODE_SLOT_BITS'(jobs[job].slot);
-    payload.read_count = 3'd1;
-    payload.llr_table = LLR_TABLE_BITS'(HARD_TABLE);
+    payload.read_count = 3'(jobs[job].reads);
+    payload.llr_table = LLR_TABLE_BITS'(jobs[job].llr_table);
     payload.dst = jobs[job].dst;
-    payload.src[0] = jobs[job].src;
+    for (int r = 0; r < READS; r++) payload.src[r] = jobs[job].src[r];
     @(negedge clk);
     sched_core_job = payload;
     sched_core_job_valid = 1'b1;
@@ -750,6 +778,25 @@ module bal_core_tb;
     run_jobs("iteration limit", job_list, 1'b0);
   endtask
 
+  // Soft decodes of two to seven reads on the nominal code and on dc 12, Z 128
+  task automatic test_soft();
+    int job_list[$];
+    int errors[$];
+    make_code(11, 64, 24, 0, 10, 4);
+    make_code(12, 128, 12, 0, 10, 4);
+    for (int f = 0; f < 8; f++) begin
+      int slot;
+      int reads;
+      slot = (f % 4 == 3) ? 12 : 11;
+      reads = 2 + (f % 6);
+      random_errors(slot, 4 + $urandom % 12, errors);
+      job_list.push_back(prepare_reads(slot, errors, reads, SOFT_TABLE_BASE + reads, 24));
+      $display("[%0d] soft: job %0d, slot %0d, %0d reads, %0d error symbols, model status %0d after %0d iterations",
+               cycle, job_list[$], slot, reads, errors.size(), jobs[job_list[$]].status, jobs[job_list[$]].iterations);
+    end
+    run_jobs("soft", job_list, 1'b0);
+  endtask
+
   // Abort a job by its index for one cycle
   task automatic abort_job(int job);
     @(negedge clk);
@@ -892,6 +939,13 @@ module bal_core_tb;
     for (int t = 0; t < LLR_TABLES; t++) tables[t] = '0;
     tables[HARD_TABLE][0] = 6'sd10;
     tables[HARD_TABLE][1] = -6'sd10;
+
+    // Give R reads a table from +24 at region 0 down to -24 at region R
+    for (int reads = 2; reads <= READS; reads++) begin
+      for (int region = 0; region <= reads; region++) begin
+        tables[SOFT_TABLE_BASE+reads][region] = 6'((24 * (reads - 2 * region)) / reads);
+      end
+    end
     for (int j = 0; j < JOBS; j++) jobs[j].outstanding = 1'b0;
 
     sched_core_job_valid = 1'b0;
@@ -912,6 +966,7 @@ module bal_core_tb;
     if (test == "all" || test == "mixed") test_mixed();
     if (test == "all" || test == "limit") test_limit();
     if (test == "all" || test == "abort") test_abort();
+    if (test == "all" || test == "soft") test_soft();
     if (test == "all" || test == "throughput") test_throughput();
 
     if (passed == 0 && failed == 0) fail($sformatf("no test named %s", test));
