@@ -33,8 +33,9 @@ n_m - 1 cycles before its last write. Reads and writes both walk the n_m
 words of a message in order, one word a cycle, and the read of a slot issued
 in the release cycle reaches word n one cycle after word n was written. The
 next row can therefore overlap the tail of the previous row's write-back
-without reading a stale word, and the checker ``bal_core_chk`` asserts that
-no read meets a write of the same word.
+without reading a stale word. The checker ``bal_core_chk`` asserts that no
+read meets a write of the same word and that no read reaches a word whose
+write by an issued slot is still pending.
 
 Each slot carries its frame's buffers and code context (coefficients, dc,
 known-zero lanes, offset) down the pipeline in a ring of eight slot
@@ -212,6 +213,8 @@ mixed           one core alternating dc 12 and dc 24 frames
 limit           too many errors for an iteration limit of 3
 abort           one job aborted while decoding and one while loading, beside
                 jobs checked against the model
+soft            two to seven reads with a soft LLR table, dc 24, Z 64 and
+                dc 12, Z 128
 throughput      back-to-back and lone nominal frames, with the figures below
 ==============  ===============================================================
 
@@ -228,8 +231,10 @@ only after its frame's previous row has released, that one row issues at a
 time with its slots in order, that no two jobs share a buffer and none is
 freed twice, that every accepted job produces exactly one result, that each
 bank serves one column per cycle, that no read meets a write of the same
-message word, that the output writer never reads a buffer the engine writes,
-and the load and output handshakes.
+message word or comes before its pending write, that the slots of a row flag
+exactly S lanes as known zero (every symbol is read once per row), that the
+output writer never reads a buffer the engine writes, and the load and output
+handshakes.
 
 Results
 ~~~~~~~

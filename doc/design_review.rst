@@ -223,6 +223,7 @@ ladder commit checks and the buffer release paths were found sound.
        cycle, but not a read that comes before the pending write of its word,
        which an early release would cause.
      - minor
-     - Not fixed. The core bench compares every frame with the model, which
-       a stale read would change, but no assertion names the hazard.
-     - core bench (all shapes, bit-exact against the model)
+     - ``bal_core_chk`` marks every message word of an issued slot pending
+       until its write and asserts that no read reaches a pending word.
+     - core bench (all shapes, bit-exact against the model, with the
+       assertion bound)
