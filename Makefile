@@ -92,10 +92,9 @@ elab:
 test:
 	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) bash dv/scripts/run_tests.sh
 
-# Run the drawn RTL mutants of the units whose tests pass. The encoder's and
-# the decoder core's shares wait for tests that kill their surviving mutants
-# (README known issues).
-MUTANT_UNITS ?= cnp dma host vnp llr_gen
+# Run the drawn RTL mutants of the units whose tests pass. The encoder's share
+# waits for a kill or a proof of its surviving mutant (README known issues).
+MUTANT_UNITS ?= cnp dma host vnp llr_gen core
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 MUTANT_TIMEOUT ?= 3600
 

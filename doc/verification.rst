@@ -532,11 +532,15 @@ k-induction:
 Mutant results
 ~~~~~~~~~~~~~~
 
-The table below is from ``dv/mutants/bal_mutants.py run --jobs 2`` on the
-small build with seed 1, against the RTL of this revision. Every row's test
-was first run unmutated on the same RTL and passes. Row 28 was killed at
-cycle 34,167 in a run before the core's cycle watchdog was added, which
-cannot change that verdict.
+The encoder and core rows below are from ``dv/mutants/bal_mutants.py run
+--jobs 1 core encoder`` on the small build with seed 1, against the RTL and
+benches of this revision. The other rows are from an earlier run of the
+same kind, and this revision changes neither their units nor their tests.
+Every row's test was first run unmutated on the same RTL and passes. The
+time is the runner's wall-clock time for the row's build and test. The
+whole core and encoder run, with its four unmutated runs, took 1,810
+CPU-seconds, and for every row whose CPU time was measured separately (16 to
+19 and 28 to 32) it was within 3 s of the wall-clock time.
 
 ===  ========  =======  ==============================  ============  ====================================================
 Row  Unit      Kind     Line                            Verdict       Caught by, or reason
@@ -553,25 +557,27 @@ Row  Unit      Kind     Line                            Verdict       Caught by,
                                                                       eqy or mcy proof
 14   host      data     bal_regs.sv:632                 killed        host testbench checks (5 failures)
 15   host      data     bal_regs.sv:675                 killed        host testbench checks (2,967 failures)
-16   encoder   control  bal_encoder.sv:156              killed        bal_encoder_chk assertion
-17   encoder   control  bal_encoder_unpack.sv:199       survived      equivalent, see below; not in make mutants
-18   encoder   data     bal_encoder_output.sv:136       killed        encoder testbench checks against the model
-19   encoder   data     bal_encoder_chain.sv:49         killed        bal_encoder_chk assertion
+16   encoder   control  bal_encoder.sv:156              killed        bal_encoder_chk assertion (16 s)
+17   encoder   control  bal_encoder_unpack.sv:199       survived      equivalent, see below; not in make mutants (27 s)
+18   encoder   data     bal_encoder_output.sv:136       killed        encoder testbench checks against the model (29 s)
+19   encoder   data     bal_encoder_chain.sv:49         killed        bal_encoder_chk assertion (14 s)
 21   vnp       data     bal_vnp.sv:461                  killed        bal_vnp_chk assertion
 22   llr_gen   control  bal_llr_gen.sv:54               waived        survives; equivalent by the row's reason, without an
                                                                       eqy or mcy proof
-23   core      control  bal_loader_fetch.sv:93          killed        core testbench checks (22 failures)
-24   core      control  bal_addr_gen.sv:104             killed        bal_core_chk assertion
-25   core      control  bal_loader_gather.sv:196        killed        core testbench checks (22 failures)
-26   core      data     bal_loader_gather.sv:211        killed        core testbench cycle watchdog
-27   core      data     bal_addr_gen.sv:122             survived      survives the nominal and the shortened tests, see
-                                                                      below
-28   core      data     bal_loader_gather.sv:276        killed        core testbench checks (22 failures)
-29   core      data     bal_loader_gather.sv:278        killed        core testbench cycle watchdog
+23   core      control  bal_loader_fetch.sv:93          killed        core testbench checks (18 failures, 111 s)
+24   core      control  bal_addr_gen.sv:104             killed        bal_core_chk assertion of the address generator's
+                                                                      latency (83 s)
+25   core      control  bal_loader_gather.sv:196        killed        core testbench checks (18 failures, 114 s)
+26   core      data     bal_loader_gather.sv:211        killed        core testbench cycle watchdog (155 s)
+27   core      data     bal_addr_gen.sv:122             killed        bal_core_chk assertion of the known-zero lanes of a
+                                                                      row (96 s)
+28   core      data     bal_loader_gather.sv:276        killed        core testbench checks (18 failures, 122 s)
+29   core      data     bal_loader_gather.sv:278        killed        core testbench cycle watchdog (151 s)
 30   core      data     bal_loader_gather.sv:245        killed        core testbench check of loader writes before the
-                                                                      first job
-31   core      control  bal_loader_fetch.sv:132         survived      survives the nominal test, see below
-32   core      data     bal_loader_gather.sv:198        killed        core testbench cycle watchdog
+                                                                      first job (125 s)
+31   core      control  bal_loader_fetch.sv:132         killed        soft test of the core testbench against the model
+                                                                      (27 failures, 130 s)
+32   core      data     bal_loader_gather.sv:198        killed        core testbench cycle watchdog (162 s)
 33   host      control  bal_recovery.sv:230             killed        bal_recovery_chk assertion
 34   host      control  bal_recovery.sv:442             killed        host testbench watchdog
 35   host      data     bal_recovery.sv:396             killed        bal_recovery_chk assertion
@@ -586,10 +592,15 @@ use, and it kills rows 26, 29 and 32.
 
 Row 27 raises the threshold above which the address generator flags the
 lanes of a shortened column as known zero, so no lane is flagged. The
-decoded words stay correct in the nominal and the shortened tests, so the
-shortened symbols must reach the decoder as certain zeros by the loader's
-path as well. No test yet compares the known-zero flags themselves, so the
-row survives and fails ``make mutants``.
+shortened symbols then reach the variable nodes as certain-zero intrinsics
+without the flag, and the nodes merge them with the check messages instead
+of sending the certain-zero message. The decoded words of the nominal and
+shortened tests stayed correct, so no output showed it. Every symbol has one
+edge in each row, so the W slots of a row read each shortened symbol exactly
+once. ``bal_core_chk`` therefore counts the known-zero lanes of each frame's
+row and asserts that the count equals the slot's S when the row's last slot
+leaves the address generator. The shortened test kills row 27 with that
+assertion.
 
 Row 30 resets the gather stage's drain as active. The stage then writes its
 group RAM from reset until the first job starts. The nominal test's decoded
@@ -599,10 +610,15 @@ RAM word between reset and the first job. The nominal test passes
 unmutated with that check, and the check kills row 30.
 
 Row 31 lets the fetch stage write its count RAM whenever the last merge was
-kept, not only in the cycle after a beat. The extra writes repeat the last
-write's address and data, computed from the same held read data and bits,
-so they are most likely idempotent, but that is not proved, and the row
-survives the nominal test.
+kept, not only in the cycle after a beat. With one read, each extra write
+repeats the last write, because the first read's counts do not add the
+stored counts, so every hard decode passed. With two or more reads the
+extra writes add the read data of the count RAM, which the gather stage
+drives while it reads the finished counts, to the last beat's bits and store
+the sum at the last beat's address. The core bench had no soft decode. Its
+soft test now runs two to seven reads with soft LLR tables against the
+model, and it kills row 31 with wrong statuses, iteration counts,
+corrections and output bytes.
 
 Row 17 changes the unpacker's emit condition from
 ``flush_q && !hold`` to ``flush_q || !hold``. The mutant then also emits a
