@@ -631,14 +631,24 @@ accumulator adds only words that are flagged valid, so the sums, the
 partial last words sent while results are held drives exactly this
 condition (over 1,100 held last beats) and passes on both versions. The
 harness ``dv/mutants/bal_emit_formal.sv`` proves the first half by
-k-induction at depth 4 (``bal_emit_unpack_formal``). The second half, for
-the accumulator (``bal_emit_accum_formal``), had not finished when its
-40-minute limit stopped it, so it is not proved. eqy was not used,
-because the two unpackers differ in their group registers, which eqy would
-pair by name, and the equivalence holds only across the unpacker and the
-accumulator together. Rows 13 and 22 already use the two waivers that the
-rules allow, so row 17 is not waived and the encoder's share stays out of
-``make mutants``.
+k-induction at depth 4 (``bal_emit_unpack_formal``, 63 s with yices). The
+second half, for the accumulator (``bal_emit_accum_formal``), is not proved.
+Runs of it with yices at depth 1 (14 minutes) and, earlier, at depth 4 (40
+minutes), with bitwuzla at depth 2 (14 minutes) and with abc pdr (27
+minutes) were stopped without a verdict, on a machine loaded well beyond its
+eight cores. So were runs of a variant that compares the sum updates in
+place of the sums, with yices at depths 1 and 2 and with abc pdr (up to 20
+minutes), and abc ``dprove`` returned UNDECIDED on that variant after 810 s. The two accumulators hold equal
+stage registers only while the original's stage is valid, and no engine
+found that conditional correspondence through the weighting and rotation
+logic. eqy cannot prove the row either. The equivalence holds only from
+reset, because it rests on the invariant that no flush is pending while the
+wait stage is full, and eqy's sequential strategy starts the unmatched
+registers of both designs from arbitrary states. No assertion or test can
+kill the row, because the extra groups change no output, count or stated
+invariant. Rows 13 and 22 already use the two waivers that the rules allow,
+so row 17 is not waived and the encoder's share stays out of ``make
+mutants``.
 
 Not covered yet
 ---------------

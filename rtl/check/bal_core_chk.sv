@@ -16,9 +16,14 @@ module bal_core_chk
     input logic                                            clk,
     input logic                                            rst_n,
     input logic                                            ctrl_addr_req_valid,
-    input slot_req_t                                       ctrl_addr_req,
+    input logic                                            ctrl_addr_req_frame,
+    input logic      [             5:0]                    ctrl_addr_req_slot,
+    input logic      [      Z_BITS-1:0]                    ctrl_addr_req_z,
+    input logic      [SYM_IDX_BITS-1:0]                    ctrl_addr_req_shortening,
     input logic                                            addr_slot_valid,
-    input slot_t                                           addr_slot,
+    input logic                                            addr_slot_frame,
+    input logic                                            addr_slot_row,
+    input logic      [             4:0]                    addr_slot_dc,
     input slot_col_t [      DC_MAX-1:0]                    addr_slot_col,
     input logic      [      DC_MAX-1:0][            P-1:0] addr_slot_known_zero,
     input logic                                            read_busy,
@@ -108,10 +113,10 @@ module bal_core_chk
     end else begin
       addr_tag_q[0] <= '{
           valid: ctrl_addr_req_valid,
-          frame: ctrl_addr_req.frame,
-          slot: ctrl_addr_req.slot,
-          z: ctrl_addr_req.z,
-          shortening: ctrl_addr_req.shortening
+          frame: ctrl_addr_req_frame,
+          slot: ctrl_addr_req_slot,
+          z: ctrl_addr_req_z,
+          shortening: ctrl_addr_req_shortening
       };
       for (int s = 1; s < ADDR_LATENCY; s++) addr_tag_q[s] <= addr_tag_q[s-1];
     end
@@ -159,10 +164,10 @@ module bal_core_chk
       end
       if (addr_slot_valid) begin
         for (int c = 0; c < DC_MAX; c++) begin
-          if (c < int'(addr_slot.dc) && (32'(addr_slot_col[c].bank) < BANKS)) begin
+          if (c < int'(addr_slot_dc) && (32'(addr_slot_col[c].bank) < BANKS)) begin
             for (int w = 0; w < NM; w++) begin
-              pending_q[addr_slot.row][addr_slot_col[c].bank]
-                       [32'(addr_slot.frame) * G * NM + 32'(addr_slot_col[c].row[G_BITS-1:0]) * NM + w] <= 1'b1;
+              pending_q[addr_slot_row][addr_slot_col[c].bank]
+                       [32'(addr_slot_frame) * G * NM + 32'(addr_slot_col[c].row[G_BITS-1:0]) * NM + w] <= 1'b1;
             end
           end
         end
@@ -200,31 +205,36 @@ endmodule
 bind bal_core bal_core_chk #(
     .BUILD(BUILD)
 ) u_bal_core_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctrl_addr_req_valid (ctrl_addr_req_valid),
-    .ctrl_addr_req       (ctrl_addr_req),
-    .addr_slot_valid     (addr_slot_valid),
-    .addr_slot           (addr_slot),
-    .addr_slot_col       (addr_slot_col),
-    .addr_slot_known_zero(addr_slot_known_zero),
-    .read_busy           (read_busy),
-    .read_hit            (u_read.hit_s0),
-    .vnp_out_start       (vnp_out_start),
-    .cnp_out_start       (cnp_out_start),
-    .align_cnp_start     (align_cnp_start),
-    .eng_c2v_rd_row      (eng_c2v_rd_row),
-    .eng_c2v_rd_bank_en  (eng_c2v_rd_bank_en),
-    .eng_c2v_rd_addr     (eng_c2v_rd_addr),
-    .eng_c2v_wr_row      (eng_c2v_wr_row),
-    .eng_c2v_wr_bank_en  (eng_c2v_wr_bank_en),
-    .eng_c2v_wr_addr     (eng_c2v_wr_addr),
-    .eng_dec_rd_buf      (eng_dec_rd_buf),
-    .eng_dec_rd_bank_en  (eng_dec_rd_bank_en),
-    .eng_dec_wr_buf      (eng_dec_wr_buf),
-    .eng_dec_wr_bank_en  (eng_dec_wr_bank_en),
-    .out_dec_rd_valid    (out_dec_rd_valid),
-    .out_dec_rd_buf      (out_dec_rd_buf),
-    .write_ctrl_done     (write_ctrl_done),
-    .decide_ctrl_valid   (decide_ctrl_valid)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .ctrl_addr_req_valid     (ctrl_addr_req_valid),
+    .ctrl_addr_req_frame     (ctrl_addr_req.frame),
+    .ctrl_addr_req_slot      (ctrl_addr_req.slot),
+    .ctrl_addr_req_z         (ctrl_addr_req.z),
+    .ctrl_addr_req_shortening(ctrl_addr_req.shortening),
+    .addr_slot_valid         (addr_slot_valid),
+    .addr_slot_frame         (addr_slot.frame),
+    .addr_slot_row           (addr_slot.row),
+    .addr_slot_dc            (addr_slot.dc),
+    .addr_slot_col           (addr_slot_col),
+    .addr_slot_known_zero    (addr_slot_known_zero),
+    .read_busy               (read_busy),
+    .read_hit                (u_read.hit_s0),
+    .vnp_out_start           (vnp_out_start),
+    .cnp_out_start           (cnp_out_start),
+    .align_cnp_start         (align_cnp_start),
+    .eng_c2v_rd_row          (eng_c2v_rd_row),
+    .eng_c2v_rd_bank_en      (eng_c2v_rd_bank_en),
+    .eng_c2v_rd_addr         (eng_c2v_rd_addr),
+    .eng_c2v_wr_row          (eng_c2v_wr_row),
+    .eng_c2v_wr_bank_en      (eng_c2v_wr_bank_en),
+    .eng_c2v_wr_addr         (eng_c2v_wr_addr),
+    .eng_dec_rd_buf          (eng_dec_rd_buf),
+    .eng_dec_rd_bank_en      (eng_dec_rd_bank_en),
+    .eng_dec_wr_buf          (eng_dec_wr_buf),
+    .eng_dec_wr_bank_en      (eng_dec_wr_bank_en),
+    .out_dec_rd_valid        (out_dec_rd_valid),
+    .out_dec_rd_buf          (out_dec_rd_buf),
+    .write_ctrl_done         (write_ctrl_done),
+    .decide_ctrl_valid       (decide_ctrl_valid)
 );

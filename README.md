@@ -135,11 +135,13 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    permutation. The job table is proved to a depth of 10 cycles with the
    recovery ports tied off. `make formal` is not part of CI.
 7. Coverage is not collected.
-8. Mutants: of the 30 rows, 25 are killed, rows 13 and 22 are waived as
-   equivalent without an eqy or mcy proof, and rows 17 (encoder), 27 and 31
-   (decoder core) survive. Row 27 removes the known-zero flag of shortened
-   lanes and no test compares those flags. So the encoder's and the decoder
-   core's shares are not in CI.
+8. Mutants: of the 30 rows, 27 are killed, rows 13 and 22 are waived as
+   equivalent without an eqy or mcy proof, and row 17 (encoder) survives.
+   Row 17 adds groups that carry no word to the accumulator, and the
+   verification chapter argues that it is equivalent. The unpacker half of
+   that argument is proved by k-induction, but no run of SymbiYosys or abc
+   proved the accumulator half, and eqy does not apply because the
+   equivalence holds only from reset. So the encoder's share is not in CI.
 9. `.ci/run` on a 2-core machine is well over 45 minutes. A run of `.ci/run`
    on eight cores took 42 minutes and 123 CPU-minutes, without the host
    suites, most mutant rows and ten tests that were listed then and run
@@ -150,25 +152,22 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
     a budget of 78 in the small build and 114 against 82 in the large build
     (82 in the throughput test alone) without failing. The budget formula or
     the measurement is wrong.
-11. The core checker forbids a read and a write of one word in the same
-    cycle but has no assertion for a read that comes before the pending
-    write of its word.
-12. The address generator gives columns beyond dc wrapped bank numbers, so
+11. The address generator gives columns beyond dc wrapped bank numbers, so
     every reader of those fields must mask them with c < dc.
-13. The encoder can return results out of job order when a job is dropped.
-14. `bal_recovery` numbers its timeout-queue items so that an item left
+12. The encoder can return results out of job order when a job is dropped.
+13. `bal_recovery` numbers its timeout-queue items so that an item left
     behind a slow request cannot time out a later request of the same waiting
     entry, read and generation after 16 takes of the entry. The hazard was
     found by reading the RTL. The host bench's slow-head test passes with and
     without that change, so no test has shown the hazard yet.
-15. Every small build subsystem test passes with seed 7. `fer_rtl` runs 3
+14. Every small build subsystem test passes with seed 7. `fer_rtl` runs 3
     frames of each channel point in `make test`; `make fer` with its 100 RTL
     frames a point has not been run, so the frame error rate of the RTL
     (target 3 on the hardware) rests on the model, held bit-exact on those 9
     frames and in the other subsystem tests.
-16. Saturation of the statistics counters and the HI-word latch of the 48-bit
+15. Saturation of the statistics counters and the HI-word latch of the 48-bit
     counters are not exercised by any test, because no run reaches 2^32
     events.
-17. Verilator 5.052 can convert a hierarchical block twice at once in a
+16. Verilator 5.052 can convert a hierarchical block twice at once in a
     parallel build. Every build here succeeded, but a build that fails inside
     a block's folder must be run again.
