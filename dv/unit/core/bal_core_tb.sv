@@ -237,8 +237,9 @@ module bal_core_tb;
     return prepare_reads(slot, errors, 1, HARD_TABLE, 0);
   endfunction
 
-  // Prepare a job of several reads. Every read flips each bit of an error symbol's pattern with
-  // probability 3/4 and a further noise_bits random bits, so region indices take every value.
+  // Prepare a job of several reads. Every read flips the pattern bits of each error symbol, each
+  // with probability 3/4 when there are two or more reads, and a further noise_bits random bits,
+  // so region indices take every value.
   function automatic int prepare_reads(int slot, int errors[$], int reads, int llr_table, int noise_bits);
     byte unsigned user[MAX_BYTES];
     byte unsigned frame[MAX_BYTES];
