@@ -241,9 +241,9 @@ Results
 
 The small build was run with seeds 1 and 7, all tests in one simulation
 (``CORE_NO_BUILD=1 dv/unit/core/run.sh small SEED all BUILD_DIR``), and
-passed 114 of 114 checks with either seed.
-The large build was run the same way with seeds 1 and 7 and passed 114 of
-114 checks with either seed, the same counts per test as below.
+passed 122 of 122 checks with either seed.
+The large build was run the same way with seeds 1 and 7 and passed 122 of
+122 checks with either seed, the same counts per test as below.
 
 ==============  ============  ============  ==================================
 Test            Seed 1        Seed 7        Notes
@@ -258,12 +258,14 @@ mixed           8 of 8        8 of 8
 limit           3 of 3        3 of 3
 abort           4 of 4        4 of 4        both aborted jobs ABORTED, partner
                                             jobs match the model
+soft            8 of 8        8 of 8        two to seven reads
 throughput      15 of 15      15 of 15
 ==============  ============  ============  ==================================
 
 The throughput test measured the figures below (seed 1, seed 7 in
-parentheses). Every one of the 13,609 (12,617) slots of the run matched the
-latency budget.
+parentheses). Every one of the 13,929 (14,057) slots of the run matched the
+latency budget. The throughput test alone with seed 7 gave 517.2 cycles per
+iteration back to back with 22.1 idle slots.
 
 ===============================================  ==================  =========
 Figure                                           Small               Target
@@ -271,16 +273,16 @@ Figure                                           Small               Target
 VNP and CNP latency, from their strobes          15 and 58
 Request to last write                            94 (budget 94)
 Slot start to release of the next row            102 (budget 78)
-Back to back, cycles per iteration               521.4 (523.4)       560
-Idle slots, back to back                         38.9 (60.3)
+Back to back, cycles per iteration               520.1 (529.8)       560
+Idle slots, back to back                         38.6 (73.4)
 Lone frame, cycles per iteration                 648.0 (648.0)
 ===============================================  ==================  =========
 
 The large build's runs of all tests (``dv/unit/core/run.sh large SEED
 all``) measured the figures below (seed 1, seed 7 in parentheses). Every one
-of the 2,916 (3,124) slots of the runs matched the latency budget. The
-throughput test alone with seed 7 gave 165.6 cycles per iteration back to
-back with 16.4 idle slots, and its 584 slots matched the budget too.
+of the 3,276 (3,216) slots of the runs matched the latency budget. The
+throughput test alone with seed 7 gave 163.9 cycles per iteration back to
+back with 14.4 idle slots, and its 688 slots matched the budget too.
 
 ===============================================  ==================  =========
 Figure                                           Large               Target
@@ -288,8 +290,8 @@ Figure                                           Large               Target
 VNP and CNP latency, from their strobes          19 and 58
 Request to last write                            102 (budget 102)
 Slot start to release of the next row            114 (114), budget 82
-Back to back, cycles per iteration               169.3 (171.4)       180
-Idle slots, back to back                         28.4 (40.0)
+Back to back, cycles per iteration               166.2 (167.4)       180
+Idle slots, back to back                         19.6 (24.9)
 Lone frame, cycles per iteration                 296.0 (296.0)
 ===============================================  ==================  =========
 

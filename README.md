@@ -74,7 +74,7 @@ testbench.
 | DMA (`bal_dma`): 16 outstanding bursts each way, realignment, per-client buffers, halt and idle | unit bench passes, 3 and 4 clients |
 | Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes, both builds; job table bounded proof |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
-| Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 10 tests, seeds 1 and 7) |
+| Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 11 tests, seeds 1 and 7) |
 | DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | subsystem tests pass on the small build (seed 7), among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic` and every SLVERR and abort test; on the large build `smoke_decode_hard`, `codeword`, `decode_hard_random`, `decode_hard_nominal`, `encode`, `dual_core`, `unaligned`, `slverr_read`, `slverr_write` and `iteration_time` pass (seed 7) |
 | RECOVER through the re-read port | every RECOVER test passes on the small build (seed 7, `recover_abort` also seed 1); not run on the large build |
 | Statistics: record counts per status, correction sums, busy counts and per-core iteration histograms | host unit bench passes, both builds; the subsystem `stats` test passes on the small build (seed 7) |
@@ -94,7 +94,7 @@ of the units it covers.
 | DMA read and write streaming | 1.00 beat a cycle each way | same | `make test TEST=dma` |
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
-| Target 1 in the core bench | 169.3 / 171.4 back to back (seeds 1 / 7), 296.0 lone | 521.4 back to back, 648 lone | `make test TEST=core_throughput` |
+| Target 1 in the core bench | 166.2 / 167.4 back to back (seeds 1 / 7), 296.0 lone | 520.1 / 529.8 back to back (seeds 1 / 7), 648.0 lone | `dv/unit/core/run.sh BUILD SEED all` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
 | Synthesis at 2.78 ns, slow corner, before placement | not run | 6 of 13 units finished, see the implementation chapter | `make synth` |
