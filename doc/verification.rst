@@ -638,17 +638,19 @@ minutes), with bitwuzla at depth 2 (14 minutes) and with abc pdr (27
 minutes) were stopped without a verdict, on a machine loaded well beyond its
 eight cores. So were runs of a variant that compares the sum updates in
 place of the sums, with yices at depths 1 and 2 and with abc pdr (up to 20
-minutes), and abc ``dprove`` returned UNDECIDED on that variant after 810 s. The two accumulators hold equal
-stage registers only while the original's stage is valid, and no engine
-found that conditional correspondence through the weighting and rotation
-logic. eqy cannot prove the row either. The equivalence holds only from
-reset, because it rests on the invariant that no flush is pending while the
-wait stage is full, and eqy's sequential strategy starts the unmatched
-registers of both designs from arbitrary states. No assertion or test can
-kill the row, because the extra groups change no output, count or stated
-invariant. Rows 13 and 22 already use the two waivers that the rules allow,
-so row 17 is not waived and the encoder's share stays out of ``make
-mutants``.
+minutes), and abc ``dprove`` returned UNDECIDED on that variant after
+810 s. The two accumulators hold equal stage registers only while the
+original's stage is valid, a conditional correspondence that none of these
+engines established. eqy cannot prove the row either. The equivalence holds
+only from reset, because it rests on the invariant that no flush is pending
+while the wait stage is full, and eqy's sequential strategy starts the
+unmatched registers of both designs from arbitrary states. A run of eqy on
+the flattened encoder, with the differing registers unmatched, was stopped
+in its partitioning step after ten minutes. No check of a stated invariant
+and no test against the model can kill the row, because the extra groups
+change no output, count or stated invariant. Rows 13 and 22 already use the
+two waivers that the rules allow, so row 17 is not waived and the encoder's
+share stays out of ``make mutants``.
 
 Not covered yet
 ---------------
