@@ -231,10 +231,11 @@ only after its frame's previous row has released, that one row issues at a
 time with its slots in order, that no two jobs share a buffer and none is
 freed twice, that every accepted job produces exactly one result, that each
 bank serves one column per cycle, that no read meets a write of the same
-message word or comes before its pending write, that the slots of a row flag
-exactly S lanes as known zero (every symbol is read once per row), that the
-output writer never reads a buffer the engine writes, and the load and output
-handshakes.
+message word or comes before its pending write, that the address generator
+answers every request after the same number of cycles, that the slots of a
+row flag exactly S lanes as known zero (every symbol is read once per row),
+that the output writer never reads a buffer the engine writes, and the load
+and output handshakes.
 
 Results
 ~~~~~~~
