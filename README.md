@@ -74,7 +74,7 @@ testbench.
 | DMA (`bal_dma`): 16 outstanding bursts each way, realignment, per-client buffers, halt and idle | unit bench passes, 3 and 4 clients |
 | Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes, both builds; job table bounded proof |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
-| Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 10 tests, seeds 1 and 7) |
+| Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 11 tests, seeds 1 and 7) |
 | DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | subsystem tests pass on the small build (seed 7), among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic` and every SLVERR and abort test; on the large build `smoke_decode_hard`, `codeword`, `decode_hard_random`, `decode_hard_nominal`, `encode`, `dual_core`, `unaligned`, `slverr_read`, `slverr_write` and `iteration_time` pass (seed 7) |
 | RECOVER through the re-read port | every RECOVER test passes on the small build (seed 7, `recover_abort` also seed 1); not run on the large build |
 | Statistics: record counts per status, correction sums, busy counts and per-core iteration histograms | host unit bench passes, both builds; the subsystem `stats` test passes on the small build (seed 7) |
@@ -94,7 +94,7 @@ of the units it covers.
 | DMA read and write streaming | 1.00 beat a cycle each way | same | `make test TEST=dma` |
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
-| Target 1 in the core bench | 169.3 / 171.4 back to back (seeds 1 / 7), 296.0 lone | 521.4 back to back, 648 lone | `make test TEST=core_throughput` |
+| Target 1 in the core bench | 166.2 / 167.4 back to back (seeds 1 / 7), 296.0 lone | 520.1 / 529.8 back to back (seeds 1 / 7), 648.0 lone | `dv/unit/core/run.sh BUILD SEED all` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
 | Synthesis at 2.78 ns, slow corner, before placement | not run | 6 of 13 units finished, see the implementation chapter | `make synth` |
@@ -135,11 +135,13 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    permutation. The job table is proved to a depth of 10 cycles with the
    recovery ports tied off. `make formal` is not part of CI.
 7. Coverage is not collected.
-8. Mutants: of the 30 rows, 25 are killed, rows 13 and 22 are waived as
-   equivalent without an eqy or mcy proof, and rows 17 (encoder), 27 and 31
-   (decoder core) survive. Row 27 removes the known-zero flag of shortened
-   lanes and no test compares those flags. So the encoder's and the decoder
-   core's shares are not in CI.
+8. Mutants: of the 30 rows, 27 are killed, rows 13 and 22 are waived as
+   equivalent without an eqy or mcy proof, and row 17 (encoder) survives.
+   Row 17 adds groups that carry no word to the accumulator, and the
+   verification chapter argues that it is equivalent. The unpacker half of
+   that argument is proved by k-induction, but no run of SymbiYosys or abc
+   proved the accumulator half, and eqy does not apply because the
+   equivalence holds only from reset. So the encoder's share is not in CI.
 9. `.ci/run` on a 2-core machine is well over 45 minutes. A run of `.ci/run`
    on eight cores took 42 minutes and 123 CPU-minutes, without the host
    suites, most mutant rows and ten tests that were listed then and run
@@ -150,25 +152,22 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
     a budget of 78 in the small build and 114 against 82 in the large build
     (82 in the throughput test alone) without failing. The budget formula or
     the measurement is wrong.
-11. The core checker forbids a read and a write of one word in the same
-    cycle but has no assertion for a read that comes before the pending
-    write of its word.
-12. The address generator gives columns beyond dc wrapped bank numbers, so
+11. The address generator gives columns beyond dc wrapped bank numbers, so
     every reader of those fields must mask them with c < dc.
-13. The encoder can return results out of job order when a job is dropped.
-14. `bal_recovery` numbers its timeout-queue items so that an item left
+12. The encoder can return results out of job order when a job is dropped.
+13. `bal_recovery` numbers its timeout-queue items so that an item left
     behind a slow request cannot time out a later request of the same waiting
     entry, read and generation after 16 takes of the entry. The hazard was
     found by reading the RTL. The host bench's slow-head test passes with and
     without that change, so no test has shown the hazard yet.
-15. Every small build subsystem test passes with seed 7. `fer_rtl` runs 3
+14. Every small build subsystem test passes with seed 7. `fer_rtl` runs 3
     frames of each channel point in `make test`; `make fer` with its 100 RTL
     frames a point has not been run, so the frame error rate of the RTL
     (target 3 on the hardware) rests on the model, held bit-exact on those 9
     frames and in the other subsystem tests.
-16. Saturation of the statistics counters and the HI-word latch of the 48-bit
+15. Saturation of the statistics counters and the HI-word latch of the 48-bit
     counters are not exercised by any test, because no run reaches 2^32
     events.
-17. Verilator 5.052 can convert a hierarchical block twice at once in a
+16. Verilator 5.052 can convert a hierarchical block twice at once in a
     parallel build. Every build here succeeded, but a build that fails inside
     a block's folder must be run again.
