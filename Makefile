@@ -41,24 +41,27 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
 SIM_CONFIG := dv/verilator/bal_sim.vlt
 
 # Verilator lints flat and converts every instance anew (bal_core alone at
-# the large build's parameters needed 4.4 GB and nine minutes), so it lints the
-# small top whole and, at the large build's parameters, the check node and
-# variable node column wrappers and every other unit whose parameters differ
-# between the builds. slang reads both tops whole.
-LINT_LARGE_CORE := bal_addr_gen bal_c2v_mem bal_chd_mem bal_dec_mem bal_intr_mem bal_iter_ctrl \
-  bal_loader bal_output bal_slot_align bal_slot_decide bal_slot_read bal_slot_ring bal_slot_write
-LINT_LARGE_UNITS := bal_cnp_large bal_vnp_column_large bal_llr_gen:NM=16 bal_dma:CLIENTS=4 \
-  $(addsuffix :BUILD=1,$(LINT_LARGE_CORE))
+# the large build's parameters needed 4.4 GB and nine minutes). So each top is
+# linted with port-only stand-ins for its check node and variable node column
+# wrappers, and each wrapper is then linted once as its own top, which covers
+# the check and variable node processors at both builds' parameters. slang
+# reads both tops whole.
+LINT_WRAPPERS := bal_cnp_small bal_vnp_column_small bal_cnp_large bal_vnp_column_large
+LINT_STANDINS := $(addprefix dv/verilator/lint/,$(addsuffix .sv,$(LINT_WRAPPERS)))
+LINT_TOP_SMALL := $(filter-out %/bal_cnp_small.sv %/bal_vnp_column_small.sv,$(RTL_FILES)) \
+  $(filter %_small.sv,$(LINT_STANDINS))
+LINT_TOP_LARGE := $(filter-out %/bal_cnp_large.sv %/bal_vnp_column_large.sv,$(RTL_FILES)) \
+  $(filter %_large.sv,$(LINT_STANDINS))
+VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS) $(SIM_CONFIG)
 
 lint:
 	@echo "lint: verilator bal_top BUILD_SMALL"
-	@verilator --lint-only -Wall $(LINT_WAIVERS) $(SIM_CONFIG) --top-module bal_top -GBUILD=0 \
-	  $(RTL_FILES) $(CHECK_FILES)
-	@for unit in $(LINT_LARGE_UNITS); do \
-	  top=$${unit%%:*}; param=$$(echo $$unit | sed -n 's/^[^:]*:/-G/p'); \
-	  echo "lint: verilator $$top $$param"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) $(SIM_CONFIG) --top-module $$top $$param \
-	    $(RTL_FILES) $(CHECK_FILES) || exit 1; \
+	@$(VERILATOR_LINT) --top-module bal_top -GBUILD=0 $(LINT_TOP_SMALL) $(CHECK_FILES)
+	@echo "lint: verilator bal_top BUILD_LARGE"
+	@$(VERILATOR_LINT) --top-module bal_top -GBUILD=1 $(LINT_TOP_LARGE) $(CHECK_FILES)
+	@for top in $(LINT_WRAPPERS); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR_LINT) --top-module $$top $(RTL_FILES) $(CHECK_FILES) || exit 1; \
 	done
 	@for build in LARGE SMALL; do \
 	  echo "lint: slang bal_top BUILD_$$build"; \
@@ -89,8 +92,13 @@ elab:
 	done
 	@echo "elab: clean"
 
+# THROUGHPUT_JOBS sets the job count of the subsystem test throughput_hard
+# (16 unless set, 500 for target 2)
+THROUGHPUT_JOBS ?=
+TB_ARGS := $(strip $(BAL_TB_ARGS) $(if $(THROUGHPUT_JOBS),+THROUGHPUT_JOBS=$(THROUGHPUT_JOBS)))
+
 test:
-	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) bash dv/scripts/run_tests.sh
+	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) BAL_TB_ARGS="$(TB_ARGS)" bash dv/scripts/run_tests.sh
 
 # Run the drawn RTL mutants of the units whose tests pass. The encoder's and
 # the decoder core's shares wait for tests that kill their surviving mutants
