@@ -72,11 +72,19 @@ lint:
 # Elaborate in Yosys and look for latches, loops and bad drivers. The small
 # build's top is read whole with its hierarchy kept, the check node and
 # variable node processors as black boxes that are then elaborated once each.
-# Reading the large top did not finish within an hour, so its units whose
-# parameters differ from the small build are read one by one.
+# The large top, read the same way with its check node and variable node
+# column wrappers as black boxes, had not finished after 7.5 CPU-minutes in
+# the slang frontend's process pruning, and bal_loader and bal_loader_sweep
+# alone at the large build's parameters had not finished after 40 and 15
+# minutes either. So the large build's units whose parameters differ from the
+# small build are read one by one, all but those two and bal_core (README
+# known issues).
 ELAB_CHECK = hierarchy -check; proc; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr
 ELAB_BLACKBOXES := bal_cnp bal_vnp
-ELAB_UNITS := bal_cnp:NM=12 bal_vnp:NM=12 bal_cnp:NM=16 bal_vnp:NM=16 bal_llr_gen:NM=16 bal_dma:CLIENTS=4
+ELAB_LARGE_CORE := bal_addr_gen bal_c2v_mem bal_chd_mem bal_dec_mem bal_intr_mem bal_iter_ctrl \
+  bal_loader_gather bal_output bal_slot_align bal_slot_decide bal_slot_read bal_slot_ring bal_slot_write
+ELAB_UNITS := bal_cnp:NM=12 bal_vnp:NM=12 bal_cnp:NM=16 bal_vnp:NM=16 bal_llr_gen:NM=16 bal_dma:CLIENTS=4 \
+  $(addsuffix :BUILD=bal_pkg::BUILD_LARGE,$(ELAB_LARGE_CORE))
 
 elab:
 	@mkdir -p $(OUT)/elab
@@ -87,7 +95,7 @@ elab:
 	@for unit in $(ELAB_UNITS); do \
 	  top=$${unit%%:*}; param=$${unit#*:}; \
 	  echo "elab: yosys $$top $$param"; \
-	  yosys -q -l $(OUT)/elab/$${top}_$${param#*=}.log -p "read_slang --keep-hierarchy --top $$top -G $$param \
+	  yosys -q -l $(OUT)/elab/$${top}_$${param##*[=_]}.log -p "read_slang --keep-hierarchy --top $$top -G $$param \
 	    $(RTL_FILES); $(ELAB_CHECK)" || exit 1; \
 	done
 	@echo "elab: clean"
@@ -112,15 +120,18 @@ mutants:
 	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS)
 
 # Continuous integration. The steps run in two chains side by side, each step
-# with every core, and each step reports its time. Two keep the peak memory of
-# the large lint and the small testbench build within 24 GB. The mutants follow
-# the small build's tests, so their unmutated builds come from the compiler
-# cache that those tests fill. A step runs even when an earlier one failed.
-# Tests listed in dv/tests/known_issues.txt are skipped. The large build's
+# with every core, and each step reports its time. The mutants follow the
+# small build's tests, so their unmutated builds come from the compiler cache
+# that those tests fill. A step runs even when an earlier one failed. Tests
+# listed in dv/tests/known_issues.txt are skipped. The large build's
 # subsystem bench takes longer to compile than CI allows, so CI runs the
 # large build's unit suites and core bench only (README known issues). The
 # model and GF(64) checks do not depend on the build, so they run with the
-# small build only.
+# small build only. Each step run alone with two jobs and a cold compiler
+# cache took these CPU-minutes: lint LINT_MIN, elab ELAB_MIN, test-small
+# SMALL_MIN (SUBSYS_MIN of them the subsystem bench), mutants MUT_MIN and
+# test-large LARGE_MIN. Two cores would need about half the sum, TWO_MIN
+# minutes, a projection that was not measured on two cores.
 CI_JOBS ?= $(shell nproc)
 CI_CHAINS := test-small,mutants lint,elab,test-large
 CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core
