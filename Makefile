@@ -127,11 +127,11 @@ mutants:
 # subsystem bench takes longer to compile than CI allows, so CI runs the
 # large build's unit suites and core bench only (README known issues). The
 # model and GF(64) checks do not depend on the build, so they run with the
-# small build only. Each step run alone with two jobs and a cold compiler
-# cache took these CPU-minutes: lint LINT_MIN, elab ELAB_MIN, test-small
-# SMALL_MIN (SUBSYS_MIN of them the subsystem bench), mutants MUT_MIN and
-# test-large LARGE_MIN. Two cores would need about half the sum, TWO_MIN
-# minutes, a projection that was not measured on two cores.
+# small build only. Each step run alone with two jobs and without a shared
+# compiler cache took about these CPU-minutes: lint 3, elab 4, test-small 97
+# (65 of them the subsystem bench), mutants 56 and test-large 35, some parts
+# estimated (README known issues). Two cores are projected to need half the
+# sum, about 100 minutes, which was not measured on two cores.
 CI_JOBS ?= $(shell nproc)
 CI_CHAINS := test-small,mutants lint,elab,test-large
 CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core

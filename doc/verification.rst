@@ -233,7 +233,7 @@ figure is below 1.0 GB/s (large) or 180 MB/s (small):
 
 .. code-block:: text
 
-   BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard
+   make test BUILD=small TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500
 
 Iteration time
 ~~~~~~~~~~~~~~

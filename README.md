@@ -43,14 +43,14 @@ There are two builds with the same ports, register map and 16 code slots.
 
 | Command | What it runs |
 |---------|--------------|
-| `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | Yosys elaboration of both tops with the hierarchy kept, the CNP and VNP read once each at the build's n_m, failing on latches, loops and bad drivers |
+| `make lint` | Verilator `-Wall` on both tops, each with port-only stand-ins for its CNP and VNP column wrappers, and on each wrapper alone, and slang on both tops |
+| `make elab` | Yosys elaboration of the small top with the hierarchy kept and of the large build's differing units one by one, the CNP and VNP read once each at the build's n_m, failing on latches, loops and bad drivers |
 | `make test BUILD=large SEED=7` | every unit suite, core bench test and subsystem test of one build |
 | `make test BUILD=small TEST=recover_abort` | one test: a unit suite (`cnp`), a core bench test (`core_nominal`), `core`, `top`, or a subsystem test name; several names can be given separated by commas |
 | `make mutants` | the drawn RTL mutants of the units whose tests pass |
 | `make model` | the Murphi model of the re-read protocol (needs the rumur package) |
 | `make fer BUILD=small FRAMES=2000` | frame error rate of the fixed-point model against the floating-point decoder, and the first `FER_RTL_FRAMES` (default 100) frames of each point through the subsystem testbench against the model |
-| `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` | target 2 over 500 jobs (the `throughput_hard` test of `make test` runs 16) |
+| `make test BUILD=small TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` | target 2 over 500 jobs (without `THROUGHPUT_JOBS`, `throughput_hard` runs 16) |
 | `make formal` | SymbiYosys proofs of the check node pre-sort and switches and of the job table |
 | `make synth` | Yosys synthesis of every distinct unit of both builds, timed at the slow corner with OpenSTA |
 | `make pnr BUILD=small` | the stock OpenROAD flow on the units one at a time |
@@ -95,7 +95,7 @@ of the units it covers.
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
 | Target 1 in the core bench | 169.3 / 171.4 back to back (seeds 1 / 7), 296.0 lone | 521.4 back to back, 648 lone | `make test TEST=core_throughput` |
-| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` |
+| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not finished (known issue 2); 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `make test BUILD=small TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
 | Synthesis at 2.78 ns, slow corner, before placement | not run | 6 of 13 units finished, see the implementation chapter | `make synth` |
 | Layout at 360 MHz on ASAP7 | not run | not finished | `make pnr BUILD=small` |
@@ -112,13 +112,25 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    not been seen to pass and are listed by name. `make test BUILD=large
    SEED=7` has not been run whole.
 2. Target 2 is not measured over 500 jobs on either build. The small build
-   gives 0.230 GB/s over 16 jobs. The 500-job run of the large build had not
-   finished after 30 minutes.
-3. Verilator lints flat, and `bal_core` alone at the large build's
-   parameters needed 4.4 GB and nine minutes, so `make lint` lints the small
-   top whole and the large build's differing units one by one. Yosys did not
-   read the large top within an hour, so `make elab` also reads the large
-   build unit by unit. slang reads both tops whole.
+   gives 0.230 GB/s over 16 jobs. A run of `make test BUILD=small
+   TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` had used 12 CPU-minutes
+   in 80 minutes on a machine at a load average near 35 and had not
+   finished, and the 500-job run of the large build had not finished after
+   30 minutes.
+3. Verilator converts every instance anew, and `bal_core` alone at the
+   large build's parameters needed 4.4 GB and nine minutes to lint. So
+   `make lint` lints each top with port-only stand-ins for its check node
+   and variable node column wrappers (`dv/verilator/lint/`), and each
+   wrapper as a top of its own. A port change of a wrapper must be copied
+   to its stand-in, or the top's lint fails. Yosys reads the small top
+   whole, but the large top, with its check node and variable node column
+   wrappers as black boxes, had not finished after 7.5 CPU-minutes in the
+   slang frontend's process pruning, and `bal_loader` and
+   `bal_loader_sweep` alone at the large build's parameters had not
+   finished after 40 and 15 minutes on the loaded machine either. So `make
+   elab` reads the large build's other differing units one by one, and
+   those two, `bal_core` and `bal_top` are not elaborated at the large
+   build's parameters. slang reads both tops whole.
 4. `make synth` fails: only 6 of the 13 units of the small build finished
    (`bal_llr_gen` stopped at the 20-minute limit, and `bal_cnp`, `bal_core`,
    `bal_recovery`, `bal_ring_fetch`, `bal_cpl_writer` and `bal_code_table`
@@ -140,12 +152,34 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    (decoder core) survive. Row 27 removes the known-zero flag of shortened
    lanes and no test compares those flags. So the encoder's and the decoder
    core's shares are not in CI.
-9. `.ci/run` on a 2-core machine is well over 45 minutes. A run of `.ci/run`
-   on eight cores took 42 minutes and 123 CPU-minutes, without the host
-   suites, most mutant rows and ten tests that were listed then and run
-   separately since. Those add about 100 CPU-minutes, so two cores need at
-   least about 112 minutes. Most of it is the small build's subsystem
-   simulations.
+9. `make ci` is projected to need about 100 minutes on two cores, and about
+   110 once the decoder core's and the encoder's mutant rows join it,
+   against the aim of 45 and the limit of 120. The figures below are CPU
+   time (user and system) of each step run on its own with two jobs and
+   without a shared compiler cache, on an eight-core machine that other jobs
+   kept at a load average of 25 to 38. The two-core time is half the sum,
+   with the parts not measured estimated as noted, and was not measured on
+   two cores. The test runs of the core and subsystem benches are summed
+   from the simulator's own CPU report of each test.
+
+   | Step | What | CPU-minutes |
+   |------|------|-------------|
+   | lint | `make lint` (4.0 before the stand-ins) | 2.8 |
+   | elab | `make elab`, with 13 more large build units (3.2 before) | 4.4 |
+   | test-small | unit suites, `model` not measured | 19.5 |
+   | test-small | core bench, build and ten tests | 12.2 |
+   | test-small | subsystem bench build | 13.1 |
+   | test-small | 29 of the 36 subsystem tests; the other 7 are estimated at their mean, 10 more | 41.6 |
+   | mutants | `make mutants`, 16 rows of five units and 5 baseline runs, cold cache | 56.1 |
+   | test-large | `llr_gen`, `host` and `encoder` suites; `cnp`, `vnp` and `dma` are estimated at their small build figures, 5.9 more | 14.1 |
+   | test-large | core bench tests; its build is estimated at the small build's, 9.0 more | 6.1 |
+   | not in CI | one decoder core mutant row after its baseline (1.3) and one encoder row with its baseline (2.2); 14 rows come to about 20 | 3.5 |
+
+   Most of it is the subsystem simulations, at about 760 cycles per
+   CPU-second in the small build, the C++ compiles of the benches, and the
+   host unit's mutant rows, three of which run until the bench's cycle
+   watchdog ends them.
+
 10. The core bench prints a slot-start-to-release figure of 102 cycles against
     a budget of 78 in the small build and 114 against 82 in the large build
     (82 in the throughput test alone) without failing. The budget formula or
