@@ -128,10 +128,10 @@ mutants:
 # large build's unit suites and core bench only (README known issues). The
 # model and GF(64) checks do not depend on the build, so they run with the
 # small build only. Each step run alone with two jobs and without a shared
-# compiler cache took about these CPU-minutes: lint 3, elab 4, test-small 97
-# (65 of them the subsystem bench), mutants 56 and test-large 35, some parts
+# compiler cache took about these CPU-minutes: lint 3, elab 4, test-small 116
+# (84 of them the subsystem bench), mutants 56 and test-large 36, some parts
 # estimated (README known issues). Two cores are projected to need half the
-# sum, about 100 minutes, which was not measured on two cores.
+# sum, about 110 minutes, which was not measured on two cores.
 CI_JOBS ?= $(shell nproc)
 CI_CHAINS := test-small,mutants lint,elab,test-large
 CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core

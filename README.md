@@ -152,8 +152,8 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    (decoder core) survive. Row 27 removes the known-zero flag of shortened
    lanes and no test compares those flags. So the encoder's and the decoder
    core's shares are not in CI.
-9. `make ci` is projected to need about 100 minutes on two cores, and about
-   110 once the decoder core's and the encoder's mutant rows join it,
+9. `make ci` is projected to need about 110 minutes on two cores, and about
+   120 once the decoder core's and the encoder's mutant rows join it,
    against the aim of 45 and the limit of 120. The figures below are CPU
    time (user and system) of each step run on its own with two jobs and
    without a shared compiler cache, on an eight-core machine that other jobs
@@ -166,12 +166,12 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    |------|------|-------------|
    | lint | `make lint` (4.0 before the stand-ins) | 2.8 |
    | elab | `make elab`, with 13 more large build units (3.2 before) | 4.4 |
-   | test-small | unit suites, `model` not measured | 19.5 |
+   | test-small | unit suites | 20.2 |
    | test-small | core bench, build and ten tests | 12.2 |
    | test-small | subsystem bench build | 13.1 |
-   | test-small | 29 of the 36 subsystem tests; the other 7 are estimated at their mean, 10 more | 41.6 |
+   | test-small | 30 of the 36 subsystem tests; the other 6 are estimated at about 20 more from the measured tests of their kind | 50.9 |
    | mutants | `make mutants`, 16 rows of five units and 5 baseline runs, cold cache | 56.1 |
-   | test-large | `llr_gen`, `host` and `encoder` suites; `cnp`, `vnp` and `dma` are estimated at their small build figures, 5.9 more | 14.1 |
+   | test-large | unit suites | 20.5 |
    | test-large | core bench tests; its build is estimated at the small build's, 9.0 more | 6.1 |
    | not in CI | one decoder core mutant row after its baseline (1.3) and one encoder row with its baseline (2.2); 14 rows come to about 20 | 3.5 |
 
