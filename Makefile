@@ -128,8 +128,8 @@ mutants:
 # large build's unit suites and core bench only (README known issues). The
 # model and GF(64) checks do not depend on the build, so they run with the
 # small build only. Each step run alone with two jobs and without a shared
-# compiler cache took about these CPU-minutes: lint 3, elab 4, test-small 116
-# (84 of them the subsystem bench), mutants 56 and test-large 36, some parts
+# compiler cache took about these CPU-minutes: lint 3, elab 4, test-small 115
+# (82 of them the subsystem bench), mutants 56 and test-large 38, some parts
 # estimated (README known issues). Two cores are projected to need half the
 # sum, about 110 minutes, which was not measured on two cores.
 CI_JOBS ?= $(shell nproc)

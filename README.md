@@ -113,8 +113,8 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    SEED=7` has not been run whole.
 2. Target 2 is not measured over 500 jobs on either build. The small build
    gives 0.230 GB/s over 16 jobs. A run of `make test BUILD=small
-   TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` had used 12 CPU-minutes
-   in 80 minutes on a machine at a load average near 35 and had not
+   TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` had used 17 CPU-minutes
+   in 105 minutes on a machine at a load average near 35 and had not
    finished, and the 500-job run of the large build had not finished after
    30 minutes.
 3. Verilator converts every instance anew, and `bal_core` alone at the
@@ -169,10 +169,10 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    | test-small | unit suites | 20.2 |
    | test-small | core bench, build and ten tests | 12.2 |
    | test-small | subsystem bench build | 13.1 |
-   | test-small | 30 of the 36 subsystem tests; the other 6 are estimated at about 20 more from the measured tests of their kind | 50.9 |
+   | test-small | 31 of the 36 subsystem tests; the other 5 are estimated at about 15 more from the measured tests of their kind | 54.3 |
    | mutants | `make mutants`, 16 rows of five units and 5 baseline runs, cold cache | 56.1 |
    | test-large | unit suites | 20.5 |
-   | test-large | core bench tests; its build is estimated at the small build's, 9.0 more | 6.1 |
+   | test-large | core bench, build and ten tests | 17.0 |
    | not in CI | one decoder core mutant row after its baseline (1.3) and one encoder row with its baseline (2.2); 14 rows come to about 20 | 3.5 |
 
    Most of it is the subsystem simulations, at about 760 cycles per
