@@ -13,6 +13,8 @@ module bal_cnp_switch_chk
     input logic [DC_MAX-1:0][         WIDTH-1:0] sorted_data
 );
 
+  localparam int unsigned RANK_BITS = $clog2(DC_MAX);
+
   logic [DC_MAX-1:0][WIDTH-1:0] returned_data;
 
   // Apply the output switch to what the input switch produced
@@ -24,6 +26,23 @@ module bal_cnp_switch_chk
       .in_data (sorted_data),
       .out_data(returned_data)
   );
+
+  // Input k lands at sorted position rank(k)
+  function automatic logic is_placed(logic [DC_MAX-1:0][RANK_BITS-1:0] check_rank,
+                                     logic [DC_MAX-1:0][WIDTH-1:0] check_in,
+                                     logic [DC_MAX-1:0][WIDTH-1:0] check_sorted);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < DC_MAX; k++) begin
+      if (check_rank[k] >= RANK_BITS'(DC_MAX) || check_sorted[check_rank[k]] != check_in[k])
+        ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_active |-> is_placed(
+      in_rank, in_data, sorted_data
+  ));
 
   // Every stream returns to its own input index
   assert property (@(posedge clk) disable iff (!rst_n) in_active |-> (returned_data == in_data));
