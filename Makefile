@@ -162,6 +162,10 @@ else
 endif
 FER_RTL_FRAMES ?= 100
 FER_JOBS ?= 2
+
+# Time limit of the RTL run, 60 s a frame. A frame took about 9 s of CPU time
+# in the 3-frame run, and the run shares the host with the model.
+FER_RTL_TIMEOUT ?= $(shell echo $$((3 * 60 * $(FER_RTL_FRAMES) + 600)))
 FER_DIR := $(OUT)/fer/$(BUILD)_frames$(FRAMES)_seed$(SEED)_head$(FER_RTL_FRAMES)
 FER_LOGS := $(FER_DIR)/point_0.log $(FER_DIR)/point_1.log $(FER_DIR)/point_2.log
 
@@ -183,7 +187,8 @@ fer:
 	@echo "fer: model, $(FRAMES) frames at each of 3 points; RTL, the first $(FER_RTL_FRAMES) of them"
 	@$(FER_MAKE) --no-print-directory -j 3 $(FER_LOGS) & \
 	echo "fer: RTL run of fer_rtl started"; \
-	BAL_TB_ARGS="+FER_FRAMES=$(FER_RTL_FRAMES) +FER_SEED=$(SEED)" JOBS=$(FER_JOBS) bash dv/tb/run.sh \
+	BAL_TB_ARGS="+FER_FRAMES=$(FER_RTL_FRAMES) +FER_SEED=$(SEED)" BAL_TB_TIMEOUT=$(FER_RTL_TIMEOUT) \
+	  JOBS=$(FER_JOBS) bash dv/tb/run.sh \
 	  BUILD=$(BUILD) TEST=fer_rtl SEED=$(SEED) OUT=$(OUT)/tb > $(FER_DIR)/rtl.log 2>&1; \
 	echo "fer: RTL run ended, waiting for the model"; wait
 	@head -2 $(FER_DIR)/point_0.log | tail -1
