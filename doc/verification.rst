@@ -275,6 +275,10 @@ over the first ``FER_RTL_FRAMES`` of them (default 100). It passes when every
 point meets target 3, fer_rtl passes and the design's frame errors and
 iteration totals equal the model's over the same frames. The floating-point
 decoder is not run in the testbench, because it takes too long per frame.
+The RTL run is stopped after ``FER_RTL_TIMEOUT`` seconds, by default 60 s for
+each of its frames plus 600 s, and a run that is stopped fails. A frame took
+about 9 s of CPU time in the 3-frame run, so the 300 frames of the default
+need about 45 minutes of CPU time.
 
 .. code-block:: text
 

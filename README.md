@@ -96,7 +96,7 @@ of the units it covers.
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
 | Target 1 in the core bench | 169.3 / 171.4 back to back (seeds 1 / 7), 296.0 lone | 521.4 back to back, 648 lone | `make test TEST=core_throughput` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` |
-| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
+| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of the first point exactly as the model (4 frame errors, 609 iterations), and the full figure rests on the model held bit-exact on those frames (known issue 15) | `make fer BUILD=small FRAMES=2000` |
 | Synthesis at 2.78 ns, slow corner, before placement | not run | 6 of 13 units finished, see the implementation chapter | `make synth` |
 | Layout at 360 MHz on ASAP7 | not run | not finished | `make pnr BUILD=small` |
 
@@ -161,11 +161,19 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
     entry, read and generation after 16 takes of the entry. The hazard was
     found by reading the RTL. The host bench's slow-head test passes with and
     without that change, so no test has shown the hazard yet.
-15. Every small build subsystem test passes with seed 7. `fer_rtl` runs 3
-    frames of each channel point in `make test`; `make fer` with its 100 RTL
-    frames a point has not been run, so the frame error rate of the RTL
-    (target 3 on the hardware) rests on the model, held bit-exact on those 9
-    frames and in the other subsystem tests.
+15. Every small build subsystem test passes with seed 7. `make fer
+    BUILD=small FRAMES=2000` was run on a host loaded about fourfold. Its RTL
+    run decoded the first 100 frames of the first point with the same frame
+    errors and iterations as the model and every record and output byte
+    checked, then was stopped by its 3,600 s time limit during the second
+    point, so `fer_rtl` failed in that run. The model took 66 minutes for
+    the first point (the figure above) and had not finished the other two
+    when the run was stopped, so their figures are from an earlier run of
+    the same command. The RTL simulates about 630 cycles per CPU second, and
+    the 300 RTL frames need about 45 minutes of CPU time, so `make fer` now
+    sets the RTL time limit from `FER_RTL_FRAMES` (`FER_RTL_TIMEOUT`). The
+    second and third points have 3 RTL frames each, in `make test`, so
+    target 3 on the hardware rests on the model there.
 16. Saturation of the statistics counters and the HI-word latch of the 48-bit
     counters are not exercised by any test, because no run reaches 2^32
     events.
