@@ -241,9 +241,10 @@ switch used. ``bal_cnp_presort_chk`` checks that the order matrix equals the
 (key, input index) order one cycle after a check enters and is a strict total
 order, that an input whose row of the matrix is contained in another's counts
 fewer inputs ahead, and that the ranks of every check are a permutation
-ordered by (key, input index). The formal chapter proves the same properties. ``bal_cnp_switch_chk`` applies an
-output switch to the input switch result of every position and checks that
-every stream returns to its own input. ``bal_cnp_compact_chk`` checks that the
+ordered by (key, input index). The formal chapter proves the same properties. ``bal_cnp_switch_chk`` checks that
+every input lands at the sorted position of its rank, and applies an output
+switch to the input switch result and checks that every stream returns to
+its own input. ``bal_cnp_compact_chk`` checks that the
 compaction queue never overflows and that padding starts only at the cut with
 a free symbol left. ``bal_ecn_chk`` checks every node output stream
 (position 0 valid at LLR 0, sorted, valid symbols distinct) and the start

@@ -126,9 +126,9 @@ and with the order lemma that permutation sorts by (key, index).
 all 24 inputs: the comparison order and its strict total order one cycle
 after ``in_valid``, the count lemma on every row pair in every cycle, and the
 permutation in (key, index) order two cycles after ``in_valid``.
-``bal_cnp_switch_chk`` applies an output switch to the input switch result of
-every position in ``bal_cnp`` and checks that every lane returns to its own
-input.
+``bal_cnp_switch_chk`` checks in ``bal_cnp`` that every lane lands at
+position rank(k) of the input switch, and applies an output switch to the
+input switch result and checks that every lane returns to its own input.
 
 ``bal_cnp_switch`` alone is also proved combinationally with 2-bit data per
 input and free ranks, assumed distinct and below DC_MAX. The harness asserts
