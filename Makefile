@@ -114,7 +114,7 @@ mutants:
 # model and GF(64) checks do not depend on the build, so they run with the
 # small build only.
 CI_JOBS ?= $(shell nproc)
-CI_CHAINS := test-small,mutants lint,elab,test-large
+CI_CHAINS := test-small,mutants lint,elab,test-large,formal
 CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core
 CI_TESTS_small := all
 

@@ -152,18 +152,19 @@ Results
 -------
 
 The times are the wall-clock times that ``make formal`` printed for each
-proof on a host shared with other jobs (load average above 20 on 8 cores).
-Single runs of the first three proofs outside ``make formal``, on a
-lighter load, took 2 s, 30 s and 62 s.
+proof on a host shared with other jobs (load average about 30 on 8 cores).
+The whole run took 432 s and 261 s of CPU time (user and system, measured
+with ``/usr/bin/time``), and ``make ci`` runs it after the large build's
+tests.
 
 ===================  ==================  ===============================  ========
 Proof                Engine              Mode                             Time
 ===================  ==================  ===============================  ========
-``bal_cnp_count``    smtbmc yices        k-induction, depth 1             5 s
-``bal_cnp_order``    smtbmc yices        k-induction, depth 3             66 s
-``bal_cnp_presort``  smtbmc yices        k-induction, depth 4             162 s
-``bal_cnp_switch``   smtbmc yices        k-induction, depth 1             554 s
-``bal_job_table``    smtbmc yices        bounded, 10 cycles               395 s
+``bal_cnp_count``    smtbmc yices        k-induction, depth 1             2 s
+``bal_cnp_order``    smtbmc yices        k-induction, depth 3             28 s
+``bal_cnp_presort``  smtbmc yices        k-induction, depth 4             60 s
+``bal_cnp_switch``   smtbmc yices        k-induction, depth 1             180 s
+``bal_job_table``    smtbmc yices        bounded, 10 cycles               161 s
 ===================  ==================  ===============================  ========
 
 The check node proofs close by k-induction, so they hold for every cycle.

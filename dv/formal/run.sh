@@ -32,4 +32,4 @@ for sby_file in "$here"/*.sby; do
 done
 
 echo "formal: $passed passed, $failed failed"
-[ $failed -eq 0 ]
+[ $failed -eq 0 ] && [ $passed -gt 0 ]

@@ -57,8 +57,8 @@ There are two builds with the same ports, register map and 16 code slots.
 | `make ci` | what continuous integration runs |
 
 The test command of this repository is `make ci`. It runs lint, elab, the
-mutants of the units whose tests pass, every test of the small build, and
-the unit suites and core bench of the large build, skipping the tests listed
+formal proofs, the mutants of the units whose tests pass, every test of the
+small build, and the unit suites and core bench of the large build, skipping the tests listed
 in `dv/tests/known_issues.txt`. The large build's subsystem tests are not in
 CI because their testbench takes over an hour to compile (known issue 1).
 
@@ -128,12 +128,17 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    count.
 5. `make pnr BUILD=small` has not finished any unit. `bal_vnp` had a worst
    setup slack of +511 ps after global routing.
-6. The pre-sort proof is split into a count lemma, an order lemma and the
-   rank and round-trip proof, each proved by k-induction; the step that
-   combines them is argued in the formal chapter and not checked by the
-   tool. The standalone switch proof assumes that the ranks form a
-   permutation. The job table is proved to a depth of 10 cycles with the
-   recovery ports tied off. `make formal` is not part of CI.
+6. The pre-sort proof is split into a count lemma (k-induction, depth 1),
+   an order lemma (depth 3) and the rank and round-trip proof (depth 4),
+   which takes both lemmas as assumptions. The step that combines them is
+   argued in the formal chapter and not checked by the tool. A version that
+   proves and assumes each lemma as the same expression in one SymbiYosys
+   file did not close its rank step within 30 minutes and is not in the
+   repository. The standalone switch proof (depth 1) assumes that the ranks
+   form a permutation, which the rank proof shows for one freely chosen
+   input at a time, and that link is argued on paper too. The job table is
+   proved to a depth of 10 cycles with the recovery ports tied off. `make
+   formal` is part of CI (261 s of CPU time).
 7. Coverage is not collected.
 8. Mutants: of the 30 rows, 25 are killed, rows 13 and 22 are waived as
    equivalent without an eqy or mcy proof, and rows 17 (encoder), 27 and 31
