@@ -167,18 +167,17 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
     found by reading the RTL. The host bench's slow-head test passes with and
     without that change, so no test has shown the hazard yet.
 15. Every small build subsystem test passes with seed 7. `make fer
-    BUILD=small FRAMES=2000` was run on a host loaded about fourfold. Its RTL
-    run decoded the first 100 frames of the first point with the same frame
-    errors and iterations as the model and every record and output byte
-    checked, then was stopped by its 3,600 s time limit during the second
-    point, so `fer_rtl` failed in that run. The model took 66 minutes for
-    the first point (the figure above) and had not finished the other two
-    when the run was stopped, so their figures are from an earlier run of
-    the same command. The RTL simulates about 630 cycles per CPU second, and
-    the 300 RTL frames need about 45 minutes of CPU time, so `make fer` now
-    sets the RTL time limit from `FER_RTL_FRAMES` (`FER_RTL_TIMEOUT`). The
-    second and third points have 3 RTL frames each, in `make test`, so
-    target 3 on the hardware rests on the model there.
+    BUILD=small FRAMES=2000` took 2 hours 2 minutes (5,233 s of CPU time) on
+    a host loaded about fourfold and failed. The model met target 3 at all
+    three points with the figures above. The RTL run decoded the first 100
+    frames of the first point with the model's frame errors and iterations
+    (4 and 609) and every record and output byte checked, then was stopped
+    by its 3,600 s time limit during the second point, so `fer_rtl` failed.
+    The RTL simulates about 630 cycles per CPU second, and the 300 RTL frames
+    need about 45 minutes of CPU time, so `make fer` now sets the RTL time
+    limit from `FER_RTL_FRAMES` (`FER_RTL_TIMEOUT`). That setting has not
+    been run yet. The second and third points have 3 RTL frames each, in
+    `make test`, so target 3 on the hardware rests on the model there.
 16. Saturation of the statistics counters and the HI-word latch of the 48-bit
     counters are not exercised by any test, because no run reaches 2^32
     events.
