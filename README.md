@@ -57,8 +57,8 @@ There are two builds with the same ports, register map and 16 code slots.
 | `make ci` | what continuous integration runs |
 
 The test command of this repository is `make ci`. It runs lint, elab, the
-mutants of the units whose tests pass, every test of the small build, and
-the unit suites and core bench of the large build, skipping the tests listed
+formal proofs, the mutants of the units whose tests pass, every test of the
+small build, and the unit suites and core bench of the large build, skipping the tests listed
 in `dv/tests/known_issues.txt`. The large build's subsystem tests are not in
 CI because their testbench takes over an hour to compile (known issue 1).
 
@@ -96,7 +96,7 @@ of the units it covers.
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
 | Target 1 in the core bench | 166.2 / 167.4 back to back (seeds 1 / 7), 296.0 lone | 520.1 / 529.8 back to back (seeds 1 / 7), 648.0 lone | `dv/unit/core/run.sh BUILD SEED all` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not finished (known issue 2); 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `make test BUILD=small TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` |
-| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
+| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of the first point exactly as the model (4 frame errors, 609 iterations), and the full figure rests on the model held bit-exact on those frames (known issue 15) | `make fer BUILD=small FRAMES=2000` |
 | Synthesis at 2.78 ns, slow corner, before placement | not run | 6 of 13 units finished, see the implementation chapter | `make synth` |
 | Layout at 360 MHz on ASAP7 | not run | not finished | `make pnr BUILD=small` |
 
@@ -140,12 +140,17 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    count.
 5. `make pnr BUILD=small` has not finished any unit. `bal_vnp` had a worst
    setup slack of +511 ps after global routing.
-6. The pre-sort proof is split into a count lemma, an order lemma and the
-   rank and round-trip proof, each proved by k-induction; the step that
-   combines them is argued in the formal chapter and not checked by the
-   tool. The standalone switch proof assumes that the ranks form a
-   permutation. The job table is proved to a depth of 10 cycles with the
-   recovery ports tied off. `make formal` is not part of CI.
+6. The pre-sort proof is split into a count lemma (k-induction, depth 1),
+   an order lemma (depth 3) and the rank and round-trip proof (depth 4),
+   which takes both lemmas as assumptions. The step that combines them is
+   argued in the formal chapter and not checked by the tool. A version that
+   proves and assumes each lemma as the same expression in one SymbiYosys
+   file did not close its rank step within 30 minutes and is not in the
+   repository. The standalone switch proof (depth 1) assumes that the ranks
+   form a permutation, which the rank proof shows for one freely chosen
+   input at a time, and that link is argued on paper too. The job table is
+   proved to a depth of 10 cycles with the recovery ports tied off. `make
+   formal` is part of CI (261 s of CPU time).
 7. Coverage is not collected.
 8. Mutants: of the 30 rows, 27 are killed, rows 13 and 22 are waived as
    equivalent without an eqy or mcy proof, and row 17 (encoder) survives.
@@ -194,11 +199,18 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
     entry, read and generation after 16 takes of the entry. The hazard was
     found by reading the RTL. The host bench's slow-head test passes with and
     without that change, so no test has shown the hazard yet.
-14. Every small build subsystem test passes with seed 7. `fer_rtl` runs 3
-    frames of each channel point in `make test`; `make fer` with its 100 RTL
-    frames a point has not been run, so the frame error rate of the RTL
-    (target 3 on the hardware) rests on the model, held bit-exact on those 9
-    frames and in the other subsystem tests.
+14. Every small build subsystem test passes with seed 7. `make fer
+    BUILD=small FRAMES=2000` took 2 hours 2 minutes (5,233 s of CPU time) on
+    a host loaded about fourfold and failed. The model met target 3 at all
+    three points with the figures above. The RTL run decoded the first 100
+    frames of the first point with the model's frame errors and iterations
+    (4 and 609) and every record and output byte checked, then was stopped
+    by its 3,600 s time limit during the second point, so `fer_rtl` failed.
+    The RTL simulates about 630 cycles per CPU second, and the 300 RTL frames
+    need about 45 minutes of CPU time, so `make fer` now sets the RTL time
+    limit from `FER_RTL_FRAMES` (`FER_RTL_TIMEOUT`). That setting has not
+    been run yet. The second and third points have 3 RTL frames each, in
+    `make test`, so target 3 on the hardware rests on the model there.
 15. Saturation of the statistics counters and the HI-word latch of the 48-bit
     counters are not exercised by any test, because no run reaches 2^32
     events.
