@@ -5,6 +5,7 @@ SEED  ?= 1
 TEST  ?= all
 FRAMES ?= 2000
 OUT   ?= build
+THROUGHPUT_JOBS ?=
 
 ifeq ($(BUILD),large)
   BUILD_PARAM := 1
@@ -89,8 +90,12 @@ elab:
 	done
 	@echo "elab: clean"
 
+# THROUGHPUT_JOBS sets the job count of throughput_hard (16 by default, 500
+# for target 2)
 test:
-	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) bash dv/scripts/run_tests.sh
+	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) \
+	  BAL_TB_ARGS="$(strip $(BAL_TB_ARGS) $(if $(THROUGHPUT_JOBS),+THROUGHPUT_JOBS=$(THROUGHPUT_JOBS)))" \
+	  bash dv/scripts/run_tests.sh
 
 # Run the drawn RTL mutants of the units whose tests pass. The encoder's and
 # the decoder core's shares wait for tests that kill their surviving mutants
