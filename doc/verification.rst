@@ -365,17 +365,30 @@ fixed-size wrappers without parameters (``bal_cnp_large``, ``bal_cnp_small``,
 configuration file marks as hierarchical blocks. Each is converted and
 compiled once as a library, and every instance links it.
 
-=====================================  ====================  ==============
-Large build, 4 jobs                    Build time            Largest process
-=====================================  ====================  ==============
-Core bench (``dv/unit/core/run.sh``)   11 min                0.7 GB
-Subsystem bench (``dv/tb/run.sh``)     69 min                1.6 GB
-=====================================  ====================  ==============
+The large build's subsystem bench built in 14 minutes (844 s) with four jobs,
+on a machine whose load average stayed between 20 and 30 on eight cores
+from other work. Its steps overlap as follows.
 
-Both were measured with ``/usr/bin/time -v`` on a machine whose load
-average stayed between 25 and 60 on eight cores, so the times are upper
-bounds. The generated top level of the subsystem bench is 205 MB of C++ in
-eight compile units, and its compile takes nearly all of the time.
+================================================================  ==========
+Step of ``dv/tb/run.sh BUILD=large``                              Time
+================================================================  ==========
+conversion of ``bal_cnp_large`` and ``bal_vnp_column_large``      1 min
+C++ of both blocks, alongside the conversion of the top level     3.5 min
+conversion of the top level (1.6 GB, the largest process)         4 min
+C++ of the top level, 215 MB in eight compile units               8.5 min
+link                                                              under 1 min
+================================================================  ==========
+
+The top level's C++ is the longest step. Its largest compile unit (38 MB)
+ends about five minutes after the smallest, so the four jobs are not kept
+busy to the end. The core bench of the large build took 11 minutes with
+four jobs on a machine under a load of 25 to 60.
+
+The bench simulates about 100 cycles of the large build per second of CPU
+time, and a profile of throughput_hard puts 81 % of it in the check node
+and variable node blocks. Compiling those blocks at ``-O2`` instead of
+``-O1`` left the CPU time of codeword (seed 7) unchanged at 44 s, so the
+script keeps ``-O1``.
 
 Verilator 5.052 writes the rule that converts a hierarchical block with two
 targets (the block's makefile and its wrapper), so a parallel build can
@@ -635,5 +648,4 @@ Not covered yet
 * STAT_CLEAR while jobs run. dual_core checks STAT_CORE_BUSY only after a
   clear with no job in flight.
 * A register read and write meeting on one register.
-* Most subsystem tests of the large build. Its bench takes over an hour to
-  compile, and ten of its tests have been run (README known issues).
+* The large build's subsystem tests that the README lists as not run.
