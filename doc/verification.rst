@@ -229,11 +229,12 @@ iterations.
 By default the test runs 16 jobs, which is what continuous integration can
 afford, and prints the figure marked as measured over fewer jobs than the
 target's 500. The target measurement runs 500 jobs and fails when the
-figure is below 1.0 GB/s (large) or 180 MB/s (small):
+figure is below 1.0 GB/s (large) or 180 MB/s (small). ``THROUGHPUT_JOBS``
+sets the job count:
 
 .. code-block:: text
 
-   BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard
+   make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7
 
 Iteration time
 ~~~~~~~~~~~~~~

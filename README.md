@@ -50,7 +50,7 @@ There are two builds with the same ports, register map and 16 code slots.
 | `make mutants` | the drawn RTL mutants of the units whose tests pass |
 | `make model` | the Murphi model of the re-read protocol (needs the rumur package) |
 | `make fer BUILD=small FRAMES=2000` | frame error rate of the fixed-point model against the floating-point decoder, and the first `FER_RTL_FRAMES` (default 100) frames of each point through the subsystem testbench against the model |
-| `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` | target 2 over 500 jobs (the `throughput_hard` test of `make test` runs 16) |
+| `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7` | target 2 over 500 jobs (`throughput_hard` runs 16 jobs unless `THROUGHPUT_JOBS` is set) |
 | `make formal` | SymbiYosys proofs of the check node pre-sort and switches and of the job table |
 | `make synth` | Yosys synthesis of every distinct unit of both builds, timed at the slow corner with OpenSTA |
 | `make pnr BUILD=small` | the stock OpenROAD flow on the units one at a time |
@@ -59,8 +59,10 @@ There are two builds with the same ports, register map and 16 code slots.
 The test command of this repository is `make ci`. It runs lint, elab, the
 mutants of the units whose tests pass, every test of the small build, and
 the unit suites and core bench of the large build, skipping the tests listed
-in `dv/tests/known_issues.txt`. The large build's subsystem tests are not in
-CI because their testbench takes over an hour to compile (known issue 1).
+in `dv/tests/known_issues.txt`. CI runs none of the large build's subsystem
+tests. Their bench took 14 minutes to build with four jobs on a loaded
+eight-core machine and simulates about 100 cycles a second, and CI must finish
+within 45 minutes on a machine that may have two cores (known issue 1).
 
 ## Features
 
@@ -95,7 +97,7 @@ of the units it covers.
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
 | Target 1 in the core bench | 169.3 / 171.4 back to back (seeds 1 / 7), 296.0 lone | 521.4 back to back, 648 lone | `make test TEST=core_throughput` |
-| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` |
+| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.511 GB/s, 528,000 user bytes in 125,800 cycles, three iterations a frame, met (seed 7) | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
 | Synthesis at 2.78 ns, slow corner, before placement | not run | 6 of 13 units finished, see the implementation chapter | `make synth` |
 | Layout at 360 MHz on ASAP7 | not run | not finished | `make pnr BUILD=small` |
@@ -111,9 +113,12 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    it. Of its tests, ten pass with seed 7 (see Features), and the others have
    not been seen to pass and are listed by name. `make test BUILD=large
    SEED=7` has not been run whole.
-2. Target 2 is not measured over 500 jobs on either build. The small build
-   gives 0.230 GB/s over 16 jobs. The 500-job run of the large build had not
-   finished after 30 minutes.
+2. Target 2 is not measured over 500 jobs on the small build, which gives
+   0.230 GB/s over 16 jobs. The large build meets it with 1.511 GB/s over 500
+   jobs (seed 7), a run of 57 minutes. That run started the bench binary
+   with the arguments that `make test BUILD=large TEST=throughput_hard
+   THROUGHPUT_JOBS=500 SEED=7` passes to it, and the make command itself was
+   run with 20 jobs (1.225 GB/s).
 3. Verilator lints flat, and `bal_core` alone at the large build's
    parameters needed 4.4 GB and nine minutes, so `make lint` lints the small
    top whole and the large build's differing units one by one. Yosys did not
