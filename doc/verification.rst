@@ -374,7 +374,7 @@ from other work. Its steps overlap as follows.
 Step of ``dv/tb/run.sh BUILD=large``                              Time
 ================================================================  ==========
 conversion of ``bal_cnp_large`` and ``bal_vnp_column_large``      1 min
-C++ of both blocks, alongside the conversion of the top level     3.5 min
+C++ of both blocks, here alongside the top level's conversion     3.5 min
 conversion of the top level (1.6 GB, the largest process)         4 min
 C++ of the top level, 215 MB in eight compile units               8.5 min
 link                                                              under 1 min
