@@ -383,11 +383,17 @@ package bal_tb_tests_pkg;
       int queued;
       int total;
       int taken;
+      setup_t cfg;
       mem_fast();
       mem_cfg.read_latency_min = 2500;
       mem_cfg.read_latency_max = 3000;
       slot_set(codes);
-      start(default_setup(), codes);
+
+      // Fetch in bursts of eight. At weight 1 each descriptor is a burst of its
+      // own, one read latency apart, and two cores take the jobs as they come.
+      cfg = default_setup();
+      cfg.sq_weight[0] = 8;
+      start(cfg, codes);
 
       // Cores hold at most four jobs each, so the last ones must wait
       total = is_large ? 14 : 10;
