@@ -77,7 +77,7 @@ testbench.
 | Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes, both builds; job table bounded proof |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
 | Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 10 tests, seeds 1 and 7) |
-| DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | subsystem tests pass on the small build (seed 7), among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic` and every SLVERR and abort test; on the large build `smoke_decode_hard`, `codeword`, `encode`, `decode_soft`, `reset_traffic`, `abort_queued`, `abort_decode`, `abort_full_ring`, `slot_busy`, `table_busy` and `throughput_hard` over 500 jobs pass (seed 7), and `decode_hard_random`, `decode_hard_nominal`, `dual_core`, `unaligned`, `slverr_read`, `slverr_write` and `iteration_time` passed with seed 7 on an earlier revision |
+| DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | subsystem tests pass on the small build (seed 7), among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic` and every SLVERR and abort test; on the large build `smoke_decode_hard`, `codeword`, `encode`, `encode_decode`, `decode_soft`, `reset_traffic`, `abort_queued`, `abort_decode`, `abort_full_ring`, `slot_busy`, `table_busy` and `throughput_hard` over 500 jobs pass (seed 7), and `decode_hard_random`, `decode_hard_nominal`, `dual_core`, `unaligned`, `slverr_read`, `slverr_write` and `iteration_time` passed with seed 7 on an earlier revision |
 | RECOVER through the re-read port | every RECOVER test passes on the small build (seed 7, `recover_abort` also seed 1); `recover_ladder`, `recover_errors`, `recover_abort`, `recover_stale` and `recover_mid_soft` pass on the large build (seed 7), and `recover_many` had not finished after 31 minutes |
 | Statistics: record counts per status, correction sums, busy counts and per-core iteration histograms | host unit bench passes, both builds; the subsystem `stats` test passes on the small build (seed 7) |
 
