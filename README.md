@@ -61,7 +61,7 @@ mutants of the units whose tests pass, every test of the small build, and
 the unit suites and core bench of the large build, skipping the tests listed
 in `dv/tests/known_issues.txt`. CI runs none of the large build's subsystem
 tests. Their bench took 14 minutes to build with four jobs on a loaded
-eight-core machine and simulates about 100 cycles a second, and CI must finish
+eight-core machine and simulates about 100 cycles per CPU second, and CI must finish
 within 45 minutes on a machine that may have two cores (known issue 1).
 
 ## Features
@@ -109,9 +109,9 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
 
 1. The large build's subsystem testbench builds in Verilator's hierarchical
    mode (each check node and variable node column compiled once). Its build
-   took 14 minutes at four jobs on this eight-core machine under a load
+   took 14 minutes at four jobs on an eight-core machine under a load
    average of 20 to 30, most of it in compiling the top level's C++, and it
-   simulates about 100 cycles a second. CI does not run it. Of its 36 tests,
+   simulates about 100 cycles per CPU second. CI does not run it. Of its 36 tests,
    the ones named in Features pass with seed 7, and the others have not been
    seen to pass and are listed by name with their reasons. Seven of the
    passing tests were last run on an earlier revision. `make test
