@@ -5,6 +5,7 @@ SEED  ?= 1
 TEST  ?= all
 FRAMES ?= 2000
 OUT   ?= build
+THROUGHPUT_JOBS ?=
 
 ifeq ($(BUILD),large)
   BUILD_PARAM := 1

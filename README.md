@@ -50,7 +50,7 @@ There are two builds with the same ports, register map and 16 code slots.
 | `make mutants` | the drawn RTL mutants of the units whose tests pass |
 | `make model` | the Murphi model of the re-read protocol (needs the rumur package) |
 | `make fer BUILD=small FRAMES=2000` | frame error rate of the fixed-point model against the floating-point decoder, and the first `FER_RTL_FRAMES` (default 100) frames of each point through the subsystem testbench against the model |
-| `make test BUILD=small TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` | target 2 over 500 jobs (without `THROUGHPUT_JOBS`, `throughput_hard` runs 16) |
+| `make test BUILD=large TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` | target 2 over 500 jobs, and likewise with `BUILD=small` (without `THROUGHPUT_JOBS`, `throughput_hard` runs 16 jobs) |
 | `make formal` | SymbiYosys proofs of the check node pre-sort and switches and of the job table |
 | `make synth` | Yosys synthesis of every distinct unit of both builds, timed at the slow corner with OpenSTA |
 | `make pnr BUILD=small` | the stock OpenROAD flow on the units one at a time |
@@ -58,9 +58,12 @@ There are two builds with the same ports, register map and 16 code slots.
 
 The test command of this repository is `make ci`. It runs lint, elab, the
 formal proofs, the mutants of the units whose tests pass, every test of the
-small build, and the unit suites and core bench of the large build, skipping the tests listed
-in `dv/tests/known_issues.txt`. The large build's subsystem tests are not in
-CI because their testbench takes over an hour to compile (known issue 1).
+small build, and the unit suites and core bench of the large build, skipping
+the tests listed in `dv/tests/known_issues.txt`. CI runs none of the large
+build's subsystem tests. Their bench took 14 minutes to build with four jobs
+on a loaded eight-core machine and simulates about 100 cycles per CPU
+second, and CI must finish within 45 minutes on a machine that may have two
+cores (known issue 1).
 
 ## Features
 
@@ -75,8 +78,8 @@ testbench.
 | Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes, both builds; job table bounded proof |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
 | Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 11 tests, seeds 1 and 7) |
-| DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | subsystem tests pass on the small build (seed 7), among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic` and every SLVERR and abort test; on the large build `smoke_decode_hard`, `codeword`, `decode_hard_random`, `decode_hard_nominal`, `encode`, `dual_core`, `unaligned`, `slverr_read`, `slverr_write` and `iteration_time` pass (seed 7) |
-| RECOVER through the re-read port | every RECOVER test passes on the small build (seed 7, `recover_abort` also seed 1); not run on the large build |
+| DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | subsystem tests pass on the small build (seed 7), among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic` and every SLVERR and abort test; on the large build `smoke_decode_hard`, `codeword`, `encode`, `encode_decode`, `decode_soft`, `reset_traffic`, `abort_queued`, `abort_decode`, `abort_full_ring`, `slot_busy`, `table_busy` and `throughput_hard` over 500 jobs pass (seed 7), and `decode_hard_random`, `decode_hard_nominal`, `dual_core`, `unaligned`, `slverr_read`, `slverr_write` and `iteration_time` passed with seed 7 on an earlier revision |
+| RECOVER through the re-read port | every RECOVER test passes on the small build (seed 7, `recover_abort` also seed 1); `recover_ladder`, `recover_errors`, `recover_abort`, `recover_stale` and `recover_mid_soft` pass on the large build (seed 7), and `recover_many` had not finished after 31 minutes |
 | Statistics: record counts per status, correction sums, busy counts and per-core iteration histograms | host unit bench passes, both builds; the subsystem `stats` test passes on the small build (seed 7) |
 
 ## Measured results
@@ -95,7 +98,7 @@ of the units it covers.
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
 | Target 1 in the core bench | 166.2 / 167.4 back to back (seeds 1 / 7), 296.0 lone | 520.1 / 529.8 back to back (seeds 1 / 7), 648.0 lone | `dv/unit/core/run.sh BUILD SEED all` |
-| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not finished (known issue 2); 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `make test BUILD=small TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` |
+| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.511 GB/s, 528,000 user bytes in 125,800 cycles, three iterations a frame, met (seed 7) | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of the first point exactly as the model (4 frame errors, 609 iterations), and the full figure rests on the model held bit-exact on those frames (known issue 15) | `make fer BUILD=small FRAMES=2000` |
 | Synthesis at 2.78 ns, slow corner, before placement | not run | 6 of 13 units finished, see the implementation chapter | `make synth` |
 | Layout at 360 MHz on ASAP7 | not run | not finished | `make pnr BUILD=small` |
@@ -106,17 +109,23 @@ Each line is a failing test, a missed or unmeasured target, or a feature not
 yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
 
 1. The large build's subsystem testbench builds in Verilator's hierarchical
-   mode (each check node and variable node column compiled once), but its
-   build took 69 minutes at four jobs on a loaded machine, so CI does not run
-   it. Of its tests, ten pass with seed 7 (see Features), and the others have
-   not been seen to pass and are listed by name. `make test BUILD=large
-   SEED=7` has not been run whole.
-2. Target 2 is not measured over 500 jobs on either build. The small build
-   gives 0.230 GB/s over 16 jobs. A run of `make test BUILD=small
-   TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` had used 17 CPU-minutes
-   in 105 minutes on a machine at a load average near 35 and had not
-   finished, and the 500-job run of the large build had not finished after
-   30 minutes.
+   mode (each check node and variable node column compiled once). Its build
+   took 14 minutes at four jobs on an eight-core machine under a load
+   average of 20 to 30, most of it in compiling the top level's C++, and it
+   simulates about 100 cycles per CPU second. CI does not run it. Of its 36 tests,
+   the ones named in Features pass with seed 7, and the others have not been
+   seen to pass and are listed by name with their reasons. Seven of the
+   passing tests were last run on an earlier revision. `make test
+   BUILD=large SEED=7` has not been run whole, and no large build test has
+   been run with another seed. abort_queued now fetches in bursts of eight,
+   so that its aborted jobs still wait behind two cores, and that change has
+   been run on the large build only.
+2. Target 2 is not measured over 500 jobs on the small build, which gives
+   0.230 GB/s over 16 jobs. The large build meets it with 1.511 GB/s over 500
+   jobs (seed 7), a run of 57 minutes. That run started the bench binary
+   with the arguments that `make test BUILD=large TEST=throughput_hard
+   THROUGHPUT_JOBS=500 SEED=7` passes to it, and the make command itself was
+   run with 20 jobs (1.225 GB/s).
 3. Verilator converts every instance anew, and `bal_core` alone at the
    large build's parameters needed 4.4 GB and nine minutes to lint. So
    `make lint` lints each top with port-only stand-ins for its check node
