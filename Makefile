@@ -5,7 +5,6 @@ SEED  ?= 1
 TEST  ?= all
 FRAMES ?= 2000
 OUT   ?= build
-THROUGHPUT_JOBS ?=
 
 ifeq ($(BUILD),large)
   BUILD_PARAM := 1
