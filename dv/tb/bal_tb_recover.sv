@@ -194,9 +194,9 @@ package bal_tb_recover_tests_pkg;
       return packed_sets;
     endfunction
 
-    // Codes other than the dc 12, Z 128 shape, whose bank split is a known core fault
+    // Codes of every shape class, shared banks and shortening among them
     function automatic void recover_codes(output int codes[$]);
-      string names[$] = '{"dc16_z96", "dc20_z64_short", "dc12_z16_short"};
+      string names[$] = '{"dc16_z96", "dc20_z64_short", "dc12_z16_short", "dc12_z128"};
       codes = '{nominal};
       foreach (names[i]) begin
         int code;

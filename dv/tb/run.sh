@@ -80,8 +80,10 @@ build_bench() {
   done
 
   # Compile each repeated unit once and share it between its instances, the
-  # check nodes and variable node columns as hierarchical blocks
-  rm -rf "$WORK"/obj/Vbal_cnp_* "$WORK"/obj/Vbal_vnp_column_*
+  # check nodes and variable node columns as hierarchical blocks. Start from an
+  # empty folder, because Verilator leaves an unchanged makefile with its old
+  # time, and its hierarchical rules then convert the design again and again.
+  rm -rf "$WORK/obj"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       "$ROOT/dv/verilator/bal_sim.vlt" --hierarchical \
       --timescale 1ps/1ps --top-module bal_tb -j "$JOBS" --build-jobs "$JOBS" \
