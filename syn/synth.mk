@@ -4,6 +4,8 @@ SYNTH_BUILDS ?= small large
 SYNTH_WORK = $(abspath $(OUT))/synth
 SYNTH_MEMORY_KB ?= 8000000
 SYNTH_TIMEOUT ?= 1200
+SYNTH_LONG_UNITS ?= bal_llr_gen bal_cnp bal_core
+SYNTH_LONG_TIMEOUT ?= 5400
 SYNTH_ONLY ?=
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_MACROS = fakeram7_64x25 fakeram7_64x28 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
@@ -23,24 +25,27 @@ SYNTH_ORDER = $(SYNTH_CORE_UNITS) $(filter-out bal_core,$(SYNTH_TOP_UNITS)) bal_
 .PHONY: synth
 
 # Map and time one unit, with a memory cap and a time limit
+# The check node, the core and the symbol LLR generator each take longer
+# than the other units, so they get their own limit and run last.
 # A unit that fails leaves a status line, so the summary fails it too.
 # usage: $(call synth_unit,build,top,parameters,blackboxes)
 synth_unit = $(if $(filter $(2),$(or $(SYNTH_ONLY),$(2))),$(call synth_run,$(1),$(2),$(3),$(4)))
 define synth_run
 	out=$(SYNTH_WORK)/$(1)/$(2); log=$(SYNTH_WORK)/$(1)/$(2).log; \
+	limit=$(if $(filter $(2),$(SYNTH_LONG_UNITS)),$(SYNTH_LONG_TIMEOUT),$(SYNTH_TIMEOUT)); \
 	echo "synth: $(2) BUILD=$(1), log in $$log"; \
 	rm -rf $$out; mkdir -p $$out; \
 	export TMPDIR=/tmp BAL_ROOT=$(CURDIR) BAL_SYNTH_OUT=$$out BAL_SYNTH_TOP=$(2) \
 	  BAL_SYNTH_PARAMS="$(3)" BAL_SYNTH_BLACKBOXES="$(4)"; \
-	( ulimit -v $(SYNTH_MEMORY_KB); timeout $(SYNTH_TIMEOUT) yosys -q -l $$log -c syn/synth.tcl > /dev/null ); rc=$$?; \
+	( ulimit -v $(SYNTH_MEMORY_KB); timeout $$limit yosys -q -l $$log -c syn/synth.tcl > /dev/null ); rc=$$?; \
 	if [ $$rc -eq 0 ]; then \
-	  ( ulimit -v $(SYNTH_MEMORY_KB); timeout $(SYNTH_TIMEOUT) sta -no_splash -exit syn/synth_timing.tcl >> $$log 2>&1 ); rc=$$?; \
+	  ( ulimit -v $(SYNTH_MEMORY_KB); timeout $$limit sta -no_splash -exit syn/synth_timing.tcl >> $$log 2>&1 ); rc=$$?; \
 	  step=timing; \
 	else \
 	  step=synthesis; \
 	fi; \
 	if [ $$rc -eq 124 ]; then \
-	  echo "$$step did not finish in $(SYNTH_TIMEOUT) s" > $$out/status; \
+	  echo "$$step did not finish in $$limit s" > $$out/status; \
 	elif [ $$rc -ne 0 ]; then \
 	  echo "$$step failed with exit code $$rc under a $(SYNTH_MEMORY_KB) KB cap, see the log" > $$out/status; \
 	else \
@@ -65,7 +70,6 @@ synth:
 	  esac; \
 	  $(call synth_unit,$$build,bal_dma,CLIENTS $$clients,) \
 	  $(call synth_unit,$$build,bal_encoder,BUILD $$enum,) \
-	  $(call synth_unit,$$build,bal_llr_gen,NM $$nm,) \
 	  $(call synth_unit,$$build,bal_regs,BUILD $$enum,) \
 	  $(call synth_unit,$$build,bal_job_table,BUILD $$enum,) \
 	  $(call synth_unit,$$build,bal_recovery,,) \
@@ -73,8 +77,9 @@ synth:
 	  $(call synth_unit,$$build,bal_cpl_writer,,) \
 	  $(call synth_unit,$$build,bal_code_table,READERS $$readers,) \
 	  $(call synth_unit,$$build,bal_vnp,NM $$nm,) \
-	  $(call synth_unit,$$build,bal_core,BUILD $$enum CORE_ID 0,$(SYNTH_CORE_UNITS)) \
 	  $(call synth_unit,$$build,bal_top,BUILD $$enum,$(SYNTH_TOP_UNITS)) \
+	  $(call synth_unit,$$build,bal_core,BUILD $$enum CORE_ID 0,$(SYNTH_CORE_UNITS)) \
+	  $(call synth_unit,$$build,bal_llr_gen,NM $$nm,) \
 	  $(call synth_unit,$$build,bal_cnp,NM $$nm,) \
 	done
 	@python3 syn/summary.py synth $(SYNTH_WORK) "$(SYNTH_BUILDS)" $(SYNTH_ORDER) > $(SYNTH_WORK)/summary.txt; \
