@@ -211,6 +211,15 @@ module bal_job_table
   logic                                                  release_b;
   logic         [      JOB_BITS-1:0]                     release_b_job;
 
+  // Waiting entry releases, one candidate per record source
+  logic         [         CORES-1:0]                     core_continue;
+  logic         [         CORES-1:0]                     core_grant;
+  logic         [         CORES-1:0][    RR_ENTRIES-1:0] core_end;
+  logic         [    RR_ENTRIES-1:0]                     enc_end;
+  logic         [    RR_ENTRIES-1:0]                     abort_end;
+  logic                                                  continue_on_pick;
+  logic         [         CORES-1:0]                     core_on_pick;
+
   // Accept descriptors, none during slot writes or an abort
   assign accept_open = !regs_jt_hold && !regs_jt_abort_valid && (abort_q == ABORT_IDLE);
   assign any_free    = (jobs_q != JOB_COUNT_BITS'(ENTRIES));
@@ -443,8 +452,19 @@ module bal_job_table
   end
 
   // A failed RECOVER attempt below its last rung goes on to the next rung
-  assign result_continue = result_fire && result_is_core && recover_q[result_job] &&
-                           (result.status == STATUS_UNCORRECTABLE) && (rung_q[result_job] != last_q[result_job]);
+  // Each core's outcome is decoded beside the arbiter and only then selected by
+  // its grant, to keep the arbiter off the path from the ports to jt_rec_end.
+  always_comb begin
+    for (int c = 0; c < CORES; c++) begin
+      core_grant[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
+      core_continue[c] = recover_q[core_sched_result[c].job] &&
+                         (core_sched_result[c].status == STATUS_UNCORRECTABLE) &&
+                         (rung_q[core_sched_result[c].job] != last_q[core_sched_result[c].job]);
+    end
+  end
+
+  assign result_continue   = (core_grant & core_continue) != '0;
+  assign continue_on_pick  = (core_grant & core_continue & core_on_pick) != '0;
   assign jt_rec_next_valid = result_continue;
   assign jt_rec_next_entry = entry_q[result_job];
 
@@ -517,9 +537,13 @@ module bal_job_table
 
   // Abort by tag: snapshot the matches, then visit one entry a cycle
   assign abort_pick = first_set(match_q);
+
+  // Compare each core's result with the picked job
+  always_comb begin
+    for (int c = 0; c < CORES; c++) core_on_pick[c] = (core_sched_result[c].job == abort_pick);
+  end
   assign abort_hit_queued    = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_QUEUED);
-  assign abort_on_recovery   = (unit_q[abort_pick] == UNIT_BITS'(RECOVERY)) ||
-                               (result_continue && (result_job == abort_pick));
+  assign abort_on_recovery = (unit_q[abort_pick] == UNIT_BITS'(RECOVERY)) || continue_on_pick;
   assign abort_hit_waiting   = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
                                abort_on_recovery && !(entry_valid_q[abort_pick] && rec_jt_failed[entry_q[abort_pick]]);
   assign abort_hit_running   = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
@@ -652,13 +676,27 @@ module bal_job_table
 
   // Release the waiting entries of RECOVER jobs that end
   always_comb begin
+    for (int c = 0; c < CORES; c++) begin
+      core_end[c] = '0;
+      if (!core_continue[c] && recover_q[core_sched_result[c].job] && entry_valid_q[core_sched_result[c].job]) begin
+        core_end[c][entry_q[core_sched_result[c].job]] = 1'b1;
+      end
+    end
+
+    enc_end = '0;
+    if (recover_q[enc_sched_result.job] && entry_valid_q[enc_sched_result.job]) begin
+      enc_end[entry_q[enc_sched_result.job]] = 1'b1;
+    end
+
+    abort_end = '0;
+    if (entry_valid_q[abort_pick]) abort_end[entry_q[abort_pick]] = 1'b1;
+
     jt_rec_end = '0;
-    if (result_fire && !result_continue && recover_q[result_job] && entry_valid_q[result_job]) begin
-      jt_rec_end[entry_q[result_job]] = 1'b1;
+    for (int c = 0; c < CORES; c++) begin
+      if (core_grant[c]) jt_rec_end = jt_rec_end | core_end[c];
     end
-    if ((abort_hit_queued || abort_hit_waiting) && entry_valid_q[abort_pick]) begin
-      jt_rec_end[entry_q[abort_pick]] = 1'b1;
-    end
+    if (source_grant[SOURCE_UNIT+ENCODER] && record_push_ready) jt_rec_end = jt_rec_end | enc_end;
+    if (abort_hit_queued || abort_hit_waiting) jt_rec_end = jt_rec_end | abort_end;
   end
 
   // Fields of accepted jobs
