@@ -1,6 +1,7 @@
 # Unit-by-unit layout with OpenROAD-flow-scripts
 
-PNR_UNITS ?= bal_vnp bal_ecn bal_llr_gen bal_dma bal_regs bal_job_table bal_encoder
+# Units under 40,000 cells, the rest is covered by make synth
+PNR_UNITS ?= bal_vnp bal_ecn bal_regs bal_ring_fetch bal_cpl_writer
 PNR_CORES ?= 3
 PNR_WORK = $(abspath $(OUT))/pnr
 PNR_RESULTS = $(foreach unit,$(PNR_UNITS),$(PNR_WORK)/reports/asap7/$(unit)_$(BUILD)/base/bal_pnr_result.txt)

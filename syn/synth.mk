@@ -3,9 +3,9 @@
 SYNTH_BUILDS ?= small large
 SYNTH_WORK = $(abspath $(OUT))/synth
 SYNTH_MEMORY_KB ?= 8000000
-SYNTH_TIMEOUT ?= 1200
+SYNTH_TIMEOUT ?= 3600
 SYNTH_LONG_UNITS ?= bal_llr_gen bal_cnp bal_core
-SYNTH_LONG_TIMEOUT ?= 5400
+SYNTH_LONG_TIMEOUT ?= 7200
 SYNTH_ONLY ?=
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_MACROS = fakeram7_64x25 fakeram7_64x28 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64

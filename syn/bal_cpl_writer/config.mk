@@ -1,0 +1,8 @@
+# Completion writer
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME = bal_cpl_writer
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60

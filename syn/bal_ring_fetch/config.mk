@@ -1,0 +1,8 @@
+# Ring fetcher
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME = bal_ring_fetch
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
