@@ -100,8 +100,8 @@ flow's driver cell and load. The units are:
 * the units of ``bal_top``: ``bal_dma``, ``bal_encoder``, ``bal_regs``,
   ``bal_job_table``, ``bal_recovery``, ``bal_ring_fetch``,
   ``bal_cpl_writer`` and ``bal_code_table``
-* ``bal_top`` with all of those as blackboxes, which leaves the glue and the
-  reset synchronizer.
+* ``bal_top`` with all of those as blackboxes, which leaves the glue, the
+  statistics block and the reset synchronizer.
 
 ``syn/synth_timing.tcl`` times each netlist in OpenSTA with the
 slow-corner Liberty files of the flow's platform and ``syn/constraint.sdc``,
@@ -111,15 +111,19 @@ the paths from ``rst_n`` are left out. The clock is ideal, and there are no
 wire loads.
 
 Every run has a memory cap (``SYNTH_MEMORY_KB``, 8 GB) and a time limit
-(``SYNTH_TIMEOUT``, 20 minutes). A unit that exceeds either, or whose
-synthesis or timing fails, is listed as failed with its reason, and the
-target fails. It also fails when any unit has negative slack. The table
-lists per unit its instance count in the build, its own cells, macros,
-area and flip-flops without the units that it holds, and its worst and
-total negative slack. The build total adds every unit once per instance.
-The three worst paths of each unit follow. ``SYNTH_ONLY`` reruns the
-named units and reuses the others' earlier results. Netlists, logs, ``stat``
-reports and full path reports are written under ``build/synth/<build>``.
+(``SYNTH_TIMEOUT``, 60 minutes). ``bal_cnp``, ``bal_core`` and
+``bal_llr_gen`` take longest, so they run last in each build and have their
+own limit (``SYNTH_LONG_UNITS`` and ``SYNTH_LONG_TIMEOUT``, 120 minutes). A
+unit that exceeds its limit or its cap, or whose synthesis or timing fails,
+is listed as failed with its reason, and the target fails. It also fails
+when any unit has negative slack. The table lists per unit its instance
+count in the build, its own cells, macros, area and flip-flops without the
+units that it holds, and its worst and total negative slack. The build total
+adds every unit once per instance, and the instance counts come from the
+``bal_core`` and ``bal_top`` netlists. The three worst paths of each unit
+follow. ``SYNTH_ONLY`` reruns the named units and reuses the others' earlier
+results. Netlists, logs, ``stat`` reports and full path reports are written
+under ``build/synth/<build>``.
 
 Layout
 ------
@@ -136,19 +140,22 @@ each with its own ``syn/<unit>/config.mk``, which includes
 * the macro LEF and Liberty files of the wrappers, ``MACRO_PLACE_HALO = 2 2``
   and ``GDS_ALLOW_EMPTY = fake.*``.
 
-The build selects the unit parameters.
+The build selects the unit parameters. ``PNR_UNITS`` holds by default the
+units that synthesize to fewer than 40,000 cells.
 
-=============  ==================================  =============  =======
-Unit           Parameters (small)                  Utilization %  Density
-=============  ==================================  =============  =======
-bal_vnp        NM = 12                             50             0.65
-bal_ecn        T = 16, 2 x 2 bubbles               50             0.65
-bal_llr_gen    NM = 12                             50             0.65
-bal_dma        CLIENTS = 3                         35             0.60
-bal_regs       BUILD small                         40             0.60
-bal_job_table  BUILD small                         40             0.60
-bal_encoder    BUILD small                         40             0.60
-=============  ==================================  =============  =======
+==============  ==================================  =============  =======
+Unit            Parameters (small)                  Utilization %  Density
+==============  ==================================  =============  =======
+bal_vnp         NM = 12                             50             0.65
+bal_ecn         T = 16, 2 x 2 bubbles               50             0.65
+bal_regs        BUILD small                         40             0.60
+bal_ring_fetch  none                                40             0.60
+bal_cpl_writer  none                                40             0.60
+==============  ==================================  =============  =======
+
+The configurations of ``bal_llr_gen``, ``bal_dma``, ``bal_job_table`` and
+``bal_encoder`` are kept, so you can name them in ``PNR_UNITS``, but they
+are left out of the default list because each is past 40,000 cells.
 
 After each unit is routed, ``syn/pnr_report.tcl`` loads the final database
 with its extracted parasitics and records cells (without fill, decap and
@@ -160,67 +167,111 @@ is negative, a net is unrouted or the router reports a violation. The flow
 runs with ``PNR_CORES`` threads (3 by default), and ``PNR_UNITS`` selects
 the units.
 
-Two units are too large to lay out whole. ``bal_cnp`` alone synthesizes to
-about 259,000 cells in the small build, so its largest elementary check node
-(``bal_ecn``) is laid out in its place. ``bal_core`` holds 96 VNP lanes and
-four check node processors, well over a million cells, and is covered by its
-units and by ``make synth``. Both are far past the 40,000 cells that the flow
-handles in reasonable time and memory.
+The other units are too large to lay out whole, so ``make synth`` covers
+them. ``bal_cnp`` alone synthesizes to about 259,000 cells in the small
+build, so its largest elementary check node (``bal_ecn``) is laid out in its
+place. ``bal_core`` holds 96 VNP lanes and four check node processors, well
+over a million cells. ``bal_dma`` (96,000 cells), ``bal_job_table``
+(59,000) and ``bal_code_table`` (73,000) are mostly flip-flops, and the flow
+needs about 18 GB for 60,000 cells.
 
 Results
 -------
 
-The figures below are from ``make synth`` with ``BUILD`` small on the slow
-corner at 2.78 ns. Cells, area and flip-flops are the unit's own, without
-the units that it holds, and the area includes the RAM macros. A unit that
-did not finish has no figures.
+The figures below are from ``make synth`` on the slow corner at 2.78 ns.
+The units were run a few at a time with ``SYNTH_ONLY`` on a shared machine
+whose load stayed between 26 and 40 on eight cores, so the run times say
+little about an idle machine. Cells, area and flip-flops are the unit's own,
+without the units that it holds, and the area includes the RAM macros. A
+unit without figures did not finish, and the last column gives the reason.
 
-================  =========  ========  ======  ========  =========  ========================================
-Unit              Instances  Cells     Macros  Area um2  Flops      Worst setup slack
-================  =========  ========  ======  ========  =========  ========================================
-bal_vnp           not known  8,444     0       1,063.6   785        +1,022 ps
-bal_llr_gen       not known  -         -       -         -          synthesis stopped at 20 minutes
-bal_cnp           not known  -         -       -         -          not run
-bal_core          1          -         -       -         -          not run
-bal_dma           1          96,418    36      18,605.3  16,085     +1,092 ps
-bal_encoder       1          103,847   4       14,725.0  11,679     +936 ps
-bal_regs          1          25,416    0       3,269.6   3,477      +372 ps
-bal_job_table     1          58,278    3       8,588.3   8,450      -152.7 ps (TNS -4,741 ps)
-bal_recovery      1          -         -       -         -          not run
-bal_ring_fetch    1          -         -       -         -          not run
-bal_cpl_writer    1          -         -       -         -          not run
-bal_code_table    1          -         -       -         -          not run
-bal_top (glue)    1          26        0       3.7       3          +1,746 ps
-================  =========  ========  ======  ========  =========  ========================================
+Small build:
 
-Every worst path is a port path, so it depends on the budgets of the
-constraint file. ``bal_job_table`` fails by 153 ps on the paths from
-``regs_jt_abort_valid`` through the abort and hold gating of job
-acceptance, the result and completion record selection and the failure
-handshake (``jt_rec_fail_ready``) to the decoded release vector
-``jt_rec_end``. That is 1,245 ps of logic against the 1,112 ps that the
-constraint file leaves for a path from input to output. Driving
-``jt_rec_end`` from a register removes the path.
+================  =========  ========  ======  ========  ======  ===================
+Unit              Instances  Cells     Macros  Area um2  Flops   Worst setup slack
+================  =========  ========  ======  ========  ======  ===================
+bal_vnp           not known  8,444     0       1,063.6   785     +1,022 ps
+bal_cnp           not known  -         -       -         -       not finished
+bal_llr_gen       not known  -         -       -         -       not reached
+bal_dma           1          96,418    36      18,605.3  16,085  +1,092 ps
+bal_encoder       1          -         -       -         -       not finished
+bal_regs          1          22,790    0       2,924.6   3,214   +446 ps
+bal_job_table     1          59,020    3       8,658.1   8,448   +145 ps
+bal_recovery      1          -         -       -         -       not finished
+bal_ring_fetch    1          12,514    0       1,717.2   2,140   +881 ps
+bal_cpl_writer    1          5,638     0       691.5     670     +1,030 ps
+bal_code_table    1          73,477    0       9,745.4   11,484  +831 ps
+bal_core          1          -         -       -         -       not reached
+bal_top (glue)    1          16,088    0       2,284.7   2,555   +1,746 ps
+================  =========  ========  ======  ========  ======  ===================
 
-=============  =========================  ==============================================  =========
-Unit           Start                      End                                             Slack
-=============  =========================  ==============================================  =========
-bal_vnp        ``in_start``               ``merge_shared_q`` and ``both_old`` registers   +1,022 ps
-bal_dma        ``halt``                   ``span_q`` of the read splitter of client 0     +1,092 ps
-bal_encoder    ``sched_enc_job_valid``    ``enc_code_rd_valid``                           +936 ps
-bal_regs       ``cpl_regs_tail``          ``regs_rec_epoch_write``                        +372 ps
-bal_top        reset synchronizer         ``m_axi_arvalid`` and the other port valids     +1,746 ps
-=============  =========================  ==============================================  =========
+Large build:
+
+================  =========  ========  ======  ========  ======  ===================
+Unit              Instances  Cells     Macros  Area um2  Flops   Worst setup slack
+================  =========  ========  ======  ========  ======  ===================
+bal_vnp           not known  -         -       -         -       not reached
+bal_cnp           not known  -         -       -         -       not reached
+bal_llr_gen       not known  -         -       -         -       not reached
+bal_dma           1          -         -       -         -       not reached
+bal_encoder       1          -         -       -         -       not reached
+bal_regs          1          25,034    0       3,143.6   3,214   +481 ps
+bal_job_table     1          60,978    3       8,830.3   8,451   +116 ps
+bal_recovery      1          -         -       -         -       not finished
+bal_ring_fetch    1          -         -       -         -       not reached
+bal_cpl_writer    1          -         -       -         -       not reached
+bal_code_table    1          -         -       -         -       not reached
+bal_core          2          -         -       -         -       not reached
+bal_top (glue)    1          -         -       -         -       not reached
+================  =========  ========  ======  ========  ======  ===================
 
 The instance counts of the lanes, the check node processors and the symbol
-LLR generator come from the ``bal_core`` run, which has not finished, so
-there is no total for either build yet. The units that finished add up to
-283,985 cells, 43 macros, 45,191.9 um2 and 39,694 flip-flops. The check
-node processor's flip-flop count and area are not known yet.
+LLR generator are read from the ``bal_core`` netlist, which neither build
+produced, so there is no total for either build, and the check node
+processor's flip-flop count and area are not known. "Not finished" means
+that the unit was still in ABC at the deadline, and "not reached" that it
+had not started. The ``bal_top`` row holds the statistics block and the
+reset synchronizer beside the glue.
 
-The layout of ``bal_vnp`` (``make pnr BUILD=small``) was still in detailed
-routing, so there are no routed figures. The flow's own report after global
-routing gives a worst setup slack of +511 ps and no negative slack.
+Every unit that finished meets 2.78 ns, and every worst path is a port
+path, so it depends on the budgets of the constraint file. The closest is
+``bal_job_table``. Its worst path now runs from a record source's valid
+(``enc_sched_result_valid`` in the small build, ``fetch_jt_desc_valid`` in
+the large build) through the record arbiter and the result selection to
+``jt_rec_next_entry``, with +145 ps in the small build and +116 ps in the
+large build.
+
+The job table used to miss by 153 ps on the paths from
+``regs_jt_abort_valid`` through the arbiter's grant, the selected result's
+job number and a 64-way read of its waiting entry to the release vector
+``jt_rec_end``. Each record source's release is now decoded from its own
+result beside the arbiter, and the grant only selects among the decoded
+vectors, so ``jt_rec_end`` keeps its timing and the recovery sequencer is
+unchanged. The host testbench (both builds, seed 7), the job table proof
+and the small build's abort and RECOVER subsystem tests were rerun on the
+change.
+
+==============  ==========================  ============================  =========
+Unit            Start                       End                           Slack
+==============  ==========================  ============================  =========
+bal_vnp         ``in_start``                ``merge_shared_q`` registers  +1,022 ps
+bal_dma         ``halt``                    read splitter ``span_q``      +1,092 ps
+bal_regs        ``cpl_regs_tail``           ``regs_fetch_sq_reset``       +446 ps
+bal_job_table   ``enc_sched_result_valid``  ``jt_rec_next_entry``         +145 ps
+bal_ring_fetch  ``code_slot_valid``         ``fetch_jt_desc_invalid``     +881 ps
+bal_cpl_writer  ``dma_cpl_wr_done``         ``cpl_regs_error``            +1,030 ps
+bal_code_table  ``regs_code_wr_slot``       ``code_regs_wr_refused``      +831 ps
+bal_top         reset synchronizer          ``m_axi_arvalid``             +1,746 ps
+==============  ==========================  ============================  =========
+
+The layouts were started with ``make pnr BUILD=small`` and ``PNR_UNITS``
+set to ``bal_vnp bal_ecn bal_regs``, and beside it to ``bal_cpl_writer
+bal_ring_fetch``. None finished, so there are no routed figures.
+``bal_vnp`` reached the detailed router's first optimization iteration,
+with 2,389 violations left at 40 % of it, and the flow's report after global
+routing gave a worst setup slack of +511 ps. ``bal_cpl_writer`` was in
+global routing. ``bal_ecn``, ``bal_regs`` and ``bal_ring_fetch`` were not
+reached.
 
 The RAM wrappers were checked in simulation with their macro models by the
 DMA testbench (both client counts), the host testbench (both builds) and the
@@ -232,16 +283,16 @@ cycles.
 What was not run
 ----------------
 
-* The large build, and of the small build ``bal_cnp``, ``bal_core``,
-  ``bal_recovery``, ``bal_ring_fetch``,
-  ``bal_cpl_writer`` and ``bal_code_table``. Each took its turn behind
-  slower runs on a loaded machine.
-* ``bal_llr_gen`` stopped at the 20-minute limit inside ABC. The generator
-  is one flat module with eight symbol lanes, so ABC maps all of it in one
+* ``make synth`` as one command. The units were run in groups with
+  ``SYNTH_ONLY``, and the small build's ``bal_cnp``, ``bal_encoder`` and
+  ``bal_recovery`` and the large build's ``bal_recovery`` were still in ABC
+  at the deadline. ``bal_core`` and ``bal_llr_gen`` of both builds and the
+  other large build units were not reached.
+* ``bal_llr_gen`` has not finished synthesis in any run. The generator is
+  one flat module with eight symbol lanes, so ABC maps all of it in one
   piece. Splitting each lane into its own module would let ABC map one lane
-  at a time.
-* ``make pnr`` for every unit. ``bal_vnp`` was still routing, with the
-  other units queued behind it.
+  once.
+* A routed layout of any unit, see the layout results above.
 * Gate-level simulation of a synthesized netlist and the reset check from X
   in Icarus.
 * A passing decoder core testbench with the mapped wrappers. The run

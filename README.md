@@ -53,7 +53,7 @@ There are two builds with the same ports, register map and 16 code slots.
 | `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` | target 2 over 500 jobs (the `throughput_hard` test of `make test` runs 16) |
 | `make formal` | SymbiYosys proofs of the check node pre-sort and switches and of the job table |
 | `make synth` | Yosys synthesis of every distinct unit of both builds, timed at the slow corner with OpenSTA |
-| `make pnr BUILD=small` | the stock OpenROAD flow on the units one at a time |
+| `make pnr BUILD=small` | the stock OpenROAD flow on the units under 40,000 cells, one at a time (see the implementation chapter) |
 | `make ci` | what continuous integration runs |
 
 The test command of this repository is `make ci`. It runs lint, elab, the
@@ -97,8 +97,8 @@ of the units it covers.
 | Target 1 in the core bench | 169.3 / 171.4 back to back (seeds 1 / 7), 296.0 lone | 521.4 back to back, 648 lone | `make test TEST=core_throughput` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
-| Synthesis at 2.78 ns, slow corner, before placement | not run | 6 of 13 units finished, see the implementation chapter | `make synth` |
-| Layout at 360 MHz on ASAP7 | not run | not finished | `make pnr BUILD=small` |
+| Synthesis at 2.78 ns, slow corner, before placement | 2 of 13 units finished, all with positive slack (`bal_job_table` +116 ps) | 8 of 13 units finished, all with positive slack (`bal_job_table` +145 ps), see the implementation chapter | `make synth` |
+| Layout at 360 MHz on ASAP7 | not run | no unit finished, see known issue 5 | `make pnr BUILD=small` |
 
 ## Known issues
 
@@ -119,15 +119,23 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    top whole and the large build's differing units one by one. Yosys did not
    read the large top within an hour, so `make elab` also reads the large
    build unit by unit. slang reads both tops whole.
-4. `make synth` fails: only 6 of the 13 units of the small build finished
-   (`bal_llr_gen` stopped at the 20-minute limit, and `bal_cnp`, `bal_core`,
-   `bal_recovery`, `bal_ring_fetch`, `bal_cpl_writer` and `bal_code_table`
-   were not reached), the large build was not run, and `bal_job_table` misses
-   by 153 ps on a path from `regs_jt_abort_valid` to `jt_rec_end`, input to
-   output. There is no total for either build and no CNP area or flip-flop
-   count.
-5. `make pnr BUILD=small` has not finished any unit. `bal_vnp` had a worst
-   setup slack of +511 ps after global routing.
+4. `make synth` fails because it does not finish every unit. On a machine
+   loaded to 26 to 40 on eight cores, the small build finished `bal_vnp`,
+   `bal_dma`, `bal_regs`, `bal_job_table`, `bal_ring_fetch`, `bal_cpl_writer`,
+   `bal_code_table` and `bal_top`, and the large build `bal_regs` and
+   `bal_job_table`. The small build's `bal_cnp`, `bal_encoder` and
+   `bal_recovery` and the large build's `bal_recovery` were still in ABC at
+   the deadline, and `bal_core`, `bal_llr_gen` and the other large build units
+   were not reached. There is no total for either build and no check node
+   flip-flop count or area. Every unit that finished meets 2.78 ns at the slow
+   corner. The closest is `bal_job_table` at +116 ps (large build), after its
+   path from `regs_jt_abort_valid` to `jt_rec_end` was fixed in the RTL.
+5. `make pnr BUILD=small` has not finished any unit. `bal_vnp` was in the
+   router's first optimization iteration at the deadline, with a worst setup
+   slack of +511 ps after global routing, and `bal_cpl_writer` was in global
+   routing. `bal_ecn`, `bal_regs` and `bal_ring_fetch` were not reached.
+   Gate-level simulation of a netlist and the reset check from X in Icarus
+   have not been run.
 6. The pre-sort proof is split into a count lemma, an order lemma and the
    rank and round-trip proof, each proved by k-induction; the step that
    combines them is argued in the formal chapter and not checked by the
