@@ -184,6 +184,8 @@ whose load stayed between 26 and 40 on eight cores, so the run times say
 little about an idle machine. Cells, area and flip-flops are the unit's own,
 without the units that it holds, and the area includes the RAM macros. A
 unit without figures did not finish, and the last column gives the reason.
+``bal_recovery`` of the small build stopped at its 60-minute limit inside
+ABC.
 
 Small build:
 
@@ -194,10 +196,10 @@ bal_vnp           not known  8,444     0       1,063.6   785     +1,022 ps
 bal_cnp           not known  -         -       -         -       not finished
 bal_llr_gen       not known  -         -       -         -       not reached
 bal_dma           1          96,418    36      18,605.3  16,085  +1,092 ps
-bal_encoder       1          -         -       -         -       not finished
+bal_encoder       1          103,847   4       14,725.0  11,679  +936 ps
 bal_regs          1          22,790    0       2,924.6   3,214   +446 ps
 bal_job_table     1          59,020    3       8,658.1   8,448   +145 ps
-bal_recovery      1          -         -       -         -       not finished
+bal_recovery      1          -         -       -         -       60 minute limit
 bal_ring_fetch    1          12,514    0       1,717.2   2,140   +881 ps
 bal_cpl_writer    1          5,638     0       691.5     670     +1,030 ps
 bal_code_table    1          73,477    0       9,745.4   11,484  +831 ps
@@ -256,6 +258,7 @@ Unit            Start                       End                           Slack
 ==============  ==========================  ============================  =========
 bal_vnp         ``in_start``                ``merge_shared_q`` registers  +1,022 ps
 bal_dma         ``halt``                    read splitter ``span_q``      +1,092 ps
+bal_encoder     ``sched_enc_job_valid``     ``enc_code_rd_valid``         +936 ps
 bal_regs        ``cpl_regs_tail``           ``regs_fetch_sq_reset``       +446 ps
 bal_job_table   ``enc_sched_result_valid``  ``jt_rec_next_entry``         +145 ps
 bal_ring_fetch  ``code_slot_valid``         ``fetch_jt_desc_invalid``     +881 ps
@@ -284,9 +287,9 @@ What was not run
 ----------------
 
 * ``make synth`` as one command. The units were run in groups with
-  ``SYNTH_ONLY``, and the small build's ``bal_cnp``, ``bal_encoder`` and
-  ``bal_recovery`` and the large build's ``bal_recovery`` were still in ABC
-  at the deadline. ``bal_core`` and ``bal_llr_gen`` of both builds and the
+  ``SYNTH_ONLY``. The small build's ``bal_recovery`` stopped at its limit,
+  and its ``bal_cnp`` and the large build's ``bal_recovery`` were still in
+  ABC at the deadline. ``bal_core`` and ``bal_llr_gen`` of both builds and the
   other large build units were not reached.
 * ``bal_llr_gen`` has not finished synthesis in any run. The generator is
   one flat module with eight symbol lanes, so ABC maps all of it in one

@@ -97,7 +97,7 @@ of the units it covers.
 | Target 1 in the core bench | 169.3 / 171.4 back to back (seeds 1 / 7), 296.0 lone | 521.4 back to back, 648 lone | `make test TEST=core_throughput` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
-| Synthesis at 2.78 ns, slow corner, before placement | 2 of 13 units finished, all with positive slack (`bal_job_table` +116 ps) | 8 of 13 units finished, all with positive slack (`bal_job_table` +145 ps), see the implementation chapter | `make synth` |
+| Synthesis at 2.78 ns, slow corner, before placement | 2 of 13 units finished, all with positive slack (`bal_job_table` +116 ps) | 9 of 13 units finished, all with positive slack (`bal_job_table` +145 ps), see the implementation chapter | `make synth` |
 | Layout at 360 MHz on ASAP7 | not run | no unit finished, see known issue 5 | `make pnr BUILD=small` |
 
 ## Known issues
@@ -121,15 +121,16 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    build unit by unit. slang reads both tops whole.
 4. `make synth` fails because it does not finish every unit. On a machine
    loaded to 26 to 40 on eight cores, the small build finished `bal_vnp`,
-   `bal_dma`, `bal_regs`, `bal_job_table`, `bal_ring_fetch`, `bal_cpl_writer`,
-   `bal_code_table` and `bal_top`, and the large build `bal_regs` and
-   `bal_job_table`. The small build's `bal_cnp`, `bal_encoder` and
-   `bal_recovery` and the large build's `bal_recovery` were still in ABC at
-   the deadline, and `bal_core`, `bal_llr_gen` and the other large build units
-   were not reached. There is no total for either build and no check node
-   flip-flop count or area. Every unit that finished meets 2.78 ns at the slow
-   corner. The closest is `bal_job_table` at +116 ps (large build), after its
-   path from `regs_jt_abort_valid` to `jt_rec_end` was fixed in the RTL.
+   `bal_dma`, `bal_encoder`, `bal_regs`, `bal_job_table`, `bal_ring_fetch`,
+   `bal_cpl_writer`, `bal_code_table` and `bal_top`, and the large build
+   `bal_regs` and `bal_job_table`. The small build's `bal_recovery` stopped at
+   its 60-minute limit inside ABC, its `bal_cnp` and the large build's
+   `bal_recovery` were still in ABC at the deadline, and `bal_core`,
+   `bal_llr_gen` and the other large build units were not reached. There is no
+   total for either build and no check node flip-flop count or area. Every
+   unit that finished meets 2.78 ns at the slow corner. The closest is
+   `bal_job_table` at +116 ps (large build), after its path from
+   `regs_jt_abort_valid` to `jt_rec_end` was fixed in the RTL.
 5. `make pnr BUILD=small` has not finished any unit. `bal_vnp` was in the
    router's first optimization iteration at the deadline, with a worst setup
    slack of +511 ps after global routing, and `bal_cpl_writer` was in global
