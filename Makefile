@@ -41,24 +41,27 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
 SIM_CONFIG := dv/verilator/bal_sim.vlt
 
 # Verilator lints flat and converts every instance anew (bal_core alone at
-# the large build's parameters needed 4.4 GB and nine minutes), so it lints the
-# small top whole and, at the large build's parameters, the check node and
-# variable node column wrappers and every other unit whose parameters differ
-# between the builds. slang reads both tops whole.
-LINT_LARGE_CORE := bal_addr_gen bal_c2v_mem bal_chd_mem bal_dec_mem bal_intr_mem bal_iter_ctrl \
-  bal_loader bal_output bal_slot_align bal_slot_decide bal_slot_read bal_slot_ring bal_slot_write
-LINT_LARGE_UNITS := bal_cnp_large bal_vnp_column_large bal_llr_gen:NM=16 bal_dma:CLIENTS=4 \
-  $(addsuffix :BUILD=1,$(LINT_LARGE_CORE))
+# the large build's parameters needed 4.4 GB and nine minutes). So each top is
+# linted with port-only stand-ins for its check node and variable node column
+# wrappers, and each wrapper is then linted once as its own top, which covers
+# the check and variable node processors at both builds' parameters. slang
+# reads both tops whole.
+LINT_WRAPPERS := bal_cnp_small bal_vnp_column_small bal_cnp_large bal_vnp_column_large
+LINT_STANDINS := $(addprefix dv/verilator/lint/,$(addsuffix .sv,$(LINT_WRAPPERS)))
+LINT_TOP_SMALL := $(filter-out %/bal_cnp_small.sv %/bal_vnp_column_small.sv,$(RTL_FILES)) \
+  $(filter %_small.sv,$(LINT_STANDINS))
+LINT_TOP_LARGE := $(filter-out %/bal_cnp_large.sv %/bal_vnp_column_large.sv,$(RTL_FILES)) \
+  $(filter %_large.sv,$(LINT_STANDINS))
+VERILATOR_LINT = verilator --lint-only -Wall $(LINT_WAIVERS) $(SIM_CONFIG)
 
 lint:
 	@echo "lint: verilator bal_top BUILD_SMALL"
-	@verilator --lint-only -Wall $(LINT_WAIVERS) $(SIM_CONFIG) --top-module bal_top -GBUILD=0 \
-	  $(RTL_FILES) $(CHECK_FILES)
-	@for unit in $(LINT_LARGE_UNITS); do \
-	  top=$${unit%%:*}; param=$$(echo $$unit | sed -n 's/^[^:]*:/-G/p'); \
-	  echo "lint: verilator $$top $$param"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) $(SIM_CONFIG) --top-module $$top $$param \
-	    $(RTL_FILES) $(CHECK_FILES) || exit 1; \
+	@$(VERILATOR_LINT) --top-module bal_top -GBUILD=0 $(LINT_TOP_SMALL) $(CHECK_FILES)
+	@echo "lint: verilator bal_top BUILD_LARGE"
+	@$(VERILATOR_LINT) --top-module bal_top -GBUILD=1 $(LINT_TOP_LARGE) $(CHECK_FILES)
+	@for top in $(LINT_WRAPPERS); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR_LINT) --top-module $$top $(RTL_FILES) $(CHECK_FILES) || exit 1; \
 	done
 	@for build in LARGE SMALL; do \
 	  echo "lint: slang bal_top BUILD_$$build"; \
@@ -69,11 +72,19 @@ lint:
 # Elaborate in Yosys and look for latches, loops and bad drivers. The small
 # build's top is read whole with its hierarchy kept, the check node and
 # variable node processors as black boxes that are then elaborated once each.
-# Reading the large top did not finish within an hour, so its units whose
-# parameters differ from the small build are read one by one.
+# The large top, read the same way with its check node and variable node
+# column wrappers as black boxes, had not finished after 7.5 CPU-minutes in
+# the slang frontend's process pruning, and bal_loader and bal_loader_sweep
+# alone at the large build's parameters had not finished after 40 and 15
+# minutes either. So the large build's units whose parameters differ from the
+# small build are read one by one, all but those two and bal_core (README
+# known issues).
 ELAB_CHECK = hierarchy -check; proc; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr
 ELAB_BLACKBOXES := bal_cnp bal_vnp
-ELAB_UNITS := bal_cnp:NM=12 bal_vnp:NM=12 bal_cnp:NM=16 bal_vnp:NM=16 bal_llr_gen:NM=16 bal_dma:CLIENTS=4
+ELAB_LARGE_CORE := bal_addr_gen bal_c2v_mem bal_chd_mem bal_dec_mem bal_intr_mem bal_iter_ctrl \
+  bal_loader_gather bal_output bal_slot_align bal_slot_decide bal_slot_read bal_slot_ring bal_slot_write
+ELAB_UNITS := bal_cnp:NM=12 bal_vnp:NM=12 bal_cnp:NM=16 bal_vnp:NM=16 bal_llr_gen:NM=16 bal_dma:CLIENTS=4 \
+  $(addsuffix :BUILD=bal_pkg::BUILD_LARGE,$(ELAB_LARGE_CORE))
 
 elab:
 	@mkdir -p $(OUT)/elab
@@ -84,18 +95,22 @@ elab:
 	@for unit in $(ELAB_UNITS); do \
 	  top=$${unit%%:*}; param=$${unit#*:}; \
 	  echo "elab: yosys $$top $$param"; \
-	  yosys -q -l $(OUT)/elab/$${top}_$${param#*=}.log -p "read_slang --keep-hierarchy --top $$top -G $$param \
+	  yosys -q -l $(OUT)/elab/$${top}_$${param##*[=_]}.log -p "read_slang --keep-hierarchy --top $$top -G $$param \
 	    $(RTL_FILES); $(ELAB_CHECK)" || exit 1; \
 	done
 	@echo "elab: clean"
 
-test:
-	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) bash dv/scripts/run_tests.sh
+# THROUGHPUT_JOBS sets the job count of the subsystem test throughput_hard
+# (16 unless set, 500 for target 2)
+THROUGHPUT_JOBS ?=
+TB_ARGS := $(strip $(BAL_TB_ARGS) $(if $(THROUGHPUT_JOBS),+THROUGHPUT_JOBS=$(THROUGHPUT_JOBS)))
 
-# Run the drawn RTL mutants of the units whose tests pass. The encoder's and
-# the decoder core's shares wait for tests that kill their surviving mutants
-# (README known issues).
-MUTANT_UNITS ?= cnp dma host vnp llr_gen
+test:
+	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) BAL_TB_ARGS="$(TB_ARGS)" bash dv/scripts/run_tests.sh
+
+# Run the drawn RTL mutants of the units whose tests pass. The encoder's share
+# waits for a kill or a proof of its surviving mutant (README known issues).
+MUTANT_UNITS ?= cnp dma host vnp llr_gen core
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 MUTANT_TIMEOUT ?= 3600
 
@@ -104,17 +119,20 @@ mutants:
 	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS)
 
 # Continuous integration. The steps run in two chains side by side, each step
-# with every core, and each step reports its time. Two keep the peak memory of
-# the large lint and the small testbench build within 24 GB. The mutants follow
-# the small build's tests, so their unmutated builds come from the compiler
-# cache that those tests fill. A step runs even when an earlier one failed.
-# Tests listed in dv/tests/known_issues.txt are skipped. The large build's
+# with every core, and each step reports its time. The mutants follow the
+# small build's tests, so their unmutated builds come from the compiler cache
+# that those tests fill. A step runs even when an earlier one failed. Tests
+# listed in dv/tests/known_issues.txt are skipped. The large build's
 # subsystem bench takes longer to compile than CI allows, so CI runs the
 # large build's unit suites and core bench only (README known issues). The
 # model and GF(64) checks do not depend on the build, so they run with the
-# small build only.
+# small build only. Each step run alone with two jobs and without a shared
+# compiler cache took about these CPU-minutes: lint 3, elab 4, test-small 115
+# (82 of them the subsystem bench), mutants 56 and test-large 38, some parts
+# estimated (README known issues). Two cores are projected to need half the
+# sum, about 110 minutes, which was not measured on two cores.
 CI_JOBS ?= $(shell nproc)
-CI_CHAINS := test-small,mutants lint,elab,test-large
+CI_CHAINS := test-small,mutants lint,elab,test-large,formal
 CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core
 CI_TESTS_small := all
 
@@ -162,6 +180,10 @@ else
 endif
 FER_RTL_FRAMES ?= 100
 FER_JOBS ?= 2
+
+# Time limit of the RTL run, 60 s a frame. A frame took about 9 s of CPU time
+# in the 3-frame run, and the run shares the host with the model.
+FER_RTL_TIMEOUT ?= $(shell echo $$((3 * 60 * $(FER_RTL_FRAMES) + 600)))
 FER_DIR := $(OUT)/fer/$(BUILD)_frames$(FRAMES)_seed$(SEED)_head$(FER_RTL_FRAMES)
 FER_LOGS := $(FER_DIR)/point_0.log $(FER_DIR)/point_1.log $(FER_DIR)/point_2.log
 
@@ -183,7 +205,8 @@ fer:
 	@echo "fer: model, $(FRAMES) frames at each of 3 points; RTL, the first $(FER_RTL_FRAMES) of them"
 	@$(FER_MAKE) --no-print-directory -j 3 $(FER_LOGS) & \
 	echo "fer: RTL run of fer_rtl started"; \
-	BAL_TB_ARGS="+FER_FRAMES=$(FER_RTL_FRAMES) +FER_SEED=$(SEED)" JOBS=$(FER_JOBS) bash dv/tb/run.sh \
+	BAL_TB_ARGS="+FER_FRAMES=$(FER_RTL_FRAMES) +FER_SEED=$(SEED)" BAL_TB_TIMEOUT=$(FER_RTL_TIMEOUT) \
+	  JOBS=$(FER_JOBS) bash dv/tb/run.sh \
 	  BUILD=$(BUILD) TEST=fer_rtl SEED=$(SEED) OUT=$(OUT)/tb > $(FER_DIR)/rtl.log 2>&1; \
 	echo "fer: RTL run ended, waiting for the model"; wait
 	@head -2 $(FER_DIR)/point_0.log | tail -1

@@ -43,22 +43,22 @@ There are two builds with the same ports, register map and 16 code slots.
 
 | Command | What it runs |
 |---------|--------------|
-| `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | Yosys elaboration of both tops with the hierarchy kept, the CNP and VNP read once each at the build's n_m, failing on latches, loops and bad drivers |
+| `make lint` | Verilator `-Wall` on both tops, each with port-only stand-ins for its CNP and VNP column wrappers, and on each wrapper alone, and slang on both tops |
+| `make elab` | Yosys elaboration of the small top with the hierarchy kept and of the large build's differing units one by one, the CNP and VNP read once each at the build's n_m, failing on latches, loops and bad drivers |
 | `make test BUILD=large SEED=7` | every unit suite, core bench test and subsystem test of one build |
 | `make test BUILD=small TEST=recover_abort` | one test: a unit suite (`cnp`), a core bench test (`core_nominal`), `core`, `top`, or a subsystem test name; several names can be given separated by commas |
 | `make mutants` | the drawn RTL mutants of the units whose tests pass |
 | `make model` | the Murphi model of the re-read protocol (needs the rumur package) |
 | `make fer BUILD=small FRAMES=2000` | frame error rate of the fixed-point model against the floating-point decoder, and the first `FER_RTL_FRAMES` (default 100) frames of each point through the subsystem testbench against the model |
-| `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` | target 2 over 500 jobs (the `throughput_hard` test of `make test` runs 16) |
+| `make test BUILD=small TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` | target 2 over 500 jobs (without `THROUGHPUT_JOBS`, `throughput_hard` runs 16) |
 | `make formal` | SymbiYosys proofs of the check node pre-sort and switches and of the job table |
 | `make synth` | Yosys synthesis of every distinct unit of both builds, timed at the slow corner with OpenSTA |
 | `make pnr BUILD=small` | the stock OpenROAD flow on the units under 40,000 cells, one at a time (see the implementation chapter) |
 | `make ci` | what continuous integration runs |
 
 The test command of this repository is `make ci`. It runs lint, elab, the
-mutants of the units whose tests pass, every test of the small build, and
-the unit suites and core bench of the large build, skipping the tests listed
+formal proofs, the mutants of the units whose tests pass, every test of the
+small build, and the unit suites and core bench of the large build, skipping the tests listed
 in `dv/tests/known_issues.txt`. The large build's subsystem tests are not in
 CI because their testbench takes over an hour to compile (known issue 1).
 
@@ -74,7 +74,7 @@ testbench.
 | DMA (`bal_dma`): 16 outstanding bursts each way, realignment, per-client buffers, halt and idle | unit bench passes, 3 and 4 clients |
 | Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes, both builds; job table bounded proof |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
-| Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 10 tests, seeds 1 and 7) |
+| Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 11 tests, seeds 1 and 7) |
 | DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | subsystem tests pass on the small build (seed 7), among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic` and every SLVERR and abort test; on the large build `smoke_decode_hard`, `codeword`, `decode_hard_random`, `decode_hard_nominal`, `encode`, `dual_core`, `unaligned`, `slverr_read`, `slverr_write` and `iteration_time` pass (seed 7) |
 | RECOVER through the re-read port | every RECOVER test passes on the small build (seed 7, `recover_abort` also seed 1); not run on the large build |
 | Statistics: record counts per status, correction sums, busy counts and per-core iteration histograms | host unit bench passes, both builds; the subsystem `stats` test passes on the small build (seed 7) |
@@ -94,9 +94,9 @@ of the units it covers.
 | DMA read and write streaming | 1.00 beat a cycle each way | same | `make test TEST=dma` |
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
-| Target 1 in the core bench | 169.3 / 171.4 back to back (seeds 1 / 7), 296.0 lone | 521.4 back to back, 648 lone | `make test TEST=core_throughput` |
-| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `BAL_TB_ARGS=+THROUGHPUT_JOBS=500 bash dv/tb/run.sh BUILD=small TEST=throughput_hard` |
-| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met | `make fer BUILD=small FRAMES=2000` (model) |
+| Target 1 in the core bench | 166.2 / 167.4 back to back (seeds 1 / 7), 296.0 lone | 520.1 / 529.8 back to back (seeds 1 / 7), 648.0 lone | `dv/unit/core/run.sh BUILD SEED all` |
+| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | not measured | 500 jobs not finished (known issue 2); 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `make test BUILD=small TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` |
+| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of the first point exactly as the model (4 frame errors, 609 iterations), and the full figure rests on the model held bit-exact on those frames (known issue 15) | `make fer BUILD=small FRAMES=2000` |
 | Synthesis at 2.78 ns, slow corner, before placement | 2 of 13 units finished, all with positive slack (`bal_job_table` +116 ps) | 9 of 13 units finished, all with positive slack (`bal_job_table` +145 ps), see the implementation chapter | `make synth` |
 | Layout at 360 MHz on ASAP7 | not run | no unit finished, see known issue 5 | `make pnr BUILD=small` |
 
@@ -112,13 +112,25 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    not been seen to pass and are listed by name. `make test BUILD=large
    SEED=7` has not been run whole.
 2. Target 2 is not measured over 500 jobs on either build. The small build
-   gives 0.230 GB/s over 16 jobs. The 500-job run of the large build had not
-   finished after 30 minutes.
-3. Verilator lints flat, and `bal_core` alone at the large build's
-   parameters needed 4.4 GB and nine minutes, so `make lint` lints the small
-   top whole and the large build's differing units one by one. Yosys did not
-   read the large top within an hour, so `make elab` also reads the large
-   build unit by unit. slang reads both tops whole.
+   gives 0.230 GB/s over 16 jobs. A run of `make test BUILD=small
+   TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` had used 17 CPU-minutes
+   in 105 minutes on a machine at a load average near 35 and had not
+   finished, and the 500-job run of the large build had not finished after
+   30 minutes.
+3. Verilator converts every instance anew, and `bal_core` alone at the
+   large build's parameters needed 4.4 GB and nine minutes to lint. So
+   `make lint` lints each top with port-only stand-ins for its check node
+   and variable node column wrappers (`dv/verilator/lint/`), and each
+   wrapper as a top of its own. A port change of a wrapper must be copied
+   to its stand-in, or the top's lint fails. Yosys reads the small top
+   whole, but the large top, with its check node and variable node column
+   wrappers as black boxes, had not finished after 7.5 CPU-minutes in the
+   slang frontend's process pruning, and `bal_loader` and
+   `bal_loader_sweep` alone at the large build's parameters had not
+   finished after 40 and 15 minutes on the loaded machine either. So `make
+   elab` reads the large build's other differing units one by one, and
+   those two, `bal_core` and `bal_top` are not elaborated at the large
+   build's parameters. slang reads both tops whole.
 4. `make synth` fails because it does not finish every unit. On a machine
    loaded to 26 to 40 on eight cores, the small build finished `bal_vnp`,
    `bal_dma`, `bal_encoder`, `bal_regs`, `bal_job_table`, `bal_ring_fetch`,
@@ -137,47 +149,80 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    routing. `bal_ecn`, `bal_regs` and `bal_ring_fetch` were not reached.
    Gate-level simulation of a netlist and the reset check from X in Icarus
    have not been run.
-6. The pre-sort proof is split into a count lemma, an order lemma and the
-   rank and round-trip proof, each proved by k-induction; the step that
-   combines them is argued in the formal chapter and not checked by the
-   tool. The standalone switch proof assumes that the ranks form a
-   permutation. The job table is proved to a depth of 10 cycles with the
-   recovery ports tied off. `make formal` is not part of CI.
+6. The pre-sort proof is split into a count lemma (k-induction, depth 1),
+   an order lemma (depth 3) and the rank and round-trip proof (depth 4),
+   which takes both lemmas as assumptions. The step that combines them is
+   argued in the formal chapter and not checked by the tool. A version that
+   proves and assumes each lemma as the same expression in one SymbiYosys
+   file did not close its rank step within 30 minutes and is not in the
+   repository. The standalone switch proof (depth 1) assumes that the ranks
+   form a permutation, which the rank proof shows for one freely chosen
+   input at a time, and that link is argued on paper too. The job table is
+   proved to a depth of 10 cycles with the recovery ports tied off. `make
+   formal` is part of CI (261 s of CPU time).
 7. Coverage is not collected.
-8. Mutants: of the 30 rows, 25 are killed, rows 13 and 22 are waived as
-   equivalent without an eqy or mcy proof, and rows 17 (encoder), 27 and 31
-   (decoder core) survive. Row 27 removes the known-zero flag of shortened
-   lanes and no test compares those flags. So the encoder's and the decoder
-   core's shares are not in CI.
-9. `.ci/run` on a 2-core machine is well over 45 minutes. A run of `.ci/run`
-   on eight cores took 42 minutes and 123 CPU-minutes, without the host
-   suites, most mutant rows and ten tests that were listed then and run
-   separately since. Those add about 100 CPU-minutes, so two cores need at
-   least about 112 minutes. Most of it is the small build's subsystem
-   simulations.
+8. Mutants: of the 30 rows, 27 are killed, rows 13 and 22 are waived as
+   equivalent without an eqy or mcy proof, and row 17 (encoder) survives.
+   Row 17 adds groups that carry no word to the accumulator, and the
+   verification chapter argues that it is equivalent. The unpacker half of
+   that argument is proved by k-induction, but no run of SymbiYosys or abc
+   proved the accumulator half, and eqy does not apply because the
+   equivalence holds only from reset. So the encoder's share is not in CI.
+9. `make ci` is projected to need about 110 minutes on two cores, and about
+   120 once the decoder core's and the encoder's mutant rows join it,
+   against the aim of 45 and the limit of 120. The figures below are CPU
+   time (user and system) of each step run on its own with two jobs and
+   without a shared compiler cache, on an eight-core machine that other jobs
+   kept at a load average of 25 to 38. The two-core time is half the sum,
+   with the parts not measured estimated as noted, and was not measured on
+   two cores. The test runs of the core and subsystem benches are summed
+   from the simulator's own CPU report of each test.
+
+   | Step | What | CPU-minutes |
+   |------|------|-------------|
+   | lint | `make lint` (4.0 before the stand-ins) | 2.8 |
+   | elab | `make elab`, with 13 more large build units (3.2 before) | 4.4 |
+   | test-small | unit suites | 20.2 |
+   | test-small | core bench, build and ten tests | 12.2 |
+   | test-small | subsystem bench build | 13.1 |
+   | test-small | 31 of the 36 subsystem tests; the other 5 are estimated at about 15 more from the measured tests of their kind | 54.3 |
+   | mutants | `make mutants`, 16 rows of five units and 5 baseline runs, cold cache | 56.1 |
+   | test-large | unit suites | 20.5 |
+   | test-large | core bench, build and ten tests | 17.0 |
+   | not in CI | one decoder core mutant row after its baseline (1.3) and one encoder row with its baseline (2.2); 14 rows come to about 20 | 3.5 |
+
+   Most of it is the subsystem simulations, at about 760 cycles per
+   CPU-second in the small build, the C++ compiles of the benches, and the
+   host unit's mutant rows, three of which run until the bench's cycle
+   watchdog ends them.
+
 10. The core bench prints a slot-start-to-release figure of 102 cycles against
     a budget of 78 in the small build and 114 against 82 in the large build
     (82 in the throughput test alone) without failing. The budget formula or
     the measurement is wrong.
-11. The core checker forbids a read and a write of one word in the same
-    cycle but has no assertion for a read that comes before the pending
-    write of its word.
-12. The address generator gives columns beyond dc wrapped bank numbers, so
+11. The address generator gives columns beyond dc wrapped bank numbers, so
     every reader of those fields must mask them with c < dc.
-13. The encoder can return results out of job order when a job is dropped.
-14. `bal_recovery` numbers its timeout-queue items so that an item left
+12. The encoder can return results out of job order when a job is dropped.
+13. `bal_recovery` numbers its timeout-queue items so that an item left
     behind a slow request cannot time out a later request of the same waiting
     entry, read and generation after 16 takes of the entry. The hazard was
     found by reading the RTL. The host bench's slow-head test passes with and
     without that change, so no test has shown the hazard yet.
-15. Every small build subsystem test passes with seed 7. `fer_rtl` runs 3
-    frames of each channel point in `make test`; `make fer` with its 100 RTL
-    frames a point has not been run, so the frame error rate of the RTL
-    (target 3 on the hardware) rests on the model, held bit-exact on those 9
-    frames and in the other subsystem tests.
-16. Saturation of the statistics counters and the HI-word latch of the 48-bit
+14. Every small build subsystem test passes with seed 7. `make fer
+    BUILD=small FRAMES=2000` took 2 hours 2 minutes (5,233 s of CPU time) on
+    a host loaded about fourfold and failed. The model met target 3 at all
+    three points with the figures above. The RTL run decoded the first 100
+    frames of the first point with the model's frame errors and iterations
+    (4 and 609) and every record and output byte checked, then was stopped
+    by its 3,600 s time limit during the second point, so `fer_rtl` failed.
+    The RTL simulates about 630 cycles per CPU second, and the 300 RTL frames
+    need about 45 minutes of CPU time, so `make fer` now sets the RTL time
+    limit from `FER_RTL_FRAMES` (`FER_RTL_TIMEOUT`). That setting has not
+    been run yet. The second and third points have 3 RTL frames each, in
+    `make test`, so target 3 on the hardware rests on the model there.
+15. Saturation of the statistics counters and the HI-word latch of the 48-bit
     counters are not exercised by any test, because no run reaches 2^32
     events.
-17. Verilator 5.052 can convert a hierarchical block twice at once in a
+16. Verilator 5.052 can convert a hierarchical block twice at once in a
     parallel build. Every build here succeeded, but a build that fails inside
     a block's folder must be run again.
