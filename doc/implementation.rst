@@ -270,10 +270,10 @@ bal_top         reset synchronizer          ``m_axi_arvalid``             +1,746
 The layouts were started with ``make pnr BUILD=small`` and ``PNR_UNITS``
 set to ``bal_vnp bal_ecn bal_regs``, and beside it to ``bal_cpl_writer
 bal_ring_fetch``. None finished, so there are no routed figures.
-``bal_vnp`` reached the detailed router's first optimization iteration,
-with 2,389 violations left at 40 % of it, and the flow's report after global
-routing gave a worst setup slack of +511 ps. ``bal_cpl_writer`` was in
-global routing. ``bal_ecn``, ``bal_regs`` and ``bal_ring_fetch`` were not
+``bal_vnp`` reached the detailed router's second optimization iteration,
+with 543 violations left at 40 % of it, and the flow's report after global
+routing gave a worst setup slack of +511 ps. ``bal_cpl_writer`` was in the
+detailed router's first pass, with 588 violations at 90 % of it. ``bal_ecn``, ``bal_regs`` and ``bal_ring_fetch`` were not
 reached.
 
 The RAM wrappers were checked in simulation with their macro models by the

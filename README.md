@@ -143,12 +143,12 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    unit that finished meets 2.78 ns at the slow corner. The closest is
    `bal_job_table` at +116 ps (large build), after its path from
    `regs_jt_abort_valid` to `jt_rec_end` was fixed in the RTL.
-5. `make pnr BUILD=small` has not finished any unit. `bal_vnp` was in the
-   router's first optimization iteration at the deadline, with a worst setup
-   slack of +511 ps after global routing, and `bal_cpl_writer` was in global
-   routing. `bal_ecn`, `bal_regs` and `bal_ring_fetch` were not reached.
-   Gate-level simulation of a netlist and the reset check from X in Icarus
-   have not been run.
+5. `make pnr BUILD=small` has not finished any unit. At the deadline `bal_vnp`
+   was in the detailed router's second optimization iteration with 543
+   violations left, after a worst setup slack of +511 ps at global routing,
+   and `bal_cpl_writer` was in the router's first pass. `bal_ecn`, `bal_regs`
+   and `bal_ring_fetch` were not reached. Gate-level simulation of a netlist
+   and the reset check from X in Icarus have not been run.
 6. The pre-sort proof is split into a count lemma (k-induction, depth 1),
    an order lemma (depth 3) and the rank and round-trip proof (depth 4),
    which takes both lemmas as assumptions. The step that combines them is
