@@ -289,8 +289,13 @@ What was not run
 * ``make synth`` as one command. The units were run in groups with
   ``SYNTH_ONLY``. The small build's ``bal_recovery`` stopped at its limit,
   and its ``bal_cnp`` and the large build's ``bal_recovery`` were still in
-  ABC at the deadline. ``bal_core`` and ``bal_llr_gen`` of both builds and the
+  ABC when the runs were stopped for the deadline. ``bal_core`` and ``bal_llr_gen`` of both builds and the
   other large build units were not reached.
+* ``bal_cnp`` of the small build had mapped 38 of its 66 elementary check
+  nodes after 74 minutes when it was stopped. The slang frontend gives every
+  instance its own module, so ABC maps each node anew. Holding ``bal_ecn``
+  as a blackbox and mapping each of its parameter sets once would shorten
+  the run.
 * ``bal_llr_gen`` has not finished synthesis in any run. The generator is
   one flat module with eight symbol lanes, so ABC maps all of it in one
   piece. Splitting each lane into its own module would let ABC map one lane
