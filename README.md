@@ -98,8 +98,8 @@ of the units it covers.
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
 | Target 1 in the core bench | 166.2 / 167.4 back to back (seeds 1 / 7), 296.0 lone | 520.1 / 529.8 back to back (seeds 1 / 7), 648.0 lone | `dv/unit/core/run.sh BUILD SEED all` |
-| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.511 GB/s, 528,000 user bytes in 125,800 cycles, three iterations a frame, met (seed 7) | 500 jobs not run; 0.230 GB/s over the 16 jobs of `make test BUILD=small TEST=throughput_hard` (seed 7, three iterations a frame) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
-| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of the first point exactly as the model (4 frame errors, 609 iterations), and the full figure rests on the model held bit-exact on those frames (known issue 15) | `make fer BUILD=small FRAMES=2000` |
+| Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.511 GB/s, 528,000 user bytes in 125,800 cycles, three iterations a frame, met (seed 7) | 0.247 GB/s, 528,000 user bytes in 769,907 cycles, three iterations a frame, met (seed 7) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
+| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of the first point exactly as the model (4 frame errors, 609 iterations), and the full figure rests on the model held bit-exact on those frames (known issue 12) | `make fer BUILD=small FRAMES=2000` |
 | Synthesis at 2.78 ns, slow corner, before placement | 2 of 13 units finished, all with positive slack (`bal_job_table` +116 ps) | 9 of 13 units finished, all with positive slack (`bal_job_table` +145 ps), see the implementation chapter | `make synth` |
 | Layout at 360 MHz on ASAP7 | not run | no unit finished, see known issue 5 | `make pnr BUILD=small` |
 
@@ -120,12 +120,13 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    been run with another seed. abort_queued now fetches in bursts of eight,
    so that its aborted jobs still wait behind two cores, and that change has
    been run on the large build only.
-2. Target 2 is not measured over 500 jobs on the small build, which gives
-   0.230 GB/s over 16 jobs. The large build meets it with 1.511 GB/s over 500
-   jobs (seed 7), a run of 57 minutes. That run started the bench binary
-   with the arguments that `make test BUILD=large TEST=throughput_hard
-   THROUGHPUT_JOBS=500 SEED=7` passes to it, and the make command itself was
-   run with 20 jobs (1.225 GB/s).
+2. The 500-job runs of target 2 took 57 minutes (large) and 106 minutes
+   (small) on the loaded machine, so CI runs `throughput_hard` with 16 jobs.
+   The large figure came from the bench binary started with the arguments
+   that `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500
+   SEED=7` passes to it (the make command itself was run with 20 jobs), and
+   the small figure from that make command. Both ran on the revision before
+   the job table's record release path was reworked for timing.
 3. Verilator converts every instance anew, and `bal_core` alone at the
    large build's parameters needed 4.4 GB and nine minutes to lint. So
    `make lint` lints each top with port-only stand-ins for its check node
@@ -177,15 +178,16 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    that argument is proved by k-induction, but no run of SymbiYosys or abc
    proved the accumulator half, and eqy does not apply because the
    equivalence holds only from reset. So the encoder's share is not in CI.
-9. `make ci` is projected to need about 110 minutes on two cores, and about
-   120 once the decoder core's and the encoder's mutant rows join it,
-   against the aim of 45 and the limit of 120. The figures below are CPU
-   time (user and system) of each step run on its own with two jobs and
-   without a shared compiler cache, on an eight-core machine that other jobs
-   kept at a load average of 25 to 38. The two-core time is half the sum,
-   with the parts not measured estimated as noted, and was not measured on
-   two cores. The test runs of the core and subsystem benches are summed
-   from the simulator's own CPU report of each test.
+9. `make ci` is projected to need about 120 minutes on two cores, against
+   the aim of 45 and the limit of 120, now that the decoder core's ten
+   mutant rows (about 20 CPU-minutes) and `make formal` (4.4) have joined
+   it. The figures below are CPU time (user and system) of each step run
+   on its own with two jobs and without a shared compiler cache, on an
+   eight-core machine that other jobs kept at a load average of 25 to 38.
+   The two-core time is half the sum, with the parts not measured
+   estimated as noted, and was not measured on two cores. The test runs of
+   the core and subsystem benches are summed from the simulator's own CPU
+   report of each test.
 
    | Step | What | CPU-minutes |
    |------|------|-------------|
@@ -205,19 +207,14 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    host unit's mutant rows, three of which run until the bench's cycle
    watchdog ends them.
 
-10. The core bench prints a slot-start-to-release figure of 102 cycles against
-    a budget of 78 in the small build and 114 against 82 in the large build
-    (82 in the throughput test alone) without failing. The budget formula or
-    the measurement is wrong.
-11. The address generator gives columns beyond dc wrapped bank numbers, so
+10. The address generator gives columns beyond dc wrapped bank numbers, so
     every reader of those fields must mask them with c < dc.
-12. The encoder can return results out of job order when a job is dropped.
-13. `bal_recovery` numbers its timeout-queue items so that an item left
+11. `bal_recovery` numbers its timeout-queue items so that an item left
     behind a slow request cannot time out a later request of the same waiting
     entry, read and generation after 16 takes of the entry. The hazard was
     found by reading the RTL. The host bench's slow-head test passes with and
     without that change, so no test has shown the hazard yet.
-14. Every small build subsystem test passes with seed 7. `make fer
+12. Every small build subsystem test passes with seed 7. `make fer
     BUILD=small FRAMES=2000` took 2 hours 2 minutes (5,233 s of CPU time) on
     a host loaded about fourfold and failed. The model met target 3 at all
     three points with the figures above. The RTL run decoded the first 100
@@ -229,9 +226,9 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
     limit from `FER_RTL_FRAMES` (`FER_RTL_TIMEOUT`). That setting has not
     been run yet. The second and third points have 3 RTL frames each, in
     `make test`, so target 3 on the hardware rests on the model there.
-15. Saturation of the statistics counters and the HI-word latch of the 48-bit
+13. Saturation of the statistics counters and the HI-word latch of the 48-bit
     counters are not exercised by any test, because no run reaches 2^32
     events.
-16. Verilator 5.052 can convert a hierarchical block twice at once in a
+14. Verilator 5.052 can convert a hierarchical block twice at once in a
     parallel build. Every build here succeeded, but a build that fails inside
     a block's folder must be run again.
