@@ -27,14 +27,15 @@ module bal_cnp_switch_chk
       .out_data(returned_data)
   );
 
-  // Input k lands at sorted position rank(k)
+  // Input i lands at sorted position rank(i)
   function automatic logic is_placed(logic [DC_MAX-1:0][RANK_BITS-1:0] check_rank,
                                      logic [DC_MAX-1:0][WIDTH-1:0] check_in,
                                      logic [DC_MAX-1:0][WIDTH-1:0] check_sorted);
     logic ok;
     ok = 1'b1;
-    for (int k = 0; k < DC_MAX; k++) begin
-      if (check_rank[k] >= RANK_BITS'(DC_MAX) || check_sorted[check_rank[k]] != check_in[k])
+    for (int input_index = 0; input_index < DC_MAX; input_index++) begin
+      if (check_rank[input_index] >= RANK_BITS'(DC_MAX) ||
+          check_sorted[check_rank[input_index]] != check_in[input_index])
         ok = 1'b0;
     end
     return ok;
