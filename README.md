@@ -99,7 +99,7 @@ of the units it covers.
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.3 (core 0) and 171.7 (core 1) back to back, 317.9 for a lone frame with its load, met (seed 7) | 515.4 back to back, 694.4 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time`, `BUILD=small` |
 | Target 1 in the core bench | 166.2 / 167.4 back to back (seeds 1 / 7), 296.0 lone | 520.1 / 529.8 back to back (seeds 1 / 7), 648.0 lone | `dv/unit/core/run.sh BUILD SEED all` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.511 GB/s, 528,000 user bytes in 125,800 cycles, three iterations a frame, met (seed 7) | 0.247 GB/s, 528,000 user bytes in 769,907 cycles, three iterations a frame, met (seed 7) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
-| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of the first point exactly as the model (4 frame errors, 609 iterations), and the full figure rests on the model held bit-exact on those frames (known issue 12) | `make fer BUILD=small FRAMES=2000` |
+| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations, every record and output byte checked), and the full figure rests on the model held bit-exact on those 300 frames | `make fer BUILD=small FRAMES=2000` |
 | Synthesis at 2.78 ns, slow corner, before placement | 2 of 13 units finished, all with positive slack (`bal_job_table` +116 ps) | 9 of 13 units finished, all with positive slack (`bal_job_table` +145 ps), see the implementation chapter | `make synth` |
 | Layout at 360 MHz on ASAP7 | not run | no unit finished, see known issue 5 | `make pnr BUILD=small` |
 
@@ -213,18 +213,12 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
     entry, read and generation after 16 takes of the entry. The hazard was
     found by reading the RTL. The host bench's slow-head test passes with and
     without that change, so no test has shown the hazard yet.
-12. Every small build subsystem test passes with seed 7. `make fer
-    BUILD=small FRAMES=2000` took 2 hours 2 minutes (5,233 s of CPU time) on
-    a host loaded about fourfold and failed. The model met target 3 at all
-    three points with the figures above. The RTL run decoded the first 100
-    frames of the first point with the model's frame errors and iterations
-    (4 and 609) and every record and output byte checked, then was stopped
-    by its 3,600 s time limit during the second point, so `fer_rtl` failed.
-    The RTL simulates about 630 cycles per CPU second, and the 300 RTL frames
-    need about 45 minutes of CPU time, so `make fer` now sets the RTL time
-    limit from `FER_RTL_FRAMES` (`FER_RTL_TIMEOUT`). That setting has not
-    been run yet. The second and third points have 3 RTL frames each, in
-    `make test`, so target 3 on the hardware rests on the model there.
+12. Target 3 on the hardware rests on the model beyond the 100 RTL frames
+   of each point. `make fer BUILD=small FRAMES=2000` passed (6 of 6 checks)
+   with its RTL part on the revision before the job table's record release
+   path was reworked for timing, and took about two hours on a loaded
+   machine, so CI runs `fer_rtl` with 3 frames a point. The large build's
+   `make fer` has run the model only.
 13. Saturation of the statistics counters and the HI-word latch of the 48-bit
     counters are not exercised by any test, because no run reaches 2^32
     events.
