@@ -51,12 +51,13 @@ for file in "$root"/dv/model/bal_model_*.c; do
 done
 
 dir="$build/core_$build_name"
-mkdir -p "$dir"
+model_dir="$build/core_${build_name}_model"
+mkdir -p "$dir" "$model_dir"
 echo "core: compiling the reference model"
 vltstd="$(verilator --getenv VERILATOR_ROOT)/include/vltstd"
 objects=()
 for file in "${models[@]}"; do
-  object="$dir/$(basename "${file%.c}").o"
+  object="$model_dir/$(basename "${file%.c}").o"
   if ! gcc -O2 -std=gnu11 -I"$root/dv/model" -I"$vltstd" -c "$file" -o "$object"; then
     echo "core: model build failed"
     echo "0 passed, 1 failed"
@@ -81,7 +82,11 @@ fi
 # model part, so ccache (OBJCACHE=ccache) reuses every object that a change
 # elsewhere leaves alone, whichever copy of the tree builds it
 build_bench() {
-  rm -rf "$dir"/Vbal_cnp_* "$dir"/Vbal_vnp_column_*
+  # Start from an empty folder, because Verilator leaves an unchanged makefile
+  # with its old time, and its hierarchical rules then convert the design again
+  # and again when the model objects are newer
+  rm -rf "$dir"
+  mkdir -p "$dir"
   (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j "${JOBS:-2}" --build-jobs "${JOBS:-2}" --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \

@@ -223,5 +223,7 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
     counters are not exercised by any test, because no run reaches 2^32
     events.
 14. Verilator 5.052 can convert a hierarchical block twice at once in a
-    parallel build. Every build here succeeded, but a build that fails inside
-    a block's folder must be run again.
+    parallel build and break its compile, so the core and subsystem bench
+    scripts build a second time after a failure, each time in an emptied
+    folder. A rebuild in a used folder made Verilator convert the design
+    without end, because it keeps an unchanged makefile with its old time.
