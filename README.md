@@ -177,7 +177,9 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    that argument is proved by k-induction, but no run of SymbiYosys or abc
    proved the accumulator half, and eqy does not apply because the
    equivalence holds only from reset. So the encoder's share is not in CI.
-9. `make ci` is projected to need about 120 minutes on two cores, against
+9. A run of `.ci/run` on eight cores took 44 minutes and 229 CPU-minutes
+   (user and system), so two cores need at least about 115 minutes. `make
+   ci` is projected to need about 120 minutes on two cores, against
    the aim of 45 and the limit of 120, now that the decoder core's ten
    mutant rows (about 20 CPU-minutes) and `make formal` (4.4) have joined
    it. The figures below are CPU time (user and system) of each step run
