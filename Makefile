@@ -126,11 +126,8 @@ mutants:
 # subsystem bench takes longer to compile than CI allows, so CI runs the
 # large build's unit suites and core bench only (README known issues). The
 # model and GF(64) checks do not depend on the build, so they run with the
-# small build only. Each step run alone with two jobs and without a shared
-# compiler cache took about these CPU-minutes: lint 3, elab 4, test-small 115
-# (82 of them the subsystem bench), mutants 56 and test-large 38, some parts
-# estimated (README known issues). Two cores are projected to need half the
-# sum, about 110 minutes, which was not measured on two cores.
+# small build only. The CPU time of each step and the projected time on two
+# cores are in the README's known issues.
 CI_JOBS ?= $(shell nproc)
 CI_CHAINS := test-small,mutants lint,elab,test-large,formal
 CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core

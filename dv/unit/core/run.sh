@@ -52,7 +52,7 @@ done
 
 dir="$build/core_$build_name"
 model_dir="$build/core_${build_name}_model"
-mkdir -p "$dir" "$model_dir"
+mkdir -p "$model_dir"
 echo "core: compiling the reference model"
 vltstd="$(verilator --getenv VERILATOR_ROOT)/include/vltstd"
 objects=()
