@@ -108,9 +108,9 @@ TB_ARGS := $(strip $(BAL_TB_ARGS) $(if $(THROUGHPUT_JOBS),+THROUGHPUT_JOBS=$(THR
 test:
 	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) BAL_TB_ARGS="$(TB_ARGS)" bash dv/scripts/run_tests.sh
 
-# Run the drawn RTL mutants of the units whose tests pass. The encoder's share
-# waits for a kill or a proof of its surviving mutant (README known issues).
-MUTANT_UNITS ?= cnp dma host vnp llr_gen core
+# Run the drawn RTL mutants of every unit. A survivor whose row names an eqy
+# proof is proved equivalent in the same run, so eqy must be installed.
+MUTANT_UNITS ?= cnp dma host vnp llr_gen core encoder
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 MUTANT_TIMEOUT ?= 3600
 

@@ -491,8 +491,8 @@ Mutants
 The mutants check that the unit testbenches notice a one-line fault in the
 RTL. The table ``dv/mutants/mutants.tsv`` holds 30 rows across the units,
 half of them in control logic. Each row gives the unit, the kind (control or
-data), the file and line, the old and new text, the test that must catch it
-and, for a waived row, the reason.
+data), the file and line, the old and new text, the test that must catch it,
+the eqy proof of a row proved equivalent and, for a waived row, the reason.
 
 ``dv/mutants/bal_mutants.py draw`` draws the lines with ``shuf`` from the
 files you name, with a fixed seed, and takes each line's fault from the first
@@ -508,8 +508,9 @@ fault and runs the row's test in the copy. It first runs every test on the
 unmutated tree, because a kill counts only where the test passes unmutated,
 and starts a row only once its test has passed. The rows then find the
 objects of every unchanged part of the model in the compiler cache, and a
-row whose test fails unmutated is not run. A row's verdict is one of the
-following:
+row whose test fails unmutated is not run. When a row's test passes and the
+row names a proof, the runner then runs eqy on each of the row's proof
+files. A row's verdict is one of the following:
 
 ==============  ===================================================================
 Verdict         Rule
@@ -517,7 +518,10 @@ Verdict         Rule
 killed          the log holds a checker assertion, the testbench's ``$fatal`` after
                 a failed check, its watchdog message or a ``RESULT`` line with
                 failures
-survived        the test exits with status 0 and its result line shows no failure
+proved          the test passes and eqy proves the mutant equivalent to the
+                unmutated RTL in every proof file of the row
+survived        the test exits with status 0 and its result line shows no failure,
+                and the row has no proof or eqy did not prove it
 waived          a survivor whose row gives a reason
 not building    the run script reports BUILD FAILED (status 3) with a Verilator
                 error on a source line, so the row leaves the table (a failed
@@ -531,19 +535,33 @@ not judged      the test fails unmutated
 
 A row whose old text is no longer on its line is followed to the line of
 the same file that holds that text, if exactly one does, and the table is
-updated. If no line or several lines hold it, the row is gone. The run fails on a survivor, a time-out, an
-error or a test that fails unmutated. A non-zero exit status alone is never
-taken as a kill. ``make mutants`` runs the units in ``MUTANT_UNITS``, which
-holds each unit whose share has joined CI.
+updated. If no line or several lines hold it, the row is gone. The run fails
+on a survivor, a time-out, an error, a test that fails unmutated or a table
+with more than two waived rows. A non-zero exit status alone is never taken
+as a kill. ``make mutants`` runs the units in ``MUTANT_UNITS``, which holds
+every unit. The runner prints the wall-clock time and the CPU time (user and
+system, of the test and every process it waited for) of each run, and their
+totals.
 
-At most two survivors may be waived. A waiver needs a proof that the mutant
-is equivalent. ``dv/mutants/bal_mutants.py prove`` writes the mutated file
-under the module name ``<module>_mutant`` and proves a SymbiYosys harness by
-k-induction:
+A proof file is an eqy configuration in ``dv/mutants`` that reads the
+unmutated RTL as gold and the mutated file as gate. It names the project
+root as ``@ROOT@`` and the mutated file as ``@MUTANT@``, and the runner
+fills both in before it starts eqy. Only eqy's own PASS counts, so a
+partition that eqy cannot prove, a failed read or a missing eqy leaves the
+row unproved. You can run a row's proof alone:
 
 .. code-block:: text
 
    python3 dv/mutants/bal_mutants.py run --jobs 3 encoder dma
+   python3 dv/mutants/bal_mutants.py equiv --id 13
+
+At most two survivors may be waived, each with its reason. The older
+``prove`` command writes the mutated file under the module name
+``<module>_mutant`` and proves a SymbiYosys harness by k-induction, which
+row 17 uses for its unpacker half:
+
+.. code-block:: text
+
    python3 dv/mutants/bal_mutants.py prove --id 17 --harness dv/mutants/bal_emit_formal.sv \
        --top bal_emit_unpack_formal --top bal_emit_accum_formal \
        rtl/pkg/bal_pkg.sv rtl/enc/bal_encoder_pkg.sv rtl/enc/bal_encoder_accum.sv

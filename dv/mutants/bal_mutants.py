@@ -14,7 +14,10 @@ import threading
 import time
 
 TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "proof", "waiver"]
+
+# Most rows that may be waived
+WAIVERS_MAX = 2
 
 # Fixed operator list, tried in order on a drawn line
 OPERATORS = [
@@ -113,7 +116,8 @@ def draw(args):
             with open(path) as handle:
                 old = handle.readlines()[int(number) - 1].rstrip("\n")
             rows.append({"id": str(next_id), "unit": args.unit, "kind": kind, "file": path, "line": number,
-                         "old": old.strip(), "new": mutate(old).strip(), "test": args.test, "waiver": ""})
+                         "old": old.strip(), "new": mutate(old).strip(), "test": args.test, "proof": "",
+                         "waiver": ""})
             taken.add((path, number))
             next_id += 1
             count -= 1
@@ -173,19 +177,30 @@ def test_environment(out):
     return environment
 
 
-def run_test(command, work, log_path, timeout):
-    """Run a test command in its own process group, killing the group on a time-out."""
+def run_test(command, work, log_path, timeout, environment=None):
+    """Run a test command in its own process group, killing the group on a time-out.
+
+    Return the exit status (None on a time-out), the log and the CPU time (user and system) of the
+    command and every process it waited for."""
+    if environment is None:
+        environment = test_environment(os.path.dirname(work))
     with open(log_path, "w") as log:
         process = subprocess.Popen(["bash", "-c", command], cwd=work, stdout=log, stderr=subprocess.STDOUT,
-                                   env=test_environment(os.path.dirname(work)), start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None, ""
+                                   env=environment, start_new_session=True)
+        deadline = time.monotonic() + timeout
+        while True:
+            pid, wait_status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, wait_status, usage = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(wait_status)
+                return None, "", usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
     with open(log_path) as log:
-        return status, log.read()
+        return process.returncode, log.read(), usage.ru_utime + usage.ru_stime
 
 
 def copy_tree(work):
@@ -199,36 +214,112 @@ def run_baseline(test, out, timeout):
     name = "baseline_" + re.sub(r"[^A-Za-z0-9]+", "_", test).strip("_")[-60:]
     work = os.path.join(out, name)
     copy_tree(work)
-    status, log = run_test(test, work, work + ".log", timeout)
+    start = time.monotonic()
+    status, log, cpu = run_test(test, work, work + ".log", timeout)
     shutil.rmtree(work)
     if status is None:
-        return "timed out", f"wall-clock limit of {timeout} s"
-    return judge(status, log)
+        return "timed out", f"wall-clock limit of {timeout} s", cpu
+    verdict, evidence = judge(status, log)
+    return verdict, f"{evidence}, {time.monotonic() - start:.0f} s, {cpu:.0f} CPU-s", cpu
 
 
 def run_one(row, out, timeout, baseline_passes):
     """Apply one mutant to a copy of the tree and run its test once the test has passed unmutated."""
     if not baseline_passes():
-        return "not judged", "its test fails unmutated", None
+        return "not judged", "its test fails unmutated", None, 0.0
     work = os.path.join(out, f"mutant_{row['id']}")
     copy_tree(work)
-    target = os.path.join(work, row["file"])
-    with open(target) as handle:
+    line = apply_mutant(row, work, os.path.join(work, row["file"]))
+    if line is None:
+        shutil.rmtree(work)
+        return "gone", "line no longer in the file", None, 0.0
+    start = time.monotonic()
+    status, log, cpu = run_test(row["test"], work, work + ".log", timeout)
+    shutil.rmtree(work)
+    if status is None:
+        return "timed out", f"wall-clock limit of {timeout} s", line, cpu
+    verdict, evidence = judge(status, log)
+    evidence = f"{evidence}, {time.monotonic() - start:.0f} s, {cpu:.0f} CPU-s"
+
+    # Prove a survivor equivalent when its row names a proof
+    if verdict == "survived" and row.get("proof"):
+        proof_verdict, proof_evidence, proof_cpu = run_proof(row, out, timeout)
+        cpu += proof_cpu
+        if proof_verdict == "proved":
+            return "proved", f"{proof_evidence}; test: {evidence}", line, cpu
+        return "survived", f"{proof_evidence}; test: {evidence}", line, cpu
+    return verdict, evidence, line, cpu
+
+
+def apply_mutant(row, root, target):
+    """Write the row's file from root with the fault applied to target, and return its line or None."""
+    with open(os.path.join(root, row["file"])) as handle:
         lines = handle.readlines()
     index = locate(row, lines)
     if index is None:
-        shutil.rmtree(work)
-        return "gone", "line no longer in the file", None
+        return None
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(target, "w") as handle:
         handle.writelines(lines)
-    start = time.monotonic()
-    status, log = run_test(row["test"], work, work + ".log", timeout)
-    shutil.rmtree(work)
-    if status is None:
-        return "timed out", f"wall-clock limit of {timeout} s", index + 1
-    verdict, evidence = judge(status, log)
-    return verdict, f"{evidence}, {time.monotonic() - start:.0f} s", index + 1
+    return index + 1
+
+
+def run_proof(row, out, timeout):
+    """Prove the row's mutant equivalent to the unmutated RTL with eqy.
+
+    Each proof file of the row names the project root as @ROOT@ and the mutated file as @MUTANT@.
+    Return "proved" only when eqy reports every partition of every file proved."""
+    if not shutil.which("eqy"):
+        return "error", "eqy is not installed", 0.0
+    folder = os.path.abspath(os.path.join(out, f"proof_{row['id']}"))
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    mutant = os.path.join(folder, os.path.basename(row["file"]))
+    if apply_mutant(row, ".", mutant) is None:
+        return "error", "line no longer in the file", 0.0
+    cpu = 0.0
+    proofs = []
+    for proof in row["proof"].split():
+        name = os.path.splitext(os.path.basename(proof))[0]
+
+        # Fill in the root and the mutated file
+        with open(proof) as handle:
+            config = handle.read()
+        config = config.replace("@ROOT@", os.path.abspath(".")).replace("@MUTANT@", mutant)
+        with open(os.path.join(folder, name + ".eqy"), "w") as handle:
+            handle.write(config)
+
+        # Run eqy and take only its own PASS verdict
+        start = time.monotonic()
+        status, log, proof_cpu = run_test(f"eqy -f -j 1 -d {name} {name}.eqy", folder,
+                                          os.path.join(folder, name + ".log"), timeout,
+                                          environment=dict(os.environ))
+        cpu += proof_cpu
+        elapsed = f"{time.monotonic() - start:.0f} s, {proof_cpu:.0f} CPU-s"
+        if status is None:
+            return "not proved", f"eqy {proof}: wall-clock limit of {timeout} s", cpu
+        passed = os.path.exists(os.path.join(folder, name, "PASS"))
+        if not (status == 0 and passed and re.search(r"DONE \(PASS, rc=0\)", log)):
+            reason = re.findall(r"^.*(?:Could not prove|Failed|DONE \(|ERROR).*$", log, re.M)
+            return "not proved", f"eqy {proof}: {reason[-1].strip() if reason else f'exit status {status}'}, " \
+                f"{elapsed}", cpu
+        partitions = len(re.findall(r"Proved equivalence of partition", log))
+        proofs.append(f"eqy {proof}: {partitions} partitions proved, {elapsed}")
+    return "proved", "; ".join(proofs), cpu
+
+
+def prove_equivalent(args):
+    """Run the equivalence proof of one row on its own."""
+    row = next((row for row in read_table() if row["id"] == args.id), None)
+    if row is None or not row.get("proof"):
+        print(f"equiv: row {args.id} has no proof")
+        return 1
+    print(f"equiv: mutant {row['id']} with {row['proof']}", flush=True)
+    verdict, evidence, _ = run_proof(row, args.out, args.timeout)
+    print(f"equiv: mutant {row['id']}: {verdict} ({evidence})")
+    print(f"{int(verdict == 'proved')} passed, {int(verdict != 'proved')} failed")
+    return 0 if verdict == "proved" else 1
 
 
 def run(args):
@@ -239,10 +330,12 @@ def run(args):
     tests = sorted({row["test"] for row in rows}, key=lambda test: -sum(row["test"] == test for row in rows))
     tests = tests if args.baseline else []
     print(f"mutants: {len(rows)} rows, {len(tests)} baseline runs, {args.jobs} jobs, logs in {args.out}", flush=True)
-    counts = dict.fromkeys(["killed", "survived", "waived", "not building", "gone", "timed out", "error",
-                            "not judged"], 0)
+    counts = dict.fromkeys(["killed", "proved", "survived", "waived", "not building", "gone", "timed out",
+                            "error", "not judged"], 0)
     baseline = {}
     results = []
+    cpu_total = {"baselines": 0.0, "rows": 0.0}
+    started = time.monotonic()
     leaving = set()
     moved = {}
 
@@ -253,12 +346,12 @@ def run(args):
 
     def baseline_job(test):
         try:
-            verdict, evidence = run_baseline(test, args.out, args.timeout)
+            verdict, evidence, cpu = run_baseline(test, args.out, args.timeout)
         except Exception as error:
-            verdict, evidence = "error", f"runner failed: {error!r}"
+            verdict, evidence, cpu = "error", f"runner failed: {error!r}", 0.0
         baseline_verdict[test] = verdict
         baseline_done[test].set()
-        return verdict, evidence
+        return verdict, evidence, cpu
 
     def baseline_passes(test):
         if not args.baseline:
@@ -274,14 +367,16 @@ def run(args):
         for future in concurrent.futures.as_completed(futures):
             item = futures[future]
             if isinstance(item, str):
-                verdict, evidence = future.result()
+                verdict, evidence, cpu = future.result()
+                cpu_total["baselines"] += cpu
                 baseline[item] = verdict == "survived"
                 print(f"baseline: {item}: {'passes' if baseline[item] else verdict} ({evidence})", flush=True)
                 continue
             try:
-                verdict, evidence, line = future.result()
+                verdict, evidence, line, cpu = future.result()
             except Exception as error:
-                verdict, evidence, line = "error", f"runner failed: {error!r}", None
+                verdict, evidence, line, cpu = "error", f"runner failed: {error!r}", None, 0.0
+            cpu_total["rows"] += cpu
             print(f"mutant {item['id']} ({item['unit']}, {item['file']}:{line or item['line']}): {verdict}"
                   f" ({evidence})", flush=True)
             results.append((item, verdict, evidence, line))
@@ -293,8 +388,8 @@ def run(args):
             verdict, evidence = "not judged", "its test fails unmutated"
         elif verdict == "survived" and row.get("waiver"):
             verdict, evidence = "waived", row["waiver"]
-        elif verdict == "killed" and row.get("waiver"):
-            evidence += "; its waiver no longer applies"
+        elif verdict == "killed" and (row.get("waiver") or row.get("proof")):
+            evidence += "; its waiver or proof no longer applies"
         counts[verdict] += 1
         if verdict in ("not building", "gone"):
             leaving.add(row["id"])
@@ -310,8 +405,17 @@ def run(args):
         for number in sorted(leaving, key=int):
             print(f"mutants: row {number} leaves the table")
     print("mutants: " + ", ".join(f"{count} {verdict}" for verdict, count in counts.items()))
-    failed = len(rows) - counts["killed"] - counts["waived"] - counts["not building"] - counts["gone"]
-    print(f"{counts['killed'] + counts['waived']} passed, {failed} failed")
+    print(f"mutants: {time.monotonic() - started:.0f} s, {sum(cpu_total.values()):.0f} CPU-s"
+          f" ({cpu_total['baselines']:.0f} in baselines, {cpu_total['rows']:.0f} in rows)")
+    failed = len(rows) - counts["killed"] - counts["proved"] - counts["waived"] - counts["not building"] \
+        - counts["gone"]
+
+    # Allow only the stated number of waivers in the whole table
+    waivers = [row["id"] for row in table if row.get("waiver")]
+    if len(waivers) > WAIVERS_MAX:
+        print(f"mutants: {len(waivers)} rows carry a waiver ({', '.join(waivers)}), at most {WAIVERS_MAX} may")
+        failed += 1
+    print(f"{counts['killed'] + counts['proved'] + counts['waived']} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 
@@ -380,7 +484,13 @@ def main():
     prove_parser.add_argument("--timeout", type=int, default=3600)
     prove_parser.add_argument("--out", default="build/mutants")
     prove_parser.add_argument("sources", nargs="*", help="packages and modules the harness needs")
+    equiv_parser = sub.add_parser("equiv")
+    equiv_parser.add_argument("--id", required=True)
+    equiv_parser.add_argument("--timeout", type=int, default=3600)
+    equiv_parser.add_argument("--out", default="build/mutants")
     args = parser.parse_args()
+    if args.command == "equiv":
+        return prove_equivalent(args)
     if args.command == "draw":
         draw(args)
         return 0
