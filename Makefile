@@ -109,8 +109,9 @@ test:
 	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) BAL_TB_ARGS="$(TB_ARGS)" bash dv/scripts/run_tests.sh
 
 # Run the drawn RTL mutants of every unit. A survivor whose row names an eqy
-# proof is proved equivalent in the same run, so eqy must be installed.
-MUTANT_UNITS ?= cnp dma host vnp llr_gen core encoder
+# proof is proved equivalent in the same run, so eqy must be installed. The
+# rows start in the order of their units here, so the slowest units come first.
+MUTANT_UNITS ?= host core llr_gen cnp dma encoder vnp
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 MUTANT_TIMEOUT ?= 3600
 

@@ -19,7 +19,9 @@ module bal_host_tb
   localparam longint unsigned SRC_BASE = 64'h0000_0003_0000_0000;
   localparam longint unsigned DST_BASE = 64'h0000_0004_0000_0000;
   localparam longint unsigned JOB_SPAN = 64'h1000;
-  localparam int unsigned TIMEOUT = 200000;
+  // Bound the drain and idle waits at five times the longest of an unmutated run (12,148 cycles in the
+  // small build and 9,665 in the large build at seed 1), so a hung mutant ends early
+  localparam int unsigned TIMEOUT = 60000;
 
   // Register offsets, written out here from the interface specification
   localparam logic [15:0] ID = 16'h0000;
