@@ -245,8 +245,8 @@ def run_one(row, out, timeout, baseline_passes):
     if verdict == "survived" and row.get("proof"):
         proof_verdict, proof_evidence, proof_cpu = run_proof(row, out, timeout)
         cpu += proof_cpu
-        if proof_verdict == "proved":
-            return "proved", f"{proof_evidence}; test: {evidence}", line, cpu
+        if proof_verdict in ("proved", "error"):
+            return proof_verdict, f"{proof_evidence}; test: {evidence}", line, cpu
         return "survived", f"{proof_evidence}; test: {evidence}", line, cpu
     return verdict, evidence, line, cpu
 
