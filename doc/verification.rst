@@ -539,7 +539,7 @@ updated. If no line or several lines hold it, the row is gone. The run fails
 on a survivor, a time-out, an error, a test that fails unmutated or a table
 with more than two waived rows. A non-zero exit status alone is never taken
 as a kill. ``make mutants`` runs the units in ``MUTANT_UNITS``, which holds
-every unit. The runner prints the wall-clock time and the CPU time (user and
+every unit, and starts their rows in that order, the slowest units first. The runner prints the wall-clock time and the CPU time (user and
 system, of the test and every process it waited for) of each run, and their
 totals.
 
@@ -569,56 +569,60 @@ row 17 uses for its unpacker half:
 Mutant results
 ~~~~~~~~~~~~~~
 
-The encoder and core rows below are from ``dv/mutants/bal_mutants.py run
---jobs 1 core encoder`` on the small build with seed 1, against the RTL and
-benches of this revision. The other rows are from an earlier run of the
-same kind, and this revision changes neither their units nor their tests.
-Every row's test was first run unmutated on the same RTL and passes. The
-time is the runner's wall-clock time for the row's build and test. The
-whole core and encoder run, with its four unmutated runs, took 1,810
-CPU-seconds, and for every row whose CPU time was measured separately (16 to
-19 and 28 to 32) it was within 3 s of the wall-clock time.
+The rows below are from ``make mutants MUTANT_JOBS=3``, which runs every
+unit's rows on the small build with seed 1, against the RTL and benches of
+this revision. It started with an empty compiler cache, on an eight-core
+machine that other jobs kept at a load average of about 15 to 20. Every
+row's test was first run unmutated and passes. The CPU time is the user and
+system time of the row's build and test, and for row 13 also of its two eqy
+runs. The whole run took 2,577 s and 6,780 CPU-seconds, 2,174 of them in the
+nine unmutated runs.
 
-===  ========  =======  ==============================  ============  ====================================================
-Row  Unit      Kind     Line                            Verdict       Caught by, or reason
-===  ========  =======  ==============================  ============  ====================================================
-1    cnp       control  bal_cnp.sv:329                  killed        bal_cnp_chk assertion
-6    dma       control  bal_dma_rd_align.sv:130         killed        DMA testbench checks
-7    dma       control  bal_dma_rd_split.sv:113         killed        DMA testbench checks
-8    dma       data     bal_dma_rd_align.sv:192         killed        DMA testbench checks
-9    dma       data     bal_dma_rd_align.sv:160         killed        DMA testbench checks
-10   host      control  bal_cpl_writer.sv:172           killed        host testbench watchdog
-11   host      control  bal_ring_fetch.sv:163           killed        host testbench watchdog
-12   host      control  bal_job_table.sv:621            killed        bal_job_table_chk assertion
-13   host      data     bal_regs.sv:603                 waived        survives; equivalent by the row's reason, without an
-                                                                      eqy or mcy proof
-14   host      data     bal_regs.sv:632                 killed        host testbench checks (5 failures)
-15   host      data     bal_regs.sv:675                 killed        host testbench checks (2,967 failures)
-16   encoder   control  bal_encoder.sv:156              killed        bal_encoder_chk assertion (16 s)
-17   encoder   control  bal_encoder_unpack.sv:199       survived      equivalent, see below; not in make mutants (27 s)
-18   encoder   data     bal_encoder_output.sv:136       killed        encoder testbench checks against the model (29 s)
-19   encoder   data     bal_encoder_chain.sv:49         killed        bal_encoder_chk assertion (14 s)
-21   vnp       data     bal_vnp.sv:461                  killed        bal_vnp_chk assertion
-22   llr_gen   control  bal_llr_gen.sv:54               waived        survives; equivalent by the row's reason, without an
-                                                                      eqy or mcy proof
-23   core      control  bal_loader_fetch.sv:93          killed        core testbench checks (18 failures, 111 s)
-24   core      control  bal_addr_gen.sv:104             killed        bal_core_chk assertion of the address generator's
-                                                                      latency (83 s)
-25   core      control  bal_loader_gather.sv:196        killed        core testbench checks (18 failures, 114 s)
-26   core      data     bal_loader_gather.sv:211        killed        core testbench cycle watchdog (155 s)
-27   core      data     bal_addr_gen.sv:122             killed        bal_core_chk assertion of the known-zero lanes of a
-                                                                      row (96 s)
-28   core      data     bal_loader_gather.sv:276        killed        core testbench checks (18 failures, 122 s)
-29   core      data     bal_loader_gather.sv:278        killed        core testbench cycle watchdog (151 s)
-30   core      data     bal_loader_gather.sv:245        killed        core testbench check of loader writes before the
-                                                                      first job (125 s)
-31   core      control  bal_loader_fetch.sv:132         killed        soft test of the core testbench against the model
-                                                                      (27 failures, 130 s)
-32   core      data     bal_loader_gather.sv:198        killed        core testbench cycle watchdog (162 s)
-33   host      control  bal_recovery.sv:230             killed        bal_recovery_chk assertion
-34   host      control  bal_recovery.sv:442             killed        host testbench watchdog
-35   host      data     bal_recovery.sv:396             killed        bal_recovery_chk assertion
-===  ========  =======  ==============================  ============  ====================================================
+===  ========  =======  ==============================  ============  ==================================================  =====
+Row  Unit      Kind     Line                            Verdict       Caught by, or reason                                CPU-s
+===  ========  =======  ==============================  ============  ==================================================  =====
+1    cnp       control  bal_cnp.sv:329                  killed        bal_cnp_chk assertion                               95
+6    dma       control  bal_dma_rd_align.sv:130         killed        DMA testbench checks                                76
+7    dma       control  bal_dma_rd_split.sv:113         killed        DMA testbench checks                                65
+8    dma       data     bal_dma_rd_align.sv:192         killed        DMA testbench checks                                28
+9    dma       data     bal_dma_rd_align.sv:160         killed        DMA testbench checks                                74
+10   host      control  bal_cpl_writer.sv:172           killed        host testbench global watchdog                      317
+11   host      control  bal_ring_fetch.sv:163           killed        host testbench global watchdog                      699
+12   host      control  bal_job_table.sv:528            killed        bal_job_table_chk assertion                         113
+13   host      data     bal_regs_tables.sv:103          proved        eqy proof in both builds, see below                 431
+14   host      data     bal_regs.sv:416                 killed        host testbench checks (52 failures)                 117
+15   host      data     bal_regs.sv:430                 killed        host testbench checks (3,503 failures)              126
+16   encoder   control  bal_encoder.sv:156              killed        bal_encoder_chk assertion                           30
+17   encoder   control  bal_encoder_unpack.sv:199       waived        waived, see below                                   28
+18   encoder   data     bal_encoder_output.sv:136       killed        encoder testbench checks                            29
+19   encoder   data     bal_encoder_chain.sv:49         killed        bal_encoder_chk assertion                           15
+21   vnp       data     bal_vnp.sv:461                  killed        bal_vnp_chk assertion                               13
+22   llr_gen   control  bal_llr_gen.sv:54               waived        waived, see below                                   430
+23   core      control  bal_loader_fetch.sv:93          killed        core testbench checks                               134
+24   core      control  bal_addr_gen.sv:104             killed        bal_core_chk assertion                              104
+25   core      control  bal_loader_gather.sv:196        killed        core testbench checks                               131
+26   core      data     bal_loader_gather.sv:211        killed        core testbench cycle watchdog                       163
+27   core      data     bal_addr_gen.sv:122             killed        bal_core_chk assertion                              103
+28   core      data     bal_loader_gather.sv:276        killed        core testbench checks                               134
+29   core      data     bal_loader_gather.sv:278        killed        core testbench cycle watchdog                       178
+30   core      data     bal_loader_gather.sv:245        killed        core testbench checks                               132
+31   core      control  bal_loader_fetch.sv:132         killed        core testbench checks                               139
+32   core      data     bal_loader_gather.sv:198        killed        core testbench cycle watchdog                       175
+33   host      control  bal_recovery.sv:234             killed        bal_recovery_chk assertion                          98
+34   host      control  bal_recovery.sv:461             killed        host testbench global watchdog                      311
+35   host      data     bal_recovery.sv:415             killed        bal_recovery_chk assertion                          120
+===  ========  =======  ==============================  ============  ==================================================  =====
+
+An earlier run of the same rows with two jobs, without the proof of row 13
+and with the host bench's wait bound at 200,000 cycles, took 5,722
+CPU-seconds, 1,765 of them in the unmutated runs. The CPU time of one test
+varied by up to half between the two runs with the machine's load, and the
+proof of row 13 took 313 CPU-seconds. Most of the time goes to the host and
+core bench builds and to rows 10, 11 and 34, which run until the host bench's global watchdog ends them after
+3,000,000 cycles, while the unmutated host test ends after about 223,000.
+Only row 10 also waits in a bounded drain, so the lower wait bound (60,000
+cycles, five times the longest drain of an unmutated run) saves about
+140,000 of its 3,000,000 cycles.
 
 Row 26 stops the gather stage from swapping its fill buffer. Without a
 cycle watchdog its nominal test printed no result for over 15 minutes,
@@ -685,9 +689,39 @@ unmatched registers of both designs from arbitrary states. A run of eqy on
 the flattened encoder, with the differing registers unmatched, was stopped
 in its partitioning step after ten minutes. No check of a stated invariant
 and no test against the model can kill the row, because the extra groups
-change no output, count or stated invariant. Rows 13 and 22 already use the
-two waivers that the rules allow, so row 17 is not waived and the encoder's
-share stays out of ``make mutants``.
+change no output, count or stated invariant. Row 17 is therefore waived
+with that reason, which leaves one other waiver (row 22), and the encoder's
+rows run in ``make mutants``.
+
+Row 13 runs the generate loop that connects the LLR table ports of the cores
+one step too far, so its last iteration writes element ``CORES`` of the
+port array, which does not exist. Verilator warns about the index, slang
+stops on it as an error (``index-oob``), and the standard leaves a write to
+a nonexistent element without effect. The proof files
+``dv/mutants/bal_regs_tables_13_small.eqy`` and
+``dv/mutants/bal_regs_tables_13_large.eqy`` read both versions with slang's
+``index-oob`` error lowered to a warning. The unchanged staging and ladder
+units are black boxes in both, which is sound because both sides hold the
+same module. Each wide bus is kept in one partition, because one partition
+per bit took a solver run each (about 3,000 partitions). eqy's ``sat``
+strategy proves all 12 partitions of the small build in 147 CPU-seconds and
+all 13 of the large build in 183 CPU-seconds. As a check that the proof can
+fail, the same small-build proof was run on the loop bound lowered by one,
+which leaves the last port undriven. eqy reported the ``tables_core_table``
+partition not equivalent and the run FAIL.
+
+Row 22 lets the LLR generator's bitonic stages apply every half-cleaner
+level from their first one on, so the stages that end a merge early (stages
+4, 6 and 8) sort their lists completely, and the stages after them (5, 7
+and 9) find nothing left to exchange. Every other register holds the same
+values in both versions. It is not proved. An eqy run that left the lists of
+stages 4, 6 and 8 unmatched and grouped the other lists was stopped in its
+partitioning step after 12 minutes, as was an earlier run without the
+groups after 10 minutes. A SymbiYosys miter of the two modules at the small
+build's NM, with every register but those three lists asserted equal, passed
+its base case at depth 2 with yices. Its induction step failed on the output
+valid, because the harness did not assert the two valid pipelines equal, and
+it was not run again. The row keeps its waiver.
 
 Not covered yet
 ---------------
