@@ -19,7 +19,7 @@ CHECK_FILES := $(shell sed -e 's/\#.*//' rtl/bal_check.f)
 
 comma := ,
 
-.PHONY: all lint elab test model help mutants ci fer formal
+.PHONY: all lint elab test model help mutants ci fer formal coverage coverage-report
 
 include syn/synth.mk
 include syn/pnr.mk
@@ -27,7 +27,7 @@ include syn/pnr.mk
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test [BUILD=large|small] [TEST=name] [SEED=n] | mutants | fer | formal | model | synth | pnr"
+	@echo "make lint | elab | test [BUILD=large|small] [TEST=name] [SEED=n] | coverage | mutants | fer | formal | model | synth | pnr"
 
 # Lint every shipped build with Verilator and slang. Waivers: UNUSEDPARAM
 # because bal_pkg constants are shared by all units, SYNCASYNCNET because the
@@ -107,6 +107,22 @@ TB_ARGS := $(strip $(BAL_TB_ARGS) $(if $(THROUGHPUT_JOBS),+THROUGHPUT_JOBS=$(THR
 
 test:
 	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) BAL_TB_ARGS="$(TB_ARGS)" bash dv/scripts/run_tests.sh
+
+# Line, branch and cover point coverage of the RTL. make coverage runs the
+# tests instrumented in their own build folder and reports, and
+# coverage-report reads the data of an earlier instrumented run, such as CI's
+# test-small step.
+COVERAGE_DIR := $(abspath $(OUT))/coverage/data/$(BUILD)
+COVERAGE_REPORT := python3 dv/scripts/bal_coverage.py --data $(COVERAGE_DIR) --build $(BUILD)
+
+coverage:
+	@status=0; \
+	COVERAGE=1 COVERAGE_DIR=$(COVERAGE_DIR) BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT)/coverage \
+	  BAL_TB_ARGS="$(TB_ARGS)" bash dv/scripts/run_tests.sh || status=1; \
+	$(COVERAGE_REPORT) && test $$status -eq 0
+
+coverage-report:
+	@$(COVERAGE_REPORT)
 
 # Run the drawn RTL mutants of the units whose tests pass. The encoder's share
 # waits for a kill or a proof of its surviving mutant (README known issues).

@@ -88,6 +88,28 @@ selected_units=$(cut -d' ' -f2- "$logs/.selected_units")
 selected_core=$(cut -d' ' -f2- "$logs/.selected_core")
 selected_top=$(cut -d' ' -f2- "$logs/.selected_top")
 
+# List the coverage data files that the chosen tests must write
+if [ "${COVERAGE:-}" = 1 ]; then
+  COVERAGE_DIR=${COVERAGE_DIR:-$out/coverage/$build}
+  mkdir -p "$COVERAGE_DIR"
+  COVERAGE_DIR=$(cd "$COVERAGE_DIR" && pwd)
+  export COVERAGE COVERAGE_DIR
+  for name in $selected_units; do
+    case $name in
+      cnp | vnp | llr_gen | encoder) echo "unit_${name}_$build.dat" ;;
+      dma) echo "unit_dma_c$clients.dat" ;;
+      host) echo "unit_host_b$build_param.dat" ;;
+    esac
+  done > "$COVERAGE_DIR/expected.txt"
+  for name in $selected_core; do
+    echo "core_$name.dat"
+  done >> "$COVERAGE_DIR/expected.txt"
+  for name in $selected_top; do
+    echo "tb_$name.dat"
+  done >> "$COVERAGE_DIR/expected.txt"
+  echo "test: coverage on, data in $COVERAGE_DIR"
+fi
+
 # Start one unit suite; its verdict is its exit status
 unit_command() {
   case $1 in

@@ -12,6 +12,11 @@ JOBS=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 TIMEOUT=${BAL_TB_TIMEOUT:-3600}
 ARGS=${BAL_TB_ARGS:-}
 
+# Instrument for line, branch and cover property coverage with COVERAGE=1
+COVERAGE=${COVERAGE:-}
+COVER_OPTS=""
+[ "$COVERAGE" = 1 ] && COVER_OPTS="--coverage-line --coverage-user"
+
 # The generated C++ is large, so it is compiled at -O1 to keep build time reasonable
 OPT="OPT_FAST=${BAL_TB_OPT:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
@@ -46,6 +51,11 @@ case $OUT in
 esac
 WORK=$OUT/$BUILD
 mkdir -p "$WORK"
+COVERAGE_DIR=${COVERAGE_DIR:-$WORK/coverage}
+if [ "$COVERAGE" = 1 ]; then
+  mkdir -p "$COVERAGE_DIR"
+  COVERAGE_DIR=$(cd "$COVERAGE_DIR" && pwd)
+fi
 
 # Collect sources from the file lists, or packages first when there are none
 if [ ! -f "$ROOT/rtl/top/bal_top.sv" ]; then
@@ -87,7 +97,7 @@ build_bench() {
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       "$ROOT/dv/verilator/bal_sim.vlt" --hierarchical \
       --timescale 1ps/1ps --top-module bal_tb -j "$JOBS" --build-jobs "$JOBS" \
-      --x-assign unique --x-initial unique $DEFINES -MAKEFLAGS "$OPT" \
+      --x-assign unique --x-initial unique $DEFINES $COVER_OPTS -MAKEFLAGS "$OPT" \
       --Mdir "$WORK/obj" -o Vbal_tb $RTL $TB "$WORK"/c/*.o >"$WORK/build.log" 2>&1; then
     grep -E '%Error' "$WORK/build.log" | head -40
     echo "== build failed, see $WORK/build.log"
@@ -96,7 +106,7 @@ build_bench() {
 }
 
 # Reuse the last build when no source or option has changed
-STAMP=$( (echo "$DEFINES $OPT"; cat $RTL $TB $CSRC "$ROOT"/include/*.h "$ROOT"/dv/fer/*.h "$ROOT"/dv/verilator/*.vlt) | sha1sum)
+STAMP=$( (echo "$DEFINES $OPT $COVER_OPTS"; cat $RTL $TB $CSRC "$ROOT"/include/*.h "$ROOT"/dv/fer/*.h "$ROOT"/dv/verilator/*.vlt) | sha1sum)
 if [ -x "$WORK/obj/Vbal_tb" ] && [ "$(cat "$WORK/stamp" 2>/dev/null)" = "$STAMP" ]; then
   echo "== $BUILD testbench in $WORK is up to date"
 else
@@ -122,15 +132,22 @@ run_one() {
   local log=$WORK/$name.log
   local begin code took
   begin=$(date +%s)
+
+  # Write the coverage data of each test to its own file
+  local cover=""
+  if [ "$COVERAGE" = 1 ]; then
+    cover="+verilator+coverage+file+$COVERAGE_DIR/tb_$name.dat"
+    rm -f "$COVERAGE_DIR/tb_$name.dat"
+  fi
   if [ -n "$show" ]; then
     (cd "$ROOT" && timeout "$TIMEOUT" "$WORK/obj/Vbal_tb" +TEST="$name" +SEED="$SEED" \
       +CASES="$ROOT/dv/tests/cases" +verilator+seed+"$SEED" +verilator+rand+reset+2 +verilator+error+limit+1000 \
-      $ARGS) 2>&1 | tee "$log" >&2
+      $cover $ARGS) 2>&1 | tee "$log" >&2
     code=${PIPESTATUS[0]}
   else
     (cd "$ROOT" && timeout "$TIMEOUT" "$WORK/obj/Vbal_tb" +TEST="$name" +SEED="$SEED" \
       +CASES="$ROOT/dv/tests/cases" +verilator+seed+"$SEED" +verilator+rand+reset+2 +verilator+error+limit+1000 \
-      $ARGS) >"$log" 2>&1
+      $cover $ARGS) >"$log" 2>&1
     code=$?
   fi
   took=$(($(date +%s) - begin))
@@ -142,7 +159,7 @@ run_one() {
   [ -n "$show" ] || grep -E '^(throughput_hard|iteration_time|fer_rtl):' "$log" || true
 }
 export -f run_one
-export WORK SEED ROOT TIMEOUT ARGS
+export WORK SEED ROOT TIMEOUT ARGS COVERAGE COVERAGE_DIR
 
 # Show a lone test's output as it runs. Print each result as it comes and keep
 # a copy. Writing the copy through /dev/stderr would reopen the caller's log

@@ -89,6 +89,18 @@ module bal_cnp_presort_chk
     return ok;
   endfunction
 
+  // Two inputs share a key below the certain-zero key, which has the top bit set
+  function automatic logic has_tie(keys_t check_key);
+    logic tie;
+    tie = 1'b0;
+    for (int high = 0; high < DC_MAX; high++) begin
+      for (int low = 0; low < high; low++) begin
+        if (check_key[low] == check_key[high] && !check_key[high][KEY_BITS-1]) tie = 1'b1;
+      end
+    end
+    return tie;
+  endfunction
+
   // Comparisons of a check hold its (key, index) order one cycle after its keys
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> first_q == key_order(
       $past(in_key)
@@ -105,6 +117,9 @@ module bal_cnp_presort_chk
   ) && is_ordered(
       out_rank, $past(in_key, 2)
   )));
+
+  // Cover points
+  second_llr_tie: cover property (@(posedge clk) disable iff (!rst_n) in_valid && has_tie(in_key));
 
 endmodule
 

@@ -120,8 +120,9 @@ module bal_encoder_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(wait_start && wait_drop));
 
   // Cover accepted and dropped jobs
-  cover property (@(posedge clk) disable iff (!rst_n) sched_enc_job_valid && sched_enc_job_ready);
-  cover property (@(posedge clk) disable iff (!rst_n) wait_drop);
+  encode_job_accepted: cover property (@(posedge clk) disable iff (!rst_n)
+    sched_enc_job_valid && sched_enc_job_ready);
+  encode_job_dropped: cover property (@(posedge clk) disable iff (!rst_n) wait_drop);
 
 endmodule
 

@@ -31,7 +31,16 @@ module bal_iter_ctrl_chk
     input load_cmd_t                              load,
     input logic                                   out_valid,
     input logic                                   out_ready,
-    input out_cmd_t                               out
+    input out_cmd_t                               out,
+    input logic                                   start_frame,
+    input logic [4:0]                             start_dc,
+    input logic [FRAMES-1:0]                      frame_finish,
+    input status_e [FRAMES-1:0]                   frame_status,
+    input logic [FRAMES-1:0][ITER_BITS-1:0]       frame_iterations,
+    input logic [FRAMES-1:0][ITER_BITS-1:0]       frame_limit,
+    input logic [FRAMES-1:0][READ_COUNT_BITS-1:0] frame_reads,
+    input logic                                   addr_slot_valid,
+    input logic [PHASE_BITS-1:0]                  addr_slot_phases_m1
 );
 
   logic [7:0] jobs_held_q;
@@ -103,6 +112,49 @@ module bal_iter_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     jobs_held_q == 8'($countones(~entry_free)));
 
+  // Cover points
+
+  logic [4:0] last_start_dc_q;
+  logic       started_q;
+
+  // Keep the dc of the last frame started
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_start_dc_q <= '0;
+      started_q <= 1'b0;
+    end else if (start_frame) begin
+      last_start_dc_q <= start_dc;
+      started_q <= 1'b1;
+    end
+  end
+
+  dc12_after_dc24: cover property (@(posedge clk) disable iff (!rst_n)
+    start_frame && started_q && last_start_dc_q == 5'd24 && start_dc == 5'd12);
+  dc24_after_dc12: cover property (@(posedge clk) disable iff (!rst_n)
+    start_frame && started_q && last_start_dc_q == 5'd12 && start_dc == 5'd24);
+  both_frames_decoding: cover property (@(posedge clk) disable iff (!rst_n) &frame_active);
+  four_jobs_held: cover property (@(posedge clk) disable iff (!rst_n) entry_free == '0);
+  soft_load_seven_reads: cover property (@(posedge clk) disable iff (!rst_n)
+    load_valid && load_ready && load.job.read_count == READ_COUNT_BITS'(READS_MAX));
+  bank_conflict_slot: cover property (@(posedge clk) disable iff (!rst_n)
+    addr_slot_valid && addr_slot_phases_m1 != '0);
+  four_phase_slot: cover property (@(posedge clk) disable iff (!rst_n)
+    addr_slot_valid && addr_slot_phases_m1 == PHASE_BITS'(3));
+
+  for (genvar f = 0; f < FRAMES; f++) begin : g_frame_cover
+    converged_first_iteration: cover property (@(posedge clk) disable iff (!rst_n)
+      frame_finish[f] && frame_status[f] == STATUS_OK && frame_iterations[f] == ITER_BITS'(1));
+    early_stop: cover property (@(posedge clk) disable iff (!rst_n)
+      frame_finish[f] && frame_status[f] == STATUS_OK && frame_iterations[f] > ITER_BITS'(1) &&
+      frame_iterations[f] < frame_limit[f]);
+    iteration_limit: cover property (@(posedge clk) disable iff (!rst_n)
+      frame_finish[f] && frame_status[f] == STATUS_UNCORRECTABLE);
+    abort_mid_hard_decode: cover property (@(posedge clk) disable iff (!rst_n)
+      frame_finish[f] && frame_status[f] == STATUS_ABORTED && frame_reads[f] <= READ_COUNT_BITS'(1));
+    abort_mid_soft_decode: cover property (@(posedge clk) disable iff (!rst_n)
+      frame_finish[f] && frame_status[f] == STATUS_ABORTED && frame_reads[f] > READ_COUNT_BITS'(1));
+  end
+
 endmodule
 
 bind bal_iter_ctrl bal_iter_ctrl_chk u_bal_iter_ctrl_chk (
@@ -140,5 +192,14 @@ bind bal_iter_ctrl bal_iter_ctrl_chk u_bal_iter_ctrl_chk (
     .load             (ctrl_load),
     .out_valid        (ctrl_out_valid),
     .out_ready        (ctrl_out_ready),
-    .out              (ctrl_out)
+    .out              (ctrl_out),
+    .start_frame      (start_frame),
+    .start_dc         (code_q[ready_entry].dc),
+    .frame_finish     (frame_finish),
+    .frame_status     (frame_status),
+    .frame_iterations (frame_iterations),
+    .frame_limit      (frame_limit),
+    .frame_reads      ({job_q[frame_q[1].entry].read_count, job_q[frame_q[0].entry].read_count}),
+    .addr_slot_valid  (addr_slot_valid),
+    .addr_slot_phases_m1(addr_slot_phases_m1)
 );

@@ -43,7 +43,10 @@ module bal_job_table_chk
     input desc_t                                 fetch_jt_desc,
     input logic                                  regs_jt_abort_valid,
     input logic                                  jt_regs_abort_ready,
-    input logic        [      TAG_BITS-1:0]      regs_jt_abort_tag
+    input logic        [      TAG_BITS-1:0]      regs_jt_abort_tag,
+    input logic                                  rec_head_valid,
+    input logic        [      JOB_BITS-1:0]      rec_head,
+    input logic                                  rec_jt_entry_avail
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -164,6 +167,21 @@ module bal_job_table_chk
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !(record_push && !record_push_ready));
 
+  // Cover points
+  table_full: cover property (@(posedge clk) disable iff (!rst_n) jobs_q == JOB_COUNT_BITS'(JOBS));
+  descriptor_held_by_full_table: cover property (@(posedge clk) disable iff (!rst_n)
+    fetch_jt_desc_valid && !jt_fetch_desc_ready && jobs_q == JOB_COUNT_BITS'(JOBS));
+  recover_waits_for_entry: cover property (@(posedge clk) disable iff (!rst_n)
+    rec_head_valid && state_q[rec_head] == QUEUED && !rec_jt_entry_avail);
+  abort_of_queued_job: cover property (@(posedge clk) disable iff (!rst_n) abort_hit_queued);
+  abort_of_running_job: cover property (@(posedge clk) disable iff (!rst_n) abort_pulse_q != '0);
+  abort_meets_descriptor: cover property (@(posedge clk) disable iff (!rst_n)
+    regs_jt_abort_valid && fetch_jt_desc_valid);
+  if (CORES > 1) begin : g_cores_cover
+    both_cores_take_jobs: cover property (@(posedge clk) disable iff (!rst_n)
+      &(sched_core_job_valid & sched_core_job_ready));
+  end
+
 endmodule
 
 bind bal_job_table bal_job_table_chk #(
@@ -206,5 +224,8 @@ bind bal_job_table bal_job_table_chk #(
     .fetch_jt_desc          (fetch_jt_desc),
     .regs_jt_abort_valid    (regs_jt_abort_valid),
     .jt_regs_abort_ready    (jt_regs_abort_ready),
-    .regs_jt_abort_tag      (regs_jt_abort_tag)
+    .regs_jt_abort_tag      (regs_jt_abort_tag),
+    .rec_head_valid         (rec_head_valid),
+    .rec_head               (rec_head),
+    .rec_jt_entry_avail     (rec_jt_entry_avail)
 );

@@ -28,10 +28,15 @@ module bal_recovery_chk
     input logic [RR_EPOCH_BITS-1:0] regs_rec_epoch,
     input logic regs_rec_epoch_write,
     input logic rsp_valid_q,
-    input logic [RR_ID_BITS-1:0] rsp_id_q
+    input logic [RR_ID_BITS-1:0] rsp_id_q,
+    input logic [RR_ENTRIES-1:0][RUNG_BITS-1:0] rung_q,
+    input logic timeout_fire,
+    input logic jt_rec_next_valid
 );
 
+  localparam logic [2:0] FREE = 3'd0;
   localparam logic [2:0] ISSUE = 3'd2;
+  localparam logic [2:0] DECODE = 3'd4;
 
   // Ids of the current epoch accepted and not yet answered
   logic [RR_ENTRIES-1:0][RR_GENS-1:0][READS_MAX-1:0] pending_q;
@@ -118,6 +123,29 @@ module bal_recovery_chk
     end
   end
 
+  // Cover points
+
+  logic [RR_ENTRIES-1:0] entry_busy;
+  logic [RR_ENTRIES-1:0] entry_soft_decode;
+
+  // Mark the entries that hold a ladder and those whose soft rung decodes
+  always_comb begin
+    for (int e = 0; e < RR_ENTRIES; e++) begin
+      entry_busy[e] = state_q[e] != FREE;
+      entry_soft_decode[e] = state_q[e] == DECODE && rung_q[e] != '0;
+    end
+  end
+
+  all_entries_waiting: cover property (@(posedge clk) disable iff (!rst_n) &entry_busy);
+  reread_error: cover property (@(posedge clk) disable iff (!rst_n) rsp_take && rsp_error_q);
+  reread_error_mid_soft_decode: cover property (@(posedge clk) disable iff (!rst_n)
+    rsp_take && rsp_error_q && entry_soft_decode != '0);
+  reread_timeout: cover property (@(posedge clk) disable iff (!rst_n) timeout_fire);
+  stale_answer: cover property (@(posedge clk) disable iff (!rst_n) rsp_stale);
+  stale_answer_mid_soft_decode: cover property (@(posedge clk) disable iff (!rst_n)
+    rsp_stale && entry_soft_decode != '0);
+  next_rung: cover property (@(posedge clk) disable iff (!rst_n) jt_rec_next_valid);
+
 endmodule
 
 bind bal_recovery bal_recovery_chk u_bal_recovery_chk (
@@ -145,5 +173,8 @@ bind bal_recovery bal_recovery_chk u_bal_recovery_chk (
     .regs_rec_epoch      (regs_rec_epoch),
     .regs_rec_epoch_write(regs_rec_epoch_write),
     .rsp_valid_q         (rsp_valid_q),
-    .rsp_id_q            (rsp_id_q)
+    .rsp_id_q            (rsp_id_q),
+    .rung_q              (rung_q),
+    .timeout_fire        (timeout_fire),
+    .jt_rec_next_valid   (jt_rec_next_valid)
 );

@@ -2,6 +2,7 @@
 
 module bal_regs_chk
   import bal_pkg::*;
+  import bal_host_pkg::*;
 (
     input logic                      clk,
     input logic                      rst_n,
@@ -22,7 +23,14 @@ module bal_regs_chk
     input logic                      jt_regs_abort_ready,
     input logic [      TAG_BITS-1:0] regs_jt_abort_tag,
     input logic                      regs_code_wr_valid,
-    input logic                      regs_jt_hold
+    input logic                      regs_jt_hold,
+    input logic [RINGS-1:0][RING_INDEX_BITS-1:0] fetch_regs_sq_head,
+    input logic [RINGS-1:0]          regs_fetch_sq_reset,
+    input logic                      fetch_regs_error,
+    input logic [RING_INDEX_BITS-1:0] cpl_regs_tail,
+    input logic                      regs_cpl_reset,
+    input logic                      cpl_regs_error,
+    input logic                      irq
 );
 
   // Nothing is accepted before the port is live
@@ -60,6 +68,22 @@ module bal_regs_chk
   // Slot writes happen only while job acceptance is held
   assert property (@(posedge clk) disable iff (!rst_n) regs_code_wr_valid |-> regs_jt_hold);
 
+  // Cover points
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring_cover
+    submission_ring_wrap: cover property (@(posedge clk) disable iff (!rst_n)
+      fetch_regs_sq_head[r] == '0 && $past(fetch_regs_sq_head[r]) != '0 && !$past(regs_fetch_sq_reset[r]));
+  end
+  completion_ring_wrap: cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_regs_tail == '0 && $past(cpl_regs_tail) != '0 && !$past(regs_cpl_reset));
+  completion_write_error: cover property (@(posedge clk) disable iff (!rst_n) cpl_regs_error);
+  descriptor_fetch_error: cover property (@(posedge clk) disable iff (!rst_n)
+    fetch_regs_error && !$past(fetch_regs_error));
+  register_write_slverr: cover property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b10);
+  register_read_slverr: cover property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && s_axil_rready && s_axil_rresp == 2'b10);
+  interrupt: cover property (@(posedge clk) disable iff (!rst_n) irq && !$past(irq));
+
 endmodule
 
 bind bal_regs bal_regs_chk u_bal_regs_chk (
@@ -82,5 +106,12 @@ bind bal_regs bal_regs_chk u_bal_regs_chk (
     .jt_regs_abort_ready(jt_regs_abort_ready),
     .regs_jt_abort_tag  (regs_jt_abort_tag),
     .regs_code_wr_valid (regs_code_wr_valid),
-    .regs_jt_hold       (regs_jt_hold)
+    .regs_jt_hold       (regs_jt_hold),
+    .fetch_regs_sq_head (fetch_regs_sq_head),
+    .regs_fetch_sq_reset(regs_fetch_sq_reset),
+    .fetch_regs_error   (fetch_regs_error),
+    .cpl_regs_tail      (cpl_regs_tail),
+    .regs_cpl_reset     (regs_cpl_reset),
+    .cpl_regs_error     (cpl_regs_error),
+    .irq                (irq)
 );

@@ -51,12 +51,24 @@ done
 rm -f "$out/model/libbal_model.a"
 ar rcs "$out/model/libbal_model.a" "${objects[@]}"
 
+# Instrument for line, branch and cover property coverage with COVERAGE=1
+cover=()
+cover_file=()
+if [ "${COVERAGE:-}" = 1 ]; then
+  coverage_dir=${COVERAGE_DIR:-$out/coverage}
+  mkdir -p "$coverage_dir"
+  coverage_dir=$(cd "$coverage_dir" && pwd)
+  rm -f "$coverage_dir/unit_cnp_$build.dat"
+  cover=(--coverage-line --coverage-user)
+  cover_file=(+verilator+coverage+file+"$coverage_dir/unit_cnp_$build.dat")
+fi
+
 echo "== verilator, BUILD=$build NM=$nm"
 # Name the sources relative to the project root, so ccache (OBJCACHE=ccache)
 # reuses the objects of a build in another copy of the tree. The simulation
 # takes seconds, so the C++ is compiled without optimization.
 cd "$root"
-verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique "${cover[@]}" \
   -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir "$out/obj" --top-module bal_cnp_tb -GNM=$nm \
   "rtl/pkg/bal_pkg.sv" rtl/common/*.sv rtl/macros/*.sv "${cnp_files[@]#"$root"/}" "${checkers[@]#"$root"/}" \
   "dv/model/bal_model_dpi_pkg.sv" "dv/unit/cnp/bal_cnp_tb.sv" \
@@ -69,7 +81,7 @@ verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial un
 
 echo "== simulation, SEED=$seed"
 set +e
-"$out/obj/Vbal_cnp_tb" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 2>&1 | tee "$out/sim.log"
+"$out/obj/Vbal_cnp_tb" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 "${cover_file[@]}" 2>&1 | tee "$out/sim.log"
 status=${PIPESTATUS[0]}
 set -e
 if ! grep -q "^[0-9]* passed, [0-9]* failed" "$out/sim.log"; then

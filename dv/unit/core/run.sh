@@ -78,6 +78,19 @@ if [ -n "${CORE_TRACE:-}" ]; then
   hier=()
 fi
 
+# Instrument for line, branch and cover property coverage with COVERAGE=1,
+# writing each test's data to its own file
+cover=()
+cover_file=()
+if [ "${COVERAGE:-}" = 1 ]; then
+  coverage_dir=${COVERAGE_DIR:-$build/coverage}
+  mkdir -p "$coverage_dir"
+  coverage_dir=$(cd "$coverage_dir" && pwd)
+  rm -f "$coverage_dir/core_$test.dat"
+  cover=(--coverage-line --coverage-user)
+  cover_file=(+verilator+coverage+file+"$coverage_dir/core_$test.dat")
+fi
+
 # Name the sources relative to the project root and keep one C++ file per
 # model part, so ccache (OBJCACHE=ccache) reuses every object that a change
 # elsewhere leaves alone, whichever copy of the tree builds it
@@ -90,7 +103,7 @@ build_bench() {
   (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j "${JOBS:-2}" --build-jobs "${JOBS:-2}" --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    dv/verilator/bal_sim.vlt --x-assign unique --x-initial unique "${hier[@]#"$root"/}" "${trace[@]}" \
+    dv/verilator/bal_sim.vlt --x-assign unique --x-initial unique "${hier[@]#"$root"/}" "${trace[@]}" "${cover[@]}" \
     --top-module bal_core_tb -GBUILD_SEL="$build_param" -Mdir "$dir" -o sim \
     -LDFLAGS -lm "${sources[@]#"$root"/}" "${objects[@]}") > "$dir.build.log" 2>&1
 }
@@ -111,7 +124,7 @@ fi
 echo "core: running $test on the $build_name build, seed $seed"
 # CORE_SIM_ARGS passes plusargs to the simulation, such as +max_cycles=N
 # shellcheck disable=SC2086
-"$dir/sim" +seed="$seed" +test="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 ${CORE_SIM_ARGS:-} | tee "$dir.$test.log"
+"$dir/sim" +seed="$seed" +test="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 "${cover_file[@]}" ${CORE_SIM_ARGS:-} | tee "$dir.$test.log"
 status=${PIPESTATUS[0]}
 if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$dir.$test.log"; then
   echo "core: no result line (exit $status)"

@@ -28,17 +28,31 @@ sources=(
   "$root/dv/unit/dma/bal_dma_tb.sv"
 )
 
+# Instrument for line, branch and cover property coverage with COVERAGE=1
+cover=()
+if [ "${COVERAGE:-}" = 1 ]; then
+  coverage_dir=${COVERAGE_DIR:-$build/coverage}
+  mkdir -p "$coverage_dir"
+  coverage_dir=$(cd "$coverage_dir" && pwd)
+  cover=(--coverage-line --coverage-user)
+fi
+
 passed=0
 failed=0
 build_failed=0
 for clients in ${CLIENTS:-4 3}; do
+  cover_file=()
+  if [ "${COVERAGE:-}" = 1 ]; then
+    rm -f "$coverage_dir/unit_dma_c$clients.dat"
+    cover_file=(+verilator+coverage+file+"$coverage_dir/unit_dma_c$clients.dat")
+  fi
   dir="$build/dma_unit_c$clients"
   echo "dma: building testbench with $clients clients in $dir"
   # Name the sources relative to the project root and keep one C++ file per
   # model part, so ccache (OBJCACHE=ccache) reuses every object that a change
   # elsewhere leaves alone.
   # The RTL is linted on its own; the bench drives with blocking assignments on the falling edge
-  if ! (cd "$root" && verilator --binary --timing --timescale 1ns/1ps --assert -Wno-lint -Wno-style -j 4 --output-groups 0 \
+  if ! (cd "$root" && verilator --binary --timing --timescale 1ns/1ps --assert "${cover[@]}" -Wno-lint -Wno-style -j 4 --output-groups 0 \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       --top-module bal_dma_tb -GCLIENTS="$clients" -Mdir "$dir" -o sim \
       "${sources[@]#"$root"/}") > "$dir.build.log" 2>&1; then
@@ -49,7 +63,7 @@ for clients in ${CLIENTS:-4 3}; do
     continue
   fi
   echo "dma: running with $clients clients, seed $seed"
-  "$dir/sim" +seed="$seed" | tee "$dir.log"
+  "$dir/sim" +seed="$seed" "${cover_file[@]}" | tee "$dir.log"
   status=${PIPESTATUS[0]}
   result=$(grep -E '^RESULT: [0-9]+ passed, [0-9]+ failed' "$dir.log" | tail -1)
   if [ -z "$result" ]; then

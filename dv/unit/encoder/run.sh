@@ -56,12 +56,24 @@ for file in "${models[@]}" "$root/dv/unit/encoder/bal_encoder_dpi.c"; do
   objects+=("$object")
 done
 
+# Instrument for line, branch and cover property coverage with COVERAGE=1
+cover=()
+cover_file=()
+if [ "${COVERAGE:-}" = 1 ]; then
+  coverage_dir=${COVERAGE_DIR:-$dir/coverage}
+  mkdir -p "$coverage_dir"
+  coverage_dir=$(cd "$coverage_dir" && pwd)
+  rm -f "$coverage_dir/unit_encoder_$build_name.dat"
+  cover=(--coverage-line --coverage-user)
+  cover_file=(+verilator+coverage+file+"$coverage_dir/unit_encoder_$build_name.dat")
+fi
+
 # Name the sources relative to the project root, so ccache (OBJCACHE=ccache)
 # reuses the objects of a build in another copy of the tree. The simulation
 # takes seconds, so the C++ is compiled without optimization.
 echo "encoder: building testbench for the $build_name build in $dir"
 if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
-    --x-assign unique --x-initial unique \
+    --x-assign unique --x-initial unique "${cover[@]}" \
     --top-module bal_encoder_tb -GBUILD="$build_param" -Mdir "$dir" -o sim \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lm \
     "${sources[@]#"$root"/}" "${objects[@]}") > "$dir.build.log" 2>&1; then
@@ -72,7 +84,7 @@ if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -W
 fi
 
 echo "encoder: running seed $seed"
-"$dir/sim" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 | tee "$dir.log"
+"$dir/sim" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "${cover_file[@]}" | tee "$dir.log"
 status=${PIPESTATUS[0]}
 result=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$dir.log" | tail -1)
 if [ -z "$result" ]; then

@@ -36,16 +36,30 @@ sources=(
   "$root/dv/unit/host/bal_host_tb.sv"
 )
 
+# Instrument for line, branch and cover property coverage with COVERAGE=1
+cover=()
+if [ "${COVERAGE:-}" = 1 ]; then
+  coverage_dir=${COVERAGE_DIR:-$build/coverage}
+  mkdir -p "$coverage_dir"
+  coverage_dir=$(cd "$coverage_dir" && pwd)
+  cover=(--coverage-line --coverage-user)
+fi
+
 passed=0
 failed=0
 build_failed=0
 for build_param in ${BUILDS:-1 0}; do
+  cover_file=()
+  if [ "${COVERAGE:-}" = 1 ]; then
+    rm -f "$coverage_dir/unit_host_b$build_param.dat"
+    cover_file=(+verilator+coverage+file+"$coverage_dir/unit_host_b$build_param.dat")
+  fi
   dir="$build/host_unit_b$build_param"
   # Name the sources relative to the project root and keep one C++ file per
   # model part, so ccache (OBJCACHE=ccache) reuses every object that a change
   # elsewhere leaves alone
   echo "host: building testbench with BUILD=$build_param in $dir"
-  if ! (cd "$root" && verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -j 4 --output-groups 0 \
+  if ! (cd "$root" && verilator --binary --timing --assert --timescale 1ns/1ps "${cover[@]}" -Wno-fatal -Wno-lint -Wno-style -j 4 --output-groups 0 \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --top-module bal_host_tb -GBUILD="$build_param" -Mdir "$dir" -o sim \
       "${sources[@]#"$root"/}") > "$dir.build.log" 2>&1; then
     grep -m 20 '%Error' "$dir.build.log" || tail -20 "$dir.build.log"
@@ -55,7 +69,7 @@ for build_param in ${BUILDS:-1 0}; do
     continue
   fi
   echo "host: running BUILD=$build_param, seed $seed"
-  "$dir/sim" +seed="$seed" | tee "$dir.log"
+  "$dir/sim" +seed="$seed" "${cover_file[@]}" | tee "$dir.log"
   status=${PIPESTATUS[0]}
   result=$(grep -E '^RESULT: [0-9]+ passed, [0-9]+ failed' "$dir.log" | tail -1)
   if [ -z "$result" ]; then
