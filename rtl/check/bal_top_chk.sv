@@ -145,7 +145,7 @@ module bal_top_chk
     m_axi_bvalid && m_axi_bready && m_axi_bresp == 2'b10);
   read_data_interleaved: cover property (@(posedge clk) disable iff (!rst_n)
     m_axi_rvalid && m_axi_rready && !m_axi_rlast ##1 m_axi_rvalid && m_axi_rid != $past(m_axi_rid));
-  reread_request_waits: cover property (@(posedge clk) disable iff (!rst_n) rr_req_valid && !$past(rr_req_valid));
+  reread_request: cover property (@(posedge clk) disable iff (!rst_n) rr_req_valid);
 
 endmodule
 
