@@ -187,7 +187,7 @@ def main():
         for command in (["verilator_coverage", "--write", merged] + files,
                         ["verilator_coverage", "--write-info", os.path.join(data, "merged.info"), merged],
                         ["verilator_coverage", "--annotate", os.path.join(data, "annotate"), "--annotate-all",
-                         merged]):
+                         "--annotate-min", "1", merged]):
             result = subprocess.run(command, capture_output=True, text=True)
             if result.returncode != 0:
                 raise ReadError(f"{command[0]} {command[1]} failed: {result.stderr.strip()[:400]}")
