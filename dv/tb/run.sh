@@ -12,10 +12,17 @@ JOBS=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 TIMEOUT=${BAL_TB_TIMEOUT:-3600}
 ARGS=${BAL_TB_ARGS:-}
 
-# Instrument for line, branch and cover property coverage with COVERAGE=1
+# Instrument for line, branch and cover property coverage with COVERAGE=1.
+# An instrumented bench is built flat, because Verilator 5.052 deletes each
+# hierarchical block's model in its final block and then writes the coverage
+# data through the block's freed counters, which crashes the simulation.
 COVERAGE=${COVERAGE:-}
 COVER_OPTS=""
-[ "$COVERAGE" = 1 ] && COVER_OPTS="--coverage-line --coverage-user"
+HIER="--hierarchical"
+if [ "$COVERAGE" = 1 ]; then
+  COVER_OPTS="--coverage-line --coverage-user"
+  HIER=""
+fi
 
 # The generated C++ is large, so it is compiled at -O1 to keep build time reasonable
 OPT="OPT_FAST=${BAL_TB_OPT:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -95,7 +102,7 @@ build_bench() {
   # time, and its hierarchical rules then convert the design again and again.
   rm -rf "$WORK/obj"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-      "$ROOT/dv/verilator/bal_sim.vlt" --hierarchical \
+      "$ROOT/dv/verilator/bal_sim.vlt" $HIER \
       --timescale 1ps/1ps --top-module bal_tb -j "$JOBS" --build-jobs "$JOBS" \
       --x-assign unique --x-initial unique $DEFINES $COVER_OPTS -MAKEFLAGS "$OPT" \
       --Mdir "$WORK/obj" -o Vbal_tb $RTL $TB "$WORK"/c/*.o >"$WORK/build.log" 2>&1; then

@@ -79,10 +79,14 @@ if [ -n "${CORE_TRACE:-}" ]; then
 fi
 
 # Instrument for line, branch and cover property coverage with COVERAGE=1,
-# writing each test's data to its own file
+# writing each test's data to its own file. An instrumented bench is built
+# flat, because Verilator 5.052 deletes each hierarchical block's model in its
+# final block and then writes the coverage data through the block's freed
+# counters, which crashes the simulation.
 cover=()
 cover_file=()
 if [ "${COVERAGE:-}" = 1 ]; then
+  hier=()
   coverage_dir=${COVERAGE_DIR:-$build/coverage}
   mkdir -p "$coverage_dir"
   coverage_dir=$(cd "$coverage_dir" && pwd)
