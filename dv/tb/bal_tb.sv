@@ -289,10 +289,14 @@ module bal_tb;
 
   task automatic finish_test();
     int errors;
+    string coverage_file;
     errors = tb_errors();
     $display("[%0d] %0d AXI4-Lite writes, %0d reads", cycle, env.axil.writes, env.axil.reads);
     $fflush();
     foreach (cover_count[name]) $display("cover %-40s %0d", name, cover_count[name]);
+
+    // Save coverage before the final blocks
+    if ($value$plusargs("COVERAGE_FILE=%s", coverage_file)) tb_coverage_save(coverage_file);
     if (errors == 0) begin
       $display("TEST %s PASSED (%s build, %0d cycles)", test_name, BUILD == BUILD_LARGE ? "large" : "small", cycle);
       $finish;

@@ -6,6 +6,9 @@ package bal_tb_pkg;
   import "DPI-C" function void tb_error(input string message);
   import "DPI-C" function int tb_errors();
 
+  // Coverage data
+  import "DPI-C" function void tb_coverage_save(input string filename);
+
   // Memory
   import "DPI-C" function void tb_mem_reset();
   import "DPI-C" function void tb_mem_fill(input longint addr, input int bytes, input int value);

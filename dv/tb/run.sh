@@ -12,17 +12,10 @@ JOBS=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 TIMEOUT=${BAL_TB_TIMEOUT:-3600}
 ARGS=${BAL_TB_ARGS:-}
 
-# Instrument for line, branch and cover property coverage with COVERAGE=1.
-# An instrumented bench is built flat, because Verilator 5.052 deletes each
-# hierarchical block's model in its final block and then writes the coverage
-# data through the block's freed counters, which crashes the simulation.
+# Instrument for line, branch and cover property coverage with COVERAGE=1
 COVERAGE=${COVERAGE:-}
 COVER_OPTS=""
-HIER="--hierarchical"
-if [ "$COVERAGE" = 1 ]; then
-  COVER_OPTS="--coverage-line --coverage-user"
-  HIER=""
-fi
+[ "$COVERAGE" = 1 ] && COVER_OPTS="--coverage-line --coverage-user"
 
 # The generated C++ is large, so it is compiled at -O1 to keep build time reasonable
 OPT="OPT_FAST=${BAL_TB_OPT:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -102,10 +95,10 @@ build_bench() {
   # time, and its hierarchical rules then convert the design again and again.
   rm -rf "$WORK/obj"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-      "$ROOT/dv/verilator/bal_sim.vlt" $HIER \
+      "$ROOT/dv/verilator/bal_sim.vlt" --hierarchical \
       --timescale 1ps/1ps --top-module bal_tb -j "$JOBS" --build-jobs "$JOBS" \
       --x-assign unique --x-initial unique $DEFINES $COVER_OPTS -MAKEFLAGS "$OPT" \
-      --Mdir "$WORK/obj" -o Vbal_tb $RTL $TB "$WORK"/c/*.o >"$WORK/build.log" 2>&1; then
+      --Mdir "$WORK/obj" -o Vbal_tb $RTL $TB "$ROOT/dv/tb/bal_tb_coverage.cpp" "$WORK"/c/*.o >"$WORK/build.log" 2>&1; then
     grep -E '%Error' "$WORK/build.log" | head -40
     echo "== build failed, see $WORK/build.log"
     return 1
@@ -113,7 +106,7 @@ build_bench() {
 }
 
 # Reuse the last build when no source or option has changed
-STAMP=$( (echo "$DEFINES $OPT $COVER_OPTS"; cat $RTL $TB $CSRC "$ROOT"/include/*.h "$ROOT"/dv/fer/*.h "$ROOT"/dv/verilator/*.vlt) | sha1sum)
+STAMP=$( (echo "$DEFINES $OPT $COVER_OPTS"; cat $RTL $TB $CSRC "$ROOT/dv/tb/bal_tb_coverage.cpp" "$ROOT"/include/*.h "$ROOT"/dv/fer/*.h "$ROOT"/dv/verilator/*.vlt) | sha1sum)
 if [ -x "$WORK/obj/Vbal_tb" ] && [ "$(cat "$WORK/stamp" 2>/dev/null)" = "$STAMP" ]; then
   echo "== $BUILD testbench in $WORK is up to date"
 else
@@ -140,10 +133,11 @@ run_one() {
   local begin code took
   begin=$(date +%s)
 
-  # Write the coverage data of each test to its own file
+  # Write the coverage data of each test to its own file. The bench writes it
+  # itself, so the simulator's own write at the end goes nowhere.
   local cover=""
   if [ "$COVERAGE" = 1 ]; then
-    cover="+verilator+coverage+file+$COVERAGE_DIR/tb_$name.dat"
+    cover="+COVERAGE_FILE=$COVERAGE_DIR/tb_$name.dat +verilator+coverage+file+/dev/null"
     rm -f "$COVERAGE_DIR/tb_$name.dat"
   fi
   if [ -n "$show" ]; then

@@ -4,6 +4,7 @@ module bal_core_tb;
 
   import bal_pkg::*;
 
+  import "DPI-C" function void tb_coverage_save(input string filename);
   import "DPI-C" function int bal_core_tb_encode(
     input int param[],
     input int coef[],
@@ -925,6 +926,7 @@ module bal_core_tb;
   initial begin
     int    seed;
     string test;
+    string coverage_file;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     run_seed = seed;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -972,6 +974,9 @@ module bal_core_tb;
 
     if (passed == 0 && failed == 0) fail($sformatf("no test named %s", test));
     $display("%0d passed, %0d failed", passed, failed);
+
+    // Save coverage before the final blocks
+    if ($value$plusargs("COVERAGE_FILE=%s", coverage_file)) tb_coverage_save(coverage_file);
     if (failed != 0) $fatal(1, "core: failures");
     $finish;
   end

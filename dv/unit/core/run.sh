@@ -79,20 +79,17 @@ if [ -n "${CORE_TRACE:-}" ]; then
 fi
 
 # Instrument for line, branch and cover property coverage with COVERAGE=1,
-# writing each test's data to its own file. An instrumented bench is built
-# flat, because Verilator 5.052 deletes each hierarchical block's model in its
-# final block and then writes the coverage data through the block's freed
-# counters, which crashes the simulation.
+# writing each test's data to its own file. The bench writes it itself, so the
+# simulator's own write at the end goes nowhere.
 cover=()
 cover_file=()
 if [ "${COVERAGE:-}" = 1 ]; then
-  hier=()
   coverage_dir=${COVERAGE_DIR:-$build/coverage}
   mkdir -p "$coverage_dir"
   coverage_dir=$(cd "$coverage_dir" && pwd)
   rm -f "$coverage_dir/core_$test.dat"
   cover=(--coverage-line --coverage-user)
-  cover_file=(+verilator+coverage+file+"$coverage_dir/core_$test.dat")
+  cover_file=(+COVERAGE_FILE="$coverage_dir/core_$test.dat" +verilator+coverage+file+/dev/null)
 fi
 
 # Name the sources relative to the project root and keep one C++ file per
@@ -109,7 +106,7 @@ build_bench() {
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     dv/verilator/bal_sim.vlt --x-assign unique --x-initial unique "${hier[@]#"$root"/}" "${trace[@]}" "${cover[@]}" \
     --top-module bal_core_tb -GBUILD_SEL="$build_param" -Mdir "$dir" -o sim \
-    -LDFLAGS -lm "${sources[@]#"$root"/}" "${objects[@]}") > "$dir.build.log" 2>&1
+    -LDFLAGS -lm "${sources[@]#"$root"/}" dv/tb/bal_tb_coverage.cpp "${objects[@]}") > "$dir.build.log" 2>&1
 }
 
 # Build a second time after a failure. Verilator 5.052 gives a hierarchical
