@@ -306,7 +306,8 @@ Cover points
 ------------
 
 The testbench counts the following events and prints the counts at the end
-of every test.
+of every test. The cover properties of the bound checkers are listed under
+Coverage below.
 
 ==========================================  =============================================
 Cover point                                 Reached by
@@ -452,6 +453,232 @@ runs under ``make test`` and is reported with its reason, but does not fail
 the run. A listed test that passes is reported as such, so that its line
 can be removed. ``make ci`` sets ``BAL_SKIP_KNOWN=1``, which skips the
 listed tests. Every test that is not listed runs in CI on both builds.
+
+Coverage
+--------
+
+``make coverage`` runs the tests of one build with Verilator's line and
+branch coverage and the cover properties of the bound checkers switched on,
+merges the data of every test and reports the coverage of each RTL file and
+of the whole design, and the hit count of every cover point.
+
+.. code-block:: text
+
+   make coverage BUILD=small
+   make coverage BUILD=small TEST=core,host
+
+The target takes ``TEST`` and ``SEED`` like ``make test`` and builds in
+``<OUT>/coverage``, apart from the uninstrumented benches of ``make test``.
+Its data, the merged file and the report are kept in
+``<OUT>/coverage/data/<BUILD>``. ``make coverage-report`` reports again from
+the data of an earlier instrumented run without running any test.
+
+Instrumented runs
+~~~~~~~~~~~~~~~~~
+
+With ``COVERAGE=1`` in the environment, the subsystem, core and unit bench
+scripts build with ``--coverage-line --coverage-user``, and each test writes
+its own data file to the folder named by ``COVERAGE_DIR``. Toggle coverage
+is not collected. Each script deletes its test's data file before the test
+starts, so a test that stops early leaves no stale data behind.
+
+The subsystem and core benches write their data themselves, through
+``tb_coverage_save`` in ``dv/tb/bal_tb_coverage.cpp``, when the test ends
+and before the final blocks run, and then drop every point. The scripts name
+the file with ``+COVERAGE_FILE`` and send Verilator's own write at the end
+to ``/dev/null``. Verilator 5.052 deletes the model of each hierarchical
+block in the block's final block and writes the coverage data after that,
+through the deleted block's counters, so every instrumented hierarchical
+simulation that left the write to Verilator ended with a segmentation fault
+and an empty data file. Building these benches flat avoids the crash but
+was too slow: the flat instrumented subsystem bench had not finished
+compiling its C++ after 21 minutes, with 6.5 CPU-minutes spent in each of
+its two largest compile units, and was stopped.
+
+======================================  ======================================
+Bench                                   Data file
+======================================  ======================================
+subsystem testbench                     ``tb_<test>.dat``
+decoder core bench                      ``core_<test>.dat``
+check node, variable node lane,         ``unit_<suite>_<build>.dat``
+symbol LLR generator, encoder
+DMA                                     ``unit_dma_c<clients>.dat``
+host                                    ``unit_host_b<build>.dat``
+======================================  ======================================
+
+``dv/scripts/run_tests.sh`` writes ``expected.txt`` in that folder, naming
+the data file of every test it runs. The GF(64) checker and the model suite
+hold no RTL and write none.
+
+What is measured
+~~~~~~~~~~~~~~~~
+
+``dv/scripts/bal_coverage.py`` merges the data files with
+``verilator_coverage --write`` and reads the merged file. It also writes the
+merged data in lcov form (``merged.info``) and the annotated sources
+(``annotate/``), where each line carries its hit count and a line marked
+``%`` has a point that was never hit.
+
+==============  ===========================================================
+Figure          Rule
+==============  ===========================================================
+line            a source line is covered when a line or branch point whose
+                statements include it was hit in any test
+branch          every arm of an ``if``, the arm that an ``if`` without
+                ``else`` skips, every ``case`` item and each side of a
+                ``?:`` counts once, hit when it was taken in any instance
+                and test
+cover point     every labelled ``cover property`` of ``rtl/check``, with
+                the sum of its hits over all instances and tests
+==============  ===========================================================
+
+Points of every instance, parameter set and bench are merged by file, line
+and column, so a branch counts as covered when any bench took it. Every file
+of ``rtl/bal.f`` is measured unless ``dv/coverage/exclusions.txt`` excludes
+it for the build, with its reason.
+
+====================================  =====  ==================================================
+Exclusion                             Build  Reason
+====================================  =====  ==================================================
+``rtl/check/*.sv``                    all    bound checkers are verification code. Their cover
+                                             points are reported on their own
+``rtl/macros/*.sv``                   all    behavioural models of the platform's SRAM macros,
+                                             which are hard macros in the layout
+``rtl/cnp/bal_cnp_large.sv``,         small  wrappers of the large build, not instantiated in
+``rtl/core/bal_vnp_column_large.sv``         the small build
+``rtl/cnp/bal_cnp_small.sv``,         large  wrappers of the small build, not instantiated in
+``rtl/core/bal_vnp_column_small.sv``         the large build
+``both_cores_take_jobs``              small  the small build has one core, so the cover
+                                             property is not elaborated
+packages other than                   all    types, constants and functions, in which
+``bal_encoder_pkg.sv``                       Verilator 5.052 places no coverage points
+``bal_cnp_small.sv``,                 small  wrappers that hold instances and no statements,
+``bal_vnp_column_small.sv``                  so they have no coverage points
+``rtl/core/bal_core.sv``              all    instances and continuous assignments only, which
+                                             carry no coverage points
+====================================  =====  ==================================================
+
+The report fails when a figure of a file or of the total is below 90 %, when
+a cover point was not hit, and when anything cannot be read: a data file
+named in ``expected.txt`` that is missing, a line of a data file that does
+not parse, a measured file or a cover point of ``rtl/check`` without data, a
+cover property without a label, or a point in an ``rtl/`` file that is
+neither in ``rtl/bal.f`` nor excluded. A line ``<build> coverage <reason>``
+in ``dv/tests/known_issues.txt`` turns figures below 90 % and cover points
+not hit into known issues, which are reported but do not fail the run. Data
+that cannot be read fails the run even then.
+
+Cover properties
+~~~~~~~~~~~~~~~~
+
+The bound checkers carry these cover points, named ``<checker>.<label>`` in
+the report. A cover point inside a generate loop counts the hits of all its
+copies.
+
+=====================================================  ==========================================
+Cover point                                            Condition
+=====================================================  ==========================================
+``bal_iter_ctrl_chk.dc12_after_dc24``,                 a core starts a dc 12 frame right after a
+``dc24_after_dc12``                                    dc 24 frame, and the reverse
+``bal_iter_ctrl_chk.converged_first_iteration``        a frame ends OK after its first iteration
+                                                       (already a codeword)
+``bal_iter_ctrl_chk.early_stop``                       a frame ends OK after more than one
+                                                       iteration and before its limit
+``bal_iter_ctrl_chk.iteration_limit``                  a frame ends UNCORRECTABLE at its limit
+``bal_iter_ctrl_chk.abort_mid_hard_decode``,           a decoding frame of one read, or of two or
+``abort_mid_soft_decode``                              more reads, ends ABORTED
+``bal_iter_ctrl_chk.both_frames_decoding``             both frames of the schedule decode at once
+``bal_iter_ctrl_chk.four_jobs_held``                   a core holds four jobs
+``bal_iter_ctrl_chk.soft_load_seven_reads``            a load command carries seven reads
+``bal_iter_ctrl_chk.bank_conflict_slot``,              a slot leaves the address generator with
+``four_phase_slot``                                    more than one phase (a bank conflict
+                                                       stall), and with four
+``bal_cnp_presort_chk.second_llr_tie``                 two inputs of a check share their second
+                                                       LLR at the pre-sort
+``bal_recovery_chk.all_entries_waiting``               all 32 waiting entries hold a ladder
+``bal_recovery_chk.reread_error``,                     a re-read error is taken, and taken while
+``reread_error_mid_soft_decode``                       a soft rung decodes
+``bal_recovery_chk.stale_answer``,                     a stale re-read answer arrives, and
+``stale_answer_mid_soft_decode``                       arrives while a soft rung decodes
+``bal_recovery_chk.reread_timeout``                    a re-read times out
+``bal_recovery_chk.next_rung``                         a ladder moves to its next rung
+``bal_job_table_chk.table_full``                       64 jobs are in the job table
+``bal_job_table_chk.descriptor_held_by_full_table``    a descriptor waits on the full table
+``bal_job_table_chk.recover_waits_for_entry``          a RECOVER job waits for a free waiting entry
+``bal_job_table_chk.abort_of_queued_job``,             an abort finds a queued job, and reaches a
+``abort_of_running_job``                               running unit
+``bal_job_table_chk.abort_meets_descriptor``           an abort and a descriptor arrive in one
+                                                       cycle
+``bal_job_table_chk.both_cores_take_jobs``             both cores take a job in one cycle (large
+                                                       build only)
+``bal_regs_chk.submission_ring_wrap``,                 a submission ring's head, or the
+``completion_ring_wrap``                               completion ring's tail, wraps to 0
+``bal_regs_chk.completion_write_error``                a completion record write gets an error
+                                                       response, after its job's data has landed
+``bal_regs_chk.descriptor_fetch_error``                a descriptor fetch gets an error response
+``bal_regs_chk.register_write_slverr``,                an AXI4-Lite write or read is answered
+``register_read_slverr``                               with SLVERR
+``bal_regs_chk.interrupt``                             the interrupt rises
+``bal_top_chk.read_slverr``, ``write_slverr``          an AXI4 read beat or write response
+                                                       carries SLVERR
+``bal_top_chk.read_data_interleaved``                  a read burst is interrupted by a beat of
+                                                       another ID
+``bal_top_chk.reread_request``                         a re-read request is offered
+``bal_dma_chk.all_reads_outstanding``,                 16 read or write bursts are outstanding
+``all_writes_outstanding``
+``bal_dma_chk.read_error_to_client``,                  a read or write error reaches a DMA client
+``write_error_to_client``
+``bal_dma_chk.halt_while_busy``                        the DMA is halted with bursts outstanding
+``bal_encoder_chk.encode_job_accepted``,               the encoder takes a job, and drops one
+``encode_job_dropped``                                 after a failed read
+=====================================================  ==========================================
+
+Cost
+~~~~
+
+Instrumentation is expensive in this design, so ``make ci`` does not run
+the small build's tests instrumented and has no coverage step. The figures
+below are CPU time (user and system) with seed 7, measured within half an
+hour on one eight-core machine under a load average of 16 to 27 from other
+work, both with the hierarchical blocks that the uninstrumented bench uses.
+
+==============================================  ==============  ============
+Step                                            Uninstrumented  Instrumented
+==============================================  ==============  ============
+subsystem bench build, small, one job           634 s           855 s
+codeword, small subsystem bench                 13.9 s          33.1 s
+==============================================  ==============  ============
+
+The instrumented codeword run ended in the crash described above after its
+checks passed, so its time includes the failed write. Where the extra time
+goes was not profiled. The mutants, which follow the small build's tests in
+CI, would also no longer find their unmutated objects in the compiler cache.
+
+Results
+~~~~~~~
+
+``make coverage BUILD=small`` has not yet run to its end, so there is no
+figure for the design. Runs with seed 7 and two jobs, on a machine that
+other work kept at a load average of 16 to 27, were stopped at the time
+limit: the build of the instrumented subsystem bench took 2,088 s, and each
+instrumented test took about 2.5 times its usual CPU time (codeword 35.4 s,
+slverr_cpl 81.3 s against 38.6 s). The report below comes from the three
+data files finished by then, codeword and slverr_cpl of the subsystem bench
+and the check node unit bench, and is given only to show the report at work.
+
+============================  ==============  ==============
+Figure, three tests           Lines           Branches
+============================  ==============  ==============
+total                         87.3 %          80.9 %
+files below 90 %              20 of 60
+cover points hit              14 of 44
+============================  ==============  ==============
+
+The counts that the report gives for ``bal_cpl_writer.sv`` (52 of 55 lines,
+33 of 43 branches) were checked against the annotated source, in which 55
+lines carry a count and three, all on the stall path after a write error,
+are marked as never hit, against the lcov output of ``verilator_coverage``
+and against a separate count of the branch points in the merged data.
 
 Continuous integration
 ----------------------
