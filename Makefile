@@ -123,14 +123,17 @@ mutants:
 # small build's tests, so their unmutated builds come from the compiler cache
 # that those tests fill. A step runs even when an earlier one failed. Tests
 # listed in dv/tests/known_issues.txt are skipped. The large build's
-# subsystem bench takes longer to compile than CI allows, so CI runs the
-# large build's unit suites and core bench only (README known issues). The
-# model and GF(64) checks do not depend on the build, so they run with the
-# small build only. The CPU time of each step and the projected time on two
-# cores are in the README's known issues.
+# subsystem bench needs about 21 CPU-minutes to build and simulates about 100
+# cycles per CPU second, so CI runs five of its tests besides the unit suites
+# and core bench. They cover a lone decode, codewords, encode then decode, 16
+# back-to-back jobs over both cores and the spread of 64 jobs over the two
+# cores, about 7 CPU-minutes together. The model and GF(64) checks do not
+# depend on the build, so they run with the small build only. The CPU time of
+# each step and the projected time on two cores are in the README's known
+# issues.
 CI_JOBS ?= $(shell nproc)
 CI_CHAINS := test-small,mutants lint,elab,test-large,formal
-CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core
+CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core,smoke_decode_hard,codeword,encode_decode,throughput_hard,dual_core
 CI_TESTS_small := all
 
 # Compiler cache for the testbench C++, inside the build folder. The run

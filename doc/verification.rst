@@ -390,11 +390,41 @@ ends about five minutes after the smallest, so the four jobs are not kept
 busy to the end. The core bench of the large build took 11 minutes with
 four jobs on a machine under a load of 25 to 60.
 
-The bench simulates about 100 cycles of the large build per second of CPU
+A later build of the large bench with two jobs took 1,239 s of CPU time
+(user and system) and 33 minutes, on a machine loaded to 15 to 25. The
+bench simulates about 100 cycles of the large build per second of CPU
 time, and a profile of throughput_hard puts 81 % of it in the check node
 and variable node blocks. Compiling those blocks at ``-O2`` instead of
 ``-O1`` left the CPU time of codeword (seed 7) unchanged at 44 s, so the
-script keeps ``-O1``.
+script keeps ``-O1``. The five large build tests that CI runs took the
+following CPU time each, as the simulator reports it
+(``dv/tb/run.sh BUILD=large TEST=<test> SEED=7``).
+
+=============================  ==========  ==========
+Test                           Cycles      CPU time
+=============================  ==========  ==========
+smoke_decode_hard              2,284       24 s
+codeword                       4,440       42 s
+encode_decode                  5,606       58 s
+throughput_hard (16 jobs)      5,838       64 s
+dual_core                      21,524      245 s
+=============================  ==========  ==========
+
+The small build simulates about 750 cycles per CPU second. A profile of
+codeword in the small build (perf, seed 7) puts 43 % of the time in the
+check node blocks, 12 % in the variable node columns, 9 % in the symbol LLR
+generator, 4 % in the encoder accumulator and most of the rest in other
+design logic. The testbench's own code, its DPI calls with the C model and
+the timing scheduler come to about 2 %, so the testbench has no hot spot
+worth removing. The hierarchical blocks also make the simulation faster, as
+a flat build of the small bench (without ``--hierarchical``) showed.
+
+=========================  ==========  ==============  ===========================
+Small bench                Build jobs  Build CPU time  codeword (12,099 cycles)
+=========================  ==========  ==============  ===========================
+hierarchical (the script)  3           808 s           16.4 s
+flat                       2           1,276 s         31.3 s
+=========================  ==========  ==============  ===========================
 
 Verilator 5.052 writes the rule that converts a hierarchical block with two
 targets (the block's makefile and its wrapper), so a parallel build can
@@ -451,7 +481,9 @@ stands, one line per build and test with its reason. A listed test still
 runs under ``make test`` and is reported with its reason, but does not fail
 the run. A listed test that passes is reported as such, so that its line
 can be removed. ``make ci`` sets ``BAL_SKIP_KNOWN=1``, which skips the
-listed tests. Every test that is not listed runs in CI on both builds.
+listed tests. Every test that is not listed runs in CI on the small build.
+On the large build CI runs the unit suites, the core bench and the five
+subsystem tests named in the table of CI steps below.
 
 Continuous integration
 ----------------------
@@ -481,8 +513,9 @@ Step                   What it runs
 ``ci-mutants``         ``make mutants``, after ``ci-test-small``
 ``ci-lint``            ``make lint``
 ``ci-elab``            ``make elab``, after ``ci-lint``
-``ci-test-large``      the large build's unit benches (``make test BUILD=large SEED=7``),
-                       after ``ci-elab``
+``ci-test-large``      the large build's unit suites, core bench and five subsystem tests
+                       (``smoke_decode_hard``, ``codeword``, ``encode_decode``,
+                       ``throughput_hard`` with 16 jobs and ``dual_core``), after ``ci-elab``
 =====================  ==========================================================
 
 Mutants
