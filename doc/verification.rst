@@ -410,14 +410,17 @@ throughput_hard (16 jobs)      5,838       64 s
 dual_core                      21,524      245 s
 =============================  ==========  ==========
 
-The small build simulates about 750 cycles per CPU second. A profile of
-codeword in the small build (perf, seed 7) puts 43 % of the time in the
+The small build simulates 750 to 950 cycles per CPU second, depending on
+the load of the machine (codeword, 12,099 cycles, took 12.5 s and 16.4 s in
+two runs). A profile of codeword in the small build (perf, seed 7, the
+12.5 s run) puts 43 % of the time in the
 check node blocks, 12 % in the variable node columns, 9 % in the symbol LLR
 generator, 4 % in the encoder accumulator and most of the rest in other
 design logic. The testbench's own code, its DPI calls with the C model and
 the timing scheduler come to about 2 %, so the testbench has no hot spot
 worth removing. The hierarchical blocks also make the simulation faster, as
-a flat build of the small bench (without ``--hierarchical``) showed.
+a flat build of the small bench (without ``--hierarchical``) showed. The
+two codeword runs of the table ran side by side.
 
 =========================  ==========  ==============  ===========================
 Small bench                Build jobs  Build CPU time  codeword (12,099 cycles)
