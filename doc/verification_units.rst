@@ -166,7 +166,7 @@ Unit     Rows            Test                                           In make 
 cnp      1               ``dv/unit/cnp/run.sh BUILD=small SEED=1``      yes
 dma      6-9             ``CLIENTS=3 dv/unit/dma/run.sh <dir> 1``       yes
 host     10-15, 33-35    ``BUILDS=0 dv/unit/host/run.sh <dir> 1``       yes
-encoder  16-19           ``dv/unit/encoder/run.sh small 1 <dir>``       no, row 17
+encoder  16-19           ``dv/unit/encoder/run.sh small 1 <dir>``       yes
 vnp      21              ``dv/unit/vnp/run.sh BUILD=small SEED=1``      yes
 llr_gen  22              ``dv/unit/llr_gen/run.sh BUILD=small SEED=1``  yes
 core     23-32           ``dv/unit/core/run.sh small 1 nominal <dir>``  yes
