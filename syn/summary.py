@@ -2,6 +2,7 @@
 """Print the synthesis and layout result tables."""
 
 import json
+import os
 import re
 import sys
 
@@ -11,6 +12,32 @@ PNR_KEYS = ["cells", "macros", "area"] + [
     for check in ("setup", "hold")
     for kind in ("wns", "tns")
 ] + ["unrouted", "drc"]
+
+
+# Blackboxes mapped once per parameter set, named by these parameters
+VARIANTS = {"bal_ecn": ("BUBBLE_ROWS", "BUBBLE_COLS")}
+
+
+def variant_counts(folder, module):
+    """Count the instances of a blackbox in a netlist per parameter set."""
+    netlists = [name for name in os.listdir(folder) if name.endswith(".v") and not name.endswith("_timing.v")]
+    if len(netlists) != 1:
+        raise ValueError(f"{folder}: expected one netlist, found {len(netlists)}")
+    text = open(f"{folder}/{netlists[0]}").read()
+    counts = {}
+    for match in re.finditer(rf"^\s*{module}\s*#\(", text, re.MULTILINE):
+        depth = 1
+        end = match.end()
+        while depth:
+            depth += {"(": 1, ")": -1}.get(text[end], 0)
+            end += 1
+        values = dict(re.findall(r"\.(\w+)\(\d*'[sd]*(\d+)\)", text[match.end():end]))
+        missing = [key for key in VARIANTS[module] if key not in values]
+        if missing:
+            raise ValueError(f"{folder}: {module} instance without {', '.join(missing)}")
+        name = module + "_" + "x".join(values[key] for key in VARIANTS[module])
+        counts[name] = counts.get(name, 0) + 1
+    return counts
 
 
 def unit_name(cell_type):
@@ -32,7 +59,15 @@ def read_unit(folder, order):
     unit["area"] = design["area"]
     for cell_type, count in design["num_cells_by_type"].items():
         name = unit_name(cell_type)
-        if name in order:
+        if cell_type in VARIANTS:
+            variants = variant_counts(folder, cell_type)
+            if sum(variants.values()) != count:
+                return {"status": f"netlist holds {sum(variants.values())} of {count} {cell_type} instances"}
+            for variant, variant_count in variants.items():
+                if variant not in order:
+                    return {"status": f"{variant} is not a unit of the flow"}
+                unit["children"][variant] = unit["children"].get(variant, 0) + variant_count
+        elif name in order:
             unit["children"][name] = unit["children"].get(name, 0) + count
         elif cell_type.startswith("fake"):
             unit["macros"] += count
@@ -48,13 +83,22 @@ def read_unit(folder, order):
             unit[key] = float(values[0])
     if "wns" not in unit:
         return {"status": "timing report incomplete"}
+    try:
+        unit["seconds"] = int(open(f"{folder}/seconds").read())
+    except (OSError, ValueError):
+        unit["seconds"] = None
     return unit
 
 
 def synth_table(work, builds, order):
     status = 0
     for build in builds.split():
-        units = {name: read_unit(f"{work}/{build}/{name}", order) for name in order}
+        units = {}
+        for name in order:
+            folder = f"{work}/{build}/{name}"
+            if not os.path.exists(f"{folder}/status") and os.path.exists(f"{work}/common/{name}/status"):
+                folder = f"{work}/common/{name}"
+            units[name] = read_unit(folder, order)
 
         # Count instances from the top down
         instances = dict.fromkeys(order, 0)
@@ -65,7 +109,7 @@ def synth_table(work, builds, order):
                 instances[child] += instances[name] * count
 
         print(f"Build {build}, slow corner, 2.78 ns")
-        print(f"{'unit':<16} {'inst':>5} {'cells':>9} {'macros':>6} {'area um2':>10} {'flops':>7} {'WNS ps':>8} {'TNS ps':>11}")
+        print(f"{'unit':<16} {'inst':>5} {'cells':>9} {'macros':>6} {'area um2':>10} {'flops':>7} {'WNS ps':>8} {'TNS ps':>11} {'time s':>7}")
         totals = {"cells": 0, "macros": 0, "area": 0.0, "flops": 0}
         for name in order:
             unit = units[name]
@@ -76,7 +120,8 @@ def synth_table(work, builds, order):
             if unit["wns"] < 0.0:
                 status = 1
             print(f"{name:<16} {instances[name]:>5} {unit['cells']:>9} {unit['macros']:>6} "
-                  f"{unit['area']:>10.1f} {unit['flops']:>7} {unit['wns']:>8.1f} {unit['tns']:>11.1f}")
+                  f"{unit['area']:>10.1f} {unit['flops']:>7} {unit['wns']:>8.1f} {unit['tns']:>11.1f} "
+                  f"{'-' if unit['seconds'] is None else unit['seconds']:>7}")
             for key in totals:
                 totals[key] += instances[name] * unit[key]
         failed = [name for name in order if units[name]["status"] != "ok"]

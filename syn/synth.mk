@@ -4,7 +4,7 @@ SYNTH_BUILDS ?= small large
 SYNTH_WORK = $(abspath $(OUT))/synth
 SYNTH_MEMORY_KB ?= 8000000
 SYNTH_TIMEOUT ?= 3600
-SYNTH_LONG_UNITS ?= bal_llr_gen bal_cnp bal_core
+SYNTH_LONG_UNITS ?= bal_recovery bal_cnp bal_core
 SYNTH_LONG_TIMEOUT ?= 7200
 SYNTH_ONLY ?=
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -14,28 +14,32 @@ SYNTH_CELL_LIBS = $(foreach name,AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122
                   $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 export BAL_SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
 
-# Units that bal_core and bal_top hold as blackboxes
+# Units that bal_cnp, bal_core and bal_top hold as blackboxes
+# The check node processor holds its elementary check nodes in three
+# bubble shapes (rows x columns), each mapped once as its own unit.
+SYNTH_ECN_UNITS = bal_ecn_2x2 bal_ecn_1x2 bal_ecn_1x1
+SYNTH_CNP_UNITS = bal_ecn
 SYNTH_CORE_UNITS = bal_vnp bal_cnp bal_llr_gen
 SYNTH_TOP_UNITS = bal_core bal_dma bal_encoder bal_regs bal_job_table bal_recovery \
                   bal_ring_fetch bal_cpl_writer bal_code_table
 
 # Units in mapping order, each after the units it holds
-SYNTH_ORDER = $(SYNTH_CORE_UNITS) $(filter-out bal_core,$(SYNTH_TOP_UNITS)) bal_core bal_top
+SYNTH_ORDER = $(SYNTH_ECN_UNITS) $(SYNTH_CORE_UNITS) $(filter-out bal_core,$(SYNTH_TOP_UNITS)) bal_core bal_top
 
 .PHONY: synth
 
 # Map and time one unit, with a memory cap and a time limit
-# The check node, the core and the symbol LLR generator each take longer
+# The recovery sequencer, the check node and the core each take longer
 # than the other units, so they get their own limit and run last.
 # A unit that fails leaves a status line, so the summary fails it too.
-# usage: $(call synth_unit,build,top,parameters,blackboxes)
-synth_unit = $(if $(filter $(2),$(or $(SYNTH_ONLY),$(2))),$(call synth_run,$(1),$(2),$(3),$(4)))
+# usage: $(call synth_unit,build,unit,parameters,blackboxes[,top module])
+synth_unit = $(if $(filter $(2),$(or $(SYNTH_ONLY),$(2))),$(call synth_run,$(1),$(2),$(3),$(4),$(or $(5),$(2))))
 define synth_run
 	out=$(SYNTH_WORK)/$(1)/$(2); log=$(SYNTH_WORK)/$(1)/$(2).log; \
 	limit=$(if $(filter $(2),$(SYNTH_LONG_UNITS)),$(SYNTH_LONG_TIMEOUT),$(SYNTH_TIMEOUT)); \
 	echo "synth: $(2) BUILD=$(1), log in $$log"; \
-	rm -rf $$out; mkdir -p $$out; \
-	export TMPDIR=/tmp BAL_ROOT=$(CURDIR) BAL_SYNTH_OUT=$$out BAL_SYNTH_TOP=$(2) \
+	rm -rf $$out; mkdir -p $$out; start=$$(date +%s); \
+	export TMPDIR=/tmp BAL_ROOT=$(CURDIR) BAL_SYNTH_OUT=$$out BAL_SYNTH_TOP=$(5) \
 	  BAL_SYNTH_PARAMS="$(3)" BAL_SYNTH_BLACKBOXES="$(4)"; \
 	( ulimit -v $(SYNTH_MEMORY_KB); timeout $$limit yosys -q -l $$log -c syn/synth.tcl > /dev/null ); rc=$$?; \
 	if [ $$rc -eq 0 ]; then \
@@ -51,36 +55,44 @@ define synth_run
 	else \
 	  echo ok > $$out/status; \
 	fi; \
-	echo "synth: $(2) BUILD=$(1) $$(cat $$out/status)";
+	echo $$(( $$(date +%s) - start )) > $$out/seconds; \
+	echo "synth: $(2) BUILD=$(1) $$(cat $$out/status) after $$(cat $$out/seconds) s";
 endef
 
 # Map each distinct unit once, then add up per instance
 # The lanes and check nodes repeat inside a core and the cores repeat in
 # the large build, so each is mapped and timed once and counted per instance.
+# The units without parameters are the same in both builds, so they are
+# mapped once into the common folder and counted in each build.
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)/lib
 	@for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120; do \
-	  gzip -dc $(SYNTH_LIB_DIR)/asap7sc7p5t_$$name.lib.gz > $(SYNTH_WORK)/lib/asap7sc7p5t_$$name.lib; \
+	  lib=$(SYNTH_WORK)/lib/asap7sc7p5t_$$name.lib; \
+	  test -s $$lib || { gzip -dc $(SYNTH_LIB_DIR)/asap7sc7p5t_$$name.lib.gz > $$lib.$$$$ && mv $$lib.$$$$ $$lib; }; \
 	done
+	@$(call synth_unit,common,bal_ring_fetch,,) \
+	  $(call synth_unit,common,bal_cpl_writer,,) \
+	  $(call synth_unit,common,bal_recovery,,) true
 	@for build in $(SYNTH_BUILDS); do \
 	  case $$build in \
 	    large) nm=16; enum=bal_pkg::BUILD_LARGE; clients=4; readers=3 ;; \
 	    *) nm=12; enum=bal_pkg::BUILD_SMALL; clients=3; readers=2 ;; \
 	  esac; \
+	  slot=$$((nm + 4)); \
 	  $(call synth_unit,$$build,bal_dma,CLIENTS $$clients,) \
 	  $(call synth_unit,$$build,bal_encoder,BUILD $$enum,) \
 	  $(call synth_unit,$$build,bal_regs,BUILD $$enum,) \
 	  $(call synth_unit,$$build,bal_job_table,BUILD $$enum,) \
-	  $(call synth_unit,$$build,bal_recovery,,) \
-	  $(call synth_unit,$$build,bal_ring_fetch,,) \
-	  $(call synth_unit,$$build,bal_cpl_writer,,) \
 	  $(call synth_unit,$$build,bal_code_table,READERS $$readers,) \
 	  $(call synth_unit,$$build,bal_vnp,NM $$nm,) \
 	  $(call synth_unit,$$build,bal_top,BUILD $$enum,$(SYNTH_TOP_UNITS)) \
 	  $(call synth_unit,$$build,bal_core,BUILD $$enum CORE_ID 0,$(SYNTH_CORE_UNITS)) \
-	  $(call synth_unit,$$build,bal_llr_gen,NM $$nm,) \
-	  $(call synth_unit,$$build,bal_cnp,NM $$nm,) \
+	  $(call synth_unit,$$build,bal_llr_gen,NM $$nm SYMS 1,) \
+	  $(call synth_unit,$$build,bal_ecn_2x2,T $$slot BUBBLE_ROWS 2 BUBBLE_COLS 2,,bal_ecn) \
+	  $(call synth_unit,$$build,bal_ecn_1x2,T $$slot BUBBLE_ROWS 1 BUBBLE_COLS 2,,bal_ecn) \
+	  $(call synth_unit,$$build,bal_ecn_1x1,T $$slot BUBBLE_ROWS 1 BUBBLE_COLS 1,,bal_ecn) \
+	  $(call synth_unit,$$build,bal_cnp,NM $$nm,$(SYNTH_CNP_UNITS)) \
 	done
 	@python3 syn/summary.py synth $(SYNTH_WORK) "$(SYNTH_BUILDS)" $(SYNTH_ORDER) > $(SYNTH_WORK)/summary.txt; \
 	  rc=$$?; cat $(SYNTH_WORK)/summary.txt; exit $$rc
