@@ -5,7 +5,7 @@ module bal_llr_gen
   import bal_core_pkg::*;
 #(
     parameter int unsigned NM = 16,
-    localparam int unsigned SYMS = SYMS_PER_CYCLE,
+    parameter int unsigned SYMS = SYMS_PER_CYCLE,
     localparam int unsigned LATENCY = LLR_GEN_LATENCY
 ) (
     input  logic                                           clk,

@@ -97,12 +97,16 @@ module bal_loader_sweep
   logic [HALF_BITS-1:0]          feed_half_q;
   logic                          feed_valid;
   logic [HALF_BITS-1:0]          feed_half;
-  logic [GEN_LANES-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] feed_llr;
+  logic [HALF_LANES-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] feed_llr;
   tag_t                          feed_tag;
   tag_t [GEN_LATENCY-1:0]        tag_q;
   tag_t                          gen_tag;
+  // Only lane 0's valid is read, because every lane has the same latency
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HALF_LANES-1:0]         lane_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          gen_valid;
-  couple_t [GEN_LANES-1:0][NM-1:0] gen_message;
+  couple_t [HALF_LANES-1:0][NM-1:0] gen_message;
 
   // Slots
   couple_t [SLOTS-1:0][P-1:0]         slot_head;
@@ -260,16 +264,23 @@ module bal_loader_sweep
     end
   end
 
-  bal_llr_gen #(
-      .NM(NM)
-  ) u_llr_gen (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (feed_valid),
-      .in_bit_llr (feed_llr),
-      .out_valid  (gen_valid),
-      .out_message(gen_message)
-  );
+  // Generate each lane's messages in its own instance
+  // One lane per instance lets synthesis map the lane once for every copy.
+  for (genvar i = 0; i < HALF_LANES; i++) begin : g_llr_gen
+    bal_llr_gen #(
+        .NM  (NM),
+        .SYMS(1)
+    ) u_llr_gen (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (feed_valid),
+        .in_bit_llr (feed_llr[i]),
+        .out_valid  (lane_valid[i]),
+        .out_message(gen_message[i])
+    );
+  end
+
+  assign gen_valid = lane_valid[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tag_q <= '0;
