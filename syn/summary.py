@@ -131,6 +131,29 @@ def synth_table(work, builds, order):
         if failed:
             print("The partial total lacks " + ", ".join(failed) + " and every unit they hold.")
 
+        # Add up each holding unit with the units below it
+        def whole(name):
+            unit = units[name]
+            if unit["status"] != "ok":
+                return None
+            sums = {key: unit[key] for key in totals}
+            for child, count in unit["children"].items():
+                part = whole(child)
+                if part is None:
+                    return None
+                for key in totals:
+                    sums[key] += count * part[key]
+            return sums
+
+        for name in order:
+            if units[name].get("children"):
+                sums = whole(name)
+                if sums is None:
+                    print(f"{name} with the units it holds: not known, a held unit did not finish")
+                else:
+                    print(f"{name} with the units it holds: {sums['cells']} cells, {sums['macros']} macros, "
+                          f"{sums['area']:.1f} um2, {sums['flops']} flops")
+
         print("Worst setup paths (slack ps, start, end)")
         for name in order:
             for slack, start, end in units[name].get("paths", [])[:3]:
