@@ -15,29 +15,63 @@ PNR_KEYS = ["cells", "macros", "area"] + [
 
 
 # Blackboxes mapped once per parameter set, named by these parameters
-VARIANTS = {"bal_ecn": ("BUBBLE_ROWS", "BUBBLE_COLS")}
+VARIANTS = {
+    "bal_ecn": ("BUBBLE_ROWS", "BUBBLE_COLS"),
+    "bal_ram_1r1w": ("WIDTH", "DEPTH"),
+    "bal_ram_sp": ("WIDTH", "DEPTH"),
+    "bal_rotate": ("LANES", "WIDTH", "BACK"),
+}
 
 
-def variant_counts(folder, module):
-    """Count the instances of a blackbox in a netlist per parameter set."""
+def parameter_value(text):
+    """Return the value of a netlist constant such as 32'd16 or 1'h1."""
+    match = re.fullmatch(r"(?:\d+)?'s?([bdh])([0-9a-fA-F_]+)|(\d+)", text.strip())
+    if not match:
+        raise ValueError(f"unparsed parameter value {text}")
+    if match.group(3):
+        return int(match.group(3))
+    return int(match.group(2).replace("_", ""), {"b": 2, "d": 10, "h": 16}[match.group(1)])
+
+
+def variant_shapes(folder, module):
+    """Return the parameter sets of a blackbox's instances in a netlist, with their counts."""
     netlists = [name for name in os.listdir(folder) if name.endswith(".v") and not name.endswith("_timing.v")]
     if len(netlists) != 1:
         raise ValueError(f"{folder}: expected one netlist, found {len(netlists)}")
     text = open(f"{folder}/{netlists[0]}").read()
-    counts = {}
+    shapes = {}
     for match in re.finditer(rf"^\s*{module}\s*#\(", text, re.MULTILINE):
         depth = 1
         end = match.end()
         while depth:
             depth += {"(": 1, ")": -1}.get(text[end], 0)
             end += 1
-        values = dict(re.findall(r"\.(\w+)\(\d*'[sd]*(\d+)\)", text[match.end():end]))
+        values = dict(re.findall(r"\.(\w+)\(([^()]*)\)", text[match.end():end - 1]))
         missing = [key for key in VARIANTS[module] if key not in values]
         if missing:
             raise ValueError(f"{folder}: {module} instance without {', '.join(missing)}")
-        name = module + "_" + "x".join(values[key] for key in VARIANTS[module])
-        counts[name] = counts.get(name, 0) + 1
-    return counts
+        shape = tuple((key, parameter_value(values[key])) for key in VARIANTS[module])
+        name = module + "_" + "x".join(str(value) for _, value in shape)
+        count, _ = shapes.get(name, (0, shape))
+        shapes[name] = (count + 1, shape)
+    return shapes
+
+
+def variant_counts(folder, module):
+    """Count the instances of a blackbox in a netlist per parameter set."""
+    return {name: count for name, (count, _) in variant_shapes(folder, module).items()}
+
+
+def list_shapes(folder, modules):
+    """Print each distinct parameter set of the modules as a unit to map."""
+    for module in modules:
+        for name, (_, shape) in sorted(variant_shapes(folder, module).items()):
+            print(name, module, " ".join(f"{key} {value}" for key, value in shape))
+    return 0
+
+
+# Blackboxes of the core that are mapped once per shape after the core
+SHAPED_IN_CORE = ("bal_ram_1r1w", "bal_ram_sp", "bal_rotate")
 
 
 def unit_name(cell_type):
@@ -90,9 +124,15 @@ def read_unit(folder, order):
     return unit
 
 
-def synth_table(work, builds, order):
+def synth_table(work, builds, base_order):
     status = 0
     for build in builds.split():
+        # Put the shapes that the core holds ahead of the core
+        order = list(base_order)
+        core = f"{work}/{build}/bal_core"
+        if os.path.exists(f"{core}/status") and open(f"{core}/status").read().strip() == "ok":
+            for module in SHAPED_IN_CORE:
+                order = [name for name in variant_counts(core, module) if name not in order] + order
         units = {}
         for name in order:
             folder = f"{work}/{build}/{name}"
@@ -193,6 +233,8 @@ def pnr_table(result_files):
 
 
 if __name__ == "__main__":
+    if sys.argv[1] == "shapes":
+        sys.exit(list_shapes(sys.argv[2], sys.argv[3:]))
     if sys.argv[1] == "synth":
         sys.exit(synth_table(sys.argv[2], sys.argv[3], sys.argv[4:]))
     sys.exit(pnr_table(sys.argv[2:]))

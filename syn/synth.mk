@@ -20,6 +20,9 @@ export BAL_SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(foreach macro,$(SYNTH_MACROS),$(SYN
 SYNTH_ECN_UNITS = bal_ecn_2x2 bal_ecn_1x2 bal_ecn_1x1
 SYNTH_CNP_UNITS = bal_ecn
 SYNTH_CORE_UNITS = bal_vnp bal_cnp bal_llr_gen
+# The core's RAM wrappers and rotators repeat hundreds of times in a few
+# shapes, so they are mapped once per shape, read from the core's netlist.
+SYNTH_SHAPED_UNITS = bal_ram_1r1w bal_ram_sp bal_rotate
 SYNTH_TOP_UNITS = bal_core bal_dma bal_encoder bal_regs bal_job_table bal_recovery \
                   bal_ring_fetch bal_cpl_writer bal_code_table
 
@@ -87,7 +90,16 @@ synth:
 	  $(call synth_unit,$$build,bal_code_table,READERS $$readers,) \
 	  $(call synth_unit,$$build,bal_vnp,NM $$nm,) \
 	  $(call synth_unit,$$build,bal_top,BUILD $$enum,$(SYNTH_TOP_UNITS)) \
-	  $(call synth_unit,$$build,bal_core,BUILD $$enum CORE_ID 0,$(SYNTH_CORE_UNITS)) \
+	  $(call synth_unit,$$build,bal_core,BUILD $$enum CORE_ID 0,$(SYNTH_CORE_UNITS) $(SYNTH_SHAPED_UNITS)) \
+	  core=$(SYNTH_WORK)/$$build/bal_core; \
+	  if [ "$$(cat $$core/status 2>/dev/null)" = ok ]; then \
+	    python3 syn/summary.py shapes $$core $(SYNTH_SHAPED_UNITS) > $$core.shapes || exit 1; \
+	    while read -r -u 3 unit top params; do \
+	      case " $(or $(SYNTH_ONLY),$$unit) " in \
+	        *" $$unit "*|*" $$top "*|*" bal_core "*) $(call synth_run,$$build,$$unit,$$params,,$$top) ;; \
+	      esac; \
+	    done 3< $$core.shapes; \
+	  fi; \
 	  $(call synth_unit,$$build,bal_llr_gen,NM $$nm SYMS 1,) \
 	  $(call synth_unit,$$build,bal_ecn_2x2,T $$slot BUBBLE_ROWS 2 BUBBLE_COLS 2,,bal_ecn) \
 	  $(call synth_unit,$$build,bal_ecn_1x2,T $$slot BUBBLE_ROWS 1 BUBBLE_COLS 2,,bal_ecn) \
