@@ -20,7 +20,7 @@ Module                 Contents
 ``bal_loader_fetch``   DMA read requests and the soft-read combiner
 ``bal_loader_gather``  column assembly and transpose into lane order
 ``bal_loader_sweep``   table lookup, ``bal_llr_gen``, staging slots, intrinsic writes
-``bal_llr_gen``        eight symbol LLR messages a cycle
+``bal_llr_gen``        ``SYMS`` symbol LLR messages a cycle (eight by default)
 ``bal_intr_mem``       three buffers of 24 single-port banks
 ``bal_chd_mem``        channel hard symbols, four buffers of 24 banks
 ``bal_output``         decision readout, correction counts, packing, DMA write
@@ -136,8 +136,10 @@ intrinsic couples are appended in their order, so V is exactly I. With
 Symbol LLR generator
 --------------------
 
-``bal_llr_gen`` has a fixed latency of 10 cycles and accepts eight symbols
-every cycle. For each symbol the list of the 16 smallest (sum, symbol) pairs
+``bal_llr_gen`` has a fixed latency of 10 cycles and accepts ``SYMS``
+symbols every cycle (eight by default). The sweep holds one generator with
+``SYMS = 1`` for each lane that it feeds, four in the small build and eight
+in the large build, so that synthesis maps a lane once. For each symbol the list of the 16 smallest (sum, symbol) pairs
 is built bit by bit: the list of bits 0 to k-1 is merged with a copy of itself
 in which bit k is flipped and its magnitude added, by a bitonic merge, and
 only the lowest 16 are kept. The merge is exact at full width. Because sums
