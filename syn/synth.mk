@@ -94,7 +94,7 @@ synth:
 	  core=$(SYNTH_WORK)/$$build/bal_core; \
 	  if [ "$$(cat $$core/status 2>/dev/null)" = ok ]; then \
 	    python3 syn/summary.py shapes $$core $(SYNTH_SHAPED_UNITS) > $$core.shapes || exit 1; \
-	    while read -r -u 3 unit top params; do \
+	    while read -r unit top params <&3; do \
 	      case " $(or $(SYNTH_ONLY),$$unit) " in \
 	        *" $$unit "*|*" $$top "*|*" bal_core "*) $(call synth_run,$$build,$$unit,$$params,,$$top) ;; \
 	      esac; \
