@@ -149,24 +149,24 @@ def synth_table(work, builds, base_order):
                 instances[child] += instances[name] * count
 
         print(f"Build {build}, slow corner, 2.78 ns")
-        print(f"{'unit':<16} {'inst':>5} {'cells':>9} {'macros':>6} {'area um2':>10} {'flops':>7} {'WNS ps':>8} {'TNS ps':>11} {'time s':>7}")
+        print(f"{'unit':<20} {'inst':>5} {'cells':>9} {'macros':>6} {'area um2':>10} {'flops':>7} {'WNS ps':>8} {'TNS ps':>11} {'time s':>7}")
         totals = {"cells": 0, "macros": 0, "area": 0.0, "flops": 0}
         for name in order:
             unit = units[name]
             if unit["status"] != "ok":
-                print(f"{name:<16} {instances[name]:>5} FAIL {unit['status']}")
+                print(f"{name:<20} {instances[name]:>5} FAIL {unit['status']}")
                 status = 1
                 continue
             if unit["wns"] < 0.0:
                 status = 1
-            print(f"{name:<16} {instances[name]:>5} {unit['cells']:>9} {unit['macros']:>6} "
+            print(f"{name:<20} {instances[name]:>5} {unit['cells']:>9} {unit['macros']:>6} "
                   f"{unit['area']:>10.1f} {unit['flops']:>7} {unit['wns']:>8.1f} {unit['tns']:>11.1f} "
                   f"{'-' if unit['seconds'] is None else unit['seconds']:>7}")
             for key in totals:
                 totals[key] += instances[name] * unit[key]
         failed = [name for name in order if units[name]["status"] != "ok"]
         label = "partial total" if failed else "total"
-        print(f"{build + ' ' + label:<22} {totals['cells']:>9} {totals['macros']:>6} "
+        print(f"{build + ' ' + label:<26} {totals['cells']:>9} {totals['macros']:>6} "
               f"{totals['area']:>10.1f} {totals['flops']:>7}")
         if failed:
             print("The partial total lacks " + ", ".join(failed) + " and every unit they hold.")
@@ -197,7 +197,7 @@ def synth_table(work, builds, base_order):
         print("Worst setup paths (slack ps, start, end)")
         for name in order:
             for slack, start, end in units[name].get("paths", [])[:3]:
-                print(f"  {name:<16} {float(slack):>8.1f} {start} -> {end}")
+                print(f"  {name:<20} {float(slack):>8.1f} {start} -> {end}")
         print()
     return status
 
