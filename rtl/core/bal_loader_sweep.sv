@@ -296,13 +296,17 @@ module bal_loader_sweep
 
     always_ff @(posedge clk) begin
       if (gen_valid && gen_tag.valid && (gen_tag.slot == SLOT_BITS'(s))) begin
-        for (int i = 0; i < HALF_LANES; i++) begin
-          for (int n = 0; n < NM; n++) begin
-            if (gen_tag.known_zero[i]) begin
-              message_q[int'(gen_tag.half)*HALF_LANES+i][n].llr <= (n == 0) ? '0 : LLR_BITS'(LLR_MAX);
-              message_q[int'(gen_tag.half)*HALF_LANES+i][n].sym <= GF_BITS'(n);
-            end else begin
-              message_q[int'(gen_tag.half)*HALF_LANES+i][n] <= gen_message[i][n];
+        // Enable each lane by its own half, because a lane index computed from
+        // the half makes every write span the whole slot in synthesis.
+        for (int l = 0; l < P; l++) begin
+          if (int'(gen_tag.half) == l / HALF_LANES) begin
+            for (int n = 0; n < NM; n++) begin
+              if (gen_tag.known_zero[l%HALF_LANES]) begin
+                message_q[l][n].llr <= (n == 0) ? '0 : LLR_BITS'(LLR_MAX);
+                message_q[l][n].sym <= GF_BITS'(n);
+              end else begin
+                message_q[l][n] <= gen_message[l%HALF_LANES][n];
+              end
             end
           end
         end
