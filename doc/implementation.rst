@@ -116,10 +116,11 @@ parameters and are the same in both builds, so they are mapped once, into
 processor's elementary check nodes differ only in their bubble shape, so
 the summary reads the shape of every ``bal_ecn`` instance from the
 ``bal_cnp`` netlist and counts it against the unit of that shape. A core
-holds several hundred RAM wrappers and rotators in a few shapes, and
-ABC maps every module that the slang frontend elaborates anew, at a fixed
-cost of several seconds each, so ``make synth`` lists the shapes from the
-``bal_core`` netlist (``syn/summary.py shapes``) and maps each once.
+holds several hundred RAM wrappers and rotators in a few shapes. ABC maps
+every module that the slang frontend elaborates anew, at a cost of seconds
+to tens of seconds even for a small one, so ``make synth`` lists the shapes
+from the ``bal_core`` netlist (``syn/summary.py shapes``) and maps each
+once.
 
 ``syn/synth_timing.tcl`` times each netlist in OpenSTA with the
 slow-corner Liberty files of the flow's platform and ``syn/constraint.sdc``,
@@ -130,20 +131,23 @@ wire loads.
 
 Every run has a memory cap (``SYNTH_MEMORY_KB``, 8 GB) and a time limit
 (``SYNTH_TIMEOUT``, 60 minutes). ``bal_recovery``, ``bal_cnp`` and
-``bal_core`` take longest, so they run last and have their own limit
-(``SYNTH_LONG_UNITS`` and ``SYNTH_LONG_TIMEOUT``, 120 minutes). A
-unit that exceeds its limit or its cap, or whose synthesis or timing fails,
-is listed as failed with its reason, and the target fails. It also fails
-when any unit has negative slack. The table lists per unit its instance
-count in the build, its own cells, macros, area and flip-flops without the
-units that it holds, its worst and total negative slack, and the wall time
-of its synthesis and timing. The build total
-adds every unit once per instance, and the instance counts come from the
-``bal_cnp``, ``bal_core`` and ``bal_top`` netlists. The three worst paths of each unit
-follow. ``SYNTH_ONLY`` reruns the named units and reuses the others' earlier
+``bal_core`` take longest, so they have their own limit
+(``SYNTH_LONG_UNITS`` and ``SYNTH_LONG_TIMEOUT``, 120 minutes). A unit that
+exceeds its limit or its cap, or whose synthesis or timing fails, is listed
+as failed with its reason, and the target fails. It also fails when any
+unit has negative slack. The table lists per unit its instance count in the
+build, its own cells, macros, area and flip-flops without the units that it
+holds, its worst and total negative slack, and the wall time of its
+synthesis and timing. The build total adds every unit once per instance,
+and the instance counts come from the ``bal_cnp``, ``bal_core`` and
+``bal_top`` netlists. A line for each unit that holds others adds it up
+with everything below it, and the three worst paths of each unit follow.
+
+``SYNTH_ONLY`` reruns the named units and reuses the others' earlier
 results, for example ``make synth SYNTH_BUILDS=large SYNTH_ONLY="bal_cnp
-bal_ecn_2x2"``. Netlists, logs, ``stat`` reports and full path reports are
-written under ``build/synth/<build>`` and ``build/synth/common``.
+bal_ecn_2x2"``. A wrapper or rotator module name (``bal_ram_1r1w``) reruns
+all of its shapes. Netlists, logs, ``stat`` reports and full path reports
+are written under ``build/synth/<build>`` and ``build/synth/common``.
 
 Layout
 ------

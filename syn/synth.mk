@@ -33,7 +33,7 @@ SYNTH_ORDER = $(SYNTH_ECN_UNITS) $(SYNTH_CORE_UNITS) $(filter-out bal_core,$(SYN
 
 # Map and time one unit, with a memory cap and a time limit
 # The recovery sequencer, the check node and the core each take longer
-# than the other units, so they get their own limit and run last.
+# than the other units, so they get their own limit.
 # A unit that fails leaves a status line, so the summary fails it too.
 # usage: $(call synth_unit,build,unit,parameters,blackboxes[,top module])
 synth_unit = $(if $(filter $(2),$(or $(SYNTH_ONLY),$(2))),$(call synth_run,$(1),$(2),$(3),$(4),$(or $(5),$(2))))
