@@ -194,8 +194,8 @@ the units.
 The other units are too large to lay out whole, so ``make synth`` covers
 them. ``bal_cnp`` with its 66 elementary check nodes synthesizes to about
 495,000 cells in the small build, so its largest elementary check node
-(``bal_ecn``) is laid out in its place. ``bal_core`` holds 96 VNP lanes and four check node processors, well
-over a million cells. ``bal_dma`` (96,000 cells), ``bal_job_table``
+(``bal_ecn``) is laid out in its place. ``bal_core`` of the small build, with its 96 VNP lanes and four
+check node processors, synthesizes to about 4.6 million cells. ``bal_dma`` (96,000 cells), ``bal_job_table``
 (59,000) and ``bal_code_table`` (73,000) are mostly flip-flops, and the flow
 needs about 18 GB for 60,000 cells.
 
@@ -232,18 +232,18 @@ bal_recovery         1          163,199  0       22,449.7  27,368  +441 ps      
 bal_ring_fetch       1          12,514   0       1,717.2   2,140   +881 ps            35
 bal_cpl_writer       1          5,638    0       691.5     670     +1,030 ps          21
 bal_code_table       1          73,477   0       9,745.4   11,484  +831 ps            166
-bal_core             1          272,121  0       35,941.1  36,159  +1,194 ps          1,539
+bal_core             1          267,425  0       35,721.3  36,159  +1,238 ps          1,267
 bal_top (glue)       1          16,088   0       2,284.7   2,555   +1,746 ps          66
-bal_ram_1r1w_24x16   96         2,123    0       299.4     408     +1,650 ps          11
-bal_ram_1r1w_24x64   48         8,104    0       1,142.3   1,560   +1,550 ps          23
+bal_ram_1r1w_24x16   96         2,123    0       299.4     408     +1,650 ps          7
+bal_ram_1r1w_24x64   48         8,104    0       1,142.3   1,560   +1,550 ps          22
 bal_ram_1r1w_48x384  48         187      3       845.3     2       +1,614 ps          7
-bal_ram_1r1w_48x64   48         16,142   0       2,277.3   3,120   +1,530 ps          39
-bal_ram_1r1w_768x36  1          1        12      2,751.9   0       +1,682 ps          7
+bal_ram_1r1w_48x64   48         16,142   0       2,277.3   3,120   +1,530 ps          33
+bal_ram_1r1w_768x36  1          1        12      2,751.9   0       +1,682 ps          6
 bal_ram_1r1w_76x384  1          283      6       1,683.1   2       +1,614 ps          7
 bal_ram_sp_48x192    72         182      6       422.5     2       +1,614 ps          7
 bal_rotate_4x12x0    24         267      0       27.9      0       +926 ps            7
-bal_rotate_4x12x1    24         267      0       27.2      0       +924 ps            7
-bal_rotate_4x1x0     24         22       0       2.2       0       +964 ps            7
+bal_rotate_4x12x1    24         267      0       27.2      0       +924 ps            8
+bal_rotate_4x1x0     24         22       0       2.2       0       +964 ps            6
 ===================  =========  =======  ======  ========  ======  =================  ======
 
 Large build:
@@ -260,7 +260,7 @@ bal_llr_gen     not known  26,144   0       3,295.5   2,479   +1,355 ps         
 bal_dma         1          126,961  48      24,476.0  20,870  +1,139 ps          277
 bal_encoder     1          103,847  4       14,725.0  11,679  +936 ps            409
 bal_regs        1          25,034   0       3,143.6   3,214   +481 ps            106
-bal_job_table   1          -        -       -         -       not run            -
+bal_job_table   1          60,978   3       8,830.3   8,451   +116 ps            438
 bal_recovery    1          163,199  0       22,449.7  27,368  +441 ps            1,288
 bal_ring_fetch  1          12,514   0       1,717.2   2,140   +881 ps            35
 bal_cpl_writer  1          5,638    0       691.5     670     +1,030 ps          21
@@ -269,9 +269,9 @@ bal_core        2          -        -       -         -       not run           
 bal_top (glue)  1          29,910   0       4,241.1   4,730   +1,746 ps          119
 ==============  =========  =======  ======  ========  ======  =================  ======
 
-The small build comes to 5,114,276 cells, 637 macros, 768,764.4 um2 and
-745,220 flip-flops. Of that, one core with everything it holds is 4,561,285
-cells, 594 macros, 686,962.9 um2 and 661,577 flip-flops. The large build has
+The small build comes to 5,109,580 cells, 637 macros, 768,544.7 um2 and
+745,220 flip-flops. Of that, one core with everything it holds is 4,556,589
+cells, 594 macros, 686,743.1 um2 and 661,577 flip-flops. The large build has
 no total, because its ``bal_core`` did not finish. ``make synth`` prints
 these sums as "with the units it holds" lines.
 
@@ -334,17 +334,21 @@ kernel's out-of-memory killer after 35 minutes, when the shared machine ran
 short of memory, with 60 of its 430 modules mapped. ABC maps every module
 that the slang frontend elaborates, and a core holds 242 two-port RAM
 wrappers, 72 single-port RAM wrappers and 72 rotators. With those held as
-blackboxes and mapped once per shape, the core's own part maps in 26
+blackboxes and mapped once per shape, the core's own part maps in 21
 minutes and each shape in under a minute.
 
 The large build's core ran out of its 8 GB cap in Yosys's latch check
-(``proc_dlatch``) of ``bal_loader_sweep``. Each staging slot wrote its
-lanes at an index computed from the half of the group (``message_q`` at
-half times lanes plus i), and Yosys expands every such write over the whole
-slot, 3,072 bits in the large build, for each of the 128 lane and couple
-writes. The slot now enables each lane by comparing the half with the
-lane's own, which is the same logic with a static index, and the large
-core gets through elaboration. The decoder core testbench was rerun on both builds with the change.
+(``proc_dlatch``) of ``bal_loader_sweep``. Each staging slot wrote its lanes
+at an index computed from the half of the group (``message_q`` at half times
+lanes plus i), and Yosys expands every such write over the whole slot, 3,072
+bits in the large build, for each of the 128 lane and couple writes. The
+slot now enables each lane by comparing the half with the lane's own, which
+is the same logic with a static index, and the large core gets through
+elaboration. The decoder core testbench passes on both builds with the
+change (seed 7, 122 checks each), and so does the small build's
+``smoke_decode_hard`` subsystem test. The small build's figures above
+include the change, which took the core's own part from 272,121 to 267,425
+cells.
 
 Worst paths
 ~~~~~~~~~~~
@@ -386,7 +390,7 @@ bal_recovery    ``regs_rec_epoch``          ``rec_jt_failed``              +441 
 bal_ring_fetch  ``code_slot_valid``         ``fetch_jt_desc_invalid``      +881 ps
 bal_cpl_writer  ``dma_cpl_wr_done``         ``cpl_regs_error``             +1,030 ps
 bal_code_table  ``regs_code_wr_slot``       ``code_regs_wr_refused``       +831 ps
-bal_core        ``u_iter_ctrl`` register    ``u_addr_gen`` ``offset_s1``   +1,194 ps
+bal_core        ``u_iter_ctrl`` register    ``u_addr_gen`` ``above_s2``    +1,238 ps
 bal_top         reset synchronizer          ``m_axi_arvalid``              +1,746 ps
 ==============  ==========================  =============================  =========
 
@@ -414,12 +418,15 @@ What was not run
 
 * ``make synth`` as one command. The units were run in groups with
   ``SYNTH_ONLY``, two groups at a time, and the tables above collect them.
-  The command itself is unchanged and maps every unit in turn.
+  ``make synth`` alone maps every unit in turn.
 * ``bal_core`` of the large build, with its RAM wrapper and rotator shapes.
   Its first run ran out of the 8 GB cap in Yosys's latch check of
-  ``bal_loader_sweep``, whose staging slots were then rewritten with a
-  static lane index. The rerun on that change did not finish before the
-  deadline, so the large build has no total.
+  ``bal_loader_sweep``. The rerun after the staging slot change got through
+  elaboration and was in ABC, with 25 of its modules mapped after 30
+  minutes, when it was stopped for the deadline, so the large build has no
+  total.
+* The small build's ``recover_ladder`` subsystem test on the staging slot
+  change. It passed on the revision before the change.
 * Timing across unit boundaries. Each unit is timed alone against the port
   budgets of the constraint file, and a path through a blackbox is not
   timed in its holder.
