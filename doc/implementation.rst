@@ -345,10 +345,10 @@ bits in the large build, for each of the 128 lane and couple writes. The
 slot now enables each lane by comparing the half with the lane's own, which
 is the same logic with a static index, and the large core gets through
 elaboration. The decoder core testbench passes on both builds with the
-change (seed 7, 122 checks each), and so does the small build's
-``smoke_decode_hard`` subsystem test. The small build's figures above
-include the change, which took the core's own part from 272,121 to 267,425
-cells.
+change (seed 7, 122 checks each), and so do the small build's
+``smoke_decode_hard`` and ``recover_ladder`` subsystem tests. The small
+build's figures above include the change, which took the core's own part
+from 272,121 to 267,425 cells.
 
 Worst paths
 ~~~~~~~~~~~
@@ -425,8 +425,6 @@ What was not run
   elaboration and was in ABC, with 25 of its modules mapped after 30
   minutes, when it was stopped for the deadline, so the large build has no
   total.
-* The small build's ``recover_ladder`` subsystem test on the staging slot
-  change. It passed on the revision before the change.
 * Timing across unit boundaries. Each unit is timed alone against the port
   budgets of the constraint file, and a path through a blackbox is not
   timed in its holder.
