@@ -422,9 +422,9 @@ What was not run
 * ``bal_core`` of the large build, with its RAM wrapper and rotator shapes.
   Its first run ran out of the 8 GB cap in Yosys's latch check of
   ``bal_loader_sweep``. The rerun after the staging slot change got through
-  elaboration and was in ABC, with 25 of its modules mapped after 30
-  minutes, when it was stopped for the deadline, so the large build has no
-  total.
+  elaboration and had mapped 25 of its modules in ABC when it was stopped
+  for the deadline after 35 minutes, in ``bal_slot_decide``. So the large
+  build has no total.
 * Timing across unit boundaries. Each unit is timed alone against the port
   budgets of the constraint file, and a path through a blackbox is not
   timed in its holder.
