@@ -2,6 +2,7 @@
 """Print the synthesis and layout result tables."""
 
 import json
+import os
 import re
 import sys
 
@@ -11,6 +12,66 @@ PNR_KEYS = ["cells", "macros", "area"] + [
     for check in ("setup", "hold")
     for kind in ("wns", "tns")
 ] + ["unrouted", "drc"]
+
+
+# Blackboxes mapped once per parameter set, named by these parameters
+VARIANTS = {
+    "bal_ecn": ("BUBBLE_ROWS", "BUBBLE_COLS"),
+    "bal_ram_1r1w": ("WIDTH", "DEPTH"),
+    "bal_ram_sp": ("WIDTH", "DEPTH"),
+    "bal_rotate": ("LANES", "WIDTH", "BACK"),
+}
+
+
+def parameter_value(text):
+    """Return the value of a netlist constant such as 32'd16 or 1'h1."""
+    match = re.fullmatch(r"(?:\d+)?'s?([bdh])([0-9a-fA-F_]+)|(\d+)", text.strip())
+    if not match:
+        raise ValueError(f"unparsed parameter value {text}")
+    if match.group(3):
+        return int(match.group(3))
+    return int(match.group(2).replace("_", ""), {"b": 2, "d": 10, "h": 16}[match.group(1)])
+
+
+def variant_shapes(folder, module):
+    """Return the parameter sets of a blackbox's instances in a netlist, with their counts."""
+    netlists = [name for name in os.listdir(folder) if name.endswith(".v") and not name.endswith("_timing.v")]
+    if len(netlists) != 1:
+        raise ValueError(f"{folder}: expected one netlist, found {len(netlists)}")
+    text = open(f"{folder}/{netlists[0]}").read()
+    shapes = {}
+    for match in re.finditer(rf"^\s*{module}\s*#\(", text, re.MULTILINE):
+        depth = 1
+        end = match.end()
+        while depth:
+            depth += {"(": 1, ")": -1}.get(text[end], 0)
+            end += 1
+        values = dict(re.findall(r"\.(\w+)\(([^()]*)\)", text[match.end():end - 1]))
+        missing = [key for key in VARIANTS[module] if key not in values]
+        if missing:
+            raise ValueError(f"{folder}: {module} instance without {', '.join(missing)}")
+        shape = tuple((key, parameter_value(values[key])) for key in VARIANTS[module])
+        name = module + "_" + "x".join(str(value) for _, value in shape)
+        count, _ = shapes.get(name, (0, shape))
+        shapes[name] = (count + 1, shape)
+    return shapes
+
+
+def variant_counts(folder, module):
+    """Count the instances of a blackbox in a netlist per parameter set."""
+    return {name: count for name, (count, _) in variant_shapes(folder, module).items()}
+
+
+def list_shapes(folder, modules):
+    """Print each distinct parameter set of the modules as a unit to map."""
+    for module in modules:
+        for name, (_, shape) in sorted(variant_shapes(folder, module).items()):
+            print(name, module, " ".join(f"{key} {value}" for key, value in shape))
+    return 0
+
+
+# Blackboxes of the core that are mapped once per shape after the core
+SHAPED_IN_CORE = ("bal_ram_1r1w", "bal_ram_sp", "bal_rotate")
 
 
 def unit_name(cell_type):
@@ -32,7 +93,15 @@ def read_unit(folder, order):
     unit["area"] = design["area"]
     for cell_type, count in design["num_cells_by_type"].items():
         name = unit_name(cell_type)
-        if name in order:
+        if cell_type in VARIANTS:
+            variants = variant_counts(folder, cell_type)
+            if sum(variants.values()) != count:
+                return {"status": f"netlist holds {sum(variants.values())} of {count} {cell_type} instances"}
+            for variant, variant_count in variants.items():
+                if variant not in order:
+                    return {"status": f"{variant} is not a unit of the flow"}
+                unit["children"][variant] = unit["children"].get(variant, 0) + variant_count
+        elif name in order:
             unit["children"][name] = unit["children"].get(name, 0) + count
         elif cell_type.startswith("fake"):
             unit["macros"] += count
@@ -48,13 +117,28 @@ def read_unit(folder, order):
             unit[key] = float(values[0])
     if "wns" not in unit:
         return {"status": "timing report incomplete"}
+    try:
+        unit["seconds"] = int(open(f"{folder}/seconds").read())
+    except (OSError, ValueError):
+        unit["seconds"] = None
     return unit
 
 
-def synth_table(work, builds, order):
+def synth_table(work, builds, base_order):
     status = 0
     for build in builds.split():
-        units = {name: read_unit(f"{work}/{build}/{name}", order) for name in order}
+        # Put the shapes that the core holds ahead of the core
+        order = list(base_order)
+        core = f"{work}/{build}/bal_core"
+        if os.path.exists(f"{core}/status") and open(f"{core}/status").read().strip() == "ok":
+            for module in SHAPED_IN_CORE:
+                order = [name for name in variant_counts(core, module) if name not in order] + order
+        units = {}
+        for name in order:
+            folder = f"{work}/{build}/{name}"
+            if not os.path.exists(f"{folder}/status") and os.path.exists(f"{work}/common/{name}/status"):
+                folder = f"{work}/common/{name}"
+            units[name] = read_unit(folder, order)
 
         # Count instances from the top down
         instances = dict.fromkeys(order, 0)
@@ -65,31 +149,55 @@ def synth_table(work, builds, order):
                 instances[child] += instances[name] * count
 
         print(f"Build {build}, slow corner, 2.78 ns")
-        print(f"{'unit':<16} {'inst':>5} {'cells':>9} {'macros':>6} {'area um2':>10} {'flops':>7} {'WNS ps':>8} {'TNS ps':>11}")
+        print(f"{'unit':<20} {'inst':>5} {'cells':>9} {'macros':>6} {'area um2':>10} {'flops':>7} {'WNS ps':>8} {'TNS ps':>11} {'time s':>7}")
         totals = {"cells": 0, "macros": 0, "area": 0.0, "flops": 0}
         for name in order:
             unit = units[name]
             if unit["status"] != "ok":
-                print(f"{name:<16} {instances[name]:>5} FAIL {unit['status']}")
+                print(f"{name:<20} {instances[name]:>5} FAIL {unit['status']}")
                 status = 1
                 continue
             if unit["wns"] < 0.0:
                 status = 1
-            print(f"{name:<16} {instances[name]:>5} {unit['cells']:>9} {unit['macros']:>6} "
-                  f"{unit['area']:>10.1f} {unit['flops']:>7} {unit['wns']:>8.1f} {unit['tns']:>11.1f}")
+            print(f"{name:<20} {instances[name]:>5} {unit['cells']:>9} {unit['macros']:>6} "
+                  f"{unit['area']:>10.1f} {unit['flops']:>7} {unit['wns']:>8.1f} {unit['tns']:>11.1f} "
+                  f"{'-' if unit['seconds'] is None else unit['seconds']:>7}")
             for key in totals:
                 totals[key] += instances[name] * unit[key]
         failed = [name for name in order if units[name]["status"] != "ok"]
         label = "partial total" if failed else "total"
-        print(f"{build + ' ' + label:<22} {totals['cells']:>9} {totals['macros']:>6} "
+        print(f"{build + ' ' + label:<26} {totals['cells']:>9} {totals['macros']:>6} "
               f"{totals['area']:>10.1f} {totals['flops']:>7}")
         if failed:
             print("The partial total lacks " + ", ".join(failed) + " and every unit they hold.")
 
+        # Add up each holding unit with the units below it
+        def whole(name):
+            unit = units[name]
+            if unit["status"] != "ok":
+                return None
+            sums = {key: unit[key] for key in totals}
+            for child, count in unit["children"].items():
+                part = whole(child)
+                if part is None:
+                    return None
+                for key in totals:
+                    sums[key] += count * part[key]
+            return sums
+
+        for name in order:
+            if units[name].get("children"):
+                sums = whole(name)
+                if sums is None:
+                    print(f"{name} with the units it holds: not known, a held unit did not finish")
+                else:
+                    print(f"{name} with the units it holds: {sums['cells']} cells, {sums['macros']} macros, "
+                          f"{sums['area']:.1f} um2, {sums['flops']} flops")
+
         print("Worst setup paths (slack ps, start, end)")
         for name in order:
             for slack, start, end in units[name].get("paths", [])[:3]:
-                print(f"  {name:<16} {float(slack):>8.1f} {start} -> {end}")
+                print(f"  {name:<20} {float(slack):>8.1f} {start} -> {end}")
         print()
     return status
 
@@ -125,6 +233,8 @@ def pnr_table(result_files):
 
 
 if __name__ == "__main__":
+    if sys.argv[1] == "shapes":
+        sys.exit(list_shapes(sys.argv[2], sys.argv[3:]))
     if sys.argv[1] == "synth":
         sys.exit(synth_table(sys.argv[2], sys.argv[3], sys.argv[4:]))
     sys.exit(pnr_table(sys.argv[2:]))

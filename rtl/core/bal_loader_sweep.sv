@@ -97,12 +97,16 @@ module bal_loader_sweep
   logic [HALF_BITS-1:0]          feed_half_q;
   logic                          feed_valid;
   logic [HALF_BITS-1:0]          feed_half;
-  logic [GEN_LANES-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] feed_llr;
+  logic [HALF_LANES-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] feed_llr;
   tag_t                          feed_tag;
   tag_t [GEN_LATENCY-1:0]        tag_q;
   tag_t                          gen_tag;
+  // Only lane 0's valid is read, because every lane has the same latency
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HALF_LANES-1:0]         lane_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          gen_valid;
-  couple_t [GEN_LANES-1:0][NM-1:0] gen_message;
+  couple_t [HALF_LANES-1:0][NM-1:0] gen_message;
 
   // Slots
   couple_t [SLOTS-1:0][P-1:0]         slot_head;
@@ -260,16 +264,23 @@ module bal_loader_sweep
     end
   end
 
-  bal_llr_gen #(
-      .NM(NM)
-  ) u_llr_gen (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (feed_valid),
-      .in_bit_llr (feed_llr),
-      .out_valid  (gen_valid),
-      .out_message(gen_message)
-  );
+  // Generate each lane's messages in its own instance
+  // One lane per instance lets synthesis map the lane once for every copy.
+  for (genvar i = 0; i < HALF_LANES; i++) begin : g_llr_gen
+    bal_llr_gen #(
+        .NM  (NM),
+        .SYMS(1)
+    ) u_llr_gen (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (feed_valid),
+        .in_bit_llr (feed_llr[i]),
+        .out_valid  (lane_valid[i]),
+        .out_message(gen_message[i])
+    );
+  end
+
+  assign gen_valid = lane_valid[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tag_q <= '0;
@@ -285,13 +296,17 @@ module bal_loader_sweep
 
     always_ff @(posedge clk) begin
       if (gen_valid && gen_tag.valid && (gen_tag.slot == SLOT_BITS'(s))) begin
-        for (int i = 0; i < HALF_LANES; i++) begin
-          for (int n = 0; n < NM; n++) begin
-            if (gen_tag.known_zero[i]) begin
-              message_q[int'(gen_tag.half)*HALF_LANES+i][n].llr <= (n == 0) ? '0 : LLR_BITS'(LLR_MAX);
-              message_q[int'(gen_tag.half)*HALF_LANES+i][n].sym <= GF_BITS'(n);
-            end else begin
-              message_q[int'(gen_tag.half)*HALF_LANES+i][n] <= gen_message[i][n];
+        // Enable each lane by its own half, because a lane index computed from
+        // the half makes every write span the whole slot in synthesis.
+        for (int l = 0; l < P; l++) begin
+          if (int'(gen_tag.half) == l / HALF_LANES) begin
+            for (int n = 0; n < NM; n++) begin
+              if (gen_tag.known_zero[l%HALF_LANES]) begin
+                message_q[l][n].llr <= (n == 0) ? '0 : LLR_BITS'(LLR_MAX);
+                message_q[l][n].sym <= GF_BITS'(n);
+              end else begin
+                message_q[l][n] <= gen_message[l%HALF_LANES][n];
+              end
             end
           end
         end
