@@ -881,11 +881,13 @@ and with the host bench's wait bound at 200,000 cycles, took 5,722
 CPU-seconds, 1,765 of them in the unmutated runs. The CPU time of one test
 varied by up to half between the two runs with the machine's load, and the
 proof of row 13 took 313 CPU-seconds. Most of the time goes to the host and
-core bench builds and to rows 10, 11 and 34, which run until the host bench's global watchdog ends them after
-3,000,000 cycles, while the unmutated host test ends after about 223,000.
-Only row 10 also waits in a bounded drain, so the lower wait bound (60,000
-cycles, five times the longest drain of an unmutated run) saves about
-140,000 of its 3,000,000 cycles.
+core bench builds and to rows 10, 11 and 34, which run until the host
+bench's global watchdog ends them. That watchdog stood at 3,000,000 cycles
+in these runs and now ends a run after 800,000 cycles, over three times the
+longest unmutated run (224,538 cycles over both builds and seeds 1 and 7).
+The table's times are from before that change. Only row 10 also waits in a
+bounded drain, so the lower wait bound (60,000 cycles, five times the
+longest drain of an unmutated run) saves about 140,000 of its cycles.
 
 Row 26 stops the gather stage from swapping its fill buffer. Without a
 cycle watchdog its nominal test printed no result for over 15 minutes,

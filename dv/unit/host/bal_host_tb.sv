@@ -2318,12 +2318,15 @@ module bal_host_tb
     wait_cycles(8);
     check_statistics("end of run", 0);
 
+    $display("host: run ended after %0d cycles", cycle);
     $display("RESULT: %0d passed, %0d failed", checks - errors, errors);
     $finish;
   end
 
+  // End a hung run after 800,000 cycles, over three times the longest whole run
+  // (224,538 cycles, either build, seeds 1 and 7)
   initial begin
-    #(2 * 3000000);
+    #(2 * 800000);
     $display("ERROR: global timeout");
     $display("RESULT: %0d passed, %0d failed", checks - errors, errors + 1);
     $finish;
