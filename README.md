@@ -47,23 +47,24 @@ There are two builds with the same ports, register map and 16 code slots.
 | `make elab` | Yosys elaboration of the small top with the hierarchy kept and of the large build's differing units one by one, the CNP and VNP read once each at the build's n_m, failing on latches, loops and bad drivers |
 | `make test BUILD=large SEED=7` | every unit suite, core bench test and subsystem test of one build |
 | `make test BUILD=small TEST=recover_abort` | one test: a unit suite (`cnp`), a core bench test (`core_nominal`), `core`, `top`, or a subsystem test name; several names can be given separated by commas |
-| `make mutants` | the drawn RTL mutants of the units whose tests pass |
+| `make mutants` | the 30 drawn RTL mutants against their tests, and the eqy proof of the row proved equivalent |
+| `make coverage BUILD=small` | the build's tests with line, branch and cover point coverage, and the coverage report |
 | `make model` | the Murphi model of the re-read protocol (needs the rumur package) |
 | `make fer BUILD=small FRAMES=2000` | frame error rate of the fixed-point model against the floating-point decoder, and the first `FER_RTL_FRAMES` (default 100) frames of each point through the subsystem testbench against the model |
 | `make test BUILD=large TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` | target 2 over 500 jobs, and likewise with `BUILD=small` (without `THROUGHPUT_JOBS`, `throughput_hard` runs 16 jobs) |
 | `make formal` | SymbiYosys proofs of the check node pre-sort and switches and of the job table |
-| `make synth` | Yosys synthesis of every distinct unit of both builds, timed at the slow corner with OpenSTA |
+| `make synth` | Yosys synthesis of every distinct unit of both builds (each elementary check node shape, LLR generator lane and core RAM shape once), timed at the slow corner with OpenSTA |
 | `make pnr BUILD=small` | the stock OpenROAD flow on the units under 40,000 cells, one at a time (see the implementation chapter) |
 | `make ci` | what continuous integration runs |
 
 The test command of this repository is `make ci`. It runs lint, elab, the
-formal proofs, the mutants of the units whose tests pass, every test of the
-small build, and the unit suites and core bench of the large build, skipping
-the tests listed in `dv/tests/known_issues.txt`. CI runs none of the large
-build's subsystem tests. Their bench took 14 minutes to build with four jobs
-on a loaded eight-core machine and simulates about 100 cycles per CPU
-second, and CI must finish within 45 minutes on a machine that may have two
-cores (known issue 1).
+formal proofs, the mutants, every test of the small build, and the unit
+suites, the core bench and five subsystem tests of the large build
+(`smoke_decode_hard`, `codeword`, `encode_decode`, `throughput_hard` with 16
+jobs and `dual_core`), skipping the tests listed in
+`dv/tests/known_issues.txt`. The large build's other subsystem tests are left
+out because its bench simulates about 100 cycles per CPU-second and CI must
+finish on a machine that may have two cores (known issues 1 and 9).
 
 ## Features
 
@@ -78,7 +79,7 @@ testbench.
 | Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes, both builds; job table bounded proof |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
 | Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 11 tests, seeds 1 and 7) |
-| DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | every subsystem test passes on both builds with seed 7, among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic`, `throughput_hard` over 500 jobs and every SLVERR and abort test (the large build's tests on earlier revisions, known issue 1) |
+| DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | every subsystem test passes on both builds with seed 7, among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic`, `throughput_hard` over 500 jobs and every SLVERR and abort test (the large build's whole suite on the revision before the last core change, known issue 1) |
 | RECOVER through the re-read port | every RECOVER test passes on both builds with seed 7, among them `recover_many` with 32 jobs waiting and a 33rd behind them (`recover_abort` also seed 1 on the small build) |
 | Statistics: record counts per status, correction sums, busy counts and per-core iteration histograms | host unit bench passes, both builds; the subsystem `stats` test passes on the small build (seed 7) |
 
@@ -100,7 +101,7 @@ of the units it covers.
 | Target 1 in the core bench | 166.2 / 167.4 back to back (seeds 1 / 7), 296.0 lone | 520.1 / 529.8 back to back (seeds 1 / 7), 648.0 lone | `dv/unit/core/run.sh BUILD SEED all` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.511 GB/s, 528,000 user bytes in 125,800 cycles, three iterations a frame, met (seed 7) | 0.247 GB/s, 528,000 user bytes in 769,907 cycles, three iterations a frame, met (seed 7) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations, every record and output byte checked), and the full figure rests on the model held bit-exact on those 300 frames | `make fer BUILD=small FRAMES=2000` |
-| Synthesis at 2.78 ns, slow corner, before placement | 2 of 13 units finished, all with positive slack (`bal_job_table` +116 ps) | 9 of 13 units finished, all with positive slack (`bal_job_table` +145 ps), see the implementation chapter | `make synth` |
+| Synthesis at 2.78 ns, slow corner, before placement | every unit but `bal_core` finished, all with positive slack (`bal_job_table` +116 ps), no total (known issue 4) | every unit finished, all with positive slack (`bal_job_table` +145 ps), 5.11 million cells, 768,545 um2 and 745,220 flip-flops in all, a check node processor 494,929 cells and 69,303 flip-flops | `make synth`, see the implementation chapter |
 | Layout at 360 MHz on ASAP7 | not run | no unit finished, see known issue 5 | `make pnr BUILD=small` |
 
 ## Known issues
@@ -108,17 +109,17 @@ of the units it covers.
 Each line is a failing test, a missed or unmeasured target, or a feature not
 yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
 
-1. The large build's subsystem testbench builds in Verilator's hierarchical
-   mode (each check node and variable node column compiled once). Its build
-   took 14 minutes at four jobs on an eight-core machine under a load
-   average of 20 to 30, most of it in compiling the top level's C++, and it
-   simulates about 100 cycles per CPU second, so CI does not run it. Every
-   one of its 36 tests has passed with seed 7, but not all on one revision
-   and none on the latest: 17 on the revision before the job table's
-   record release path was reworked for timing, 12 (among them
-   `recover_many`, `stats` and `tag_reuse`) on the revision before that,
-   and 7 on an earlier one. `make test BUILD=large SEED=7` has not been run
-   whole, and no large build subsystem test has been run with another seed.
+1. `make test BUILD=large SEED=7` was run whole on the revision before the
+   symbol LLR generator was split into one instance per loader lane: 54 of
+   55 tests passed, among them all 36 subsystem tests, in 2 hours 48
+   minutes at four jobs on a loaded eight-core machine (238 CPU-minutes).
+   The one failure was `gf_check`, because the machine lacked the galois
+   package, which `.ci/run` installs. It passed once galois was installed.
+   On the latest revision the large build has run CI's five subsystem
+   tests, its core bench and its unit suites. The large subsystem bench
+   needs about 21 CPU-minutes to build and simulates about 100 cycles per
+   CPU-second, so CI runs only those five of its 36 subsystem tests. No
+   large build subsystem test has been run with a seed other than 7.
 2. The 500-job runs of target 2 took 57 minutes (large) and 106 minutes
    (small) on the loaded machine, so CI runs `throughput_hard` with 16 jobs.
    The large figure came from the bench binary started with the arguments
@@ -140,18 +141,16 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    elab` reads the large build's other differing units one by one, and
    those two, `bal_core` and `bal_top` are not elaborated at the large
    build's parameters. slang reads both tops whole.
-4. `make synth` fails because it does not finish every unit. On a machine
-   loaded to 26 to 40 on eight cores, the small build finished `bal_vnp`,
-   `bal_dma`, `bal_encoder`, `bal_regs`, `bal_job_table`, `bal_ring_fetch`,
-   `bal_cpl_writer`, `bal_code_table` and `bal_top`, and the large build
-   `bal_regs` and `bal_job_table`. The small build's `bal_recovery` stopped at
-   its 60-minute limit inside ABC, its `bal_cnp` and the large build's
-   `bal_recovery` were still in ABC at the deadline, and `bal_core`,
-   `bal_llr_gen` and the other large build units were not reached. There is no
-   total for either build and no check node flip-flop count or area. Every
-   unit that finished meets 2.78 ns at the slow corner. The closest is
-   `bal_job_table` at +116 ps (large build), after its path from
-   `regs_jt_abort_valid` to `jt_rec_end` was fixed in the RTL.
+4. `make synth` fails because the large build's `bal_core` did not finish.
+   Its run was stopped after 35 minutes with 25 of its about 45 modules
+   mapped, so the large build has no total. Every other unit of both builds
+   finished and meets 2.78 ns at the slow corner. The closest are
+   `bal_job_table` (+116 ps large, +145 ps small) and the elementary check
+   node with two bubble rows (+245 ps). The units were run in groups with
+   `SYNTH_ONLY` on a loaded machine, never as one `make synth` command.
+   Each unit is timed alone against the port budgets of the constraint
+   file, so paths across unit boundaries and through a blackbox are not
+   timed.
 5. `make pnr BUILD=small` has not finished any unit. At the deadline `bal_vnp`
    was in the detailed router's second optimization iteration with 543
    violations left, after a worst setup slack of +511 ps at global routing,
@@ -169,45 +168,37 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    input at a time, and that link is argued on paper too. The job table is
    proved to a depth of 10 cycles with the recovery ports tied off. `make
    formal` is part of CI (261 s of CPU time).
-7. Coverage is not collected.
-8. Mutants: of the 30 rows, 27 are killed, rows 13 and 22 are waived as
-   equivalent without an eqy or mcy proof, and row 17 (encoder) survives.
-   Row 17 adds groups that carry no word to the accumulator, and the
-   verification chapter argues that it is equivalent. The unpacker half of
-   that argument is proved by k-induction, but no run of SymbiYosys or abc
-   proved the accumulator half, and eqy does not apply because the
-   equivalence holds only from reset. So the encoder's share is not in CI.
-9. A run of `.ci/run` on eight cores took 44 minutes and 229 CPU-minutes
-   (user and system), so two cores need at least about 115 minutes. `make
-   ci` is projected to need about 120 minutes on two cores, against
-   the aim of 45 and the limit of 120, now that the decoder core's ten
-   mutant rows (about 20 CPU-minutes) and `make formal` (4.4) have joined
-   it. The figures below are CPU time (user and system) of each step run
-   on its own with two jobs and without a shared compiler cache, on an
-   eight-core machine that other jobs kept at a load average of 25 to 38.
-   The two-core time is half the sum, with the parts not measured
-   estimated as noted, and was not measured on two cores. The test runs of
-   the core and subsystem benches are summed from the simulator's own CPU
-   report of each test.
-
-   | Step | What | CPU-minutes |
-   |------|------|-------------|
-   | lint | `make lint` (4.0 before the stand-ins) | 2.8 |
-   | elab | `make elab`, with 13 more large build units (3.2 before) | 4.4 |
-   | test-small | unit suites | 20.2 |
-   | test-small | core bench, build and ten tests | 12.2 |
-   | test-small | subsystem bench build | 13.1 |
-   | test-small | 31 of the 36 subsystem tests; the other 5 are estimated at about 15 more from the measured tests of their kind | 54.3 |
-   | mutants | `make mutants`, 16 rows of five units and 5 baseline runs, cold cache | 56.1 |
-   | test-large | unit suites | 20.5 |
-   | test-large | core bench, build and ten tests | 17.0 |
-   | not in CI | one decoder core mutant row after its baseline (1.3) and one encoder row with its baseline (2.2); 14 rows come to about 20 | 3.5 |
-
-   Most of it is the subsystem simulations, at about 760 cycles per
-   CPU-second in the small build, the C++ compiles of the benches, and the
-   host unit's mutant rows, three of which run until the bench's cycle
-   watchdog ends them.
-
+7. Coverage: `make coverage BUILD=small` has not run to its end, so there
+   are no figures for the whole design, and coverage is not in CI.
+   Instrumented tests take about 2.5 times their CPU time (`codeword` 35.4
+   CPU-seconds against 13.9) and the instrumented subsystem bench about
+   35 % more to build. A partial report over two subsystem tests and the check
+   node unit bench gave 87.3 % of lines and 80.9 % of branches, with 14 of
+   the 44 cover points hit, which says little about the whole suite. The
+   large build's coverage has not been run.
+8. Mutants: of the 30 rows, 27 are killed, row 13 is proved equivalent by
+   eqy in both builds (run by `make mutants`), and rows 17 (encoder) and
+   22 (symbol LLR generator) are waived as equivalent with written reasons,
+   the two waivers that the table allows. Neither waiver is backed by a
+   tool. For row 17 the unpacker half of the argument is proved by
+   k-induction and no engine decided the accumulator half. For row 22 eqy
+   had not finished partitioning after 12 minutes, and a SymbiYosys
+   comparison passed its base case but failed its induction step on a
+   harness that did not tie the two valid pipelines together.
+9. A run of `.ci/run` on a clean clone with an empty HOME passed on eight
+   cores in 52 minutes and 262 CPU-minutes (user and system), partly beside
+   other jobs, so two cores need at least about 131 minutes, against the
+   aim of 45 and the limit of 120. Its steps took, in wall time on eight
+   cores: lint 277 s, elab 223 s, the small build's tests 1,910 s, the
+   large build's unit suites, core bench and five subsystem tests 1,778 s,
+   the formal proofs 198 s, and the mutants 1,207 s (5,110 CPU-seconds, of
+   them 1,704 in the unmutated runs and 305 in the eqy proof of row 13).
+   Most of the time is the simulation of the design itself (a profile of
+   the small build's `codeword` test put 43 % in the check node
+   processors, 12 % in the variable node columns and 9 % in the symbol LLR
+   generator, and about 2 % in the testbench and the model) and the C++
+   compiles of the benches. The five large build subsystem tests added
+   about 28 CPU-minutes.
 10. The address generator gives columns beyond dc wrapped bank numbers, so
     every reader of those fields must mask them with c < dc.
 11. `bal_recovery` numbers its timeout-queue items so that an item left
