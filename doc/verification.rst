@@ -999,4 +999,4 @@ Not covered yet
 * STAT_CLEAR while jobs run. dual_core checks STAT_CORE_BUSY only after a
   clear with no job in flight.
 * A register read and write meeting on one register.
-* The large build's subsystem tests that the README lists as not run.
+* The large build's subsystem tests with any seed other than 7.
