@@ -79,18 +79,10 @@ if [ -n "${CORE_TRACE:-}" ]; then
 fi
 
 # Instrument for line, branch and cover property coverage with COVERAGE=1,
-# writing each test's data to its own file. The bench writes it itself, so the
-# simulator's own write at the end goes nowhere.
-cover=()
-cover_file=()
-if [ "${COVERAGE:-}" = 1 ]; then
-  coverage_dir=${COVERAGE_DIR:-$build/coverage}
-  mkdir -p "$coverage_dir"
-  coverage_dir=$(cd "$coverage_dir" && pwd)
-  rm -f "$coverage_dir/core_$test.dat"
-  cover=(--coverage-line --coverage-user)
-  cover_file=(+COVERAGE_FILE="$coverage_dir/core_$test.dat" +verilator+coverage+file+/dev/null)
-fi
+# writing each test's data to its own file
+source "$root/dv/scripts/bal_coverage.sh"
+coverage_init "$build/coverage"
+coverage_file "core_$test.dat" bench
 
 # Name the sources relative to the project root and keep one C++ file per
 # model part, so ccache (OBJCACHE=ccache) reuses every object that a change

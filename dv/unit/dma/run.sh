@@ -29,23 +29,14 @@ sources=(
 )
 
 # Instrument for line, branch and cover property coverage with COVERAGE=1
-cover=()
-if [ "${COVERAGE:-}" = 1 ]; then
-  coverage_dir=${COVERAGE_DIR:-$build/coverage}
-  mkdir -p "$coverage_dir"
-  coverage_dir=$(cd "$coverage_dir" && pwd)
-  cover=(--coverage-line --coverage-user)
-fi
+source "$root/dv/scripts/bal_coverage.sh"
+coverage_init "$build/coverage"
 
 passed=0
 failed=0
 build_failed=0
 for clients in ${CLIENTS:-4 3}; do
-  cover_file=()
-  if [ "${COVERAGE:-}" = 1 ]; then
-    rm -f "$coverage_dir/unit_dma_c$clients.dat"
-    cover_file=(+verilator+coverage+file+"$coverage_dir/unit_dma_c$clients.dat")
-  fi
+  coverage_file "unit_dma_c$clients.dat"
   dir="$build/dma_unit_c$clients"
   echo "dma: building testbench with $clients clients in $dir"
   # Name the sources relative to the project root and keep one C++ file per

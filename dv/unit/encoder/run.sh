@@ -57,16 +57,9 @@ for file in "${models[@]}" "$root/dv/unit/encoder/bal_encoder_dpi.c"; do
 done
 
 # Instrument for line, branch and cover property coverage with COVERAGE=1
-cover=()
-cover_file=()
-if [ "${COVERAGE:-}" = 1 ]; then
-  coverage_dir=${COVERAGE_DIR:-$dir/coverage}
-  mkdir -p "$coverage_dir"
-  coverage_dir=$(cd "$coverage_dir" && pwd)
-  rm -f "$coverage_dir/unit_encoder_$build_name.dat"
-  cover=(--coverage-line --coverage-user)
-  cover_file=(+verilator+coverage+file+"$coverage_dir/unit_encoder_$build_name.dat")
-fi
+source "$root/dv/scripts/bal_coverage.sh"
+coverage_init "$dir/coverage"
+coverage_file "unit_encoder_$build_name.dat"
 
 # Name the sources relative to the project root, so ccache (OBJCACHE=ccache)
 # reuses the objects of a build in another copy of the tree. The simulation

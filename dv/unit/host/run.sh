@@ -37,23 +37,14 @@ sources=(
 )
 
 # Instrument for line, branch and cover property coverage with COVERAGE=1
-cover=()
-if [ "${COVERAGE:-}" = 1 ]; then
-  coverage_dir=${COVERAGE_DIR:-$build/coverage}
-  mkdir -p "$coverage_dir"
-  coverage_dir=$(cd "$coverage_dir" && pwd)
-  cover=(--coverage-line --coverage-user)
-fi
+source "$root/dv/scripts/bal_coverage.sh"
+coverage_init "$build/coverage"
 
 passed=0
 failed=0
 build_failed=0
 for build_param in ${BUILDS:-1 0}; do
-  cover_file=()
-  if [ "${COVERAGE:-}" = 1 ]; then
-    rm -f "$coverage_dir/unit_host_b$build_param.dat"
-    cover_file=(+verilator+coverage+file+"$coverage_dir/unit_host_b$build_param.dat")
-  fi
+  coverage_file "unit_host_b$build_param.dat"
   dir="$build/host_unit_b$build_param"
   # Name the sources relative to the project root and keep one C++ file per
   # model part, so ccache (OBJCACHE=ccache) reuses every object that a change

@@ -50,16 +50,9 @@ rm -f "$out/model/libbal_model.a"
 ar rcs "$out/model/libbal_model.a" "${objects[@]}"
 
 # Instrument for line, branch and cover property coverage with COVERAGE=1
-cover=()
-cover_file=()
-if [ "${COVERAGE:-}" = 1 ]; then
-  coverage_dir=${COVERAGE_DIR:-$out/coverage}
-  mkdir -p "$coverage_dir"
-  coverage_dir=$(cd "$coverage_dir" && pwd)
-  rm -f "$coverage_dir/unit_llr_gen_$build.dat"
-  cover=(--coverage-line --coverage-user)
-  cover_file=(+verilator+coverage+file+"$coverage_dir/unit_llr_gen_$build.dat")
-fi
+source "$root/dv/scripts/bal_coverage.sh"
+coverage_init "$out/coverage"
+coverage_file "unit_llr_gen_$build.dat"
 
 echo "== verilator, BUILD=$build NM=$nm"
 # Name the sources relative to the project root, so ccache (OBJCACHE=ccache)
