@@ -101,9 +101,12 @@ elab:
 	@echo "elab: clean"
 
 # THROUGHPUT_JOBS sets the job count of the subsystem test throughput_hard
-# (16 unless set, 500 for target 2)
+# (16 unless set, 500 for target 2). FORM=short runs the short form of the
+# subsystem tests with many frames, as continuous integration does.
 THROUGHPUT_JOBS ?=
-TB_ARGS := $(strip $(BAL_TB_ARGS) $(if $(THROUGHPUT_JOBS),+THROUGHPUT_JOBS=$(THROUGHPUT_JOBS)))
+FORM ?= full
+TB_ARGS := $(strip $(BAL_TB_ARGS) $(if $(filter short,$(FORM)),+SHORT) \
+  $(if $(THROUGHPUT_JOBS),+THROUGHPUT_JOBS=$(THROUGHPUT_JOBS)))
 
 test:
 	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) BAL_TB_ARGS="$(TB_ARGS)" bash dv/scripts/run_tests.sh

@@ -333,6 +333,7 @@ package bal_tb_recover_tests_pkg;
 
       jobs = 0;
       for (int round = 0; round < 3; round++) begin
+        if (short_form && round == 1) continue;
         foreach (read_counts[i]) begin
           int reads;
           int code;
@@ -546,7 +547,7 @@ package bal_tb_recover_tests_pkg;
       finish_phase("abort of a queued record");
 
       // Aborts of several ladders at random points, next to ones left alone
-      for (int i = 0; i < 6; i++) begin
+      for (int i = 0; i < count_of(6, 2); i++) begin
         page = draw_page(nominal, LADDER_RUNGS - 1, i % 3, 1);
         submit_recover(page, nominal, LADDER_RUNGS - 1, i % RINGS, handle, tag,
                        (1 << STATUS_ABORTED) | (1 << tb_page_reach_status(page)), 0);

@@ -10,9 +10,16 @@ package bal_tb_tests_pkg;
     bit stat_counting;
     int stat_cores;
     int stat_hist[CORES_MAX][64];
+    bit short_form;
 
     function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
       super.new(vif, is_large, cases_dir);
+      short_form = $test$plusargs("SHORT");
+    endfunction
+
+    // Pick a count by form: +SHORT gives the short form of continuous integration
+    function automatic int count_of(int full, int short_count);
+      return short_form ? short_count : full;
     endfunction
 
     // Run one test by name; returns 0 when the name is unknown
@@ -165,7 +172,7 @@ package bal_tb_tests_pkg;
       foreach (cfg.sq_weight[r]) cfg.sq_weight[r] = 1 + $urandom % 8;
       slot_set(codes);
       start(cfg, codes);
-      count = is_large ? 96 : 48;
+      count = count_of(is_large ? 96 : 48, 16);
       for (int i = 0; i < count; i++) begin
         int code;
         code = codes[$urandom%codes.size()];
@@ -201,7 +208,7 @@ package bal_tb_tests_pkg;
       mem_random();
       slot_set(codes);
       start(default_setup(), codes);
-      for (int i = 0; i < 32; i++) begin
+      for (int i = 0; i < count_of(32, 12); i++) begin
         int code;
         code = codes[$urandom%codes.size()];
         if (i % 3 == 2) submit_encode(code, i % RINGS, 1, 1, handle);
@@ -218,7 +225,7 @@ package bal_tb_tests_pkg;
       axil.delay_pct = 40;
       slot_set(codes);
       start(default_setup(), codes);
-      for (int i = 0; i < 28; i++) begin
+      for (int i = 0; i < count_of(28, 12); i++) begin
         int code;
         code = codes[$urandom%codes.size()];
         if (i % 4 == 3) submit_encode(code, $urandom % RINGS, random_align(), random_align(), handle);
@@ -452,7 +459,7 @@ package bal_tb_tests_pkg;
       start(default_setup(), codes);
 
       // Abort while decoding
-      for (int round = 0; round < 3; round++) begin
+      for (int round = 0; round < count_of(3, 1); round++) begin
         handle = make_hopeless(long_code, 32);
         submit_job(round % RINGS, handle, long_code, 0, 1 << STATUS_ABORTED);
         tag = next_tag;
@@ -465,7 +472,7 @@ package bal_tb_tests_pkg;
       end
 
       // Abort while loading, under slow reads
-      for (int round = 0; round < 3; round++) begin
+      for (int round = 0; round < count_of(3, 1); round++) begin
         mem_fast();
         mem_cfg.read_latency_min = 200;
         mem_cfg.read_latency_max = 600;
@@ -483,7 +490,7 @@ package bal_tb_tests_pkg;
       end
 
       // Abort while encoding
-      for (int round = 0; round < 3; round++) begin
+      for (int round = 0; round < count_of(3, 1); round++) begin
         mem_cfg.read_latency_min = 200;
         mem_cfg.read_latency_max = 600;
         mem_cfg.r_valid_pct = 30;
@@ -558,7 +565,7 @@ package bal_tb_tests_pkg;
       start(default_setup(), codes);
 
       // One tag after another, each reused once its record is read
-      for (int i = 0; i < 24; i++) begin
+      for (int i = 0; i < count_of(24, 9); i++) begin
         int code;
         code = codes[$urandom%codes.size()];
         tag = 16'h0A00 + (i % 3);
@@ -569,7 +576,7 @@ package bal_tb_tests_pkg;
       finish_phase("sequential reuse");
 
       // Several jobs in flight with one tag
-      for (int i = 0; i < 12; i++) begin
+      for (int i = 0; i < count_of(12, 6); i++) begin
         int code;
         code = codes[$urandom%codes.size()];
         handle = make_decode(code, random_errors(code, 1), random_align(), random_align());
@@ -676,7 +683,7 @@ package bal_tb_tests_pkg;
       for (int round = 0; round < 2; round++) begin
         int value;
         int count;
-        count = 20;
+        count = count_of(20, 12);
         for (int i = 0; i < count; i++) begin
           int code;
           code = codes[$urandom%codes.size()];
@@ -706,7 +713,7 @@ package bal_tb_tests_pkg;
 
         // Old rings and buffers are retired, so any write there is flagged
         start(default_setup(), codes);
-        for (int i = 0; i < 12; i++) begin
+        for (int i = 0; i < count_of(12, 4); i++) begin
           int code;
           code = codes[$urandom%codes.size()];
           submit_decode(code, i % RINGS, random_errors(code, 2), random_align(), random_align(), handle);
@@ -722,6 +729,7 @@ package bal_tb_tests_pkg;
       int opcodes[$];
       int reads[$];
       int slots[$];
+      int rounds;
       mem_random();
       slot_set(codes, 12);
       start(default_setup(), codes);
@@ -731,7 +739,8 @@ package bal_tb_tests_pkg;
                   tb_const("OP_DECODE_SOFT")};
       reads = '{1, 1, 1, 1, 1, 1, 1, 0, 8, 15, 3};
       slots = '{0, 1, 0, 2, 0, 13, 14, 0, 1, 0, 15};
-      for (int round = 0; round < 2; round++) begin
+      rounds = count_of(2, 1);
+      for (int round = 0; round < rounds; round++) begin
         foreach (opcodes[i]) begin
           int valid_handle;
           handle = tb_job_invalid(codes[0], slots[i]);
@@ -740,8 +749,8 @@ package bal_tb_tests_pkg;
         end
       end
       finish_phase("invalid descriptors");
-      if (status_count[STATUS_ABORTED] != 2 * opcodes.size())
-        fail($sformatf("%0d ABORTED records, expected %0d", status_count[STATUS_ABORTED], 2 * opcodes.size()));
+      if (status_count[STATUS_ABORTED] != rounds * opcodes.size())
+        fail($sformatf("%0d ABORTED records, expected %0d", status_count[STATUS_ABORTED], rounds * opcodes.size()));
       check_quiet();
     endtask
 
@@ -983,7 +992,7 @@ package bal_tb_tests_pkg;
       foreach (cfg.sq_weight[r]) cfg.sq_weight[r] = 1 + $urandom % 8;
       codes = '{nominal};
       start(cfg, codes);
-      count = is_large ? 96 : 48;
+      count = count_of(is_large ? 96 : 48, 16);
       for (int i = 0; i < count; i++) begin
         submit_decode(nominal, $urandom % RINGS, random_errors(nominal, 3), random_align(), random_align(), handle,
                       0, ($urandom % 3) != 0);
@@ -1056,7 +1065,7 @@ package bal_tb_tests_pkg;
         int switches;
         partner = codes[1+p];
         core_stats_clear();
-        for (int i = 0; i < 24; i++) begin
+        for (int i = 0; i < count_of(24, 8); i++) begin
           int code;
           int handle;
           code = i % 2 == 0 ? nominal : partner;
@@ -1113,6 +1122,7 @@ package bal_tb_tests_pkg;
         $fflush();
         for (int m = first; m <= last; m++) begin
           int handle;
+          if (short_form && codes[c] == nominal && (m - first) % 8 != 0 && m < last - 1) continue;
           tb_symbol_errors_clear();
           tb_symbol_error_add(m, 1 << ($urandom % 6));
           handle = tb_job_decode_symbols(codes[c], slot_of(codes[c]), random_align(), random_align());
@@ -1159,7 +1169,7 @@ package bal_tb_tests_pkg;
         end
 
         // Two to four errors within eight symbols of the edge
-        for (int j = 0; j < 12; j++) begin
+        for (int j = 0; j < count_of(12, 4); j++) begin
           int handle;
           int errors;
           tb_symbol_errors_clear();
@@ -1188,7 +1198,7 @@ package bal_tb_tests_pkg;
       codes = '{nominal};
       start(default_setup(), codes);
       cores = is_large ? 2 : 1;
-      jobs = is_large ? 120 : 60;
+      jobs = count_of(is_large ? 120 : 60, is_large ? 48 : 24);
       target = is_large ? 180.0 : 560.0;
 
       // Back-to-back frames with random errors, drawn before the timed part
@@ -1367,7 +1377,7 @@ package bal_tb_tests_pkg;
       int frames;
       int fer_seed;
       mem_fast();
-      frames = 3;
+      frames = count_of(3, 1);
       fer_seed = 1;
       void'($value$plusargs("FER_FRAMES=%d", frames));
       void'($value$plusargs("FER_SEED=%d", fer_seed));
