@@ -397,7 +397,7 @@ package bal_tb_recover_tests_pkg;
       // Late answers, far apart and out of order
       flash_latency_min = 2000;
       flash_latency_max = 6000;
-      for (int rung = 0; rung < 4; rung++)
+      for (int rung = 0; rung < count_of(4, 2); rung++)
         submit_recover(draw_page(nominal, LADDER_RUNGS - 1, rung, 1), nominal, LADDER_RUNGS - 1, rung, handle, tag);
       finish_phase("late answers");
       flash_latency_min = 20;
@@ -620,7 +620,7 @@ package bal_tb_recover_tests_pkg;
       recover_start(default_setup(), codes, 3000);
       set_epoch(old_epoch + 1);
       tb_page_hold(waiting, 0);
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < count_of(4, 2); i++) begin
         int page;
         page = draw_page(nominal, LADDER_RUNGS - 1, i % 3, 1);
         submit_recover(page, nominal, LADDER_RUNGS - 1, i % RINGS, handle, tag);
