@@ -93,6 +93,7 @@ package bal_tb_recover_tests_pkg;
 
   // Ladder of moving thresholds: read r at -r/8 V, table r fitted to a drift of 0.13 r V
   localparam int unsigned LADDER_RUNGS = 7;
+  localparam int unsigned SHORT_ITER_LIMIT = 8;
   localparam int unsigned LADDER_TABLE_BASE = 20;
   localparam int unsigned LADDER_SIGMA = 300;
   localparam int unsigned LADDER_DRIFT_STEP = 130;
@@ -125,6 +126,10 @@ package bal_tb_recover_tests_pkg;
       int seed;
       if (!$value$plusargs("SEED=%d", seed)) seed = 1;
       tb_recover_seed(seed);
+
+      // Fail ladders sooner in the short form: every rung that fails decodes to the limit
+      if (short_form) nominal = tb_code_derive(nominal, 0, SHORT_ITER_LIMIT, -1, -1);
+
       known = 1;
       case (name)
         "decode_soft": test_decode_soft();
