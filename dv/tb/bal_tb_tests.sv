@@ -1314,7 +1314,7 @@ package bal_tb_tests_pkg;
       compare_stats("after the first clear");
 
       // OK and UNCORRECTABLE results of two codes on every core
-      jobs = is_large ? 48 : 24;
+      jobs = count_of(is_large ? 48 : 24, 12);
       for (int i = 0; i < jobs; i++) begin
         int code;
         int handle;
