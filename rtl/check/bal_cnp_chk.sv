@@ -137,30 +137,37 @@ module bal_cnp_chk
   assert property (@(posedge clk) disable iff (!rst_n) context_pop_ready |-> context_pop_valid);
 
   // The ranks are a permutation, so the output switch inverts the input switch
+  // Count the hits only on a push, the one cycle that the property reads
   always_comb begin
+    int unsigned hits;
     rank_permutation = 1'b1;
-    for (int p = 0; p < DC_MAX; p++) begin
-      int unsigned hits;
-      hits = 0;
-      for (int k = 0; k < DC_MAX; k++) begin
-        if (context_push_rank[k] == $clog2(DC_MAX)'(p)) hits++;
+    hits = 0;
+    if (context_push_valid) begin
+      for (int p = 0; p < DC_MAX; p++) begin
+        hits = 0;
+        for (int k = 0; k < DC_MAX; k++) begin
+          if (context_push_rank[k] == $clog2(DC_MAX)'(p)) hits++;
+        end
+        if (hits != 1) rank_permutation = 1'b0;
       end
-      if (hits != 1) rank_permutation = 1'b0;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) context_push_valid |-> rank_permutation);
 
   // The output switch gets the ranks that the input switch used
-  logic [RANK_DELAY-1:0][DC_MAX-1:0][$clog2(DC_MAX)-1:0] rank_line_q;
+  // Keep the stages unpacked, so a shift moves whole words
+  logic [DC_MAX-1:0][$clog2(DC_MAX)-1:0] rank_line_q[RANK_DELAY];
+  logic                                  rank_returned;
 
   always_ff @(posedge clk) begin
     rank_line_q[0] <= context_push_rank;
     for (int i = 1; i < RANK_DELAY; i++) rank_line_q[i] <= rank_line_q[i-1];
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_first |-> (context_pop_rank == rank_line_q[RANK_DELAY-1]));
+  assign rank_returned = (context_pop_rank == rank_line_q[RANK_DELAY-1]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_first |-> rank_returned);
 
 endmodule
 

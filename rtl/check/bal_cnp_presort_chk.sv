@@ -20,6 +20,16 @@ module bal_cnp_presort_chk
   typedef logic [DC_MAX-1:0][KEY_BITS-1:0] keys_t;
   typedef logic [DC_MAX-1:0][DC_MAX-1:0] order_t;
 
+  logic  order_check_q;
+  logic  rank_check_q;
+  keys_t key_q;
+  keys_t key_d2_q;
+  logic  order_ok;
+  logic  strict_ok;
+  logic  monotone_ok;
+  logic  rank_ok;
+  logic  key_tie;
+
   // Input j is ahead of input k by ascending (key, index)
   function automatic order_t key_order(keys_t check_key);
     order_t ahead;
@@ -101,25 +111,53 @@ module bal_cnp_presort_chk
     return tie;
   endfunction
 
-  // Comparisons of a check hold its (key, index) order one cycle after its keys
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> first_q == key_order(
-      $past(in_key)
-  ));
+  // Delay the keys and their valid flag to the comparisons and the ranks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_check_q <= 1'b0;
+      rank_check_q  <= 1'b0;
+    end else begin
+      order_check_q <= in_valid;
+      rank_check_q  <= order_check_q;
+    end
+  end
 
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> is_strict_total(first_q));
+  always_ff @(posedge clk) begin
+    key_q    <= in_key;
+    key_d2_q <= key_q;
+  end
+
+  // Evaluate each check function only in the cycle that its property reads,
+  // because evaluated every cycle they cost more simulation time than the
+  // pre-sort itself. The comparisons change only in the cycle after in_valid.
+  always_comb begin
+    order_ok    = 1'b1;
+    strict_ok   = 1'b1;
+    monotone_ok = 1'b1;
+    rank_ok     = 1'b1;
+    key_tie     = 1'b0;
+    if (order_check_q) begin
+      order_ok    = (first_q == key_order(key_q));
+      strict_ok   = is_strict_total(first_q);
+      monotone_ok = counts_monotone(first_q, rank);
+    end
+    if (rank_check_q) rank_ok = is_permutation(out_rank) && is_ordered(out_rank, key_d2_q);
+    if (in_valid) key_tie = has_tie(in_key);
+  end
+
+  // Comparisons of a check hold its (key, index) order one cycle after its keys
+  assert property (@(posedge clk) disable iff (!rst_n) order_check_q |-> order_ok);
+
+  assert property (@(posedge clk) disable iff (!rst_n) order_check_q |-> strict_ok);
 
   // The count tree is monotone in the set of inputs ahead
-  assert property (@(posedge clk) disable iff (!rst_n) counts_monotone(first_q, rank));
+  assert property (@(posedge clk) disable iff (!rst_n) monotone_ok);
 
   // Ranks of a check leave two cycles after its keys
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##2 (is_permutation(
-      out_rank
-  ) && is_ordered(
-      out_rank, $past(in_key, 2)
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) rank_check_q |-> rank_ok);
 
   // Cover points
-  second_llr_tie: cover property (@(posedge clk) disable iff (!rst_n) in_valid && has_tie(in_key));
+  second_llr_tie: cover property (@(posedge clk) disable iff (!rst_n) in_valid && key_tie);
 
 endmodule
 

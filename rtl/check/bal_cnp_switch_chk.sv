@@ -16,6 +16,8 @@ module bal_cnp_switch_chk
   localparam int unsigned RANK_BITS = $clog2(DC_MAX);
 
   logic [DC_MAX-1:0][WIDTH-1:0] returned_data;
+  logic                         placed_ok;
+  logic                         round_trip_ok;
 
   // Apply the output switch to what the input switch produced
   bal_cnp_switch #(
@@ -41,12 +43,22 @@ module bal_cnp_switch_chk
     return ok;
   endfunction
 
-  assert property (@(posedge clk) disable iff (!rst_n) in_active |-> is_placed(
-      in_rank, in_data, sorted_data
-  ));
+  // Evaluate the checks only while the switch is active, and let the
+  // properties sample one bit each, because the simulator otherwise runs the
+  // check function and copies the whole switch every cycle
+  always_comb begin
+    placed_ok     = 1'b1;
+    round_trip_ok = 1'b1;
+    if (in_active) begin
+      placed_ok     = is_placed(in_rank, in_data, sorted_data);
+      round_trip_ok = (returned_data == in_data);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_active |-> placed_ok);
 
   // Every stream returns to its own input index
-  assert property (@(posedge clk) disable iff (!rst_n) in_active |-> (returned_data == in_data));
+  assert property (@(posedge clk) disable iff (!rst_n) in_active |-> round_trip_ok);
 
 endmodule
 
