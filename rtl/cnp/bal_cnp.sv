@@ -39,6 +39,18 @@ module bal_cnp
   localparam int unsigned NM_BITS = $clog2(NM);
   localparam int unsigned T_BITS = $clog2(T);
 
+  // Inverse of every field element
+  function automatic logic [GF_SIZE-1:0][GF_BITS-1:0] inverse_lookup();
+    logic [GF_SIZE-1:0][GF_BITS-1:0] inverse;
+    for (int a = 0; a < GF_SIZE; a++) inverse[a] = gf_inv(GF_BITS'(a));
+    return inverse;
+  endfunction
+
+  // Read the inverses from a constant table, because the division chain of
+  // gf_inv on every input made the context push cost more simulation time
+  // than the rest of the entry pipeline. Both describe the same function.
+  localparam logic [GF_SIZE-1:0][GF_BITS-1:0] GF_INVERSE = inverse_lookup();
+
   // Input lane through the input switch
   typedef struct packed {
     logic    cz;
@@ -283,7 +295,7 @@ module bal_cnp
   always_comb begin
     context_push.rank   = rank;
     context_push.parity = parity_q;
-    for (int k = 0; k < DC_MAX; k++) context_push.inverse[k] = gf_inv(coef_q[k]);
+    for (int k = 0; k < DC_MAX; k++) context_push.inverse[k] = GF_INVERSE[coef_q[k]];
   end
 
   bal_fifo #(
