@@ -15,7 +15,8 @@ module bal_cnp_delay #(
   if (DELAY == 0) begin : g_wire
     assign out_data = in_data;
   end else begin : g_line
-    logic [DELAY-1:0][WIDTH-1:0] line_q;
+    // Keep the stages unpacked, so a shift moves whole words
+    logic [WIDTH-1:0] line_q[DELAY];
 
     // Shift every cycle, so the delay holds through gaps between checks
     always_ff @(posedge clk) begin

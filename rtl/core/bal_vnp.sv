@@ -70,16 +70,16 @@ module bal_vnp
   logic                     gather_no_message;
 
   // Intrinsic-only and check-only lists
-  single_t [        NM-1:0] intr_list_next;
-  single_t [          NM:0] intr_old;
-  single_t [        NM-1:0] intr_packed;
+  single_t                  intr_list_next       [  NM];
+  single_t                  intr_old             [NM+1];
+  single_t                  intr_packed          [  NM];
   logic    [        NM-1:0] intr_hit;
   logic    [        NM-1:0] intr_shift;
   logic    [        NM-1:0] intr_free;
-  single_t [        NM-1:0] c2v_list_q;
-  single_t [        NM-1:0] c2v_list_next;
-  single_t [          NM:0] c2v_old;
-  single_t [        NM-1:0] c2v_packed;
+  single_t                  c2v_list_q           [  NM];
+  single_t                  c2v_list_next        [  NM];
+  single_t                  c2v_old              [NM+1];
+  single_t                  c2v_packed           [  NM];
   logic    [        NM-1:0] c2v_hit;
   logic    [        NM-1:0] c2v_shift;
   logic    [          NM:0] c2v_after_old;
@@ -105,8 +105,8 @@ module bal_vnp
   logic                     pair_c2v_live;
 
   // Sorted list of exact sums
-  pair_t   [        NM-1:0] both_list_next;
-  pair_t   [        NM-1:0] both_old;
+  pair_t                    both_list_next       [  NM];
+  pair_t                    both_old             [  NM];
   logic    [        NM-1:0] above_low;
   logic    [        NM-1:0] above_high;
   logic                     intr_before_c2v;
@@ -114,8 +114,8 @@ module bal_vnp
   pair_t                    high;
 
   // Intrinsic-only couples and sums in one array
-  shared_t [        NM-1:0] shared_list_q;
-  shared_t [        NM-1:0] shared_list_next;
+  shared_t                  shared_list_q        [  NM];
+  shared_t                  shared_list_next     [  NM];
 
   // Merge of the three sorted lists
   logic                     merge_active_q;
@@ -125,9 +125,9 @@ module bal_vnp
   logic                     merge_known_zero_q;
   logic    [ PAIR_BITS-1:0] merge_intr_default_q;
   logic    [ PAIR_BITS-1:0] merge_c2v_default_q;
-  shared_t [        NM-1:0] merge_shared_q;
-  shared_t [        NM-1:0] merge_shared_pop;
-  single_t [        NM-1:0] merge_c2v_q;
+  shared_t                  merge_shared_q       [  NM];
+  shared_t                  merge_shared_pop     [  NM];
+  single_t                  merge_c2v_q          [  NM];
   key_t                     key_intr;
   key_t                     key_c2v;
   key_t                     key_both;
