@@ -80,6 +80,29 @@ module bal_llr_gen
     return r;
   endfunction
 
+  // Remaining saturated symbols and the picks so far
+  typedef struct packed {
+    logic [GF_SIZE-1:0]                 mask;
+    logic [PICK_SLOTS-1:0][GF_BITS-1:0] picks;
+  } pick_t;
+
+  // Take the next saturated symbols by index, PICKS_PER_STAGE a stage
+  function automatic pick_t pick_saturated(logic [GF_SIZE-1:0] mask, logic [PICK_SLOTS-1:0][GF_BITS-1:0] picks,
+                                     int stage);
+    pick_t r;
+    r.mask  = mask;
+    r.picks = picks;
+    for (int k = 0; k < PICKS_PER_STAGE; k++) begin
+      if ((stage - 1) * PICKS_PER_STAGE + k < SAT_PICKS) begin
+        for (int x = GF_SIZE - 1; x >= 0; x--) begin
+          if (r.mask[x]) r.picks[(stage-1)*PICKS_PER_STAGE+k] = GF_BITS'(x);
+        end
+        r.mask = r.mask & ~(GF_SIZE'(1) << r.picks[(stage-1)*PICKS_PER_STAGE+k]);
+      end
+    end
+    return r;
+  endfunction
+
   // Valid pipeline
   logic [LATENCY-1:0] valid_q;
 
@@ -113,27 +136,15 @@ module bal_llr_gen
     list_t list_s8;
     list_t list_s9;
 
-    list_t list_s2_next;
-    list_t list_s3_next;
-    list_t list_s4_next;
-    list_t list_s5_next;
-    list_t list_s6_next;
-    list_t list_s7_next;
-    list_t list_s8_next;
-    list_t list_s9_next;
-
     logic [15:0][WIDE_BITS-1:0] low_sum_s2;
     logic [3:0][WIDE_BITS-1:0]  high_sum_s2;
     logic [GF_BITS-1:0]         hard_s2;
     logic [GF_SIZE-1:0]         saturated_s3;
 
-    logic [PICK_STAGES:1][GF_SIZE-1:0]                mask_pick;
-    logic [PICK_STAGES:1][PICK_SLOTS-1:0][GF_BITS-1:0] picks;
-    logic [PICK_STAGES:0][GF_SIZE-1:0]                mask_next;
-    logic [PICK_STAGES:0][PICK_SLOTS-1:0][GF_BITS-1:0] picks_next;
+    logic [GF_SIZE-1:0]                 mask_pick [1:PICK_STAGES];
+    logic [PICK_SLOTS-1:0][GF_BITS-1:0] picks     [1:PICK_STAGES];
     logic [PICK_SLOTS-1:0][GF_BITS-1:0]               picks_s9;
 
-    couple_t [NM-1:0] message_next;
     couple_t [NM-1:0] message_q;
 
     // Take magnitudes and hard bits
@@ -144,132 +155,138 @@ module bal_llr_gen
       end
     end
 
+    // Every stage is enabled by its valid bit, so an idle generator holds
+    // its registers and the simulator skips the stage logic.
     always_ff @(posedge clk) begin
-      mag_s1  <= mag;
-      hard_s1 <= hard;
+      if (in_valid) begin
+        mag_s1  <= mag;
+        hard_s1 <= hard;
+      end
     end
 
     // Build the lists of bits 0 and 1
-    always_comb begin
+    always_ff @(posedge clk) begin
       list_t one;
-      one = '0;
-      one[0].sum = '0;
-      one[0].sym = hard_s1;
-      one[1].sum = WIDE_BITS'(mag_s1[0]);
-      one[1].sym = hard_s1 ^ GF_BITS'(1);
-      one = exchange(one, 0, 1);
-      list_s2_next = bitonic_levels(join_shifted(one, 2, mag_s1[1], 1), 4, 0, 2);
+      if (valid_q[0]) begin
+        one = '0;
+        one[0].sum = '0;
+        one[0].sym = hard_s1;
+        one[1].sum = WIDE_BITS'(mag_s1[0]);
+        one[1].sym = hard_s1 ^ GF_BITS'(1);
+        one = exchange(one, 0, 1);
+        list_s2 <= bitonic_levels(join_shifted(one, 2, mag_s1[1], 1), 4, 0, 2);
+        mag_s2  <= mag_s1[GF_BITS-1:2];
+      end
     end
 
     // Add bit 2
-    always_comb begin
-      list_s3_next = bitonic_levels(join_shifted(list_s2, 4, mag_s2[2], 2), 8, 0, 3);
+    always_ff @(posedge clk) begin
+      if (valid_q[1]) begin
+        list_s3 <= bitonic_levels(join_shifted(list_s2, 4, mag_s2[2], 2), 8, 0, 3);
+        mag_s3  <= mag_s2[GF_BITS-1:3];
+      end
     end
 
     // Add bit 3 over two stages
-    always_comb begin
-      list_s4_next = bitonic_levels(join_shifted(list_s3, 8, mag_s3[3], 3), 16, 0, 2);
-      list_s5_next = bitonic_levels(list_s4, 16, 2, 2);
+    always_ff @(posedge clk) begin
+      if (valid_q[2]) begin
+        list_s4 <= bitonic_levels(join_shifted(list_s3, 8, mag_s3[3], 3), 16, 0, 2);
+        mag_s4  <= mag_s3[GF_BITS-1:4];
+      end
+      if (valid_q[3]) begin
+        list_s5 <= bitonic_levels(list_s4, 16, 2, 2);
+        mag_s5  <= mag_s4;
+      end
     end
 
     // Add bit 4 and keep the sixteen lowest
-    always_comb begin
-      list_s6_next = bitonic_levels(join_shifted(list_s5, 16, mag_s5[4], 4), 16, 0, 1);
-      list_s7_next = bitonic_levels(list_s6, 16, 1, 3);
+    always_ff @(posedge clk) begin
+      if (valid_q[4]) begin
+        list_s6 <= bitonic_levels(join_shifted(list_s5, 16, mag_s5[4], 4), 16, 0, 1);
+        mag_s6  <= mag_s5[5];
+      end
+      if (valid_q[5]) begin
+        list_s7 <= bitonic_levels(list_s6, 16, 1, 3);
+        mag_s7  <= mag_s6;
+      end
     end
 
     // Add bit 5 and keep the sixteen lowest
-    always_comb begin
-      list_s8_next = bitonic_levels(join_shifted(list_s7, 16, mag_s7, 5), 16, 0, 1);
-      list_s9_next = bitonic_levels(list_s8, 16, 1, 3);
-    end
-
     always_ff @(posedge clk) begin
-      mag_s2  <= mag_s1[GF_BITS-1:2];
-      mag_s3  <= mag_s2[GF_BITS-1:3];
-      mag_s4  <= mag_s3[GF_BITS-1:4];
-      mag_s5  <= mag_s4;
-      mag_s6  <= mag_s5[5];
-      mag_s7  <= mag_s6;
-      list_s2 <= list_s2_next;
-      list_s3 <= list_s3_next;
-      list_s4 <= list_s4_next;
-      list_s5 <= list_s5_next;
-      list_s6 <= list_s6_next;
-      list_s7 <= list_s7_next;
-      list_s8 <= list_s8_next;
-      list_s9 <= list_s9_next;
+      if (valid_q[6]) list_s8 <= bitonic_levels(join_shifted(list_s7, 16, mag_s7, 5), 16, 0, 1);
+      if (valid_q[7]) list_s9 <= bitonic_levels(list_s8, 16, 1, 3);
     end
 
     // Form the subset sums of the low and high bits
     always_ff @(posedge clk) begin
-      for (int d = 0; d < 16; d++) begin
-        low_sum_s2[d] <= (d[0] ? WIDE_BITS'(mag_s1[0]) : '0) + (d[1] ? WIDE_BITS'(mag_s1[1]) : '0) +
-                         (d[2] ? WIDE_BITS'(mag_s1[2]) : '0) + (d[3] ? WIDE_BITS'(mag_s1[3]) : '0);
+      if (valid_q[0]) begin
+        for (int d = 0; d < 16; d++) begin
+          low_sum_s2[d] <= (d[0] ? WIDE_BITS'(mag_s1[0]) : '0) + (d[1] ? WIDE_BITS'(mag_s1[1]) : '0) +
+                           (d[2] ? WIDE_BITS'(mag_s1[2]) : '0) + (d[3] ? WIDE_BITS'(mag_s1[3]) : '0);
+        end
+        for (int d = 0; d < 4; d++) begin
+          high_sum_s2[d] <= (d[0] ? WIDE_BITS'(mag_s1[4]) : '0) + (d[1] ? WIDE_BITS'(mag_s1[5]) : '0);
+        end
+        hard_s2 <= hard_s1;
       end
-      for (int d = 0; d < 4; d++) begin
-        high_sum_s2[d] <= (d[0] ? WIDE_BITS'(mag_s1[4]) : '0) + (d[1] ? WIDE_BITS'(mag_s1[5]) : '0);
-      end
-      hard_s2 <= hard_s1;
     end
 
     // Mark saturated symbols in symbol order
     always_ff @(posedge clk) begin
       logic [GF_BITS-1:0] flips;
-      for (int x = 0; x < GF_SIZE; x++) begin
-        flips = GF_BITS'(x) ^ hard_s2;
-        saturated_s3[x] <= (low_sum_s2[flips[3:0]] + high_sum_s2[flips[5:4]]) >= WIDE_BITS'(LLR_MAX);
+      if (valid_q[1]) begin
+        for (int x = 0; x < GF_SIZE; x++) begin
+          flips = GF_BITS'(x) ^ hard_s2;
+          saturated_s3[x] <= (low_sum_s2[flips[3:0]] + high_sum_s2[flips[5:4]]) >= WIDE_BITS'(LLR_MAX);
+        end
       end
     end
 
     // Pick the saturated symbols with the smallest index
-    always_comb begin
-      logic [GF_SIZE-1:0]                 mask;
-      logic [PICK_SLOTS-1:0][GF_BITS-1:0] found;
-      mask_next[0]  = saturated_s3;
-      picks_next[0] = '0;
-      for (int stage = 1; stage <= PICK_STAGES; stage++) begin
-        mask  = mask_pick[stage];
-        found = picks[stage];
-        for (int k = 0; k < PICKS_PER_STAGE; k++) begin
-          if ((stage - 1) * PICKS_PER_STAGE + k < SAT_PICKS) begin
-            for (int x = GF_SIZE - 1; x >= 0; x--) begin
-              if (mask[x]) found[(stage-1)*PICKS_PER_STAGE+k] = GF_BITS'(x);
-            end
-            mask = mask & ~(GF_SIZE'(1) << found[(stage-1)*PICKS_PER_STAGE+k]);
-          end
-        end
-        mask_next[stage]  = mask;
-        picks_next[stage] = found;
+    always_ff @(posedge clk) begin
+      if (valid_q[2]) begin
+        mask_pick[1] <= saturated_s3;
+        picks[1]     <= '0;
       end
     end
 
-    always_ff @(posedge clk) begin
-      for (int stage = 1; stage <= PICK_STAGES; stage++) begin
-        mask_pick[stage] <= mask_next[stage-1];
-        picks[stage]     <= picks_next[stage-1];
+    for (genvar stage = 1; stage <= PICK_STAGES; stage++) begin : g_pick
+      if (stage < PICK_STAGES) begin : g_stage
+        always_ff @(posedge clk) begin
+          if (valid_q[stage+2]) begin
+            {mask_pick[stage+1], picks[stage+1]} <= pick_saturated(mask_pick[stage], picks[stage], stage);
+          end
+        end
+      end else begin : g_last
+        always_ff @(posedge clk) begin
+          // The mask left after the last picks is not needed
+          /* verilator lint_off UNUSEDSIGNAL */
+          pick_t last;
+          /* verilator lint_on UNUSEDSIGNAL */
+          if (valid_q[stage+2]) begin
+            last = pick_saturated(mask_pick[stage], picks[stage], stage);
+            picks_s9 <= last.picks;
+          end
+        end
       end
-      picks_s9 <= picks_next[PICK_STAGES];
     end
 
     // Unsaturated couples first, then saturated ones by symbol
-    always_comb begin
+    always_ff @(posedge clk) begin
       int unsaturated;
-      unsaturated = 0;
-      for (int i = 0; i < NM; i++) begin
-        if (list_s9[i].sum < WIDE_BITS'(LLR_MAX)) begin
-          unsaturated = i + 1;
-          message_next[i].llr = list_s9[i].sum[LLR_BITS-1:0];
-          message_next[i].sym = list_s9[i].sym;
-        end else begin
-          message_next[i].llr = LLR_BITS'(LLR_MAX);
-          message_next[i].sym = picks_s9[i-unsaturated];
+      if (valid_q[8]) begin
+        unsaturated = 0;
+        for (int i = 0; i < NM; i++) begin
+          if (list_s9[i].sum < WIDE_BITS'(LLR_MAX)) begin
+            unsaturated = i + 1;
+            message_q[i].llr <= list_s9[i].sum[LLR_BITS-1:0];
+            message_q[i].sym <= list_s9[i].sym;
+          end else begin
+            message_q[i].llr <= LLR_BITS'(LLR_MAX);
+            message_q[i].sym <= picks_s9[i-unsaturated];
+          end
         end
       end
-    end
-
-    always_ff @(posedge clk) begin
-      message_q <= message_next;
     end
 
     assign out_message[s] = message_q;
