@@ -38,7 +38,9 @@ vector of the check. With ``TO_SORTED`` set it places input k at position
 rank(k) through an AND-OR tree, which is correct only for a permutation.
 Otherwise it gives input k the value at position rank(k) through a 24-to-1
 multiplexer. The output switch reads the ranks from the context queue, so a
-check in the network never sees the ranks of the next one.
+check in the network never sees the ranks of the next one. The inverse
+coefficients pushed into the queue are read from a 64-entry constant table,
+which ``bal_cnp`` computes with ``gf_inv`` at elaboration.
 
 ``bal_cnp_network`` holds the bubble table and the constant functions that
 place every ECN in time. It checks at elaboration that the network latency
@@ -240,8 +242,9 @@ ranks form a permutation, and that the output switch reads the ranks the input
 switch used. ``bal_cnp_presort_chk`` checks that the order matrix equals the
 (key, input index) order one cycle after a check enters and is a strict total
 order, that an input whose row of the matrix is contained in another's counts
-fewer inputs ahead, and that the ranks of every check are a permutation
-ordered by (key, input index). The formal chapter proves the same properties. ``bal_cnp_switch_chk`` checks that
+fewer inputs ahead (in that same cycle, the only one in which the matrix
+changes), and that the ranks of every check are a permutation ordered by
+(key, input index). The formal chapter proves the same properties. ``bal_cnp_switch_chk`` checks that
 every input lands at the sorted position of its rank, and applies an output
 switch to the input switch result and checks that every stream returns to
 its own input. ``bal_cnp_compact_chk`` checks that the
@@ -253,3 +256,8 @@ cycles a to T-1, that each pick is one-hot, that no selection is made while
 a line with cells has a head that has not arrived, that no picked cell lies
 past the arrived data or beyond the end of its line, and that the line
 heads advance by at most two in total per cycle.
+
+The checkers evaluate their check functions only in the cycles that their
+properties read, and each property samples a one-bit result. Evaluated every
+cycle, the pre-sort and switch checks took more simulation time than the
+check node itself.

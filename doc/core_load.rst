@@ -148,3 +148,7 @@ second path marks the saturated symbols in symbol order and picks the
 smallest n_m - 7 of them (the empty flip and the six single flips never
 saturate). The final message takes the unsaturated part of the merged list
 and fills the rest with the picked symbols at LLR 63.
+
+Every stage register is enabled by the valid bit of its stage, so a stage
+without a symbol holds its contents and ``out_message`` is meaningful only
+while ``out_valid`` is asserted.
