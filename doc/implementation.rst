@@ -413,6 +413,71 @@ shapes used by the cores, including same-address collisions and idle
 cycles. The decoder core testbench, which builds the cores with the macro
 models, passes all 122 of its checks on both builds (seed 7).
 
+Simulation speed
+----------------
+
+Most of the CI time is the Verilator simulation of the decoder. A perf
+profile of the small build's subsystem test ``codeword`` (``dv/tb/run.sh
+BUILD=small TEST=codeword``) put 41 % of the run in the check node
+processors, 15 % in the variable node columns, 2 % in the symbol LLR
+generators and 22 % in the rest of the design and the testbench. Verilator
+reported no unoptimizable (UNOPTFLAT) block. Inside the check node, 16 % of
+the whole run went to the bound checkers, because Verilator evaluates a
+property's function every cycle whatever its antecedent, and the pre-sort
+checker's strict total order check loops 24 x 24 x 24 times. The changes
+below keep every assertion, register and cycle of the design.
+
+=================================================  ==========================  ======================================
+Change                                             Units                       Effect on the simulation
+=================================================  ==========================  ======================================
+check functions evaluated only in the cycle that   ``bal_cnp_presort_chk``,    the check node's sequential functions
+their property reads, one-bit results sampled      ``bal_cnp_switch_chk``,     went from 16 % to 10 % of the run
+                                                   ``bal_cnp_chk``
+inverse coefficients read from a constant table    ``bal_cnp``                 no ``gf_inv`` chain for 24 inputs
+computed with ``gf_inv`` at elaboration                                        every cycle
+node buffers, delay stages and VNP lists unpacked  ``bal_ecn``,                model 15 % smaller in ``--stats``,
+                                                   ``bal_cnp_delay``,          no measurable change in run time
+                                                   ``bal_vnp``
+every stage enabled by its valid bit               ``bal_llr_gen``             stage logic skipped while empty
+=================================================  ==========================  ======================================
+
+The figures below are CPU seconds (user and system) of the bench binaries
+before and after the changes, each pair run side by side on the same loaded
+machine, so only the ratio within a row carries over to another machine.
+The ``codeword`` and ``nominal`` rows are the means of two pairs. The build
+rows are the CPU seconds of ``dv/tb/run.sh BUILD=small`` and
+``dv/unit/core/run.sh small`` from an empty build folder without the
+compiler cache. The core bench after the changes was built by ``make test
+BUILD=small TEST=core``, and its row is that command's CPU time less the
+CPU time of its 11 simulations.
+
+=========================================================  ========  =======  ======
+Run                                                        Before    After    Change
+=========================================================  ========  =======  ======
+subsystem ``codeword``, small build, seed 1                10.8      8.1      -25 %
+subsystem ``decode_soft``, small build, seed 1             59.2      42.1     -29 %
+core bench ``nominal``, small build, seed 7                10.5      7.5      -29 %
+build of the small subsystem bench (with its first test)   475       468      -1 %
+build of the small core bench                              307       301      -2 %
+=========================================================  ========  =======  ======
+
+The subsystem bench was meant to lose a third of its simulation time, and
+it did not. After the changes the elementary check nodes take 21 % of the
+``codeword`` run and the variable node lanes 19 %. Their combinational logic
+is evaluated in every cycle, also while no check is in flight. By the
+schedule, the ten one-iteration frames of ``codeword`` keep the check nodes
+busy for fewer than 6,000 of its 11,926 cycles. Skipping
+that work needs the selection logic of ``bal_ecn`` and the list logic of
+``bal_vnp`` inside the blocks of the registers that they load, or gated by
+the activity flags, which would add gates to the silicon. That was not done.
+
+The benches compile the generated C++ at ``-O1`` (``OPT_FAST``), which is
+unchanged. Whether ``-O2`` pays for its longer compile in CI, where each
+bench is built once and runs many tests, has not been measured. One
+parameterized wrapper per unit, in place of the large and small pairs of
+``bal_cnp`` and ``bal_vnp`` column wrappers and their lint stand-ins, was
+not tried.
+
 What was not run
 ----------------
 
