@@ -472,8 +472,11 @@ that work needs the selection logic of ``bal_ecn`` and the list logic of
 the activity flags, which would add gates to the silicon. That was not done.
 
 The benches compile the generated C++ at ``-O1`` (``OPT_FAST``), which is
-unchanged. Whether ``-O2`` pays for its longer compile in CI, where each
-bench is built once and runs many tests, has not been measured. One
+unchanged. At ``-O2`` the small core bench took about 412 CPU seconds to
+build instead of about 301 to 307, and its ``nominal`` test took 8.8 and
+7.8 CPU seconds against 7.3 to 7.8 at ``-O1``, so ``-O2`` costs more than
+the core bench's 11 tests (112 CPU seconds together) could win back. The
+subsystem bench was not built at ``-O2``. One
 parameterized wrapper per unit, in place of the large and small pairs of
 ``bal_cnp`` and ``bal_vnp`` column wrappers and their lint stand-ins, was
 not tried.
