@@ -46,9 +46,8 @@ module bal_cnp
     return inverse;
   endfunction
 
-  // Read the inverses from a constant table, because the division chain of
-  // gf_inv on every input made the context push cost more simulation time
-  // than the rest of the entry pipeline. Both describe the same function.
+  // Read the inverses from a constant table, so the simulation does not run
+  // the gf_inv chain of every input in every cycle. Both give the same function.
   localparam logic [GF_SIZE-1:0][GF_BITS-1:0] GF_INVERSE = inverse_lookup();
 
   // Input lane through the input switch

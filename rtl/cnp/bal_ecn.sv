@@ -92,8 +92,6 @@ module bal_ecn
   ecn_couple_t                              out_couple_q;
 
   // Read a stream position, from the port while it arrives
-  // The buffers are unpacked and read in place, because a packed copy per
-  // read made this the slowest step of the simulation.
   function automatic ecn_couple_t read_stream(logic from_b, index_t index);
     if (index == arrive_index) return from_b ? in_b_couple : in_a_couple;
     if (index >= index_t'(T)) return '0;
