@@ -418,27 +418,32 @@ Simulation speed
 
 Most of the CI time is the Verilator simulation of the decoder. A perf
 profile of the small build's subsystem test ``codeword`` (``dv/tb/run.sh
-BUILD=small TEST=codeword``) put 41 % of the run in the check node
-processors, 15 % in the variable node columns, 2 % in the symbol LLR
-generators and 22 % in the rest of the design and the testbench. Verilator
-reported no unoptimizable (UNOPTFLAT) block. Inside the check node, 16 % of
-the whole run went to the bound checkers, because Verilator evaluates a
-property's function every cycle whatever its antecedent, and the pre-sort
-checker's strict total order check loops 24 x 24 x 24 times. The changes
-below keep every assertion, register and cycle of the design.
+BUILD=small TEST=codeword``) put 49 % of the run in the check node
+processors, 13 % in the variable node columns, 3 % in the symbol LLR
+generators, 26 % in the rest of the design and the testbench and 8 % in
+the Verilator runtime and the C model. Verilator
+reported no unoptimizable (UNOPTFLAT) block. The check node's sequential
+functions took 15 % of the run, most of it in the bound checkers, because
+Verilator evaluates a property's function every cycle whatever its
+antecedent, and the pre-sort checker's strict total order check loops
+24 x 24 x 24 times. The changes below keep every assertion, register and
+cycle of the design. The effects are from one profile of ``codeword``
+before and one after all the changes, in CPU seconds of the part named.
 
 =================================================  ==========================  ======================================
 Change                                             Units                       Effect on the simulation
 =================================================  ==========================  ======================================
 check functions evaluated only in the cycle that   ``bal_cnp_presort_chk``,    the check node's sequential functions
-their property reads, one-bit results sampled      ``bal_cnp_switch_chk``,     went from 16 % to 10 % of the run
+their property reads, one-bit results sampled      ``bal_cnp_switch_chk``,     from 1.15 to 0.55 s
                                                    ``bal_cnp_chk``
 inverse coefficients read from a constant table    ``bal_cnp``                 no ``gf_inv`` chain for 24 inputs
 computed with ``gf_inv`` at elaboration                                        every cycle
-node buffers, delay stages and VNP lists unpacked  ``bal_ecn``,                model 15 % smaller in ``--stats``,
-                                                   ``bal_cnp_delay``,          no measurable change in run time
-                                                   ``bal_vnp``
-every stage enabled by its valid bit               ``bal_llr_gen``             stage logic skipped while empty
+node buffers and delay stages unpacked             ``bal_ecn``,                elementary check nodes from 1.91 to
+                                                   ``bal_cnp_delay``           1.24 s
+variable node lists unpacked                       ``bal_vnp``                 variable node columns from 1.03 to
+                                                                               1.15 s, slower
+every stage enabled by its valid bit               ``bal_llr_gen``             symbol LLR generators from 0.25 to
+                                                                               0.12 s
 =================================================  ==========================  ======================================
 
 The figures below are CPU seconds (user and system) of the bench binaries
@@ -462,14 +467,16 @@ build of the small core bench                              307       301      -2
 =========================================================  ========  =======  ======
 
 The subsystem bench was meant to lose a third of its simulation time, and
-it did not. After the changes the elementary check nodes take 21 % of the
-``codeword`` run and the variable node lanes 19 %. Their combinational logic
-is evaluated in every cycle, also while no check is in flight. By the
+it did not. After the changes the elementary check nodes take 20 % of the
+``codeword`` run and the variable node lanes 19 %. Their combinational
+logic is evaluated in every cycle, also while no check is in flight. By the
 schedule, the ten one-iteration frames of ``codeword`` keep the check nodes
-busy for fewer than 6,000 of its 11,926 cycles. Skipping
-that work needs the selection logic of ``bal_ecn`` and the list logic of
-``bal_vnp`` inside the blocks of the registers that they load, or gated by
-the activity flags, which would add gates to the silicon. That was not done.
+busy for fewer than 6,000 of its 11,926 cycles. Skipping that work needs the
+selection logic of ``bal_ecn`` and the list logic of ``bal_vnp`` inside the
+blocks of the registers that they load, or gated by the activity flags,
+which would add gates to the silicon. That was not done. The unpacked lists
+made the variable node lanes slower in the profile above, and that change
+was not taken back, for lack of time to test the lane again on both builds.
 
 The benches compile the generated C++ at ``-O1`` (``OPT_FAST``), which is
 unchanged. At ``-O2`` the small core bench took about 412 CPU seconds to
