@@ -413,6 +413,81 @@ shapes used by the cores, including same-address collisions and idle
 cycles. The decoder core testbench, which builds the cores with the macro
 models, passes all 122 of its checks on both builds (seed 7).
 
+Simulation speed
+----------------
+
+Most of the CI time is the Verilator simulation of the decoder. A perf
+profile of the small build's subsystem test ``codeword`` (``dv/tb/run.sh
+BUILD=small TEST=codeword``) put 49 % of the run in the check node
+processors, 13 % in the variable node columns, 3 % in the symbol LLR
+generators, 26 % in the rest of the design and the testbench and 8 % in
+the Verilator runtime and the C model. Verilator
+reported no unoptimizable (UNOPTFLAT) block. The check node's sequential
+functions took 15 % of the run, most of it in the bound checkers, because
+Verilator evaluates a property's function every cycle whatever its
+antecedent, and the pre-sort checker's strict total order check loops
+24 x 24 x 24 times. The changes below keep every assertion, register and
+cycle of the design. The effects are from one profile of ``codeword``
+before and one after all the changes, in CPU seconds of the part named.
+
+=================================================  ==========================  ======================================
+Change                                             Units                       Effect on the simulation
+=================================================  ==========================  ======================================
+check functions evaluated only in the cycle that   ``bal_cnp_presort_chk``,    the check node's sequential functions
+their property reads, one-bit results sampled      ``bal_cnp_switch_chk``,     from 1.15 to 0.55 s
+                                                   ``bal_cnp_chk``
+inverse coefficients read from a constant table    ``bal_cnp``                 no ``gf_inv`` chain for 24 inputs
+computed with ``gf_inv`` at elaboration                                        every cycle
+node buffers and delay stages unpacked             ``bal_ecn``,                elementary check nodes from 1.91 to
+                                                   ``bal_cnp_delay``           1.24 s
+variable node lists unpacked                       ``bal_vnp``                 variable node columns from 1.03 to
+                                                                               1.15 s, slower
+every stage enabled by its valid bit               ``bal_llr_gen``             symbol LLR generators from 0.25 to
+                                                                               0.12 s
+=================================================  ==========================  ======================================
+
+The figures below are CPU seconds (user and system) of the bench binaries
+before and after the changes, each pair run side by side on the same loaded
+machine, so only the ratio within a row carries over to another machine.
+The ``codeword`` and ``nominal`` rows are the means of two pairs. The build
+rows are the CPU seconds of ``dv/tb/run.sh BUILD=small`` and
+``dv/unit/core/run.sh small`` from an empty build folder without the
+compiler cache. The core bench after the changes was built by ``make test
+BUILD=small TEST=core``, and its row is that command's CPU time less the
+CPU time of its 11 simulations.
+
+=========================================================  ========  =======  ======
+Run                                                        Before    After    Change
+=========================================================  ========  =======  ======
+subsystem ``codeword``, small build, seed 1                10.8      8.1      -25 %
+subsystem ``decode_soft``, small build, seed 1             59.2      42.1     -29 %
+core bench ``nominal``, small build, seed 7                10.5      7.5      -29 %
+build of the small subsystem bench (with its first test)   475       468      -1 %
+build of the small core bench                              307       301      -2 %
+=========================================================  ========  =======  ======
+
+The subsystem bench was meant to lose a third of its simulation time, and
+it did not. After the changes the elementary check nodes take 20 % of the
+``codeword`` run and the variable node lanes 19 %. Their combinational
+logic is evaluated in every cycle, also while no check is in flight. By the
+schedule, the ten one-iteration frames of ``codeword`` keep the check nodes
+busy for fewer than 6,000 of its 11,926 cycles. Skipping that work needs the
+selection logic of ``bal_ecn`` and the list logic of ``bal_vnp`` inside the
+blocks of the registers that they load, or gated by the activity flags,
+which would add gates to the silicon. That was not done. The unpacked lists
+made the variable node lanes slower in the profile above, and that change
+was not taken back, for lack of time to test the lane again on both builds.
+
+The benches compile the generated C++ at ``-O1`` (``OPT_FAST``), which is
+unchanged. At ``-O2`` the small core bench took about 412 CPU seconds to
+build instead of about 301 to 307, and its ``nominal`` test took 8.8 and
+7.8 CPU seconds against 7.3 to 7.8 at ``-O1``, so ``-O2`` costs more than
+the core bench's 11 tests (112 CPU seconds together) could win back. The
+subsystem bench was not built at ``-O2``. One
+parameterized wrapper per unit, in place of the large and small pairs of
+``bal_cnp`` and ``bal_vnp`` column wrappers and their lint stand-ins, was
+not tried.
+
 What was not run
 ----------------
 
