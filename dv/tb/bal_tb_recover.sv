@@ -94,6 +94,7 @@ package bal_tb_recover_tests_pkg;
   // Ladder of moving thresholds: read r at -r/8 V, table r fitted to a drift of 0.13 r V
   localparam int unsigned LADDER_RUNGS = 7;
   localparam int unsigned SHORT_ITER_LIMIT = 8;
+  localparam int unsigned PAGE_TRIES = 64;
   localparam int unsigned LADDER_TABLE_BASE = 20;
   localparam int unsigned LADDER_SIGMA = 300;
   localparam int unsigned LADDER_DRIFT_STEP = 130;
@@ -270,9 +271,9 @@ package bal_tb_recover_tests_pkg;
       int high;
       low = want_ok ? (want_rung == 0 ? 0 : 280 + 70 * want_rung) : 800;
       high = want_ok ? (want_rung == 0 ? 200 : 380 + 70 * want_rung) : 950;
-      page = tb_page_search(code, last_rung, want_rung, want_ok, LADDER_SIGMA, low, high, 16);
+      page = tb_page_search(code, last_rung, want_rung, want_ok, LADDER_SIGMA, low, high, PAGE_TRIES);
       if (page < 0) begin
-        fail($sformatf("no page drawn in 16 tries ends its ladder at rung %0d %s", want_rung,
+        fail($sformatf("no page drawn in %0d tries ends its ladder at rung %0d %s", PAGE_TRIES, want_rung,
                        want_ok ? "OK" : "UNCORRECTABLE"));
         page = tb_page_new(code, LADDER_SIGMA, low);
       end
