@@ -1022,6 +1022,9 @@ module bal_host_tb
   int flash_late_cycles = 0;
   int flash_slow_cycles = 0;
   bit flash_error_pair = 1'b0;
+  logic [15:0] flash_req_id[int];
+  int flash_req_cycle[int];
+  int flash_rsp_cycle[longint unsigned];
 
   initial begin : flash_model
     flash_answer_t answer;
@@ -1074,6 +1077,8 @@ module bal_host_tb
             expect_eq("re-read page", rr_req_page, 16'(id) ^ 16'h5A5A);
             expect_eq("re-read threshold", rr_req_thresh, fw_thresh[read]);
             expect_eq("re-read epoch", rr_req_id[15:12], fw_epoch);
+            flash_req_id[id] = rr_req_id;
+            flash_req_cycle[id] = cycle;
             answer.id    = rr_req_id;
             answer.error = (db[id].error_read == read);
             answer.addr  = answer.error ? 64'hDEAD_0000 : buffer_addr(id, read);
@@ -1109,6 +1114,7 @@ module bal_host_tb
           if (!rr_rsp_error) begin
             if (flash_held.exists(rr_rsp_addr)) fail($sformatf("buffer 0x%0h handed out twice", rr_rsp_addr));
             flash_held[rr_rsp_addr] = 1'b1;
+            flash_rsp_cycle[rr_rsp_addr] = cycle;
           end
         end
         if (rr_rel_valid && rr_rel_ready) begin
@@ -2131,6 +2137,75 @@ module bal_host_tb
     write_ok(RR_TIMEOUT, 32'd0);
   endtask
 
+  // Test: a timeout-queue item of an earlier take of one entry, left behind a slow head, must not
+  // time out the request of the 17th take, which carries the same entry, read and generation
+  task automatic test_recover_alias();
+    int counts[RUNGS];
+    int head;
+    int first_take;
+    int last_take;
+    int timeout;
+    logic [31:0] status;
+    $display("test recover alias: one free entry taken 17 times behind a slow head");
+    counts = '{1, 0, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    timeout = 9000;
+    write_ok(RR_TIMEOUT, 32'(timeout));
+    flash_slow_cycles = 8000;
+    flash_req_id.delete();
+    flash_req_cycle.delete();
+    flash_rsp_cycle.delete();
+
+    // Hold 31 of the 32 waiting entries with slow answers, the first one at the queue head
+    head = next_id;
+    for (int i = 0; i < RR_ENTRIES - 1; i++) begin
+      place(2, OP_RECOVER, 0, 0, 16'(16'hE700 + i), STATUS_OK);
+      db[next_id-1].slow_read = 0;
+    end
+    doorbell(2);
+    while (!flash_req_id.exists(next_id - 1)) wait_cycles(4);
+
+    // Take the one free entry 17 times, one job at a time, the last one with a slow answer
+    first_take = next_id;
+    for (int i = 0; i < RR_GENS + 1; i++) begin
+      place(0, OP_RECOVER, 0, 0, 16'(16'hE740 + i), STATUS_OK);
+      if (i == RR_GENS) db[next_id-1].slow_read = 0;
+      doorbell(0);
+      if (i < RR_GENS) begin
+        status = 32'h0020_0000;
+        while (status[22:16] > RR_ENTRIES - 1) begin
+          read_reg(STATUS, status);
+          drain_some();
+        end
+      end
+    end
+    last_take = next_id - 1;
+    while (!flash_req_id.exists(last_take)) wait_cycles(4);
+    $display("recover alias: 17th take accepted %0d cycles after the first, %0d after the head",
+             flash_req_cycle[last_take] - flash_req_cycle[first_take],
+             flash_req_cycle[last_take] - flash_req_cycle[head]);
+
+    // The aliasing needs the same id for the first and the 17th take, the head still
+    // unanswered when the 17th request is accepted, and the first take's deadline before
+    // the 17th take's answer
+    expect_eq("alias: same entry, read and generation", flash_req_id[last_take], flash_req_id[first_take]);
+    drain_all("recover alias");
+    checks++;
+    if (!flash_rsp_cycle.exists(buffer_addr(head, 0)) ||
+        flash_rsp_cycle[buffer_addr(head, 0)] <= flash_req_cycle[last_take])
+      fail("alias: the head was answered before the 17th take was requested");
+    checks++;
+    if (!flash_rsp_cycle.exists(buffer_addr(last_take, 0)) ||
+        flash_rsp_cycle[buffer_addr(last_take, 0)] <= flash_req_cycle[first_take] + timeout + 8)
+      fail("alias: the 17th take was answered before the first take's deadline");
+    for (int id = head; id <= last_take; id++) begin
+      checks++;
+      if (!db[id].recorded) fail($sformatf("alias: descriptor %0d has no record", id));
+    end
+    flash_slow_cycles = 0;
+    write_ok(RR_TIMEOUT, 32'd0);
+  endtask
+
   // Test: abort RECOVER jobs waiting on re-reads or queued behind them
   task automatic test_recover_abort();
     int first;
@@ -2299,6 +2374,7 @@ module bal_host_tb
     test_recover_error_pair();
     test_recover_abort_decided();
     test_recover_slow_head();
+    test_recover_alias();
 
     // Reset under traffic after the halt sequence
     $display("test reset: halt, idle, reset mid-traffic");
