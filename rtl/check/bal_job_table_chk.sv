@@ -46,7 +46,8 @@ module bal_job_table_chk
     input logic        [      TAG_BITS-1:0]      regs_jt_abort_tag,
     input logic                                  rec_head_valid,
     input logic        [      JOB_BITS-1:0]      rec_head,
-    input logic                                  rec_jt_entry_avail
+    input logic                                  rec_jt_entry_avail,
+    input cpl_rec_t                              record
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -167,6 +168,47 @@ module bal_job_table_chk
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !(record_push && !record_push_ready));
 
+  // Shadow of the descriptor fields that each entry's record must carry
+  logic [JOBS-1:0]                recover_q;
+  logic [JOBS-1:0][RUNG_BITS-1:0] ladder_q;
+  logic [JOBS-1:0][TAG_BITS-1:0]  tag_q;
+  logic [JOBS-1:0][RING_BITS-1:0] ring_q;
+  logic                           record_owner;
+  logic                           record_recover_owner;
+
+  always_ff @(posedge clk) begin
+    if (accept_fire) begin
+      recover_q[alloc] <= fetch_jt_desc.opcode == OP_RECOVER;
+      ladder_q[alloc]  <= fetch_jt_desc.ladder;
+      tag_q[alloc]     <= fetch_jt_desc.tag;
+      ring_q[alloc]    <= fetch_jt_desc.ring;
+    end
+  end
+
+  always_comb begin
+    record_owner         = 1'b0;
+    record_recover_owner = 1'b0;
+    for (int i = 0; i < JOBS; i++) begin
+      if (owed_q[i] && tag_q[i] == record.tag && ring_q[i] == record.ring) begin
+        record_owner = 1'b1;
+        if (recover_q[i] && record.rung <= ladder_q[i]) record_recover_owner = 1'b1;
+      end
+    end
+  end
+
+  // A record names a job owed one, with its tag and ring, unless its descriptor was invalid
+  assert property (@(posedge clk) disable iff (!rst_n) record_push && !record.invalid |-> record_owner);
+
+  // Only a RECOVER reports a rung or a re-read failure, and never a rung past its last
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_push && (record.rung != '0 || record.rr_error || record.rr_timeout) |-> record_recover_owner);
+
+  // A re-read failure ends UNCORRECTABLE with every count 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_push && (record.rr_error || record.rr_timeout) |->
+      record.status == STATUS_UNCORRECTABLE && record.iterations == '0 && record.corrected == '0 &&
+      record.zero_to_one == '0 && record.one_to_zero == '0);
+
   // Cover points
   table_full: cover property (@(posedge clk) disable iff (!rst_n) jobs_q == JOB_COUNT_BITS'(JOBS));
   descriptor_held_by_full_table: cover property (@(posedge clk) disable iff (!rst_n)
@@ -227,5 +269,6 @@ bind bal_job_table bal_job_table_chk #(
     .regs_jt_abort_tag      (regs_jt_abort_tag),
     .rec_head_valid         (rec_head_valid),
     .rec_head               (rec_head),
-    .rec_jt_entry_avail     (rec_jt_entry_avail)
+    .rec_jt_entry_avail     (rec_jt_entry_avail),
+    .record                 (record)
 );
