@@ -626,6 +626,48 @@ of them. Timeouts are detected in acceptance order, so after you shorten
 RR_TIMEOUT a request can time out as late as the requests accepted before
 it.
 
+Ladder bound
+~~~~~~~~~~~~
+
+Every accepted descriptor completes exactly once. A RECOVER job with
+LADDER = L writes its record within
+
+::
+
+   B = E + W + sum over k = 0 to L of (P_k + n_k + T + 8 + S + Q_k + D_k)
+
+cycles of its acceptance into the job table, provided RR_TIMEOUT is not 0
+from its acceptance to its record. The terms are:
+
+=====  ========================================================================
+Term   Meaning
+=====  ========================================================================
+T      the largest value RR_TIMEOUT holds from the job's acceptance to its record
+n_k    the reads that rung k adds (READS of rung k minus READS of rung k-1,
+       with n_0 = 1), requested one per cycle
+S      32 cycles, the sequencer's own share of one rung: from the result of
+       rung k-1 to the first request of rung k, and from the last answer
+       taken or the timeout to the attempt joining the dispatch queue
+E      the wait for a waiting entry, 0 while fewer than 32 entries are held
+P_k    the cycles in which a request of rung k is offered and not accepted
+       (``rr_req_ready`` low, the timeout queue full, HALT set)
+Q_k    the wait of rung k's attempt in the dispatch queue, behind the jobs
+       ahead of it (at most 63, each waiting no longer than its own decode)
+D_k    the time a core holds rung k's attempt, from the job handshake to its
+       result: the frame load, at most the slot's ITER_LIMIT iterations and
+       the output
+W      the record path, from the terminal status to CQ_TAIL moving past the
+       record (records queued ahead, a full completion ring, the write
+       response)
+=====  ========================================================================
+
+A rung that ends on an error or a timeout ends the sum there, and an abort
+ends it at once, so every record arrives within B. E, P_k, Q_k and W are
+set by the environment and are 0 for a lone job whose sequencer accepts
+every request at once. E is unbounded while every entry is held by a job
+whose requests are never answered, and with RR_TIMEOUT = 0 there is no
+bound, because a request that is never answered waits for good.
+
 Buffer release
 ~~~~~~~~~~~~~~
 

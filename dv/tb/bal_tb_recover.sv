@@ -110,12 +110,26 @@ package bal_tb_recover_tests_pkg;
     int flags;
     int last_rung;
     int abort_rung;
+    longint submit_cycle;
+    longint busy_at_submit;
+    int records_at_submit;
+    int timeout_max;
+    bit timeout_off;
   } recover_job_t;
+
+  // Sequencer latency per rung that the ladder bound allows, and the bench's own
+  // allowance for the descriptor fetch before acceptance and for seeing the record
+  localparam int unsigned BOUND_RUNG_CYCLES = 32;
+  localparam int unsigned BOUND_BENCH_CYCLES = 2000;
 
   class bal_tb_recover extends bal_tb_tests;
     recover_job_t recover_jobs[int];
     int           soft_tables  [int];
     int           epoch;
+    int           rr_timeout;
+    int           bound_checked;
+    longint       last_bound;
+    longint       last_elapsed;
 
     function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
       super.new(vif, is_large, cases_dir);
@@ -135,6 +149,7 @@ package bal_tb_recover_tests_pkg;
         "recover_many": test_recover_many();
         "table_busy": test_table_busy();
         "recover_mid_soft": test_recover_mid_soft();
+        "recover_timeouts": test_recover_timeouts();
         default: known = 0;
       endcase
     endtask
@@ -157,6 +172,7 @@ package bal_tb_recover_tests_pkg;
       end
       recover_jobs.delete(record.tag);
       tb_page_retire(job.page);
+      check_ladder_bound(record, job);
       cover_hit($sformatf("RECOVER record status %0d rung %0d", record.status, record.rung));
 
       // Reason flags only on the ladder's own end, and an aborted job names a rung it could reach
@@ -183,6 +199,48 @@ package bal_tb_recover_tests_pkg;
         fail($sformatf("tag 0x%04h: %0d destination bytes written for %0d user bytes", record.tag,
                        tb_job_dst_written(job.handle), job.flags != 0 ? 0 : tb_job_user_bytes(job.handle)));
     endfunction
+
+    // Sum the core busy cycles, which hold every attempt's decode
+    function automatic longint busy_total();
+      longint total;
+      total = 0;
+      for (int c = 0; c < CORES_MAX; c++) total += longint'(core_busy_cycles[c]);
+      return total;
+    endfunction
+
+    // Ladder bound of the interface specification for a job that ran alone: no other job
+    // in flight, RR_TIMEOUT never 0, the completion ring acknowledged as records arrive
+    function automatic void check_ladder_bound(record_t record, recover_job_t job);
+      longint bound;
+      longint elapsed;
+      int added;
+      if (job.timeout_off || job.timeout_max == 0 || records_seen != job.records_at_submit + 1 ||
+          outstanding != 0 || !cq_auto_ack)
+        return;
+      bound = longint'(BOUND_BENCH_CYCLES) + busy_total() - job.busy_at_submit;
+      for (int k = 0; k <= job.last_rung; k++) begin
+        added = tb_ladder_reads(k) - (k == 0 ? 0 : tb_ladder_reads(k - 1));
+        bound += longint'(added) + longint'(job.timeout_max) + 8 + longint'(BOUND_RUNG_CYCLES);
+      end
+      elapsed = longint'(cycle) - job.submit_cycle;
+      last_bound = bound;
+      last_elapsed = elapsed;
+      bound_checked++;
+      cover_hit("RECOVER record checked against the ladder bound");
+      if (elapsed > bound)
+        fail($sformatf("tag 0x%04h: record %0d cycles after submission, beyond the ladder bound of %0d", record.tag,
+                       elapsed, bound));
+    endfunction
+
+    // Write RR_TIMEOUT and keep the largest value each waiting ladder has seen
+    task automatic set_rr_timeout(int value);
+      reg_write("RR_TIMEOUT", value);
+      rr_timeout = value;
+      foreach (recover_jobs[tag]) begin
+        if (value == 0) recover_jobs[tag].timeout_off = 1;
+        if (value > recover_jobs[tag].timeout_max) recover_jobs[tag].timeout_max = value;
+      end
+    endtask
 
     // ------------------------------------------------------------------
     // Setup
@@ -251,7 +309,7 @@ package bal_tb_recover_tests_pkg;
       define_ladder();
       start(cfg, codes);
       load_ladder();
-      reg_write("RR_TIMEOUT", timeout);
+      set_rr_timeout(timeout);
       reg_read("RR_EPOCH", epoch);
       tb_rr_epoch(epoch);
       tb_rr_pool(POOL_BUFFERS, BUFFER_BYTES);
@@ -293,7 +351,9 @@ package bal_tb_recover_tests_pkg;
       else handle = tb_recover_job(page, slot_of(code), last_rung, random_align());
       tag = new_tag();
       recover_jobs[tag] = '{page: page, handle: handle, exact_reads: exact_reads && flags == 0, flags: flags,
-                            last_rung: last_rung, abort_rung: -1};
+                            last_rung: last_rung, abort_rung: -1, submit_cycle: longint'(cycle),
+                            busy_at_submit: busy_total(), records_at_submit: records_seen,
+                            timeout_max: rr_timeout, timeout_off: rr_timeout == 0};
       submit_full(ring, handle, tb_const("OP_RECOVER"), slot_of(code), tag, accept, 0, 0, last_rung, page);
     endtask
 
@@ -588,21 +648,21 @@ package bal_tb_recover_tests_pkg;
       tb_page_delay_on(late, 0, 12000);
       submit_recover(late, nominal, LADDER_RUNGS - 1, 0, handle, tag, 0, 0, RR_TIMEOUT, 0);
       finish_phase("timed out");
-      reg_write("RR_TIMEOUT", 0);
+      set_rr_timeout(0);
       foreach (held[i]) submit_recover(held[i], nominal, LADDER_RUNGS - 1, i % RINGS, handle, tag);
       for (int i = 0; i < 30000 && tb_pages_requesting(held[0], 33) < 32; i++) @(vif.cb);
       wait_responses(late, 1);
       expect_stale(stale, 1);
       foreach (held[i]) tb_page_hold(held[i], 0);
       finish_phase("entries reused");
-      reg_write("RR_TIMEOUT", 3000);
+      set_rr_timeout(3000);
 
       // One ladder timed out and one waiting when the subsystem is reset
       late = draw_page(nominal, LADDER_RUNGS - 1, 0, 1);
       tb_page_delay_on(late, 0, 15000);
       submit_recover(late, nominal, LADDER_RUNGS - 1, 1, handle, tag, 0, 0, RR_TIMEOUT, 0);
       finish_phase("timed out before reset");
-      reg_write("RR_TIMEOUT", 0);
+      set_rr_timeout(0);
       waiting = draw_page(nominal, LADDER_RUNGS - 1, 1, 1);
       tb_page_hold(waiting, 1);
       submit_recover(waiting, nominal, LADDER_RUNGS - 1, 2, handle, tag);
@@ -766,13 +826,13 @@ package bal_tb_recover_tests_pkg;
       finish_phase("re-read error mid soft decode");
 
       // A timed-out read is answered with an error while rung 1 decodes
-      reg_write("RR_TIMEOUT", 1500);
+      set_rr_timeout(1500);
       other = draw_page(nominal, LADDER_RUNGS - 1, 0, 1);
       tb_page_error_on(other, 0);
       tb_page_hold(other, 1);
       submit_recover(other, nominal, LADDER_RUNGS - 1, 3, other_handle, tag, 0, 0, RR_TIMEOUT, 0);
       finish_phase("timed out");
-      reg_write("RR_TIMEOUT", 0);
+      set_rr_timeout(0);
       decoding = draw_page(nominal, LADDER_RUNGS - 1, 2, 1);
       submit_recover(decoding, nominal, LADDER_RUNGS - 1, 0, handle, tag);
       wait_soft_dispatch(decoding, handle, 2, core, frames);
@@ -874,6 +934,56 @@ package bal_tb_recover_tests_pkg;
       page = draw_page(nominal, LADDER_RUNGS - 1, 1, 1);
       submit_recover(page, nominal, LADDER_RUNGS - 1, 2, handle, tag);
       finish_phase("after refusals");
+      check_flash_quiet();
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Every rung of a ladder answered just inside its timeout
+
+    task automatic test_recover_timeouts();
+      int codes[$];
+      int handle;
+      int tag;
+      int page;
+      int timeout;
+      int margin;
+      longint least;
+      mem_random();
+      recover_codes(codes);
+      timeout = 1500;
+      margin = 16;
+      recover_start(default_setup(), codes, timeout);
+
+      // Answer every read margin cycles before its timeout, accept every request at once
+      flash_latency_min = timeout - margin;
+      flash_latency_max = timeout - margin;
+      flash_req_ready_pct = 100;
+      flash_in_order = 1;
+      page = draw_page(nominal, LADDER_RUNGS - 1, LADDER_RUNGS - 1, 1);
+      bound_checked = 0;
+      submit_recover(page, nominal, LADDER_RUNGS - 1, 0, handle, tag);
+      $display("[%0d] RECOVER tag 0x%04h: every read answered %0d cycles after it is accepted, RR_TIMEOUT %0d, model ends at rung %0d with status %0d",
+               cycle, tag, timeout - margin, timeout, tb_page_reach_rung(page), tb_page_reach_status(page));
+      $fflush();
+      finish_phase("answers at the timeout");
+
+      // The record came once, from the model, at the ladder bound and after every rung's wait
+      least = longint'(LADDER_RUNGS) * longint'(timeout - margin);
+      if (bound_checked != 1) fail("the RECOVER record was not checked against the ladder bound");
+      if (last_elapsed < least)
+        fail($sformatf("record %0d cycles after submission, before the %0d cycles of seven answered waits", last_elapsed,
+                       least));
+      if (tb_page_requests(page) != tb_ladder_reads(LADDER_RUNGS - 1))
+        fail($sformatf("%0d re-reads requested, the last rung needs %0d", tb_page_requests(page),
+                       tb_ladder_reads(LADDER_RUNGS - 1)));
+      $display("[%0d] ladder bound: record %0d cycles after submission, at least %0d waited, bound %0d", cycle,
+               last_elapsed, least, last_bound);
+      $fflush();
+      flash_latency_min = 20;
+      flash_latency_max = 400;
+      flash_req_ready_pct = 70;
+      flash_in_order = 0;
       check_flash_quiet();
       check_quiet();
     endtask
