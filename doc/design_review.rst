@@ -144,14 +144,20 @@ Protocol model
        arrives or the epoch changes, and its generation is not reissued
        meanwhile. An entry whose next generation is still reserved is not
        taken, and the job waits for another entry without a timeout.
-     - Murphi model (``make model``)
+     - Murphi model (``make model``) and its directed test, subsystem test
+       ``recover_stale``: a read times out, 33 held ladders then take every
+       entry, the timed-out one's under its next generation, and the late
+       answer must be dropped as stale
    * - Firmware reuses an epoch value while the flash sequencer still holds
        a request of that epoch.
      - major
      - The interface specification requires that an epoch value is not
        reused while the sequencer may hold a request carrying it.
      - Murphi model (reset is only taken when no message of the next epoch
-       is in flight)
+       is in flight). Its directed tests are the subsystem test
+       ``recover_stale``, in which answers of the old epoch arrive after a
+       reset and a new epoch and must be dropped as stale, and the host unit
+       bench register test, in which a write of the current epoch is refused
 
 Review of the check node cut, row release, streaming variable node and RECOVER
 ------------------------------------------------------------------------------
