@@ -1,0 +1,23 @@
+[options]
+mode cover
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top bal_job_recovery_formal -G ENTRIES=4 bal_pkg.sv bal_host_pkg.sv bal_fifo.sv bal_ram_1r1w.sv bal_job_dispatch.sv bal_job_usage.sv bal_job_table.sv bal_recovery.sv bal_job_recovery_formal.sv
+prep -top bal_job_recovery_formal
+cutpoint bal_job_recovery_formal/w:u_recovery.u_timeout_queue.pop_valid bal_job_recovery_formal/w:u_recovery.u_timeout_queue.pop_data bal_job_recovery_formal/w:u_recovery.u_timeout_queue.count
+opt_clean
+
+[files]
+../../rtl/pkg/bal_pkg.sv
+../../rtl/host/bal_host_pkg.sv
+../../rtl/common/bal_fifo.sv
+../../rtl/common/bal_ram_1r1w.sv
+../../rtl/host/bal_job_dispatch.sv
+../../rtl/host/bal_job_usage.sv
+../../rtl/host/bal_job_table.sv
+../../rtl/host/bal_recovery.sv
+bal_job_recovery_formal.sv

@@ -1,0 +1,508 @@
+// Job table and recovery sequencer proof harness
+
+module bal_job_recovery_formal
+  import bal_pkg::*;
+  import bal_host_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 4
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           fetch_jt_desc_valid,
+    input desc_t                          fetch_jt_desc,
+    input logic                           fetch_jt_desc_invalid,
+    input logic                           regs_jt_hold,
+    input logic                           regs_jt_abort_valid,
+    input logic [TAG_BITS-1:0]            regs_jt_abort_tag,
+    input logic [CODE_SLOTS-1:0][LLR_TABLE_BITS-1:0] code_slot_hard_table,
+    input logic [1:0]                     sched_core_job_ready,
+    input logic [1:0]                     core_sched_result_valid,
+    input job_result_t [1:0]              core_sched_result,
+    input logic                           sched_enc_job_ready,
+    input logic                           enc_sched_result_valid,
+    input job_result_t                    enc_sched_result,
+    input logic                           cpl_jt_ready,
+    input logic [TAG_BITS-1:0]            watch_tag,
+    input logic                           rr_req_ready,
+    input logic                           rr_rsp_valid,
+    input logic [RR_ID_BITS-1:0]          rr_rsp_id,
+    input logic                           rr_rsp_error,
+    input logic [AXI_ADDR_BITS-1:0]       rr_rsp_addr,
+    input logic                           rr_rel_ready
+);
+
+  localparam int unsigned CORES = 2;
+  localparam int unsigned UNITS = CORES + 1;
+  localparam logic [1:0] FREE = 2'd0;
+  localparam int unsigned AHEAD_BITS = $clog2(CPL_QUEUE_DEPTH + 1);
+  localparam logic [RR_TIMEOUT_BITS-1:0] TIMEOUT = 3;
+
+  typedef enum logic [1:0] {
+    WATCH_IDLE,
+    WATCH_PENDING,
+    WATCH_QUEUED,
+    WATCH_DONE
+  } watch_e;
+
+  logic                                          jt_fetch_desc_ready;
+  logic        [JOB_COUNT_BITS-1:0]              jt_fetch_free;
+  logic                                          jt_regs_abort_ready;
+  logic        [JOB_COUNT_BITS-1:0]              jt_regs_jobs;
+  logic        [    CODE_SLOTS-1:0]              jt_slot_busy;
+  logic        [         CORES-1:0]              sched_core_job_valid;
+  core_job_t   [         CORES-1:0]              sched_core_job;
+  logic        [         CORES-1:0]              sched_core_abort_valid;
+  logic        [         CORES-1:0][JOB_BITS-1:0] sched_core_abort_job;
+  logic        [         CORES-1:0]              core_sched_result_ready;
+  logic                                          sched_enc_job_valid;
+  enc_job_t                                      sched_enc_job;
+  logic                                          sched_enc_abort_valid;
+  logic        [      JOB_BITS-1:0]              sched_enc_abort_job;
+  logic                                          enc_sched_result_ready;
+  logic                                          jt_cpl_valid;
+  cpl_rec_t                                      jt_cpl_rec;
+
+  // Job table and recovery sequencer links
+  logic                                          rec_jt_entry_avail;
+  logic        [ RR_ENTRY_BITS-1:0]              rec_jt_entry;
+  logic                                          jt_rec_take_valid;
+  logic        [      JOB_BITS-1:0]              jt_rec_take_job;
+  logic                                          jt_rec_start_valid;
+  logic        [ RR_ENTRY_BITS-1:0]              jt_rec_start_entry;
+  logic        [   RR_DIE_BITS-1:0]              jt_rec_start_die;
+  logic        [ RR_BLOCK_BITS-1:0]              jt_rec_start_block;
+  logic        [  RR_PAGE_BITS-1:0]              jt_rec_start_page;
+  logic                                          rec_jt_ready_valid;
+  logic                                          jt_rec_ready_ready;
+  logic        [      JOB_BITS-1:0]              rec_jt_ready_job;
+  logic                                          jt_rec_src_valid;
+  logic        [ RR_ENTRY_BITS-1:0]              jt_rec_src_entry;
+  logic        [     READS_MAX-1:0][AXI_ADDR_BITS-1:0] rec_jt_src;
+  logic                                          jt_rec_next_valid;
+  logic        [ RR_ENTRY_BITS-1:0]              jt_rec_next_entry;
+  logic        [    RR_ENTRIES-1:0]              jt_rec_end;
+  logic                                          rec_jt_fail_valid;
+  logic                                          jt_rec_fail_ready;
+  logic        [ RR_ENTRY_BITS-1:0]              rec_jt_fail_entry;
+  logic        [      JOB_BITS-1:0]              rec_jt_fail_job;
+  logic                                          rec_jt_fail_timeout;
+  logic        [    RR_ENTRIES-1:0]              rec_jt_failed;
+  logic                                          rr_req_valid;
+  logic        [    RR_ID_BITS-1:0]              rr_req_id;
+  logic        [   RR_DIE_BITS-1:0]              rr_req_die;
+  logic        [ RR_BLOCK_BITS-1:0]              rr_req_block;
+  logic        [  RR_PAGE_BITS-1:0]              rr_req_page;
+  logic        [RR_THRESH_BITS-1:0]              rr_req_thresh;
+  logic                                          rr_rsp_ready;
+  logic                                          rr_rel_valid;
+  logic        [ AXI_ADDR_BITS-1:0]              rr_rel_addr;
+
+  // Registers hold still: a three-rung ladder of one, two and four reads, a short timeout and a fixed epoch.
+  // Constants let synthesis fold the ladder and deadline logic, which keeps each step of the proof small.
+  ladder_t                    regs_ladder;
+  logic [RR_EPOCH_BITS-1:0]   regs_rec_epoch;
+  logic [RR_TIMEOUT_BITS-1:0] regs_rec_timeout;
+  logic [TAG_BITS-1:0]        watch_tag_q;
+  logic [CODE_SLOTS-1:0][LLR_TABLE_BITS-1:0] hard_table_q;
+  logic                       regs_held_q = 1'b0;
+
+  always_comb begin
+    regs_ladder              = '0;
+    regs_ladder.length       = RUNG_BITS'(3);
+    regs_ladder.reads[0]     = READ_COUNT_BITS'(1);
+    regs_ladder.reads[1]     = READ_COUNT_BITS'(2);
+    regs_ladder.reads[2]     = READ_COUNT_BITS'(4);
+    regs_ladder.llr_table[1] = LLR_TABLE_BITS'(5);
+    regs_ladder.llr_table[2] = LLR_TABLE_BITS'(9);
+    for (int r = 0; r < READS_MAX; r++) regs_ladder.thresh[r] = RR_THRESH_BITS'(8'h10 + r);
+    regs_rec_epoch   = RR_EPOCH_BITS'(5);
+    regs_rec_timeout = TIMEOUT;
+  end
+
+  always_ff @(posedge clk) begin
+    regs_held_q  <= 1'b1;
+    watch_tag_q  <= watch_tag;
+    hard_table_q <= code_slot_hard_table;
+  end
+
+  always_comb begin
+    if (regs_held_q) begin
+      assume (watch_tag == watch_tag_q);
+      assume (code_slot_hard_table == hard_table_q);
+    end
+  end
+
+  bal_job_table #(
+      .BUILD  (BUILD_LARGE),
+      .ENTRIES(ENTRIES)
+  ) u_table (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .fetch_jt_desc_valid    (fetch_jt_desc_valid),
+      .jt_fetch_desc_ready    (jt_fetch_desc_ready),
+      .fetch_jt_desc          (fetch_jt_desc),
+      .fetch_jt_desc_invalid  (fetch_jt_desc_invalid),
+      .jt_fetch_free          (jt_fetch_free),
+      .regs_jt_hold           (regs_jt_hold),
+      .regs_jt_abort_valid    (regs_jt_abort_valid),
+      .jt_regs_abort_ready    (jt_regs_abort_ready),
+      .regs_jt_abort_tag      (regs_jt_abort_tag),
+      .jt_regs_jobs           (jt_regs_jobs),
+      .jt_slot_busy           (jt_slot_busy),
+      .code_slot_hard_table   (code_slot_hard_table),
+      .sched_core_job_valid   (sched_core_job_valid),
+      .sched_core_job_ready   (sched_core_job_ready),
+      .sched_core_job         (sched_core_job),
+      .sched_core_abort_valid (sched_core_abort_valid),
+      .sched_core_abort_job   (sched_core_abort_job),
+      .core_sched_result_valid(core_sched_result_valid),
+      .core_sched_result_ready(core_sched_result_ready),
+      .core_sched_result      (core_sched_result),
+      .sched_enc_job_valid    (sched_enc_job_valid),
+      .sched_enc_job_ready    (sched_enc_job_ready),
+      .sched_enc_job          (sched_enc_job),
+      .sched_enc_abort_valid  (sched_enc_abort_valid),
+      .sched_enc_abort_job    (sched_enc_abort_job),
+      .enc_sched_result_valid (enc_sched_result_valid),
+      .enc_sched_result_ready (enc_sched_result_ready),
+      .enc_sched_result       (enc_sched_result),
+      .jt_cpl_valid           (jt_cpl_valid),
+      .cpl_jt_ready           (cpl_jt_ready),
+      .jt_cpl_rec             (jt_cpl_rec),
+      .regs_ladder            (regs_ladder),
+      .jt_regs_llr_busy       (),
+      .jt_regs_recover_busy   (),
+      .rec_jt_entry_avail     (rec_jt_entry_avail),
+      .rec_jt_entry           (rec_jt_entry),
+      .jt_rec_take_valid      (jt_rec_take_valid),
+      .jt_rec_take_job        (jt_rec_take_job),
+      .jt_rec_start_valid     (jt_rec_start_valid),
+      .jt_rec_start_entry     (jt_rec_start_entry),
+      .jt_rec_start_die       (jt_rec_start_die),
+      .jt_rec_start_block     (jt_rec_start_block),
+      .jt_rec_start_page      (jt_rec_start_page),
+      .rec_jt_ready_valid     (rec_jt_ready_valid),
+      .jt_rec_ready_ready     (jt_rec_ready_ready),
+      .rec_jt_ready_job       (rec_jt_ready_job),
+      .jt_rec_src_valid       (jt_rec_src_valid),
+      .jt_rec_src_entry       (jt_rec_src_entry),
+      .rec_jt_src             (rec_jt_src),
+      .jt_rec_next_valid      (jt_rec_next_valid),
+      .jt_rec_next_entry      (jt_rec_next_entry),
+      .jt_rec_end             (jt_rec_end),
+      .rec_jt_fail_valid      (rec_jt_fail_valid),
+      .jt_rec_fail_ready      (jt_rec_fail_ready),
+      .rec_jt_fail_entry      (rec_jt_fail_entry),
+      .rec_jt_fail_job        (rec_jt_fail_job),
+      .rec_jt_fail_timeout    (rec_jt_fail_timeout),
+      .rec_jt_failed          (rec_jt_failed)
+  );
+
+  bal_recovery u_recovery (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_rec_halt       (1'b0),
+      .regs_rec_epoch      (regs_rec_epoch),
+      .regs_rec_epoch_write(1'b0),
+      .regs_rec_timeout    (regs_rec_timeout),
+      .regs_ladder         (regs_ladder),
+      .rec_stats_stale     (),
+      .rec_regs_req_offered(),
+      .rec_jt_entry_avail  (rec_jt_entry_avail),
+      .rec_jt_entry        (rec_jt_entry),
+      .jt_rec_take_valid   (jt_rec_take_valid),
+      .jt_rec_take_job     (jt_rec_take_job),
+      .jt_rec_start_valid  (jt_rec_start_valid),
+      .jt_rec_start_entry  (jt_rec_start_entry),
+      .jt_rec_start_die    (jt_rec_start_die),
+      .jt_rec_start_block  (jt_rec_start_block),
+      .jt_rec_start_page   (jt_rec_start_page),
+      .rec_jt_ready_valid  (rec_jt_ready_valid),
+      .jt_rec_ready_ready  (jt_rec_ready_ready),
+      .rec_jt_ready_job    (rec_jt_ready_job),
+      .jt_rec_src_valid    (jt_rec_src_valid),
+      .jt_rec_src_entry    (jt_rec_src_entry),
+      .rec_jt_src          (rec_jt_src),
+      .jt_rec_next_valid   (jt_rec_next_valid),
+      .jt_rec_next_entry   (jt_rec_next_entry),
+      .jt_rec_end          (jt_rec_end),
+      .rec_jt_fail_valid   (rec_jt_fail_valid),
+      .jt_rec_fail_ready   (jt_rec_fail_ready),
+      .rec_jt_fail_entry   (rec_jt_fail_entry),
+      .rec_jt_fail_job     (rec_jt_fail_job),
+      .rec_jt_fail_timeout (rec_jt_fail_timeout),
+      .rec_jt_failed       (rec_jt_failed),
+      .rr_req_valid        (rr_req_valid),
+      .rr_req_ready        (rr_req_ready),
+      .rr_req_id           (rr_req_id),
+      .rr_req_die          (rr_req_die),
+      .rr_req_block        (rr_req_block),
+      .rr_req_page         (rr_req_page),
+      .rr_req_thresh       (rr_req_thresh),
+      .rr_rsp_valid        (rr_rsp_valid),
+      .rr_rsp_ready        (rr_rsp_ready),
+      .rr_rsp_id           (rr_rsp_id),
+      .rr_rsp_error        (rr_rsp_error),
+      .rr_rsp_addr         (rr_rsp_addr),
+      .rr_rel_valid        (rr_rel_valid),
+      .rr_rel_ready        (rr_rel_ready),
+      .rr_rel_addr         (rr_rel_addr)
+  );
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  always_comb assume (rst_n == started_q);
+
+  // Hold requests until they are taken
+  logic      desc_wait_q = 1'b0;
+  desc_t     desc_q;
+  logic      desc_invalid_q;
+  logic      abort_wait_q = 1'b0;
+  logic [TAG_BITS-1:0] abort_tag_q;
+
+  always_ff @(posedge clk) begin
+    desc_wait_q    <= rst_n && fetch_jt_desc_valid && !jt_fetch_desc_ready;
+    desc_q         <= fetch_jt_desc;
+    desc_invalid_q <= fetch_jt_desc_invalid;
+    abort_wait_q   <= rst_n && regs_jt_abort_valid && !jt_regs_abort_ready;
+    abort_tag_q    <= regs_jt_abort_tag;
+  end
+
+  always_comb begin
+    if (desc_wait_q) begin
+      assume (fetch_jt_desc_valid);
+      assume (fetch_jt_desc == desc_q);
+      assume (fetch_jt_desc_invalid == desc_invalid_q);
+    end
+    if (abort_wait_q) begin
+      assume (regs_jt_abort_valid);
+      assume (regs_jt_abort_tag == abort_tag_q);
+    end
+  end
+
+  // Units return results only for jobs they were given
+  logic [UNITS-1:0][ENTRIES-1:0] held_q = '0;
+  logic [UNITS-1:0]              result_wait_q = '0;
+  job_result_t [UNITS-1:0]       result_q;
+  logic [UNITS-1:0]              unit_result_valid;
+  logic [UNITS-1:0]              unit_result_ready;
+  job_result_t [UNITS-1:0]       unit_result;
+  logic [UNITS-1:0]              unit_take;
+  logic [UNITS-1:0][JOB_BITS-1:0] unit_take_job;
+
+  always_comb begin
+    for (int c = 0; c < CORES; c++) begin
+      unit_result_valid[c] = core_sched_result_valid[c];
+      unit_result_ready[c] = core_sched_result_ready[c];
+      unit_result[c]       = core_sched_result[c];
+      unit_take[c]         = sched_core_job_valid[c] && sched_core_job_ready[c];
+      unit_take_job[c]     = sched_core_job[c].job;
+    end
+    unit_result_valid[CORES] = enc_sched_result_valid;
+    unit_result_ready[CORES] = enc_sched_result_ready;
+    unit_result[CORES]       = enc_sched_result;
+    unit_take[CORES]         = sched_enc_job_valid && sched_enc_job_ready;
+    unit_take_job[CORES]     = sched_enc_job.job;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < UNITS; u++) begin
+      result_wait_q[u] <= rst_n && unit_result_valid[u] && !unit_result_ready[u];
+      result_q[u]      <= unit_result[u];
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (!rst_n) held_q[u][j] <= 1'b0;
+        else if (unit_take[u] && unit_take_job[u] == JOB_BITS'(j)) held_q[u][j] <= 1'b1;
+        else if (unit_result_valid[u] && unit_result_ready[u] && unit_result[u].job == JOB_BITS'(j))
+          held_q[u][j] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int u = 0; u < UNITS; u++) begin
+      if (unit_result_valid[u]) begin
+        assume (unit_result[u].job < JOB_BITS'(ENTRIES));
+        assume (held_q[u][unit_result[u].job[$clog2(ENTRIES)-1:0]]);
+      end
+      if (result_wait_q[u]) begin
+        assume (unit_result_valid[u]);
+        assume (unit_result[u] == result_q[u]);
+      end
+    end
+  end
+
+  // Only descriptors that validation passes reach the table as valid
+  always_comb begin
+    if (fetch_jt_desc_valid && !fetch_jt_desc_invalid) begin
+      assume (fetch_jt_desc.opcode inside {OP_ENCODE, OP_DECODE_HARD, OP_DECODE_SOFT, OP_RECOVER});
+      if (fetch_jt_desc.opcode == OP_RECOVER) assume (fetch_jt_desc.ladder < regs_ladder.length);
+      if (fetch_jt_desc.opcode == OP_DECODE_SOFT)
+        assume (fetch_jt_desc.reads != '0 && fetch_jt_desc.reads <= 4'(READS_MAX));
+    end
+  end
+
+  // The sequencer holds an answer until it is taken
+  logic                     rsp_wait_q = 1'b0;
+  logic [RR_ID_BITS-1:0]    rsp_id_q;
+  logic                     rsp_error_q;
+  logic [AXI_ADDR_BITS-1:0] rsp_addr_q;
+
+  always_ff @(posedge clk) begin
+    rsp_wait_q  <= rst_n && rr_rsp_valid && !rr_rsp_ready;
+    rsp_id_q    <= rr_rsp_id;
+    rsp_error_q <= rr_rsp_error;
+    rsp_addr_q  <= rr_rsp_addr;
+  end
+
+  always_comb begin
+    if (rsp_wait_q) begin
+      assume (rr_rsp_valid);
+      assume (rr_rsp_id == rsp_id_q);
+      assume (rr_rsp_error == rsp_error_q);
+      assume (rr_rsp_addr == rsp_addr_q);
+    end
+  end
+
+  // Registered re-read channel state for the hold checks
+  logic                      rr_req_hold_q = 1'b0;
+  logic [RR_ID_BITS-1:0]     rr_req_id_q;
+  logic [RR_THRESH_BITS-1:0] rr_req_thresh_q;
+
+  always_ff @(posedge clk) begin
+    rr_req_hold_q   <= rst_n && rr_req_valid && !rr_req_ready;
+    rr_req_id_q     <= rr_req_id;
+    rr_req_thresh_q <= rr_req_thresh;
+  end
+
+  // Follow one accepted job, the only one with its tag, to the completion writer
+  watch_e                      watch_q = WATCH_IDLE;
+  logic [JOB_BITS-1:0]         watch_entry_q;
+  desc_t                       watch_desc_q;
+  logic                        watch_terminal_q;
+  logic                        watch_reused_q;
+  logic [AHEAD_BITS-1:0]       watch_ahead_q;
+  logic [AHEAD_BITS-1:0]       queue_count_q = '0;
+  logic                        desc_take;
+  logic                        watch_accept;
+  logic                        watch_record;
+  logic                        watch_terminal;
+  logic                        watch_pop;
+  logic                        record_pop;
+  logic [$clog2(ENTRIES)-1:0]  watch_index;
+
+  assign desc_take      = fetch_jt_desc_valid && jt_fetch_desc_ready;
+  assign record_pop     = jt_cpl_valid && cpl_jt_ready;
+  assign watch_index    = watch_entry_q[$clog2(ENTRIES)-1:0];
+  assign watch_accept   = u_table.accept_fire && fetch_jt_desc.tag == watch_tag;
+  assign watch_record   = u_table.record_push && u_table.record.tag == watch_tag;
+  assign watch_pop      = record_pop && jt_cpl_rec.tag == watch_tag;
+  assign watch_terminal = (u_table.release_a && u_table.release_a_job == watch_entry_q) ||
+                          (u_table.release_b && u_table.release_b_job == watch_entry_q);
+
+  // The watched tag is carried by one accepted descriptor only, and a valid one
+  always_comb begin
+    if (desc_take && fetch_jt_desc.tag == watch_tag) begin
+      assume (watch_q == WATCH_IDLE);
+      assume (!fetch_jt_desc_invalid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_q       <= WATCH_IDLE;
+      queue_count_q <= '0;
+    end else begin
+      queue_count_q <= queue_count_q + AHEAD_BITS'(u_table.record_push) - AHEAD_BITS'(record_pop);
+
+      unique case (watch_q)
+        WATCH_IDLE: begin
+          if (watch_accept) begin
+            watch_q          <= WATCH_PENDING;
+            watch_entry_q    <= u_table.alloc;
+            watch_desc_q     <= fetch_jt_desc;
+            watch_terminal_q <= 1'b0;
+            watch_reused_q   <= 1'b0;
+          end
+        end
+        WATCH_PENDING: begin
+          if (watch_terminal) watch_terminal_q <= 1'b1;
+          if (watch_record) begin
+            watch_q       <= WATCH_QUEUED;
+            watch_ahead_q <= queue_count_q - AHEAD_BITS'(record_pop);
+          end
+        end
+        WATCH_QUEUED: begin
+          if (record_pop) begin
+            if (watch_ahead_q == '0) watch_q <= WATCH_DONE;
+            else watch_ahead_q <= watch_ahead_q - 1'b1;
+          end
+        end
+        default: ;
+      endcase
+
+      if (watch_q inside {WATCH_QUEUED, WATCH_DONE} && u_table.accept_fire && u_table.alloc == watch_entry_q)
+        watch_reused_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Lost: the watched entry stays live until its record is queued
+      if (watch_q == WATCH_PENDING) begin
+        assert (u_table.state_q[watch_index] != FREE);
+        assert (!(u_table.accept_fire && u_table.alloc == watch_entry_q));
+      end
+
+      // Duplicated: one terminal status and one record per job
+      if (watch_q == WATCH_PENDING) assert (!(watch_terminal && watch_terminal_q));
+      if (watch_q == WATCH_PENDING && watch_record) assert (watch_terminal || watch_terminal_q);
+      if (watch_q inside {WATCH_QUEUED, WATCH_DONE}) begin
+        assert (!watch_record);
+        if (!watch_reused_q) assert (!watch_terminal);
+      end
+      if (watch_pop) assert (watch_q == WATCH_QUEUED && watch_ahead_q == '0);
+
+      // The record carries the job's fields in and out of the queue
+      if (watch_q == WATCH_PENDING && watch_record) begin
+        assert (u_table.record.ring == watch_desc_q.ring);
+        if (watch_desc_q.opcode == OP_RECOVER) begin
+          assert (u_table.record.rung <= watch_desc_q.ladder);
+        end else begin
+          assert (u_table.record.rung == '0);
+          assert (!u_table.record.rr_error && !u_table.record.rr_timeout);
+        end
+        if (u_table.record.rr_error || u_table.record.rr_timeout) begin
+          assert (u_table.record.status == STATUS_UNCORRECTABLE);
+          assert (u_table.record.iterations == '0 && u_table.record.corrected == '0);
+          assert (u_table.record.zero_to_one == '0 && u_table.record.one_to_zero == '0);
+        end
+      end
+      if (watch_q == WATCH_QUEUED && record_pop && watch_ahead_q == '0) begin
+        assert (jt_cpl_rec.tag == watch_tag);
+        assert (jt_cpl_rec.ring == watch_desc_q.ring);
+      end
+      if (watch_q == WATCH_QUEUED) assert (watch_ahead_q < queue_count_q);
+
+      // Re-read requests hold until taken
+      if (rr_req_hold_q) begin
+        assert (rr_req_valid);
+        assert (rr_req_id == rr_req_id_q);
+        assert (rr_req_thresh == rr_req_thresh_q);
+      end
+    end
+  end
+
+  // Reach a terminal status, a queued record, a queued RECOVER record and a record handed on
+  always_comb begin
+    if (rst_n) begin
+      cover (watch_q == WATCH_PENDING && watch_terminal);
+      cover (watch_q == WATCH_PENDING && watch_record);
+      cover (watch_q == WATCH_PENDING && watch_record && watch_desc_q.opcode == OP_RECOVER);
+      cover (watch_pop);
+    end
+  end
+
+endmodule
