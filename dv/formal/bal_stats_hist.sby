@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 17
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top bal_stats_formal -G HIST=1 bal_pkg.sv bal_host_pkg.sv bal_stats.sv bal_stats_formal.sv
+prep -top bal_stats_formal
+
+[files]
+../../rtl/pkg/bal_pkg.sv
+../../rtl/host/bal_host_pkg.sv
+../../rtl/host/bal_stats.sv
+bal_stats_formal.sv
