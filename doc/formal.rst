@@ -1,25 +1,29 @@
 Formal Proofs
 =============
 
-SymbiYosys proves two blocks at small sizes: the job table (nothing lost or
-duplicated) and the check node pre-sort with its two switches (the ranks are
-a permutation in (key, index) order, and the output switch inverts the
-pre-sort). You run every proof with ``make formal``, which calls
-``dv/formal/run.sh``. It runs the proofs one at a time, prints a line per
-proof and a final count, and exits non-zero if any proof fails, errors, times
-out (``FORMAL_TIMEOUT``, default 1800 s) or is undecided. Results go to
-``build/formal/<proof>/``.
+SymbiYosys proves four blocks at small sizes: the job table alone and the
+job table with the recovery sequencer (nothing lost or duplicated), the
+statistics counters (exact counts, saturation and the HI-word latch), and
+the check node pre-sort with its two switches (the ranks are a permutation
+in (key, index) order, and the output switch inverts the pre-sort). You run
+every proof with ``make formal``, which calls ``dv/formal/run.sh``. It runs
+the proofs one at a time, prints a line per proof and a final count, and
+exits non-zero if any proof fails, errors, times out (``FORMAL_TIMEOUT``,
+default 1800 s) or is undecided. Results go to ``build/formal/<proof>/``.
 
 Each proof is a harness module (``bal_<name>_formal``) that instantiates the
 RTL and holds the environment assumptions, with one ``.sby`` file per proof.
 The harnesses use immediate assertions only, because Yosys takes no
 implications or sequences. The bound checker of the job table
 (``bal_job_table_chk``) carries the not lost, one terminal status and one
-record properties as concurrent SVA over every entry, and runs with them in
+record properties as concurrent SVA over every entry, together with the
+record properties of the job table and recovery proof, and runs with them in
 Verilator. The record delivered property has no concurrent SVA counterpart
-yet. Every check node property below is repeated as concurrent SVA in
-``bal_cnp_presort_chk`` and ``bal_cnp_switch_chk``, which the check node unit
-testbench binds in both builds.
+yet. The statistics checker (``bal_stats_chk``) repeats the counter proof as
+concurrent SVA over the unit's ports. Every check node property below is
+repeated as concurrent SVA in ``bal_cnp_presort_chk`` and
+``bal_cnp_switch_chk``, which the check node unit testbench binds in both
+builds.
 
 Job table
 ---------
@@ -73,6 +77,120 @@ One record              ``record_due_q`` is set again, not cleared, when the abo
                         record leaves (step 8)
 Record delivered        the record queue read pointer never advances (step 7)
 ======================  ==========================================================
+
+Job table and recovery sequencer
+--------------------------------
+
+``bal_job_recovery`` builds the job table with ``ENTRIES = 4`` and the large
+build's units, and connects it to ``bal_recovery`` as ``bal_top`` does. The
+recovery sequencer has no size parameter, so it runs with all 32 waiting
+entries, 16 generations and 7 reads. The job table's inputs are free and
+constrained as in the job table proof. The re-read port is free with the one
+rule that the interface specification sets for the sequencer's side: a
+response holds its id, error and address until it is taken. Its ids are
+otherwise any value, so current, stale, duplicate and error answers can
+all occur, and ``rr_req_ready`` and ``rr_rel_ready`` are free. The registers are
+held at one setting, which lets synthesis fold the ladder and deadline
+logic: a three-rung ladder of 1, 2 and 4 reads, RR_TIMEOUT = 3, RR_EPOCH = 5,
+HALT clear and no epoch write. A descriptor that validation passes has a
+known opcode, a RECOVER LADDER below the ladder length and a DECODE_SOFT
+read count from 1 to 7.
+
+The script cuts the timeout queue's head, valid flag and count
+(``cutpoint``), so they are free signals. A timeout can then fire on any
+waiting read in any cycle, and requests can be held back as if the queue
+were full. Every behavior of the real queue is among these, so a pass holds
+for it, and the 3,276 flip-flops of the queue leave the problem.
+
+The watched job is the one accepted descriptor that carries a freely chosen
+tag, which no other accepted descriptor carries. Its record is found by that
+tag in the queue and at the completion writer.
+
+==========================================  =======================================
+Property                                    Expressed as
+==========================================  =======================================
+Not lost                                    the watched entry is never free, and is
+                                            never allocated again, until its record
+                                            is queued
+One terminal status                         the entry's release by a result, a
+                                            re-read failure or an abort happens
+                                            once, and the record is queued only
+                                            after it
+One record                                  no second record with the tag is queued,
+                                            and the one record leaves the queue at
+                                            its turn
+Record fields                               the record carries the descriptor's
+                                            ring. A RECOVER record names a rung no
+                                            later than LADDER, any other record rung
+                                            0 without RR_ERROR or RR_TIMEOUT, and a
+                                            record with either flag is
+                                            UNCORRECTABLE with every count 0
+Re-read requests                            ``rr_req_valid`` holds with the same id
+                                            and threshold set until it is taken
+==========================================  =======================================
+
+The proof is bounded, 8 cycles deep, with ``abc bmc3``. Each further cycle
+costs about three times the one before (a run aimed at 24 cycles spent 132 s
+of solver time on the first eight and was stopped after more than two
+minutes in the ninth), so the depth is kept to what CI can afford. It does
+not hold a whole RECOVER flow. The shortest flow with a failed rung, a
+second rung and an abort was not measured. It takes the descriptor's
+acceptance, an entry, a request issued and answered, the attempt's way
+through the dispatch queue's three-stage offer to a core and its
+UNCORRECTABLE result, the next rung's request, the abort's match and scan,
+and the record queued and handed on, more than a dozen steps in sequence,
+so 8 cycles cannot hold it. Such flows are checked in simulation only, by
+the bound checkers in the host and subsystem benches. The planted faults of
+the job table proof were not rerun against this harness.
+
+Statistics
+----------
+
+``bal_stats`` is built for the large build (two cores) and runs without a
+reset, so every counter, the HI-word latch and the update pipeline start at
+any value. The harness watches one freely chosen counter and reads it twice
+through the read port, the 48-bit counters LO and then HI, and reads no
+other counter, which keeps the read multiplexer small. Each read starts
+at least six cycles into the trace, with no event of the watched counter in
+the five cycles before its address handshake or in the cycle after it, so
+the interface specification's four-cycle update rule decides what the read
+sees. Between the two samples the harness allows events in up to two cycles
+and sums the increments that the interface specification gives for the
+counter. An earlier harness that allowed events in every cycle was much
+slower per step and was stopped. A core result with status OK reports at
+least one iteration, as ``bal_stats_chk`` asserts of the core's results.
+STAT_CLEAR is not written.
+
+=====================  ===========================================================
+Property               Expressed as
+=====================  ===========================================================
+Read timing            every read is answered two cycles after its request
+Exact count            the second sample equals the first plus the increments
+                       between them, held at 2\ :sup:`32` - 1 (32-bit counters) or
+                       2\ :sup:`48` - 1 (48-bit counters)
+HI-word latch          the HI word read after a LO word of the same counter gives
+                       bits 47:32 of the value the LO read sampled, also when
+                       events change the counter in between
+=====================  ===========================================================
+
+Because the first value is free, the comparison covers a counter that
+saturates, one that is already at its largest value, and a carry into the
+HI word between the LO and HI reads. ``bal_stats_cover`` reaches all three
+(a 32-bit counter saturating in step 16, a 48-bit counter saturating and a
+carry into bits 47:32 in step 19). ``bal_stats`` proves every counter but the
+iteration histograms to a depth of 20 cycles, the first at which a 48-bit
+pair of samples with events between them fits, and ``bal_stats_hist`` proves
+the 128 histogram counters to a depth of 17 cycles, the first at which two
+samples of a 32-bit counter with an event between them fit. The histogram
+proof has no cover run.
+
+``bal_stats_chk`` states the same rules as concurrent SVA over the ports: a
+port model sums every counter's increments, saturated, and each read must
+return a value between the sum four cycles before its request and the sum
+at its request, a HI read the bits latched by the last LO read of the same
+counter. It also asserts that a counter at its largest value stays there
+until a clear. In simulation no counter reaches saturation, so the SVA
+checks the exact counts and the latch only.
 
 Pre-sort and switches
 ---------------------
@@ -148,29 +266,75 @@ Proof                Planted fault                                       Fails a
                      driven by the count of the current cycle)
 ===================  ==================================================  =========
 
+Planted fault for the timeout queue
+-----------------------------------
+
+The host unit bench test ``recover alias`` holds 31 waiting entries with
+answers 8,000 cycles late, the first of them at the head of the timeout
+queue, and takes the one free entry 17 times, one job at a time, with
+RR_TIMEOUT = 9,000. The 17th take gets the first take's entry, read and
+generation, and its answer comes 8,000 cycles after its request, past the
+first take's deadline but inside its own. The test checks that the two ids
+are equal, that the head is still unanswered when the 17th request is
+accepted and that the 17th answer comes after the first take's deadline, so
+the old item is still queued when it could alias. It then expects every job
+to complete OK.
+
+The fault below is a deliberate test bug. It was applied to a copy of
+``bal_recovery.sv`` outside ``rtl/``, and the host bench was built against
+that copy for the large build (seed 1). It removes the item numbers from the
+test of whether a queue item is live.
+
+==============================================  ===================================  ===================================
+Old text                                        New text                             Result
+==============================================  ===================================  ===================================
+``outstanding_q[tq_head.entry][tq_head.read]    ``outstanding_q[tq_head.entry]       ``recover alias`` fails: the 17th
+&& (tq_last_q[tq_head.entry][tq_head.read]      [tq_head.read];``                    take completes UNCORRECTABLE with
+== tq_head.seq);``                                                                   RR_TIMEOUT (3 errors, no other
+                                                                                     test fails)
+==============================================  ===================================  ===================================
+
+The test passes on the design in both builds. The older ``recover slow
+head`` test passes on the faulty copy too. It does not force its 17 jobs
+onto one entry, so nothing in it makes an id alias.
+
 Results
 -------
 
 The times are the wall-clock times that ``make formal`` printed for each
-proof on a host shared with other jobs (load average about 30 on 8 cores).
-The whole run took 432 s and 261 s of CPU time (user and system, measured
-with ``/usr/bin/time``), and ``make ci`` runs it after the large build's
+proof and the process time that SymbiYosys reported for it, on a host shared
+with other jobs (load average about 27 on 8 cores). ``bal_job_recovery_cover``
+was added after that run started and was run on its own with ``sby``. The
+whole ``make formal`` run took 3,199 s and 934 s of CPU time (user and
+system, measured with ``/usr/bin/time``), against 261 s before the
+recovery and statistics proofs were added, most of it in
+``bal_stats_hist``. ``make ci`` runs ``make formal`` after the large build's
 tests.
 
-===================  ==================  ===============================  ========
-Proof                Engine              Mode                             Time
-===================  ==================  ===============================  ========
-``bal_cnp_count``    smtbmc yices        k-induction, depth 1             2 s
-``bal_cnp_order``    smtbmc yices        k-induction, depth 3             28 s
-``bal_cnp_presort``  smtbmc yices        k-induction, depth 4             60 s
-``bal_cnp_switch``   smtbmc yices        k-induction, depth 1             180 s
-``bal_job_table``    smtbmc yices        bounded, 10 cycles               161 s
-===================  ==================  ===============================  ========
+============================  ==============  ==========================  ======  =======
+Proof                         Engine          Mode                        Wall    Process
+============================  ==============  ==========================  ======  =======
+``bal_cnp_count``             smtbmc yices    k-induction, depth 1        5 s     0 s
+``bal_cnp_order``             smtbmc yices    k-induction, depth 3        57 s    13 s
+``bal_cnp_presort``           smtbmc yices    k-induction, depth 4        129 s   28 s
+``bal_cnp_switch``            smtbmc yices    k-induction, depth 1        305 s   89 s
+``bal_job_recovery``          abc bmc3        bounded, 8 cycles           389 s   94 s
+``bal_job_recovery_cover``    smtbmc yices    cover, 8 cycles             93 s    22 s
+``bal_job_table``             smtbmc yices    bounded, 10 cycles          240 s   66 s
+``bal_stats``                 smtbmc bitwuzla bounded, 20 cycles          465 s   136 s
+``bal_stats_cover``           smtbmc yices    cover, 20 cycles            69 s    23 s
+``bal_stats_hist``            smtbmc bitwuzla bounded, 17 cycles          1539 s    478 s
+============================  ==============  ==========================  ======  =======
+
+``bal_job_recovery_cover`` reaches, within its 8 cycles, a terminal status of
+the watched job (step 4), its record queued (step 5), a queued RECOVER
+record (step 5) and the record handed to the completion writer (step 6), so
+the record properties of ``bal_job_recovery`` are not vacuous at that depth.
 
 The check node proofs close by k-induction, so they hold for every cycle.
 Each depth is the number of steps the base case needs to reach every
-assertion after the reset cycle. The job table proof is bounded, as
-described above.
+assertion after the reset cycle. The job table, job table and recovery, and
+statistics proofs are bounded, as described above.
 
 Not covered
 -----------
@@ -180,4 +344,11 @@ Not covered
 * The context queue that carries the ranks from the input switch to the
   output switch is not part of the switch proofs. ``bal_cnp_chk`` checks in
   simulation that the output switch reads the ranks the input switch used.
+* The job table and recovery proof is 8 cycles deep, so no RECOVER job gets
+  past its first requests in it. It holds the registers at one setting and
+  cuts the timeout queue, so the queue's own order is not proved.
+* The statistics proofs never write STAT_CLEAR and read only the watched
+  counter, so the clear timing and the rule that a HI read after a LO read of
+  another counter returns the current bits are checked in simulation only
+  (``bal_stats_chk``). They allow events in two cycles between the samples.
 * Reset in mid-traffic and tables larger than four entries are not proved.
