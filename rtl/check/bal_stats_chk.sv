@@ -19,7 +19,10 @@ module bal_stats_chk
     input stat_sel_t                                       regs_stats_rd_sel,
     input logic        [AXIL_DATA_BITS-1:0]                stats_regs_rd_data,
     input logic                                            cpl_stats_commit_valid,
+    // The counters take only the status and the two bit counts of a record
+    /* verilator lint_off UNUSEDSIGNAL */
     input cpl_rec_t                                        cpl_stats_commit_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [    CORES-1:0]                     core_stats_busy,
     input logic                                            rec_stats_stale
 );
@@ -76,6 +79,8 @@ module bal_stats_chk
   longint unsigned latch_low_q;
   longint unsigned latch_high_q;
 
+  // Name the counter of a select, whichever word it reads
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int counter_of(stat_sel_t sel);
     unique case (sel.group)
       STAT_GROUP_STATUS:      return int'(sel.index[1:0]);
@@ -86,6 +91,7 @@ module bal_stats_chk
       default:                return STALE_INDEX;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic longint unsigned limit_of(int counter);
     return (counter inside {4, 5, 6, 7}) ? 64'hFFFF_FFFF_FFFF : 64'hFFFF_FFFF;
