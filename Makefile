@@ -123,21 +123,26 @@ coverage:
 coverage-report:
 	@$(COVERAGE_REPORT)
 
-# Run the drawn RTL mutants of every unit. A survivor whose row names an eqy
-# proof is proved equivalent in the same run, so eqy must be installed. The
-# rows start in the order of their units here, so the slowest units come first.
+# Run the drawn RTL mutants of every unit, each on its own copy of the tree.
+# A row whose test is the test step's own command takes its unmutated verdict
+# from that step's passing result in $(OUT)/test when the result is newer
+# than the sources, and any other test first runs unmutated. A survivor whose
+# row names an eqy proof is proved equivalent in the same run, so eqy must be
+# installed. The rows start in the order of their units here, so the slowest
+# units come first.
 MUTANT_UNITS ?= host core llr_gen cnp dma encoder vnp
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 MUTANT_TIMEOUT ?= 3600
 
 mutants:
-	@python3 dv/mutants/bal_mutants.py run --out $(OUT)/mutants --jobs $(MUTANT_JOBS) \
+	@python3 dv/mutants/bal_mutants.py run --out $(OUT)/mutants --results $(OUT)/test --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS)
 
 # Continuous integration. The steps run in two chains side by side, each step
 # with every core, and each step reports its time. The mutants follow the
-# small build's tests, so their unmutated builds come from the compiler cache
-# that those tests fill. A step runs even when an earlier one failed. Tests
+# small build's tests, so they take their unmutated verdicts from those
+# tests' results and find the unchanged objects in the compiler cache that
+# those tests fill. A step runs even when an earlier one failed. Tests
 # listed in dv/tests/known_issues.txt are skipped. The large build's
 # subsystem bench needs about 21 CPU-minutes to build and simulates about 100
 # cycles per CPU second, so CI runs five of its tests besides the unit suites
