@@ -17,25 +17,9 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "proof", "
 WAIVERS_MAX = 2
 
 # Fixed operator list, tried in order on a drawn line
-OPERATORS = [
-    (r"==", "!="),
-    (r"!=", "=="),
-    (r"&&", "||"),
-    (r"\|\|", "&&"),
-    (r"1'b1", "1'b0"),
-    (r"1'b0", "1'b1"),
-    (r" \+ 1'b1", " - 1'b1"),
-    (r" \+ ", " - "),
-    (r" - ", " + "),
-    (r" < ", " <= "),
-    (r" > ", " >= "),
-    (r" >= ", " > "),
-    (r" \^ ", " | "),
-    (r" & ", " | "),
-    (r" \| ", " & "),
-    (r"!(?!=)", ""),
-    (r"~", ""),
-]
+OPERATORS = [(r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"), (r"1'b1", "1'b0"), (r"1'b0", "1'b1"),
+             (r" \+ 1'b1", " - 1'b1"), (r" \+ ", " - "), (r" - ", " + "), (r" < ", " <= "), (r" > ", " >= "),
+             (r" >= ", " > "), (r" \^ ", " | "), (r" & ", " | "), (r" \| ", " & "), (r"!(?!=)", ""), (r"~", "")]
 CONTROL = re.compile(r"valid|ready|state|_en\b|enable|count|start|busy|done|abort|last|full|empty|credit|pending")
 SKIP = re.compile(r"^\s*(//|for\b|import|module|endmodule|input|output|logic|localparam|parameter|typedef|assert|"
                   r"cover|bind|\)|\(|end|begin|always|assign\s*$)")
@@ -325,11 +309,15 @@ def run(args):
         counts[verdict] += 1
         print(f"mutant {row['id']} ({row['unit']}, {row['kind']}, {row['file']}:{line or row['line']}): {verdict}"
               f" ({evidence})", flush=True)
-        row["line"] = str(line or row["line"])
 
     # Drop the rows that are gone and keep the lines that moved
     gone = {row["id"] for row in rows if results[row["id"]][0] == "gone"}
-    write_table([row for row in table if row["id"] not in gone])
+    moved = {row["id"]: str(results[row["id"]][2]) for row in rows
+             if results[row["id"]][2] and str(results[row["id"]][2]) != row["line"]}
+    if gone or moved:
+        for row in table:
+            row["line"] = moved.get(row["id"], row["line"])
+        write_table([row for row in table if row["id"] not in gone])
     for number in sorted(gone, key=int):
         print(f"mutants: row {number} leaves the table")
 
