@@ -752,7 +752,8 @@ Mutants
 -------
 
 The mutants check that the unit testbenches notice a one-line fault in the
-RTL. The table ``dv/mutants/mutants.tsv`` holds 30 rows across the units,
+RTL. These are deliberate test bugs, each applied only to a copy of the
+tree. The table ``dv/mutants/mutants.tsv`` holds 30 rows across the units,
 half of them in control logic. Each row gives the unit, the kind (control or
 data), the file and line, the old and new text, the test that must catch it,
 the eqy proof of a row proved equivalent and, for a waived row, the reason.
@@ -766,62 +767,91 @@ start, done, abort, last, full, empty, credit or pending signal. A draw only
 adds rows, and it keeps the whole table half in control logic. The table is
 committed before any of its new rows is run.
 
-``dv/mutants/bal_mutants.py run`` copies the tree once per row, applies the
-fault and runs the row's test in the copy. It first runs every test on the
-unmutated tree, because a kill counts only where the test passes unmutated,
-and starts a row only once its test has passed. The rows then find the
-objects of every unchanged part of the model in the compiler cache, and a
-row whose test fails unmutated is not run. When a row's test passes and the
-row names a proof, the runner then runs eqy on each of the row's proof
-files. A row's verdict is one of the following:
+Running the rows
+~~~~~~~~~~~~~~~~
+
+``make mutants`` runs every row of the units in ``MUTANT_UNITS`` with
+``MUTANT_JOBS`` rows at a time. For each row the runner copies the tree
+without ``build/``, applies the fault to the copy and runs the row's test
+there. A row's test is the test step's own command for one test, such as
+``make test BUILD=small SEED=7 TEST=host`` or ``TEST=core_nominal``, so the
+row runs exactly the bench, build and seed that CI's
+``make test BUILD=small SEED=7`` runs, and nothing else. Each copy builds
+with one job (``JOBS=1``), because the runner already runs one row per CPU,
+and because a parallel build of the core bench converts its check node
+hierarchical block twice.
+
+A kill counts only where the test passes on the unmutated tree. The runner
+takes that verdict from the test step's result file
+(``build/test/small/<test>.result``) when all of the following hold, and
+otherwise runs the test once unmutated before judging its rows:
+
+* the row's test is the test step's command, character for character
+* the result file says PASS
+* the result file is newer than every file under ``rtl/``, ``dv/`` (other
+  than ``dv/mutants/``) and ``include/`` and than the ``Makefile``
+* the test's log in ``build/test/small/`` names the same seed.
+
+In CI the test step runs just before the mutants on the same clone, so only
+rows with another command run a baseline. Rows 26, 29 and 32 run the nominal
+core test with ``CORE_SIM_ARGS=+max_cycles=100000``. The core bench's cycle
+watchdog then fails the run after 100,000 cycles (the unmutated nominal test
+takes 22,361 cycles with seed 7). That argument can fail a slow but correct
+run, so the command differs from the test step's, and the runner runs it
+unmutated first. The other core rows end on their own and run the plain
+command. A standalone ``make mutants``, or one after a source change, runs
+the baseline of every test.
+
+A row's verdict is one of the following:
 
 ==============  ===================================================================
 Verdict         Rule
 ==============  ===================================================================
-killed          the log holds a checker assertion, the testbench's ``$fatal`` after
-                a failed check, its watchdog message or a ``RESULT`` line with
-                failures
+killed          the test's log holds a checker assertion, the testbench's
+                ``$fatal`` after a failed check, its watchdog message or a result
+                line with failures
 proved          the test passes and eqy proves the mutant equivalent to the
                 unmutated RTL in every proof file of the row
 survived        the test exits with status 0 and its result line shows no failure,
                 and the row has no proof or eqy did not prove it
 waived          a survivor whose row gives a reason
-not building    the run script reports BUILD FAILED (status 3) with a Verilator
-                error on a source line, so the row leaves the table (a failed
-                C++ compile is an error)
-gone            the line is no longer in the file, so the row leaves the table
-timed out       the test ran past the wall-clock limit (``MUTANT_TIMEOUT``, 3,600 s)
-error           any other exit, such as a crash, with no verdict from the testbench,
-                or a failure of the runner itself
-not judged      the test fails unmutated
+gone            the line is no longer in the file, or the run script reports
+                BUILD FAILED with a Verilator error on a source line, so the row
+                leaves the table
+error           the test does not pass unmutated, the run passed the wall-clock
+                limit (``MUTANT_TIMEOUT``, 3,600 s), a build failed without a
+                Verilator error on a source line, or the run ended with no verdict
+                from the testbench
 ==============  ===================================================================
 
 A row whose old text is no longer on its line is followed to the line of
 the same file that holds that text, if exactly one does, and the table is
 updated. If no line or several lines hold it, the row is gone. The run fails
-on a survivor, a time-out, an error, a test that fails unmutated or a table
-with more than two waived rows. A non-zero exit status alone is never taken
-as a kill. ``make mutants`` runs the units in ``MUTANT_UNITS``, which holds
-every unit, and starts their rows in that order, the slowest units first. The runner prints the wall-clock time and the CPU time (user and
-system, of the test and every process it waited for) of each run, and their
-totals.
+on a survivor, an error or a table with more than two waived rows. A
+non-zero exit status alone is never taken as a kill, and a wall-clock
+time-out is never a kill. The runner prints, for each row and baseline, the
+evidence, the wall-clock time, the CPU time (user and system, of the test and
+every process it waited for) and the compiler cache's hits and misses for
+that build, and at the end the totals.
 
 A proof file is an eqy configuration in ``dv/mutants`` that reads the
 unmutated RTL as gold and the mutated file as gate. It names the project
 root as ``@ROOT@`` and the mutated file as ``@MUTANT@``, and the runner
 fills both in before it starts eqy. Only eqy's own PASS counts, so a
 partition that eqy cannot prove, a failed read or a missing eqy leaves the
-row unproved. You can run a row's proof alone:
+row unproved. You can run the rows of some units, or one row's proof alone.
+Run the rows through make, which points every copy at the one compiler cache
+in ``build/ccache``:
 
 .. code-block:: text
 
-   python3 dv/mutants/bal_mutants.py run --jobs 3 encoder dma
+   make mutants MUTANT_UNITS="encoder dma" MUTANT_JOBS=2
    python3 dv/mutants/bal_mutants.py equiv --id 13
 
-At most two survivors may be waived, each with its reason. The older
-``prove`` command writes the mutated file under the module name
-``<module>_mutant`` and proves a SymbiYosys harness by k-induction, which
-row 17 uses for its unpacker half:
+At most two survivors may be waived, each with its reason. The ``prove``
+command writes the mutated file under the module name ``<module>_mutant``
+and proves a SymbiYosys harness by k-induction, which row 17 uses for its
+unpacker half:
 
 .. code-block:: text
 
@@ -832,69 +862,127 @@ row 17 uses for its unpacker half:
 Mutant results
 ~~~~~~~~~~~~~~
 
-The rows below are from ``make mutants MUTANT_JOBS=3``, which runs every
-unit's rows on the small build with seed 1, against the RTL and benches of
-this revision. It started with an empty compiler cache, on an eight-core
-machine that other jobs kept at a load average of about 15 to 20. Every
-row's test was first run unmutated and passes. The CPU time is the user and
-system time of the row's build and test, and for row 13 also of its two eqy
-runs. The whole run took 2,577 s and 6,780 CPU-seconds, 2,174 of them in the
-nine unmutated runs.
+The rows below are from ``make mutants MUTANT_JOBS=2``, pinned to two CPUs
+with ``taskset``, run right after the test step's command for the tests that
+the rows name (``make test BUILD=small SEED=7`` with those tests), against
+the RTL and benches of this revision, on an eight-core machine that other
+jobs kept at a load average of about 23. Every test's unmutated verdict came
+from that test step, except the nominal core test with the watchdog
+argument, which ran unmutated and passed (56 CPU-seconds). The CPU time is
+the user and system time of the row's build and test, and for row 13 also of
+its two eqy runs. The whole run took 1,427 s and 2,443 CPU-seconds: 2,126 in
+the rows, 262 in the eqy proof of row 13 and 56 in the one unmutated run.
 
-===  ========  =======  ==============================  ============  ==================================================  =====
-Row  Unit      Kind     Line                            Verdict       Caught by, or reason                                CPU-s
-===  ========  =======  ==============================  ============  ==================================================  =====
-1    cnp       control  bal_cnp.sv:329                  killed        bal_cnp_chk assertion                               95
-6    dma       control  bal_dma_rd_align.sv:130         killed        DMA testbench checks                                76
-7    dma       control  bal_dma_rd_split.sv:113         killed        DMA testbench checks                                65
-8    dma       data     bal_dma_rd_align.sv:192         killed        DMA testbench checks                                28
-9    dma       data     bal_dma_rd_align.sv:160         killed        DMA testbench checks                                74
-10   host      control  bal_cpl_writer.sv:172           killed        host testbench global watchdog                      317
-11   host      control  bal_ring_fetch.sv:163           killed        host testbench global watchdog                      699
-12   host      control  bal_job_table.sv:528            killed        bal_job_table_chk assertion                         113
-13   host      data     bal_regs_tables.sv:103          proved        eqy proof in both builds, see below                 431
-14   host      data     bal_regs.sv:416                 killed        host testbench checks (52 failures)                 117
-15   host      data     bal_regs.sv:430                 killed        host testbench checks (3,503 failures)              126
-16   encoder   control  bal_encoder.sv:156              killed        bal_encoder_chk assertion                           30
-17   encoder   control  bal_encoder_unpack.sv:199       waived        waived, see below                                   28
-18   encoder   data     bal_encoder_output.sv:136       killed        encoder testbench checks                            29
-19   encoder   data     bal_encoder_chain.sv:49         killed        bal_encoder_chk assertion                           15
-21   vnp       data     bal_vnp.sv:461                  killed        bal_vnp_chk assertion                               13
-22   llr_gen   control  bal_llr_gen.sv:54               waived        waived, see below                                   430
-23   core      control  bal_loader_fetch.sv:93          killed        core testbench checks                               134
-24   core      control  bal_addr_gen.sv:104             killed        bal_core_chk assertion                              104
-25   core      control  bal_loader_gather.sv:196        killed        core testbench checks                               131
-26   core      data     bal_loader_gather.sv:211        killed        core testbench cycle watchdog                       163
-27   core      data     bal_addr_gen.sv:122             killed        bal_core_chk assertion                              103
-28   core      data     bal_loader_gather.sv:276        killed        core testbench checks                               134
-29   core      data     bal_loader_gather.sv:278        killed        core testbench cycle watchdog                       178
-30   core      data     bal_loader_gather.sv:245        killed        core testbench checks                               132
-31   core      control  bal_loader_fetch.sv:132         killed        core testbench checks                               139
-32   core      data     bal_loader_gather.sv:198        killed        core testbench cycle watchdog                       175
-33   host      control  bal_recovery.sv:234             killed        bal_recovery_chk assertion                          98
-34   host      control  bal_recovery.sv:461             killed        host testbench global watchdog                      311
-35   host      data     bal_recovery.sv:415             killed        bal_recovery_chk assertion                          120
-===  ========  =======  ==============================  ============  ==================================================  =====
+===  ========  =======  ==============================  ========  ================================================  =====
+Row  Unit      Kind     Line                            Verdict   Caught by, or reason                              CPU-s
+===  ========  =======  ==============================  ========  ================================================  =====
+1    cnp       control  bal_cnp.sv:329                  killed    bal_cnp_chk assertion                             58
+6    dma       control  bal_dma_rd_align.sv:130         killed    DMA testbench checks                              51
+7    dma       control  bal_dma_rd_split.sv:113         killed    DMA testbench checks                              44
+8    dma       data     bal_dma_rd_align.sv:192         killed    DMA testbench checks                              20
+9    dma       data     bal_dma_rd_align.sv:160         killed    DMA testbench checks                              40
+10   host      control  bal_cpl_writer.sv:172           killed    host testbench global watchdog                    75
+11   host      control  bal_ring_fetch.sv:163           killed    host testbench global watchdog                    342
+12   host      control  bal_job_table.sv:528            killed    bal_job_table_chk assertion                       65
+13   host      data     bal_regs_tables.sv:103          proved    eqy proof in both builds, see below               317
+14   host      data     bal_regs.sv:416                 killed    host testbench checks (60 failures)               50
+15   host      data     bal_regs.sv:430                 killed    host testbench checks (3,537 failures)            65
+16   encoder   control  bal_encoder.sv:156              killed    bal_encoder_chk assertion                         19
+17   encoder   control  bal_encoder_unpack.sv:199       waived    waived, see below                                 18
+18   encoder   data     bal_encoder_output.sv:136       killed    encoder testbench checks                          20
+19   encoder   data     bal_encoder_chain.sv:49         killed    bal_encoder_chk assertion                         11
+21   vnp       data     bal_vnp.sv:461                  killed    bal_vnp_chk assertion                             5
+22   llr_gen   control  bal_llr_gen.sv:54               waived    waived, see below                                 258
+23   core      control  bal_loader_fetch.sv:93          killed    core testbench checks                             66
+24   core      control  bal_addr_gen.sv:104             killed    bal_core_chk assertion                            49
+25   core      control  bal_loader_gather.sv:196        killed    core testbench checks                             69
+26   core      data     bal_loader_gather.sv:211        killed    core testbench cycle watchdog                     91
+27   core      data     bal_addr_gen.sv:122             killed    bal_core_chk assertion                            58
+28   core      data     bal_loader_gather.sv:276        killed    core testbench checks                             82
+29   core      data     bal_loader_gather.sv:278        killed    core testbench cycle watchdog                     107
+30   core      data     bal_loader_gather.sv:245        killed    core testbench checks                             71
+31   core      control  bal_loader_fetch.sv:132         killed    core testbench checks (soft test)                 73
+32   core      data     bal_loader_gather.sv:198        killed    core testbench cycle watchdog                     88
+33   host      control  bal_recovery.sv:234             killed    bal_recovery_chk assertion                        57
+34   host      control  bal_recovery.sv:461             killed    host testbench global watchdog                    75
+35   host      data     bal_recovery.sv:415             killed    bal_recovery_chk assertion                        46
+===  ========  =======  ==============================  ========  ================================================  =====
 
-An earlier run of the same rows with two jobs, without the proof of row 13
-and with the host bench's wait bound at 200,000 cycles, took 5,722
-CPU-seconds, 1,765 of them in the unmutated runs. The CPU time of one test
-varied by up to half between the two runs with the machine's load, and the
-proof of row 13 took 313 CPU-seconds. Most of the time goes to the host and
-core bench builds and to rows 10, 11 and 34, which run until the host
-bench's global watchdog ends them. That watchdog stood at 3,000,000 cycles
-in these runs and now ends a run after 800,000 cycles, over three times the
-longest unmutated run (224,538 cycles over both builds and seeds 1 and 7).
-The table's times are from before that change. Only row 10 also waits in a
-bounded drain, so the lower wait bound (60,000 cycles, five times the
-longest drain of an unmutated run) saves about 140,000 of its cycles.
+The same rows with seed 1 and a separate unmutated run of every test took
+5,110 CPU-seconds in the last CI run before this method, 1,704 of them in
+the unmutated runs and 305 in the eqy proof. The verdicts did not change
+with seed 7.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+Three rows were run one at a time, each on its own copy and with the shared
+compiler cache, under ``/usr/bin/time -v`` before the whole run. The
+conversion time is Verilator's own CPU time from its report, and the
+simulation time is the simulator's report of the unmutated test in the test
+step where the row's run ended before its report (rows 6 and 23).
+
+=====  ==========================  =====  ==========  =============  ===========  ==============
+Row    Test                        Total  Conversion  C++ and link   Simulation   Cache
+=====  ==========================  =====  ==========  =============  ===========  ==============
+14     ``TEST=host``               97     75          about 9        13           43 hits, 1 miss
+23     ``TEST=core_nominal``       70     32          about 26       about 12     138 hits, 4 misses
+6      ``TEST=dma``                63     1.5         about 48       about 13     17 hits, 2 misses
+=====  ==========================  =====  ==========  =============  ===========  ==============
+
+Verilator's conversion cannot be cached and runs in full for every row. It
+is most of a host row (40 to 75 CPU-seconds, depending on the load) and
+about half of a core row, in which the check node block alone takes about
+13 CPU-seconds. The unmutated tests simulate in 2 to 13 CPU-seconds (39 for
+the check node bench), and a row that ends at a watchdog adds about 20 to
+30. The rest is the C++ of the parts that the fault changed.
+
+The compiler cache hits every unchanged object of a row in most benches,
+because the run scripts name their sources relative to the root, so the
+C++ that Verilator writes in a copy matches the C++ of the same sources in
+the root build. Three things still cause misses:
+
+* The host and DMA benches inline every module into the model's root
+  class, which Verilator splits into chunks. A fault that changes the
+  design's structure shifts every chunk, so row 11 missed 41 of 44 objects
+  (342 CPU-seconds). In the symbol LLR generator bench the generator is most
+  of the C++, so row 22 missed 8 of 13 objects (258 CPU-seconds).
+* Verilator gives each hierarchical block wrapper a new random hash on
+  every build, also with a fixed ``--protect-key``. So every core row
+  misses the two wrappers and the 3 MB start-up file of the top, which checks
+  the hash, whatever the fault.
+* A parallel build of the core bench converts the check node block twice
+  (Verilator 5.052 gives the block's rule two targets). The runner builds
+  each row with one job, which avoids that.
+
+A core row cannot reuse the hierarchical blocks of the test step's build.
+The block rules depend on every source file of the copy and on argument
+files that Verilator writes anew, and the run script empties the build
+folder first, because Verilator otherwise converts the design without end.
+
+A kill needs only the first failing check. A checker assertion already
+ends a run. The testbenches go on after a failed check, but their
+simulation takes seconds, so stopping at the first failure would save an
+estimated 100 to 150 CPU-seconds across the table, and no such option was
+added.
+
+In a run on its own, the small build's eqy proof of row 13 spent 107 of
+its 125 seconds on the LLR table partition, which is the same in both
+versions. A run at depth 1 instead of 2 took 118 CPU-seconds, so the depth
+stays at 2.
+
+The step's share of CI's time on two cores is about 15 to 20 CPU-minutes.
+The run took 2,443 CPU-seconds (41 CPU-minutes), so it does not fit yet.
+
+Rows that needed a new check or a proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Row 26 stops the gather stage from swapping its fill buffer. Without a
 cycle watchdog its nominal test printed no result for over 15 minutes,
 until the run was stopped by hand, because the bench waited on a handshake
 that the drain's stall check does not watch. A run stopped by hand is no
-kill, so the core bench now has the cycle watchdog that the core's rows
-use, and it kills rows 26, 29 and 32.
+kill, so the core bench has a cycle watchdog, which rows 26, 29 and 32 turn
+on and which kills them.
 
 Row 27 raises the threshold above which the address generator flags the
 lanes of a shortened column as known zero, so no lane is flagged. The
@@ -969,8 +1057,8 @@ a nonexistent element without effect. The proof files
 units are black boxes in both, which is sound because both sides hold the
 same module. Each wide bus is kept in one partition, because one partition
 per bit took a solver run each (about 3,000 partitions). eqy's ``sat``
-strategy proves all 12 partitions of the small build in 147 CPU-seconds and
-all 13 of the large build in 183 CPU-seconds. As a check that the proof can
+strategy proves all 12 partitions of the small build in 123 CPU-seconds and
+all 13 of the large build in 139 CPU-seconds (``make mutants``). As a check that the proof can
 fail, the same small-build proof was run on the loop bound lowered by one,
 which leaves the last port undriven. eqy reported the ``tables_core_table``
 partition not equivalent and the run FAIL.

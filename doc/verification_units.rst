@@ -156,30 +156,31 @@ few bit errors.
 Mutants
 -------
 
-Every unit's share of the mutant table runs against that unit's own test, on
-the small build with seed 1. The rules and the verdicts are in the
-Verification chapter, section Mutants.
+Every unit's share of the mutant table runs against that unit's own test,
+with the test step's command on the small build with seed 7. The rules and
+the verdicts are in the Verification chapter, section Mutants.
 
-=======  ==============  =============================================  ===============
-Unit     Rows            Test                                           In make mutants
-=======  ==============  =============================================  ===============
-cnp      1               ``dv/unit/cnp/run.sh BUILD=small SEED=1``      yes
-dma      6-9             ``CLIENTS=3 dv/unit/dma/run.sh <dir> 1``       yes
-host     10-15, 33-35    ``BUILDS=0 dv/unit/host/run.sh <dir> 1``       yes
-encoder  16-19           ``dv/unit/encoder/run.sh small 1 <dir>``       yes
-vnp      21              ``dv/unit/vnp/run.sh BUILD=small SEED=1``      yes
-llr_gen  22              ``dv/unit/llr_gen/run.sh BUILD=small SEED=1``  yes
-core     23-32           ``dv/unit/core/run.sh small 1 nominal <dir>``  yes
-=======  ==============  =============================================  ===============
+=======  ==============  ==================================================  ===============
+Unit     Rows            Test                                                In make mutants
+=======  ==============  ==================================================  ===============
+cnp      1               ``make test BUILD=small SEED=7 TEST=cnp``           yes
+dma      6-9             ``make test BUILD=small SEED=7 TEST=dma``           yes
+host     10-15, 33-35    ``make test BUILD=small SEED=7 TEST=host``          yes
+encoder  16-19           ``make test BUILD=small SEED=7 TEST=encoder``       yes
+vnp      21              ``make test BUILD=small SEED=7 TEST=vnp``           yes
+llr_gen  22              ``make test BUILD=small SEED=7 TEST=llr_gen``       yes
+core     23-32           ``make test BUILD=small SEED=7 TEST=core_nominal``  yes
+=======  ==============  ==================================================  ===============
 
 Rows 33 to 35 are in the recovery sequencer, which the host testbench
-covers. The core's rows run one test of the core testbench, with
-``CORE_SIM_ARGS=+max_cycles=100000``, which fails the run after 100,000
-cycles. That is over four times the 21,941 cycles of the nominal test
-unmutated with seed 1, and it catches a mutant that leaves the core refusing
-jobs, which the stall check of the drain cannot see. The test is the nominal
-test (six frames of the nominal code), and for row 27, which changes the
-threshold of the shortened lanes, the shortened test.
+covers. Each core row runs one test of the core testbench. That is the
+nominal test (six frames of the nominal code), except for row 27, which
+changes the threshold of the shortened lanes and runs the shortened test,
+and row 31, which runs the soft test. Rows 26, 29 and 32 stall the loader
+in a way that the drain's stall check cannot see, so the bench would wait
+without end. They run with ``CORE_SIM_ARGS=+max_cycles=100000``, which
+fails the run after 100,000 cycles, over four times the 22,361 cycles of the
+nominal test unmutated with seed 7.
 
 Not covered
 -----------
