@@ -863,55 +863,60 @@ Mutant results
 ~~~~~~~~~~~~~~
 
 The rows below are from ``make mutants MUTANT_JOBS=2``, pinned to two CPUs
-with ``taskset``, run right after the test step's command for the tests that
-the rows name (``make test BUILD=small SEED=7`` with those tests), against
-the RTL and benches of this revision, on an eight-core machine that other
-jobs kept at a load average of about 23. Every test's unmutated verdict came
-from that test step, except the nominal core test with the watchdog
-argument, which ran unmutated and passed (56 CPU-seconds). The CPU time is
-the user and system time of the row's build and test, and for row 13 also of
-its two eqy runs. The whole run took 1,427 s and 2,443 CPU-seconds: 2,126 in
-the rows, 262 in the eqy proof of row 13 and 56 in the one unmutated run.
+with ``taskset``, against the RTL and benches of this revision, on an
+eight-core machine that other jobs kept at a load average of about 23. The
+build folder, and with it the compiler cache, was emptied first, and the
+test step's command then ran the tests that the rows name
+(``make test BUILD=small SEED=7`` with those tests, 1,168 CPU-seconds), as
+the test step does on a clean clone in CI. Every test's unmutated verdict
+came from that test step, except the nominal core test with the watchdog
+argument, which ran unmutated and passed (70 CPU-seconds). The CPU time
+is the user and system time of the row's build and test, and for row 13
+also of its two eqy runs. The whole run took 1,476 s and 2,766
+CPU-seconds: 2,439 in the rows, 257 in the eqy proof of row 13 and 70 in the
+one unmutated run.
 
 ===  ========  =======  ==============================  ========  ================================================  =====
 Row  Unit      Kind     Line                            Verdict   Caught by, or reason                              CPU-s
 ===  ========  =======  ==============================  ========  ================================================  =====
-1    cnp       control  bal_cnp.sv:329                  killed    bal_cnp_chk assertion                             58
-6    dma       control  bal_dma_rd_align.sv:130         killed    DMA testbench checks                              51
-7    dma       control  bal_dma_rd_split.sv:113         killed    DMA testbench checks                              44
-8    dma       data     bal_dma_rd_align.sv:192         killed    DMA testbench checks                              20
-9    dma       data     bal_dma_rd_align.sv:160         killed    DMA testbench checks                              40
-10   host      control  bal_cpl_writer.sv:172           killed    host testbench global watchdog                    75
-11   host      control  bal_ring_fetch.sv:163           killed    host testbench global watchdog                    342
-12   host      control  bal_job_table.sv:528            killed    bal_job_table_chk assertion                       65
-13   host      data     bal_regs_tables.sv:103          proved    eqy proof in both builds, see below               317
-14   host      data     bal_regs.sv:416                 killed    host testbench checks (60 failures)               50
-15   host      data     bal_regs.sv:430                 killed    host testbench checks (3,537 failures)            65
-16   encoder   control  bal_encoder.sv:156              killed    bal_encoder_chk assertion                         19
-17   encoder   control  bal_encoder_unpack.sv:199       waived    waived, see below                                 18
-18   encoder   data     bal_encoder_output.sv:136       killed    encoder testbench checks                          20
-19   encoder   data     bal_encoder_chain.sv:49         killed    bal_encoder_chk assertion                         11
-21   vnp       data     bal_vnp.sv:461                  killed    bal_vnp_chk assertion                             5
-22   llr_gen   control  bal_llr_gen.sv:54               waived    waived, see below                                 258
-23   core      control  bal_loader_fetch.sv:93          killed    core testbench checks                             66
-24   core      control  bal_addr_gen.sv:104             killed    bal_core_chk assertion                            49
-25   core      control  bal_loader_gather.sv:196        killed    core testbench checks                             69
-26   core      data     bal_loader_gather.sv:211        killed    core testbench cycle watchdog                     91
-27   core      data     bal_addr_gen.sv:122             killed    bal_core_chk assertion                            58
-28   core      data     bal_loader_gather.sv:276        killed    core testbench checks                             82
+1    cnp       control  bal_cnp.sv:329                  killed    bal_cnp_chk assertion                             69
+6    dma       control  bal_dma_rd_align.sv:130         killed    DMA testbench checks                              43
+7    dma       control  bal_dma_rd_split.sv:113         killed    DMA testbench checks                              40
+8    dma       data     bal_dma_rd_align.sv:192         killed    DMA testbench checks                              25
+9    dma       data     bal_dma_rd_align.sv:160         killed    DMA testbench checks                              37
+10   host      control  bal_cpl_writer.sv:172           killed    host testbench global watchdog                    87
+11   host      control  bal_ring_fetch.sv:163           killed    host testbench global watchdog                    387
+12   host      control  bal_job_table.sv:528            killed    bal_job_table_chk assertion                       75
+13   host      data     bal_regs_tables.sv:103          proved    eqy proof in both builds, see below               331
+14   host      data     bal_regs.sv:416                 killed    host testbench checks (60 failures)               59
+15   host      data     bal_regs.sv:430                 killed    host testbench checks (3,537 failures)            61
+16   encoder   control  bal_encoder.sv:156              killed    bal_encoder_chk assertion                         30
+17   encoder   control  bal_encoder_unpack.sv:199       waived    waived, see below                                 24
+18   encoder   data     bal_encoder_output.sv:136       killed    encoder testbench checks                          24
+19   encoder   data     bal_encoder_chain.sv:49         killed    bal_encoder_chk assertion                         15
+21   vnp       data     bal_vnp.sv:461                  killed    bal_vnp_chk assertion                             13
+22   llr_gen   control  bal_llr_gen.sv:54               waived    waived, see below                                 322
+23   core      control  bal_loader_fetch.sv:93          killed    core testbench checks                             74
+24   core      control  bal_addr_gen.sv:104             killed    bal_core_chk assertion                            59
+25   core      control  bal_loader_gather.sv:196        killed    core testbench checks                             72
+26   core      data     bal_loader_gather.sv:211        killed    core testbench cycle watchdog                     94
+27   core      data     bal_addr_gen.sv:122             killed    bal_core_chk assertion                            59
+28   core      data     bal_loader_gather.sv:276        killed    core testbench checks                             75
 29   core      data     bal_loader_gather.sv:278        killed    core testbench cycle watchdog                     107
-30   core      data     bal_loader_gather.sv:245        killed    core testbench checks                             71
-31   core      control  bal_loader_fetch.sv:132         killed    core testbench checks (soft test)                 73
-32   core      data     bal_loader_gather.sv:198        killed    core testbench cycle watchdog                     88
-33   host      control  bal_recovery.sv:234             killed    bal_recovery_chk assertion                        57
-34   host      control  bal_recovery.sv:461             killed    host testbench global watchdog                    75
-35   host      data     bal_recovery.sv:415             killed    bal_recovery_chk assertion                        46
+30   core      data     bal_loader_gather.sv:245        killed    core testbench checks                             87
+31   core      control  bal_loader_fetch.sv:132         killed    core testbench checks (soft test)                 95
+32   core      data     bal_loader_gather.sv:198        killed    core testbench cycle watchdog                     121
+33   host      control  bal_recovery.sv:234             killed    bal_recovery_chk assertion                        53
+34   host      control  bal_recovery.sv:461             killed    host testbench global watchdog                    92
+35   host      data     bal_recovery.sv:415             killed    bal_recovery_chk assertion                        67
 ===  ========  =======  ==============================  ========  ================================================  =====
 
 The same rows with seed 1 and a separate unmutated run of every test took
 5,110 CPU-seconds in the last CI run before this method, 1,704 of them in
 the unmutated runs and 305 in the eqy proof. The verdicts did not change
-with seed 7.
+with seed 7. An earlier whole run of this method, with a compiler cache that
+still held the objects of the measurements below, took 1,427 s and 2,443
+CPU-seconds with the same verdicts.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
@@ -935,7 +940,7 @@ is most of a host row (40 to 75 CPU-seconds, depending on the load) and
 about half of a core row, in which the check node block alone takes about
 13 CPU-seconds. The unmutated tests simulate in 2 to 13 CPU-seconds (39 for
 the check node bench), and a row that ends at a watchdog adds about 20 to
-30. The rest is the C++ of the parts that the fault changed.
+40. The rest is the C++ of the parts that the fault changed.
 
 The compiler cache hits every unchanged object of a row in most benches,
 because the run scripts name their sources relative to the root, so the
@@ -945,8 +950,8 @@ the root build. Three things still cause misses:
 * The host and DMA benches inline every module into the model's root
   class, which Verilator splits into chunks. A fault that changes the
   design's structure shifts every chunk, so row 11 missed 41 of 44 objects
-  (342 CPU-seconds). In the symbol LLR generator bench the generator is most
-  of the C++, so row 22 missed 8 of 13 objects (258 CPU-seconds).
+  (387 CPU-seconds). In the symbol LLR generator bench the generator is most
+  of the C++, so row 22 missed 8 of 13 objects (322 CPU-seconds).
 * Verilator gives each hierarchical block wrapper a new random hash on
   every build, also with a fixed ``--protect-key``. So every core row
   misses the two wrappers and the 3 MB start-up file of the top, which checks
@@ -972,7 +977,7 @@ versions. A run at depth 1 instead of 2 took 118 CPU-seconds, so the depth
 stays at 2.
 
 The step's share of CI's time on two cores is about 15 to 20 CPU-minutes.
-The run took 2,443 CPU-seconds (41 CPU-minutes), so it does not fit yet.
+The run took 2,766 CPU-seconds (46 CPU-minutes), so it does not fit yet.
 
 Rows that needed a new check or a proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1057,8 +1062,8 @@ a nonexistent element without effect. The proof files
 units are black boxes in both, which is sound because both sides hold the
 same module. Each wide bus is kept in one partition, because one partition
 per bit took a solver run each (about 3,000 partitions). eqy's ``sat``
-strategy proves all 12 partitions of the small build in 123 CPU-seconds and
-all 13 of the large build in 139 CPU-seconds (``make mutants``). As a check that the proof can
+strategy proves all 12 partitions of the small build in 126 CPU-seconds and
+all 13 of the large build in 131 CPU-seconds (``make mutants``). As a check that the proof can
 fail, the same small-build proof was run on the loop bound lowered by one,
 which leaves the last port undriven. eqy reported the ``tables_core_table``
 partition not equivalent and the run FAIL.
