@@ -2,7 +2,10 @@
 
 # Set cover to the Verilator options and coverage_dir to the data folder
 # (COVERAGE_DIR, or the folder given) when COVERAGE=1, and leave both empty
-# otherwise
+# otherwise. With "split" as second argument the check node and variable node
+# files are not instrumented, because their unit benches count them. The
+# configuration files are named from the project root, where the benches run
+# Verilator.
 coverage_init() {
   cover=()
   coverage_dir=""
@@ -10,7 +13,9 @@ coverage_init() {
   coverage_dir=${COVERAGE_DIR:-$1}
   mkdir -p "$coverage_dir"
   coverage_dir=$(cd "$coverage_dir" && pwd)
-  cover=(--coverage-line --coverage-user)
+  cover=(--coverage-line --coverage-user dv/verilator/bal_coverage.vlt)
+  [ "${2:-}" = split ] && cover+=(dv/verilator/bal_coverage_split.vlt)
+  return 0
 }
 
 # Set cover_file to the plusargs that write the named data file, after

@@ -12,10 +12,14 @@ JOBS=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 TIMEOUT=${BAL_TB_TIMEOUT:-3600}
 ARGS=${BAL_TB_ARGS:-}
 
-# Instrument for line, branch and cover property coverage with COVERAGE=1
+# Instrument for line, branch and cover property coverage with COVERAGE=1.
+# The check node and variable node lines are counted in their unit benches
+# instead, because their counters cost this bench most of its overhead.
 COVERAGE=${COVERAGE:-}
 COVER_OPTS=""
-[ "$COVERAGE" = 1 ] && COVER_OPTS="--coverage-line --coverage-user"
+if [ "$COVERAGE" = 1 ]; then
+  COVER_OPTS="--coverage-line --coverage-user $ROOT/dv/verilator/bal_coverage.vlt $ROOT/dv/verilator/bal_coverage_split.vlt"
+fi
 
 # The generated C++ is large, so it is compiled at -O1 to keep build time reasonable
 OPT="OPT_FAST=${BAL_TB_OPT:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1"

@@ -79,9 +79,10 @@ if [ -n "${CORE_TRACE:-}" ]; then
 fi
 
 # Instrument for line, branch and cover property coverage with COVERAGE=1,
-# writing each test's data to its own file
+# writing each test's data to its own file. The check node and variable node
+# lines are counted in their unit benches instead.
 source "$root/dv/scripts/bal_coverage.sh"
-coverage_init "$build/coverage"
+coverage_init "$build/coverage" split
 coverage_file "core_$test.dat" bench
 
 # Name the sources relative to the project root and keep one C++ file per
