@@ -105,23 +105,27 @@ elab:
 THROUGHPUT_JOBS ?=
 TB_ARGS := $(strip $(BAL_TB_ARGS) $(if $(THROUGHPUT_JOBS),+THROUGHPUT_JOBS=$(THROUGHPUT_JOBS)))
 
-test:
-	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT) BAL_TB_ARGS="$(TB_ARGS)" bash dv/scripts/run_tests.sh
-
-# Line, branch and cover point coverage of the RTL. make coverage runs the
-# tests instrumented in their own build folder and reports, and
-# coverage-report reads the data of an earlier instrumented run.
+# With COVERAGE=1 the tests run instrumented for line, branch and cover point
+# coverage, in their own build folder, and each leaves its data file in
+# COVERAGE_DIR for make coverage-report. Their verdicts are the same as those
+# of the plain run.
+COVERAGE ?=
 COVERAGE_DIR := $(abspath $(OUT))/coverage/data/$(BUILD)
-COVERAGE_REPORT := python3 dv/scripts/bal_coverage.py --data $(COVERAGE_DIR) --build $(BUILD)
+TEST_OUT := $(if $(filter 1,$(COVERAGE)),$(OUT)/coverage,$(OUT))
 
+test:
+	@BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(TEST_OUT) BAL_TB_ARGS="$(TB_ARGS)" \
+	  COVERAGE=$(COVERAGE) COVERAGE_DIR=$(COVERAGE_DIR) bash dv/scripts/run_tests.sh
+
+# Run the tests instrumented and report, or report from the data of an
+# earlier instrumented run. The report runs even when a test failed.
 coverage:
 	@status=0; \
-	COVERAGE=1 COVERAGE_DIR=$(COVERAGE_DIR) BUILD=$(BUILD) SEED=$(SEED) TEST=$(TEST) OUT=$(OUT)/coverage \
-	  BAL_TB_ARGS="$(TB_ARGS)" bash dv/scripts/run_tests.sh || status=1; \
-	$(COVERAGE_REPORT) && test $$status -eq 0
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report && test $$status -eq 0
 
 coverage-report:
-	@$(COVERAGE_REPORT)
+	@python3 dv/scripts/bal_coverage.py --data $(COVERAGE_DIR) --build $(BUILD)
 
 # Run the drawn RTL mutants of every unit. A survivor whose row names an eqy
 # proof is proved equivalent in the same run, so eqy must be installed. The
