@@ -167,6 +167,20 @@ def main(args):
             unread.append(f"cover point {label}")
         elif count == 0:
             failures.append(f"cover point {label} not hit")
+    # Report the plan's counts that the subsystem testbench prints
+    say("\nTestbench cover points")
+    counts = {name.strip(): 0 for name in open(os.path.join(ROOT, "dv", "coverage", "testbench_covers.txt"))
+              if name.strip() and not name.startswith("#")}
+    for path in files:
+        if os.path.basename(path).startswith("tb_"):
+            for line in open(path[:-len(".dat")] + ".cover"):
+                name, count = line.rsplit(None, 1)
+                if name in counts:
+                    counts[name] += int(count)
+    for name, count in counts.items():
+        say(f"  {name:<60} {count:>9}{'  NOT HIT' if count == 0 else ''}")
+        if count == 0:
+            failures.append(f"testbench cover point {name} not hit")
     say("\ncoverage: verilator_coverage summary: " + ", ".join(f"{kind} {summary.get(kind)}" for kind in
                                                             ("line", "branch", "user")))
     say(f"coverage: unhit points are marked with % in {os.path.join(data, 'annotate')}")

@@ -156,6 +156,11 @@ run_one() {
     code=$?
   fi
   took=$(($(date +%s) - begin))
+
+  # Keep the testbench's cover point counts beside the coverage data
+  if [ "$COVERAGE" = 1 ]; then
+    sed -n 's/^cover //p' "$log" > "$COVERAGE_DIR/tb_$name.cover"
+  fi
   if [ $code -eq 0 ] && grep -q "^TEST $name PASSED" "$log" && ! grep -q "Assertion failed" "$log"; then
     echo "PASS $name (${took} s)"
   else
