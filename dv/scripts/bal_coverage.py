@@ -93,6 +93,22 @@ def main(args):
     # both.
     design = [line.split("#")[0].strip() for line in open(os.path.join(ROOT, "rtl", "bal.f"))]
     measured = [name for name in design if name and not excluded(name)]
+
+    # Find the lines of the functions excluded by name (file:name,name)
+    functions = {}
+    for pattern, _ in exclusions:
+        name, _, wanted = pattern.partition(":")
+        if name == "cover" or not wanted:
+            continue
+        text = open(os.path.join(ROOT, name)).read().splitlines()
+        for function in wanted.split(","):
+            start = next((number for number, line in enumerate(text, 1)
+                          if re.search(rf"\bfunction\b.*\b{function}\s*\(", line)), None)
+            if start is None:
+                raise ReadError(f"exclusion {pattern}: {name} has no function {function}")
+            end = next(number for number in range(start, len(text) + 1)
+                       if re.match(r"\s*endfunction\b", text[number - 1]))
+            functions.setdefault(name, set()).update(range(start, end + 1))
     labels = {}
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "check", "*.sv"))):
         for number, line in enumerate(open(path), 1):
@@ -116,6 +132,8 @@ def main(args):
                 if label in labels:
                     labels[label] = (labels[label] or 0) + count
                     write_point(handle, fields, count)
+            elif fields["t"] in ("line", "branch") and int(fields["l"]) in functions.get(name, ()):
+                continue
             elif fields["t"] in ("line", "branch") and name in measured:
                 for kind in ("line", "branch"):
                     if fields["o"] != ("cond" if kind == "line" else "block"):
