@@ -2242,6 +2242,49 @@ module bal_host_tb
     setup_cq(5);
   endtask
 
+  // Test: read back the ring, interrupt and staging registers
+  task automatic test_register_readback();
+    logic [31:0] saved;
+    logic [31:0] lo;
+    logic [ 1:0] resp;
+    $display("test register readback: ring, interrupt, staging and HI counter words");
+
+    // Ring registers hold what firmware wrote
+    for (int r = 0; r < RINGS; r++) begin
+      read_expect(sq_reg(r, 'h04), 32'((SQ_BASE + SQ_STRIDE * longint'(r)) >> 32));
+      read_expect(sq_reg(r, 'h08), 32'($clog2(fw_sq_size[r])));
+    end
+    read_expect(CQ_BASE_HI, 32'(CQ_BASE >> 32));
+    read_expect(CQ_SIZE, 32'($clog2(fw_cq_size)));
+    read_expect(CQ_HEAD, 32'(fw_cq_head));
+
+    // Interrupt enables read back, then the old value returns
+    axil_read(IRQ_ENABLE, saved, resp);
+    expect_eq("IRQ_ENABLE read", resp, OKAY);
+    write_ok(IRQ_ENABLE, 32'h2);
+    read_expect(IRQ_ENABLE, 32'h2);
+    write_ok(IRQ_ENABLE, 32'h1);
+    read_expect(IRQ_ENABLE, 32'h1);
+    write_ok(IRQ_ENABLE, saved);
+
+    // Staged decode fields and coefficients read back
+    write_ok(STG_DECODE, 32'd17 | (32'd5 << 8) | (32'd21 << 16));
+    read_expect(STG_DECODE, 32'd17 | (32'd5 << 8) | (32'd21 << 16));
+    for (int r = 0; r < 2; r++) begin
+      for (int w = 0; w < 6; w++) begin
+        write_ok(stg_coef(r, w), {8'(6'h3F - 6'(w)), 8'(6'(r + 1)), 8'(6'(w + 9)), 8'(6'(8 * r + w + 1))});
+        read_expect(stg_coef(r, w), {8'(6'h3F - 6'(w)), 8'(6'(r + 1)), 8'(6'(w + 9)), 8'(6'(8 * r + w + 1))});
+      end
+    end
+
+    // A HI word read after the LO word of another counter gives the current
+    // bits 47:32, which are 0 this far below 2^32 events
+    axil_read(STAT_ZERO_TO_ONE_LO, lo, resp);
+    expect_eq("STAT_ZERO_TO_ONE_LO read", resp, OKAY);
+    read_expect(STAT_ONE_TO_ZERO_LO + 16'h4, 0);
+    read_expect(STAT_CORE_BUSY_LO + 16'h4, 0);
+  endtask
+
   // Bring the subsystem to a running state
   task automatic bring_up();
     for (int r = 0; r < RINGS; r++) setup_sq(r, (r == 1) ? 4 : 6, 1);
@@ -2299,6 +2342,7 @@ module bal_host_tb
     test_recover_error_pair();
     test_recover_abort_decided();
     test_recover_slow_head();
+    test_register_readback();
 
     // Reset under traffic after the halt sequence
     $display("test reset: halt, idle, reset mid-traffic");
