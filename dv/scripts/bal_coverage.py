@@ -94,11 +94,25 @@ def main(args):
     design = [line.split("#")[0].strip() for line in open(os.path.join(ROOT, "rtl", "bal.f"))]
     measured = [name for name in design if name and not excluded(name)]
 
-    # Find the lines of the functions excluded by name (file:name,name)
+    # Find the lines of the functions excluded by name (file:name,name), and
+    # the constructs excluded by the text of their line (files@regex)
     functions = {}
+    constructs = {pattern: 0 for pattern, _ in exclusions if "@" in pattern}
+    sources = {}
+
+    def construct(name, number):
+        if name not in sources:
+            sources[name] = open(os.path.join(ROOT, name)).read().splitlines()
+        for pattern in constructs:
+            files, _, regex = pattern.partition("@")
+            if fnmatch.fnmatch(name, files) and re.search(regex, sources[name][number - 1]):
+                constructs[pattern] += 1
+                return True
+        return False
+
     for pattern, _ in exclusions:
         name, _, wanted = pattern.partition(":")
-        if name == "cover" or not wanted:
+        if name == "cover" or not wanted or "@" in pattern:
             continue
         text = open(os.path.join(ROOT, name)).read().splitlines()
         for function in wanted.split(","):
@@ -132,7 +146,8 @@ def main(args):
                 if label in labels:
                     labels[label] = (labels[label] or 0) + count
                     write_point(handle, fields, count)
-            elif fields["t"] in ("line", "branch") and int(fields["l"]) in functions.get(name, ()):
+            elif fields["t"] in ("line", "branch") and name in measured and (
+                    int(fields["l"]) in functions.get(name, ()) or construct(name, int(fields["l"]))):
                 continue
             elif fields["t"] in ("line", "branch") and name in measured:
                 for kind in ("line", "branch"):
@@ -141,6 +156,9 @@ def main(args):
             elif name.startswith("rtl/") and not excluded(name):
                 raise ReadError(f"{fields['f']}:{fields['l']}: {fields['t']} point of a file that is "
                                 f"neither measured nor excluded")
+    for pattern, count in constructs.items():
+        if not count:
+            raise ReadError(f"exclusion {pattern} matches no point")
     tool("--write", merged, raw)
     tool("--write-info", os.path.join(data, "measured.info"), merged)
     tool("--annotate", os.path.join(data, "annotate"), "--annotate-all", "--annotate-min", "1", merged)
