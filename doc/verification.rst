@@ -726,9 +726,8 @@ uninstrumented bench of this revision had not finished building at the
 deadline, so the overhead that remains at one revision is not known. The
 check node and variable node RTL is also being changed for simulation
 speed, which may explain part of the drop. The instrumented bench built in
-1,038 s of wall time with two jobs. The CPU time of the whole instrumented
-suite and of the plain suite were not measured, because ``make coverage``
-was stopped before its end. Builds with ``--coverage-line`` alone and
+1,038 s of wall time with two jobs. The CPU time of the plain suite was not
+measured, and that of the instrumented suite only in part (see Results). Builds with ``--coverage-line`` alone and
 ``--coverage-user`` alone were not run, and the instrumented bench was not
 profiled.
 
@@ -742,15 +741,17 @@ variable node lane, symbol LLR generator, DMA, host and encoder suites, the
 kept at a load average of 24 to 30 the run would not have ended in the time
 available, so the last nine subsystem tests were also started in reverse
 order by ``dv/tb/run.sh`` on the same instrumented binary, and both runs were
-stopped once each test had been run by one of them. Every test that ended
-passed. ``recover_stale`` and ``recover_many`` were still running when the
-figures below were taken, so they are not in them, and ``make coverage``
-itself did not reach its report. The host suite was run again after
-``test_register_readback`` was added (it passed on both builds), and its
-data replaced the first run's. The testbench cover point counts of the
-first run's subsystem tests were taken from their logs with the same
-command that ``dv/tb/run.sh`` now uses, and the report was made with
-``dv/scripts/bal_coverage.py`` on the collected data.
+stopped once each test had been run to its end by one of them. Every test
+passed in the run that finished it. The first run's own report failed for
+want of the data of ``recover_many``, which the second run finished. The
+host suite was run again after ``test_register_readback`` was added (it
+passed on both builds), and its data replaced the first run's. The
+testbench cover point counts of the first run's subsystem tests were taken
+from their logs with the same command that ``dv/tb/run.sh`` now uses, and
+the figures below come from ``make coverage-report BUILD=small`` on the
+collected data of all 53 data files. The first run took 4,517 CPU-seconds
+(user and system, builds included) and 1 hour 52 minutes of wall time, and
+the second run's CPU time was not measured.
 
 ===============================================  ==========================
 Figure, small build, seed 7                      Result
@@ -763,10 +764,12 @@ files below 90 % in lines or branches            one, ``bal_loader_sweep.sv`` (8
 ===============================================  ==========================
 
 The cover property not hit is ``bal_job_table_chk.descriptor_held_by_full_table``
-(a descriptor waits while the job table holds 64 jobs). The host bench test
-``test_table_full``, which fills the table behind a full completion ring, was
-written for it but had not finished building at the deadline, so it is not
-in the repository. These points were not hit and are not excluded:
+(a descriptor waits while the job table holds 64 jobs), so the report
+fails. A host bench test that placed 72 jobs behind a full completion ring
+passed but did not reach it either, and was left out. Whether the fetcher
+can hold a fetched descriptor at a full table at all, or fetches only while
+the table has room, was not found. These points were not hit and are not
+excluded:
 
 =================================  ==========================================================
 Where                              Why
