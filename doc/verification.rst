@@ -618,10 +618,16 @@ the constant functions of             all    called only in parameters and gener
 rows and columns, delays, stage              although Verilator places points in them
 times), ``bal_ram_1r1w.sv`` and
 ``bal_ram_sp.sv`` (macro tiling)
+a state machine's ``default`` arm     all    every named state has its own case item, and the
+that returns its state register              state register is reset and written only with
+to idle                                      named states, so the arm is reached only from an
+                                             encoding that no state uses
 ====================================  =====  ==================================================
 
-A function is excluded by name (``<file>:<name>,<name>``), and the report
-fails when a named function is no longer in its file. The subsystem
+A function is excluded by name (``<file>:<name>,<name>``), and a construct
+by a regular expression on the text of its line (``<files>@<regex>``). The
+report fails when a named function is no longer in its file, or when a
+construct's expression matches no point. The subsystem
 testbench's own cover points are checked too, against the list in
 ``dv/coverage/testbench_covers.txt``. The counts of bursts with an unaligned
 start address are left out of that list, because the DMA starts every burst
