@@ -680,7 +680,6 @@ Cover point                                            Condition
 ``bal_recovery_chk.reread_timeout``                    a re-read times out
 ``bal_recovery_chk.next_rung``                         a ladder moves to its next rung
 ``bal_job_table_chk.table_full``                       64 jobs are in the job table
-``bal_job_table_chk.descriptor_held_by_full_table``    a descriptor waits on the full table
 ``bal_job_table_chk.recover_waits_for_entry``          a RECOVER job waits for a free waiting entry
 ``bal_job_table_chk.abort_of_queued_job``,             an abort finds a queued job, and reaches a
 ``abort_of_running_job``                               running unit
@@ -764,18 +763,19 @@ Figure, small build, seed 7                      Result
 ===============================================  ==========================
 line points                                      2,399 of 2,426, 98.9 %
 branch points                                    1,766 of 1,793, 98.5 %
-cover properties of the bound checkers           43 of 44 hit
+cover properties of the bound checkers           43 of 44 hit (the 44th is now an assertion)
 testbench cover points                           22 of 22 hit
 files below 90 % in lines or branches            one, ``bal_loader_sweep.sv`` (88.7 % of branches)
 ===============================================  ==========================
 
-The cover property not hit is ``bal_job_table_chk.descriptor_held_by_full_table``
-(a descriptor waits while the job table holds 64 jobs), so the report
-fails. A host bench test that placed 72 jobs behind a full completion ring
-passed but did not reach it either, and was left out. Whether the fetcher
-can hold a fetched descriptor at a full table at all, or fetches only while
-the table has room, was not found. These points were not hit and are not
-excluded:
+A checker cover property for a valid descriptor held by a full job table
+was never hit in this run, and a host bench test that placed 72 jobs behind
+a full completion ring did not reach it either. It cannot be reached: the
+fetcher starts a burst only while the table has a free entry and clips the
+burst to the free entries at its start, and only the fetcher adds jobs, so
+the table cannot fill while one of the burst's descriptors waits. It is now
+an assertion of ``bal_job_table_chk`` instead, which every host bench and
+subsystem test runs. These points were not hit and are not excluded:
 
 =================================  ==========================================================
 Where                              Why

@@ -41,6 +41,7 @@ module bal_job_table_chk
     input logic                                  fetch_jt_desc_valid,
     input logic                                  jt_fetch_desc_ready,
     input desc_t                                 fetch_jt_desc,
+    input logic                                  fetch_jt_desc_invalid,
     input logic                                  regs_jt_abort_valid,
     input logic                                  jt_regs_abort_ready,
     input logic        [      TAG_BITS-1:0]      regs_jt_abort_tag,
@@ -168,6 +169,10 @@ module bal_job_table_chk
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !(record_push && !record_push_ready));
 
+  // The fetcher clips each burst to the free entries at its start, so a full table never holds a valid descriptor
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(fetch_jt_desc_valid && !fetch_jt_desc_invalid && jobs_q == JOB_COUNT_BITS'(JOBS)));
+
   // Shadow of the descriptor fields that each entry's record must carry
   logic [JOBS-1:0]                recover_q;
   logic [JOBS-1:0][RUNG_BITS-1:0] ladder_q;
@@ -211,8 +216,6 @@ module bal_job_table_chk
 
   // Cover points
   table_full: cover property (@(posedge clk) disable iff (!rst_n) jobs_q == JOB_COUNT_BITS'(JOBS));
-  descriptor_held_by_full_table: cover property (@(posedge clk) disable iff (!rst_n)
-    fetch_jt_desc_valid && !jt_fetch_desc_ready && jobs_q == JOB_COUNT_BITS'(JOBS));
   recover_waits_for_entry: cover property (@(posedge clk) disable iff (!rst_n)
     rec_head_valid && state_q[rec_head] == QUEUED && !rec_jt_entry_avail);
   abort_of_queued_job: cover property (@(posedge clk) disable iff (!rst_n) abort_hit_queued);
@@ -264,6 +267,7 @@ bind bal_job_table bal_job_table_chk #(
     .fetch_jt_desc_valid    (fetch_jt_desc_valid),
     .jt_fetch_desc_ready    (jt_fetch_desc_ready),
     .fetch_jt_desc          (fetch_jt_desc),
+    .fetch_jt_desc_invalid  (fetch_jt_desc_invalid),
     .regs_jt_abort_valid    (regs_jt_abort_valid),
     .jt_regs_abort_ready    (jt_regs_abort_ready),
     .regs_jt_abort_tag      (regs_jt_abort_tag),
