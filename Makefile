@@ -141,28 +141,28 @@ MUTANT_UNITS ?= host core llr_gen cnp dma encoder vnp
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 MUTANT_TIMEOUT ?= 3600
 
+MUTANT_RESULTS ?= $(OUT)/test
+
 mutants:
-	@python3 dv/mutants/bal_mutants.py run --out $(OUT)/mutants --results $(OUT)/test --jobs $(MUTANT_JOBS) \
+	@python3 dv/mutants/bal_mutants.py run --out $(OUT)/mutants --results $(MUTANT_RESULTS) --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS)
 
-# Continuous integration. The steps run in two chains side by side, each step
-# with every core, and each step reports its time. The mutants follow the
-# small build's tests, so they take their unmutated verdicts from those
-# tests' results and find the unchanged objects in the compiler cache that
-# those tests fill. A step runs even when an earlier one failed. Tests
-# listed in dv/tests/known_issues.txt are skipped. The large build's
-# subsystem bench needs about 21 CPU-minutes to build and simulates about 100
-# cycles per CPU second, so CI runs five of its tests besides the unit suites
-# and core bench. They cover a lone decode, codewords, encode then decode, 16
-# back-to-back jobs over both cores and the spread of 64 jobs over the two
-# cores, about 7 CPU-minutes together. The model and GF(64) checks do not
-# depend on the build, so they run with the small build only. The CPU time of
-# each step and the projected time on two cores are in the README's known
-# issues.
+# Continuous integration, sized for a machine with two cores. The steps run
+# in two chains side by side, each step with every core, and each step reports
+# its time. A step runs even when an earlier one failed, and tests listed in
+# dv/tests/known_issues.txt are skipped. The small build's tests run once,
+# instrumented and in their short form (FORM=short), and their data feed the
+# coverage report. The mutants follow them and take their unmutated verdicts
+# from those results. On the large build CI runs the unit suites, the core
+# bench and the subsystem tests of CI_TESTS_large, which run both cores, the
+# recovery ladder and DECODE_SOFT. The README lists what runs only under make
+# test and the measured time of each step.
 CI_JOBS ?= $(shell nproc)
-CI_CHAINS := test-small,mutants lint,elab,test-large,formal
-CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core,smoke_decode_hard,codeword,encode_decode,throughput_hard,dual_core
+CI_CHAINS := test-small,coverage-small,mutants lint,elab,formal,test-large
+CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core,smoke_decode_hard,codeword,encode_decode,throughput_hard,\
+  dual_core,decode_soft,recover_abort
 CI_TESTS_small := all
+CI_OPTIONS_small := COVERAGE=1
 
 # Compiler cache for the testbench C++, inside the build folder. The run
 # scripts name their sources relative to the project root. Verilator adds the
@@ -189,7 +189,9 @@ ci-%:
 	@start=$$(date +%s); \
 	case $* in \
 	  test-*) BAL_SKIP_KNOWN=1 JOBS=$(CI_JOBS) $(MAKE) --no-print-directory test BUILD=$(*:test-%=%) SEED=7 \
-	            TEST=$(CI_TESTS_$(*:test-%=%)) ;; \
+	            FORM=short TEST=$(CI_TESTS_$(*:test-%=%)) $(CI_OPTIONS_$(*:test-%=%)) ;; \
+	  coverage-*) $(MAKE) --no-print-directory coverage-report BUILD=$(*:coverage-%=%) ;; \
+	  mutants) $(MAKE) --no-print-directory mutants MUTANT_RESULTS=$(OUT)/coverage/test ;; \
 	  *) $(MAKE) --no-print-directory $* ;; \
 	esac; \
 	status=$$?; \
