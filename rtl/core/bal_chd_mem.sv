@@ -15,11 +15,6 @@ module bal_chd_mem
     input  logic [BANK_BITS-1:0]                      load_chd_wr_bank,
     input  logic [ROW_BITS-1:0]                       load_chd_wr_row,
     input  logic [P-1:0][GF_BITS-1:0]                 load_chd_wr_data,
-    input  logic                                      eng_chd_rd_valid,
-    input  logic [DEC_BUF_BITS-1:0]                   eng_chd_rd_buf,
-    input  logic [BANKS-1:0]                          eng_chd_rd_bank_en,
-    input  logic [BANKS-1:0][ROW_BITS-1:0]            eng_chd_rd_row,
-    output logic [BANKS-1:0][P-1:0][GF_BITS-1:0]      chd_eng_rd_data,
     input  logic                                      out_chd_rd_valid,
     input  logic [DEC_BUF_BITS-1:0]                   out_chd_rd_buf,
     input  logic [BANK_BITS-1:0]                      out_chd_rd_bank,
@@ -39,25 +34,12 @@ module bal_chd_mem
     else if (out_chd_rd_valid) out_bank_q <= out_chd_rd_bank;
   end
 
-  // Keep one copy per reader so both can read every cycle
+  // Store each bank's symbols for the output writer
   for (genvar j = 0; j < BANKS; j++) begin : g_bank
 
     logic write;
 
     assign write = load_chd_wr_valid && (load_chd_wr_bank == BANK_BITS'(j));
-
-    bal_ram_1r1w #(
-        .WIDTH(P * GF_BITS),
-        .DEPTH(DEPTH)
-    ) u_engine_ram (
-        .clk         (clk),
-        .write_enable(write),
-        .write_addr  ({load_chd_wr_buf, load_chd_wr_row}),
-        .write_data  (load_chd_wr_data),
-        .read_enable (eng_chd_rd_valid && eng_chd_rd_bank_en[j]),
-        .read_addr   ({eng_chd_rd_buf, eng_chd_rd_row[j]}),
-        .read_data   (chd_eng_rd_data[j])
-    );
 
     bal_ram_1r1w #(
         .WIDTH(P * GF_BITS),

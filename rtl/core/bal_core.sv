@@ -86,10 +86,6 @@ module bal_core
   logic [BANK_BITS-1:0]                  out_chd_rd_bank;
   logic [ROW_BITS-1:0]                   out_chd_rd_row;
   logic [P-1:0][GF_BITS-1:0]             chd_out_rd_data;
-  // The engine never reads channel decisions, only the output writer does
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BANKS-1:0][P-1:0][GF_BITS-1:0]  chd_eng_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot issue
   logic                                  ctrl_addr_req_valid;
@@ -535,11 +531,6 @@ module bal_core
       .load_chd_wr_bank  (load_chd_wr_bank),
       .load_chd_wr_row   (load_chd_wr_row),
       .load_chd_wr_data  (load_chd_wr_data),
-      .eng_chd_rd_valid  (1'b0),
-      .eng_chd_rd_buf    ('0),
-      .eng_chd_rd_bank_en('0),
-      .eng_chd_rd_row    ('0),
-      .chd_eng_rd_data   (chd_eng_rd_data),
       .out_chd_rd_valid  (out_chd_rd_valid),
       .out_chd_rd_buf    (out_chd_rd_buf),
       .out_chd_rd_bank   (out_chd_rd_bank),
