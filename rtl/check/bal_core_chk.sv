@@ -140,6 +140,12 @@ module bal_core_chk
     else if (addr_slot_valid) row_known_zero_q[slot_tag.frame] <= row_known_zero;
   end
 
+  // Columns below dc are marked used and the others leave the address generator parked
+  for (genvar c = 0; c < DC_MAX; c++) begin : g_parked
+    assert property (@(posedge clk) disable iff (!rst_n)
+      addr_slot_valid |-> ((c < int'(addr_slot_dc)) ? addr_slot_col[c].used : (addr_slot_col[c] == SLOT_COL_UNUSED)));
+  end
+
   // The address generator takes a fixed number of cycles
   assert property (@(posedge clk) disable iff (!rst_n) addr_slot_valid == slot_tag.valid);
 
@@ -164,7 +170,7 @@ module bal_core_chk
       end
       if (addr_slot_valid) begin
         for (int c = 0; c < DC_MAX; c++) begin
-          if (c < int'(addr_slot_dc) && (32'(addr_slot_col[c].bank) < BANKS)) begin
+          if (addr_slot_col[c].used && (32'(addr_slot_col[c].bank) < BANKS)) begin
             for (int w = 0; w < NM; w++) begin
               pending_q[addr_slot_row][addr_slot_col[c].bank]
                        [32'(addr_slot_frame) * G * NM + 32'(addr_slot_col[c].row[G_BITS-1:0]) * NM + w] <= 1'b1;

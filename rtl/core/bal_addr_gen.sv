@@ -213,10 +213,15 @@ module bal_addr_gen
       addr_slot.dc <= req_s4.dc;
       addr_slot.offset <= req_s4.offset;
       for (int c = 0; c < DC_MAX; c++) begin
-        addr_slot_col[c].bank <= bank_s4[c];
-        addr_slot_col[c].row <= row_s4[c];
-        addr_slot_col[c].phase <= phase_next[c];
-        addr_slot_col[c].rot <= ROT_BITS'(rot_s4[c]);
+        if (c < int'(req_s4.dc)) begin
+          addr_slot_col[c].used <= 1'b1;
+          addr_slot_col[c].bank <= bank_s4[c];
+          addr_slot_col[c].row <= row_s4[c];
+          addr_slot_col[c].phase <= phase_next[c];
+          addr_slot_col[c].rot <= ROT_BITS'(rot_s4[c]);
+        end else begin
+          addr_slot_col[c] <= SLOT_COL_UNUSED;
+        end
       end
       addr_slot_known_zero <= known_zero_s4;
       addr_slot_coef <= req_s4.coef;

@@ -13,7 +13,7 @@ module bal_slot_align
     input  logic                                  vnp_align_start,
     input  couple_t [DC_MAX-1:0][P-1:0]           vnp_align_couple,
     output logic [SLOT_TAG_BITS-1:0]              align_ring_tag,
-    // Only the phase count and dc are read from the slot
+    // Only the phase count and each column's phase, mark and rotation are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t                                 ring_align_slot,
     input  slot_col_t [DC_MAX-1:0]                ring_align_col,
@@ -141,7 +141,7 @@ module bal_slot_align
       align_cnp_coef <= ring_align_coef;
       for (int i = 0; i < P; i++) begin
         for (int c = 0; c < DC_MAX; c++) begin
-          align_cnp_cz[i][c] <= (c >= int'(ring_align_slot.dc)) || zero_rotated[c][i];
+          align_cnp_cz[i][c] <= !ring_align_col[c].used || zero_rotated[c][i];
         end
       end
     end

@@ -15,7 +15,7 @@ module bal_slot_decide
     input  logic [DC_MAX-1:0]                      vnp_decide_start,
     input  logic [DC_MAX-1:0][P-1:0][GF_BITS-1:0]  vnp_decide_decision,
     output logic [SLOT_TAG_BITS-1:0]               decide_ring_tag,
-    // Only the buffers, frame and column placement are read here
+    // Only the buffers, frame and each column's mark and placement are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t                                  ring_decide_slot,
     input  slot_col_t [DC_MAX-1:0]                 ring_decide_col,
@@ -56,7 +56,7 @@ module bal_slot_decide
       pending_q <= '0;
     end else begin
       tag_q <= decide_ring_tag;
-      pending_q <= vnp_decide_start & ((DC_MAX)'(1) << ring_decide_slot.dc) - 1'b1;
+      for (int c = 0; c < DC_MAX; c++) pending_q[c] <= vnp_decide_start[c] && ring_decide_col[c].used;
     end
   end
 

@@ -22,11 +22,21 @@ package bal_slot_pkg;
 
   // Where one column of a slot reads and writes
   typedef struct packed {
+    logic                      used;
     logic [BANK_BITS-1:0]      bank;
     logic [GROUP_ROW_BITS-1:0] row;
     logic [PHASE_BITS-1:0]     phase;
     logic [ROT_BITS-1:0]       rot;
   } slot_col_t;
+
+  // Column beyond dc, parked on a bank number that no bank decoder matches
+  localparam slot_col_t SLOT_COL_UNUSED = '{
+      used: 1'b0,
+      bank: BANK_BITS'(BANKS),
+      row: '0,
+      phase: '0,
+      rot: '0
+  };
 
   // Per-slot context carried down the pipeline
   typedef struct packed {

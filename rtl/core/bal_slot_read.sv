@@ -90,8 +90,8 @@ module bal_slot_read
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       for (int b = 0; b < BANKS; b++) begin
-        hit_s0[c][b] = REACH[c][b] && busy_q && (c < int'(ring_read_slot.dc))
-                       && (ring_read_col[c].phase == phase_q) && (ring_read_col[c].bank == BANK_BITS'(b));
+        hit_s0[c][b] = REACH[c][b] && busy_q && (ring_read_col[c].phase == phase_q)
+                       && (ring_read_col[c].bank == BANK_BITS'(b));
       end
     end
   end

@@ -127,7 +127,7 @@ module bal_slot_write
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       for (int b = 0; b < BANKS; b++) begin
-        column_bank[c][b] = REACH[c][b] && (c < int'(ring_write_slot.dc)) && (ring_write_col[c].phase == phase)
+        column_bank[c][b] = REACH[c][b] && (ring_write_col[c].phase == phase)
                             && (ring_write_col[c].bank == BANK_BITS'(b));
       end
     end
