@@ -27,7 +27,7 @@ module bal_ring_fetch
     input  logic                                                dma_fetch_rd_valid,
     output logic                                                dma_fetch_rd_ready,
     // verilator lint_off UNUSEDSIGNAL
-    // Reserved fields and the RECOVER fields are not used while RECOVER is unsupported
+    // The descriptor's reserved fields are not read
     input  logic     [ AXI_DATA_BITS-1:0]                       dma_fetch_rd_data,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                                dma_fetch_rd_last,

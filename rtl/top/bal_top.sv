@@ -576,8 +576,9 @@ module bal_top
 
   // Decoder cores
   for (genvar c = 0; c < CORES; c++) begin : g_core
+    // bal_stats builds the iteration histograms from the result records, so the
+    // per-frame iteration port is left for the testbenches to watch
     // verilator lint_off UNUSEDSIGNAL
-    // Iteration histograms are not built yet
     logic                 iter_valid;
     logic [ITER_BITS-1:0] iterations;
     // verilator lint_on UNUSEDSIGNAL
