@@ -1,6 +1,6 @@
 # Hierarchical synthesis and slow-corner timing of the full design
 
-SYNTH_BUILDS ?= small large
+SYNTH_BUILDS ?= large small
 SYNTH_WORK = $(abspath $(OUT))/synth
 SYNTH_MEMORY_KB ?= 8000000
 SYNTH_TIMEOUT ?= 3600
@@ -63,6 +63,8 @@ define synth_run
 endef
 
 # Map each distinct unit once, then add up per instance
+# Each build starts with its core, the longest unit, and the units that are
+# the same in both builds come last.
 # The lanes and check nodes repeat inside a core and the cores repeat in
 # the large build, so each is mapped and timed once and counted per instance.
 # The units without parameters are the same in both builds, so they are
@@ -74,22 +76,12 @@ synth:
 	  lib=$(SYNTH_WORK)/lib/asap7sc7p5t_$$name.lib; \
 	  test -s $$lib || { gzip -dc $(SYNTH_LIB_DIR)/asap7sc7p5t_$$name.lib.gz > $$lib.$$$$ && mv $$lib.$$$$ $$lib; }; \
 	done
-	@$(call synth_unit,common,bal_ring_fetch,,) \
-	  $(call synth_unit,common,bal_cpl_writer,,) \
-	  $(call synth_unit,common,bal_recovery,,) true
 	@for build in $(SYNTH_BUILDS); do \
 	  case $$build in \
 	    large) nm=16; enum=bal_pkg::BUILD_LARGE; clients=4; readers=3 ;; \
 	    *) nm=12; enum=bal_pkg::BUILD_SMALL; clients=3; readers=2 ;; \
 	  esac; \
 	  slot=$$((nm + 4)); \
-	  $(call synth_unit,$$build,bal_dma,CLIENTS $$clients,) \
-	  $(call synth_unit,$$build,bal_encoder,BUILD $$enum,) \
-	  $(call synth_unit,$$build,bal_regs,BUILD $$enum,) \
-	  $(call synth_unit,$$build,bal_job_table,BUILD $$enum,) \
-	  $(call synth_unit,$$build,bal_code_table,READERS $$readers,) \
-	  $(call synth_unit,$$build,bal_vnp,NM $$nm,) \
-	  $(call synth_unit,$$build,bal_top,BUILD $$enum,$(SYNTH_TOP_UNITS)) \
 	  $(call synth_unit,$$build,bal_core,BUILD $$enum CORE_ID 0,$(SYNTH_CORE_UNITS) $(SYNTH_SHAPED_UNITS)) \
 	  core=$(SYNTH_WORK)/$$build/bal_core; \
 	  if [ "$$(cat $$core/status 2>/dev/null)" = ok ]; then \
@@ -100,11 +92,21 @@ synth:
 	      esac; \
 	    done 3< $$core.shapes; \
 	  fi; \
+	  $(call synth_unit,$$build,bal_dma,CLIENTS $$clients,) \
+	  $(call synth_unit,$$build,bal_encoder,BUILD $$enum,) \
+	  $(call synth_unit,$$build,bal_regs,BUILD $$enum,) \
+	  $(call synth_unit,$$build,bal_job_table,BUILD $$enum,) \
+	  $(call synth_unit,$$build,bal_code_table,READERS $$readers,) \
+	  $(call synth_unit,$$build,bal_vnp,NM $$nm,) \
+	  $(call synth_unit,$$build,bal_top,BUILD $$enum,$(SYNTH_TOP_UNITS)) \
 	  $(call synth_unit,$$build,bal_llr_gen,NM $$nm SYMS 1,) \
 	  $(call synth_unit,$$build,bal_ecn_2x2,T $$slot BUBBLE_ROWS 2 BUBBLE_COLS 2,,bal_ecn) \
 	  $(call synth_unit,$$build,bal_ecn_1x2,T $$slot BUBBLE_ROWS 1 BUBBLE_COLS 2,,bal_ecn) \
 	  $(call synth_unit,$$build,bal_ecn_1x1,T $$slot BUBBLE_ROWS 1 BUBBLE_COLS 1,,bal_ecn) \
 	  $(call synth_unit,$$build,bal_cnp,NM $$nm,$(SYNTH_CNP_UNITS)) \
 	done
+	@$(call synth_unit,common,bal_ring_fetch,,) \
+	  $(call synth_unit,common,bal_cpl_writer,,) \
+	  $(call synth_unit,common,bal_recovery,,) true
 	@python3 syn/summary.py synth $(SYNTH_WORK) "$(SYNTH_BUILDS)" $(SYNTH_ORDER) > $(SYNTH_WORK)/summary.txt; \
 	  rc=$$?; cat $(SYNTH_WORK)/summary.txt; exit $$rc
