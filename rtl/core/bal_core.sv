@@ -97,10 +97,6 @@ module bal_core
   logic [DC_MAX-1:0][GF_BITS-1:0]        addr_slot_coef;
 
   // Slot context ring
-  // The issue tag is followed by each stage's own count and is kept for the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SLOT_TAG_BITS-1:0]              ring_issue_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLOT_TAG_BITS-1:0]              read_ring_tag;
   slot_t                                 ring_read_slot;
   slot_col_t [DC_MAX-1:0]                ring_read_col;
@@ -257,7 +253,6 @@ module bal_core
       .addr_ring_col        (addr_slot_col),
       .addr_ring_known_zero (addr_slot_known_zero),
       .addr_ring_coef       (addr_slot_coef),
-      .ring_issue_tag       (ring_issue_tag),
       .read_ring_tag        (read_ring_tag),
       .ring_read_slot       (ring_read_slot),
       .ring_read_col        (ring_read_col),

@@ -15,7 +15,6 @@ module bal_slot_ring
     input  slot_col_t [DC_MAX-1:0]              addr_ring_col,
     input  logic [DC_MAX-1:0][P-1:0]            addr_ring_known_zero,
     input  logic [DC_MAX-1:0][GF_BITS-1:0]      addr_ring_coef,
-    output logic [SLOT_TAG_BITS-1:0]            ring_issue_tag,
     input  logic [SLOT_TAG_BITS-1:0]            read_ring_tag,
     output slot_t                               ring_read_slot,
     output slot_col_t [DC_MAX-1:0]              ring_read_col,
@@ -34,10 +33,10 @@ module bal_slot_ring
 );
 
   // Each field is its own small array, below the flop-array limit
-  slot_t     [SLOT_TAGS-1:0]                         slot_q;
-  slot_col_t [SLOT_TAGS-1:0][DC_MAX-1:0]             col_q;
-  logic      [SLOT_TAGS-1:0][DC_MAX-1:0][P-1:0]      known_zero_q;
-  logic      [SLOT_TAGS-1:0][DC_MAX-1:0][GF_BITS-1:0] coef_q;
+  slot_t     [SLOT_TAGS-1:0]                         slots;
+  slot_col_t [SLOT_TAGS-1:0][DC_MAX-1:0]             cols;
+  logic      [SLOT_TAGS-1:0][DC_MAX-1:0][P-1:0]      known_zeros;
+  logic      [SLOT_TAGS-1:0][DC_MAX-1:0][GF_BITS-1:0] coefs;
   logic      [SLOT_TAG_BITS-1:0]                     issue_tag_q;
 
   // Allocate tags in issue order
@@ -49,31 +48,43 @@ module bal_slot_ring
     end
   end
 
-  // Store the slot context
-  always_ff @(posedge clk) begin
-    if (addr_ring_valid) begin
-      slot_q[issue_tag_q] <= addr_ring_slot;
-      col_q[issue_tag_q] <= addr_ring_col;
-      known_zero_q[issue_tag_q] <= addr_ring_known_zero;
-      coef_q[issue_tag_q] <= addr_ring_coef;
+  // Store the slot context, each tag on its own decoded enable
+  for (genvar t = 0; t < SLOT_TAGS; t++) begin : g_tag
+
+    slot_t                             tag_slot_q;
+    slot_col_t [DC_MAX-1:0]            tag_col_q;
+    logic      [DC_MAX-1:0][P-1:0]     tag_known_zero_q;
+    logic      [DC_MAX-1:0][GF_BITS-1:0] tag_coef_q;
+
+    always_ff @(posedge clk) begin
+      if (addr_ring_valid && (issue_tag_q == SLOT_TAG_BITS'(t))) begin
+        tag_slot_q <= addr_ring_slot;
+        tag_col_q <= addr_ring_col;
+        tag_known_zero_q <= addr_ring_known_zero;
+        tag_coef_q <= addr_ring_coef;
+      end
     end
+
+    assign slots[t] = tag_slot_q;
+    assign cols[t] = tag_col_q;
+    assign known_zeros[t] = tag_known_zero_q;
+    assign coefs[t] = tag_coef_q;
+
   end
 
-  assign ring_issue_tag = issue_tag_q;
+  assign ring_read_slot = slots[read_ring_tag];
+  assign ring_read_col = cols[read_ring_tag];
+  assign ring_read_known_zero = known_zeros[read_ring_tag];
 
-  assign ring_read_slot = slot_q[read_ring_tag];
-  assign ring_read_col = col_q[read_ring_tag];
-  assign ring_read_known_zero = known_zero_q[read_ring_tag];
+  assign ring_decide_slot = slots[decide_ring_tag];
+  assign ring_decide_col = cols[decide_ring_tag];
 
-  assign ring_decide_slot = slot_q[decide_ring_tag];
-  assign ring_decide_col = col_q[decide_ring_tag];
+  assign ring_align_slot = slots[align_ring_tag];
+  assign ring_align_col = cols[align_ring_tag];
+  assign ring_align_known_zero = known_zeros[align_ring_tag];
+  assign ring_align_coef = coefs[align_ring_tag];
 
-  assign ring_align_slot = slot_q[align_ring_tag];
-  assign ring_align_col = col_q[align_ring_tag];
-  assign ring_align_known_zero = known_zero_q[align_ring_tag];
-  assign ring_align_coef = coef_q[align_ring_tag];
-
-  assign ring_write_slot = slot_q[write_ring_tag];
-  assign ring_write_col = col_q[write_ring_tag];
+  assign ring_write_slot = slots[write_ring_tag];
+  assign ring_write_col = cols[write_ring_tag];
 
 endmodule

@@ -19,36 +19,50 @@ module bal_code_table
     output code_slot_t [       READERS-1:0]                     rd_data
 );
 
-  code_slot_t [CODE_SLOTS-1:0] slot_q;
-  logic       [CODE_SLOTS-1:0] valid_q;
+  code_slot_t [CODE_SLOTS-1:0] slots;
+  logic       [CODE_SLOTS-1:0] slot_valid;
   logic                        wr_enable;
 
   // Refuse writes to a slot that a live job names
   assign code_regs_wr_refused = jt_code_slot_busy[regs_code_wr_slot];
   assign wr_enable            = regs_code_wr_valid && !code_regs_wr_refused;
 
-  // Slot contents need no reset because the valid bits gate every use
-  always_ff @(posedge clk) begin
-    if (wr_enable) slot_q[regs_code_wr_slot] <= regs_code_wr_data;
+  // Write each slot on its own decoded enable
+  // Slot contents need no reset because the valid bits gate every use.
+  for (genvar s = 0; s < CODE_SLOTS; s++) begin : g_slot
+
+    logic       write;
+    code_slot_t entry_q;
+    logic       entry_valid_q;
+
+    assign write = wr_enable && (regs_code_wr_slot == CODE_SLOT_BITS'(s));
+
+    always_ff @(posedge clk) begin
+      if (write) entry_q <= regs_code_wr_data;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) entry_valid_q <= 1'b0;
+      else if (write) entry_valid_q <= regs_code_wr_data.valid;
+    end
+
+    assign slots[s]  = entry_q;
+    assign slot_valid[s] = entry_valid_q;
+
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_q <= '0;
-    else if (wr_enable) valid_q[regs_code_wr_slot] <= regs_code_wr_data.valid;
-  end
-
-  assign code_slot_valid = valid_q;
+  assign code_slot_valid = slot_valid;
 
   for (genvar s = 0; s < CODE_SLOTS; s++) begin : g_hard_table
-    assign code_slot_hard_table[s] = slot_q[s].hard_table;
+    assign code_slot_hard_table[s] = slots[s].hard_table;
   end
 
   // Registered read ports
   for (genvar r = 0; r < READERS; r++) begin : g_reader
     always_ff @(posedge clk) begin
       if (rd_valid[r]) begin
-        rd_data[r]       <= slot_q[rd_slot[r]];
-        rd_data[r].valid <= valid_q[rd_slot[r]];
+        rd_data[r]       <= slots[rd_slot[r]];
+        rd_data[r].valid <= slot_valid[rd_slot[r]];
       end
     end
   end
