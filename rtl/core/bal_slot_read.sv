@@ -17,7 +17,7 @@ module bal_slot_read
     input  logic                                      addr_read_start,
     output logic                                      read_busy,
     output logic [SLOT_TAG_BITS-1:0]                  read_ring_tag,
-    // The decision buffer is not read here
+    // The decision buffer and dc are not read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t                                     ring_read_slot,
     /* verilator lint_on UNUSEDSIGNAL */

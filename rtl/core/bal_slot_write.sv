@@ -17,7 +17,7 @@ module bal_slot_write
     input  couple_t [P-1:0][DC_MAX-1:0]           cnp_write_couple,
     input  logic [P-1:0][GF_BITS-1:0]             cnp_write_parity,
     output logic [SLOT_TAG_BITS-1:0]              write_ring_tag,
-    // Buffers, offset and known-zero state are not needed on the way back
+    // Buffers, dc, offset and the no-message flag are not needed on the way back
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t                                 ring_write_slot,
     /* verilator lint_on UNUSEDSIGNAL */
