@@ -69,34 +69,25 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Elaborate in Yosys and look for latches, loops and bad drivers. The small
-# build's top is read whole with its hierarchy kept, the check node and
-# variable node processors as black boxes that are then elaborated once each.
-# The large top, read the same way with its check node and variable node
-# column wrappers as black boxes, had not finished after 7.5 CPU-minutes in
-# the slang frontend's process pruning, and bal_loader and bal_loader_sweep
-# alone at the large build's parameters had not finished after 40 and 15
-# minutes either. So the large build's units whose parameters differ from the
-# small build are read one by one, all but those two and bal_core (README
-# known issues).
-ELAB_CHECK = hierarchy -check; proc; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr
-ELAB_BLACKBOXES := bal_cnp bal_vnp
-ELAB_LARGE_CORE := bal_addr_gen bal_c2v_mem bal_chd_mem bal_dec_mem bal_intr_mem bal_iter_ctrl \
-  bal_loader_gather bal_output bal_slot_align bal_slot_decide bal_slot_read bal_slot_ring bal_slot_write
-ELAB_UNITS := bal_cnp:NM=12 bal_vnp:NM=12 bal_cnp:NM=16 bal_vnp:NM=16 bal_llr_gen:NM=16 bal_dma:CLIENTS=4 \
-  $(addsuffix :BUILD=bal_pkg::BUILD_LARGE,$(ELAB_LARGE_CORE))
+# Elaborate in Yosys and look for latches, loops and bad drivers. Each
+# build's top is read whole with its hierarchy kept. The check node, its
+# elementary nodes, the variable node, the symbol LLR generator and the RAM
+# macro models repeat in one shape per build, so they are read as blackboxes
+# and then elaborated once per shape (syn/elab.tcl). A blackbox whose port
+# widths differ between instances would leave nets unchecked, so a resized
+# port fails the build.
+ELAB_BUILDS ?= SMALL LARGE
 
 elab:
 	@mkdir -p $(OUT)/elab
-	@echo "elab: yosys bal_top BUILD_SMALL"
-	@yosys -q -l $(OUT)/elab/bal_top_SMALL.log -p "read_slang --keep-hierarchy \
-	  $(addprefix --blackboxed-module ,$(ELAB_BLACKBOXES)) --top bal_top -G BUILD=bal_pkg::BUILD_SMALL \
-	  $(RTL_FILES); $(ELAB_CHECK)"
-	@for unit in $(ELAB_UNITS); do \
-	  top=$${unit%%:*}; param=$${unit#*:}; \
-	  echo "elab: yosys $$top $$param"; \
-	  yosys -q -l $(OUT)/elab/$${top}_$${param##*[=_]}.log -p "read_slang --keep-hierarchy --top $$top -G $$param \
-	    $(RTL_FILES); $(ELAB_CHECK)" || exit 1; \
+	@for build in $(ELAB_BUILDS); do \
+	  log=$(OUT)/elab/bal_top_$$build.log; \
+	  echo "elab: yosys bal_top BUILD_$$build, log in $$log"; \
+	  TMPDIR=/tmp BAL_ROOT=$(CURDIR) BAL_ELAB_OUT=$(abspath $(OUT))/elab BAL_ELAB_BUILD=$$build \
+	    yosys -q -l $$log -c syn/elab.tcl || exit 1; \
+	  if grep -q "Resizing cell port" $$log; then \
+	    echo "elab: a blackbox port was resized, see $$log"; exit 1; \
+	  fi; \
 	done
 	@echo "elab: clean"
 
