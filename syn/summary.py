@@ -34,27 +34,80 @@ def parameter_value(text):
 
 
 def variant_shapes(folder, module):
-    """Return the parameter sets of a blackbox's instances in a netlist, with their counts."""
-    netlists = [name for name in os.listdir(folder) if name.endswith(".v") and not name.endswith("_timing.v")]
+    """Return the shapes of a blackbox's instances in a netlist, with their counts.
+
+    synth.tcl names each shape's blackbox after its parameters (bal_ram_1r1w_48x384).
+    """
+    netlists = [name for name in os.listdir(folder) if name.endswith(".v") and not name.endswith(("_timing.v", "_boundary.v"))]
     if len(netlists) != 1:
         raise ValueError(f"{folder}: expected one netlist, found {len(netlists)}")
     text = open(f"{folder}/{netlists[0]}").read()
+    if re.search(rf"^\s*{module}\s", text, re.MULTILINE):
+        raise ValueError(f"{folder}: {module} instance without a shape name")
     shapes = {}
-    for match in re.finditer(rf"^\s*{module}\s*#\(", text, re.MULTILINE):
+    for match in re.finditer(rf"^\s*({module}_(\d+(?:x\d+)*))\s", text, re.MULTILINE):
+        name = match.group(1)
+        values = [int(value) for value in match.group(2).split("x")]
+        if len(values) != len(VARIANTS[module]):
+            raise ValueError(f"{folder}: {name} does not name every parameter of {module}")
+        shape = tuple(zip(VARIANTS[module], values))
+        count, _ = shapes.get(name, (0, shape))
+        shapes[name] = (count + 1, shape)
+    return shapes
+
+
+def boundary_netlist(folder, top):
+    """Write the unit's netlist without the parameters of its held units, which the reader refuses."""
+    text = open(f"{folder}/{top}.v").read()
+    pieces = []
+    position = 0
+    for match in re.finditer(r"^(\s*\w+)\s*#\(", text, re.MULTILINE):
         depth = 1
         end = match.end()
         while depth:
             depth += {"(": 1, ")": -1}.get(text[end], 0)
             end += 1
-        values = dict(re.findall(r"\.(\w+)\(([^()]*)\)", text[match.end():end - 1]))
-        missing = [key for key in VARIANTS[module] if key not in values]
-        if missing:
-            raise ValueError(f"{folder}: {module} instance without {', '.join(missing)}")
-        shape = tuple((key, parameter_value(values[key])) for key in VARIANTS[module])
-        name = module + "_" + "x".join(str(value) for _, value in shape)
-        count, _ = shapes.get(name, (0, shape))
-        shapes[name] = (count + 1, shape)
-    return shapes
+        pieces.append(text[position:match.start()] + match.group(1))
+        position = end
+    pieces.append(text[position:])
+    with open(f"{folder}/{top}_boundary.v", "w") as handle:
+        handle.write("".join(pieces))
+    return 0
+
+
+def held_units(folder):
+    """Print the units that a unit holds as blackboxes."""
+    design = json.load(open(f"{folder}/stat.json"))["design"]
+    for cell_type in sorted(design["num_cells_by_type"]):
+        if cell_type.startswith("bal_"):
+            print(cell_type)
+    return 0
+
+
+def boundary_table(work, builds, parents):
+    """Print the timing of each holding unit with the units it holds as models."""
+    status = 0
+    print("Timing across unit boundaries, held units as extracted models (slack ps)")
+    for build in builds.split():
+        for name in parents:
+            try:
+                lines = [line.split() for line in open(f"{work}/{build}/{name}/boundary.txt")]
+            except OSError:
+                print(f"  {build:<6} {name:<10} FAIL no boundary timing")
+                status = 1
+                continue
+            figures = {line[0]: line[1:] for line in lines if line[0] != "path"}
+            if "wns" not in figures:
+                print(f"  {build:<6} {name:<10} FAIL boundary timing report incomplete")
+                status = 1
+                continue
+            wns = float(figures["wns"][0])
+            if wns < 0.0:
+                status = 1
+            print(f"  {build:<6} {name:<10} WNS {wns:>8.1f} TNS {float(figures['tns'][0]):>10.1f}")
+            for slack, start, end in [line[1:] for line in lines if line[0] == "path"][:3]:
+                print(f"  {'':<17} {float(slack):>8.1f} {start} -> {end}")
+    return status
 
 
 def variant_counts(folder, module):
@@ -94,14 +147,10 @@ def read_unit(folder, order):
     for cell_type, count in design["num_cells_by_type"].items():
         name = unit_name(cell_type)
         if cell_type in VARIANTS:
-            variants = variant_counts(folder, cell_type)
-            if sum(variants.values()) != count:
-                return {"status": f"netlist holds {sum(variants.values())} of {count} {cell_type} instances"}
-            for variant, variant_count in variants.items():
-                if variant not in order:
-                    return {"status": f"{variant} is not a unit of the flow"}
-                unit["children"][variant] = unit["children"].get(variant, 0) + variant_count
-        elif name in order:
+            return {"status": f"{cell_type} instance without a shape name"}
+        if name and name.startswith(tuple(module + "_" for module in VARIANTS)) and name not in order:
+            return {"status": f"{name} is not a unit of the flow"}
+        if name in order:
             unit["children"][name] = unit["children"].get(name, 0) + count
         elif cell_type.startswith("fake"):
             unit["macros"] += count
@@ -235,6 +284,12 @@ def pnr_table(result_files):
 if __name__ == "__main__":
     if sys.argv[1] == "shapes":
         sys.exit(list_shapes(sys.argv[2], sys.argv[3:]))
+    if sys.argv[1] == "netlist":
+        sys.exit(boundary_netlist(sys.argv[2], sys.argv[3]))
+    if sys.argv[1] == "held":
+        sys.exit(held_units(sys.argv[2]))
+    if sys.argv[1] == "boundary":
+        sys.exit(boundary_table(sys.argv[2], sys.argv[3], sys.argv[4:]))
     if sys.argv[1] == "synth":
         sys.exit(synth_table(sys.argv[2], sys.argv[3], sys.argv[4:]))
     sys.exit(pnr_table(sys.argv[2:]))

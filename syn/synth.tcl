@@ -39,9 +39,83 @@ set blackbox_args {}
 foreach module [concat $macros $units] {
   lappend blackbox_args --blackboxed-module $module
 }
-read_slang -D SYNTHESIS --compat=vcs --ignore-assertions --keep-hierarchy --top $top \
-  {*}$parameter_args {*}$blackbox_args {*}$sources
+set slang_args [list -D SYNTHESIS --compat=vcs --ignore-assertions --keep-hierarchy {*}$blackbox_args {*}$sources]
+read_slang --top $top {*}$parameter_args {*}$slang_args
 setattr -unset init
+
+# Give every shape of a held unit its own blackbox, named after its shape
+# A blackbox takes the port widths of one instance, so hierarchy would resize
+# the ports of every instance of another shape and cut or leave undriven
+# their upper bits. The cells are selected by their parameters, compared as
+# integers because a bit parameter such as BACK is one bit wide.
+set shaped {
+  bal_ecn {BUBBLE_ROWS BUBBLE_COLS}
+  bal_ram_1r1w {WIDTH DEPTH}
+  bal_ram_sp {WIDTH DEPTH}
+  bal_rotate {LANES WIDTH BACK}
+}
+set shape_list {}
+foreach {module keys} $shaped {
+  if { [lsearch -exact $units $module] < 0 } {
+    continue
+  }
+  tee -q -o $out/cells.txt select -list t:$module
+  set stream [open $out/cells.txt r]
+  set cells [split [string trim [read $stream]] "\n"]
+  close $stream
+  foreach cell $cells {
+    if { $cell == "" } {
+      continue
+    }
+    set parts [split $cell /]
+    set values {}
+    set selection [list t:$module]
+    foreach key $keys {
+      set value [rtlil::get_param -uint [lindex $parts 0] [lindex $parts 1] $key]
+      lappend values $value
+      lappend selection r:$key>=$value %i r:$key<=$value %i
+    }
+    set name ${module}_[join $values x]
+    if { [lsearch -exact $shape_list $name] < 0 } {
+      lappend shape_list $name
+      set shape_params($name) [list $module $keys $values]
+      chtype -set $name {*}$selection
+    }
+  }
+  delete =$module
+}
+foreach name $shape_list {
+  lassign $shape_params($name) module keys values
+  tee -q -o $out/cells.txt dump t:$name
+  set stream [open $out/cells.txt r]
+  set parameters {}
+  foreach {match parameter} [regexp -all -inline -line {^\s*parameter \\(\S+)} [read $stream]] {
+    lappend parameters $parameter
+  }
+  close $stream
+  foreach parameter [lsort -unique $parameters] {
+    setparam -unset $parameter t:$name
+  }
+}
+design -save unit
+foreach name $shape_list {
+  lassign $shape_params($name) module keys values
+  design -reset
+  foreach macro $macros {
+    read_liberty -lib $lib_dir/$macro.lib
+  }
+  set shape_args {}
+  foreach key $keys value $values {
+    lappend shape_args -G $key=$value
+  }
+  read_slang --top $module {*}$shape_args {*}$slang_args
+  yosys rename $module $name
+  blackbox $name
+  design -save shape
+  design -load unit
+  design -copy-from shape =$name
+  design -save unit
+}
 
 # Map the unit, keeping its submodules
 hierarchy -check -top $top
