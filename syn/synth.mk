@@ -108,5 +108,41 @@ synth:
 	@$(call synth_unit,common,bal_ring_fetch,,) \
 	  $(call synth_unit,common,bal_cpl_writer,,) \
 	  $(call synth_unit,common,bal_recovery,,) true
+	@$(MAKE) --no-print-directory synth-boundary
 	@python3 syn/summary.py synth $(SYNTH_WORK) "$(SYNTH_BUILDS)" $(SYNTH_ORDER) > $(SYNTH_WORK)/summary.txt; \
-	  rc=$$?; cat $(SYNTH_WORK)/summary.txt; exit $$rc
+	  rc=$$?; python3 syn/summary.py boundary $(SYNTH_WORK) "$(SYNTH_BUILDS)" $(SYNTH_PARENTS) >> $(SYNTH_WORK)/summary.txt \
+	  || rc=1; cat $(SYNTH_WORK)/summary.txt; exit $$rc
+
+# Time each unit that holds others with the held units as extracted models
+# Every unit's model is extracted from its netlist by OpenSTA, bottom up, so
+# the holding unit's timing covers every path that crosses into, out of or
+# between its held units. The check node processor, the core and the top hold
+# units, so each is timed this way after the units it holds.
+SYNTH_PARENTS = bal_cnp bal_core bal_top
+define boundary_run
+	dir=$(1); unit=$$(basename $$dir); \
+	top=$$(ls $$dir/*.v | grep -v -e '_timing\.v$$' -e '_boundary\.v$$' | xargs -n 1 basename | sed 's/\.v$$//'); \
+	echo "synth-boundary: $$unit"; \
+	python3 syn/summary.py netlist $$dir $$top || exit 1; \
+	( export BAL_ROOT=$(CURDIR) BAL_SYNTH_OUT=$$dir BAL_SYNTH_TOP=$$top BAL_BOUNDARY_UNIT=$$unit BAL_BOUNDARY_MODELS="$(2)"; \
+	  ulimit -v $(SYNTH_MEMORY_KB); timeout $(SYNTH_TIMEOUT) sta -no_splash -exit syn/synth_boundary.tcl > $$dir/boundary.log 2>&1 ) \
+	  || { echo "synth-boundary: $$unit failed, see $$dir/boundary.log"; rm -f $$dir/boundary.txt; };
+endef
+
+.PHONY: synth-boundary
+synth-boundary:
+	@for dir in $(SYNTH_WORK)/common/* $(foreach build,$(SYNTH_BUILDS),$(SYNTH_WORK)/$(build)/*); do \
+	  case " $(SYNTH_PARENTS) " in *" $$(basename $$dir) "*) continue ;; esac; \
+	  test "$$(cat $$dir/status 2>/dev/null)" = ok || continue; \
+	  $(call boundary_run,$$dir,) \
+	done
+	@for build in $(SYNTH_BUILDS); do \
+	  work=$(SYNTH_WORK)/$$build; \
+	  for parent in $(SYNTH_PARENTS); do \
+	    dir=$$work/$$parent; \
+	    test "$$(cat $$dir/status 2>/dev/null)" = ok || continue; \
+	    models=$$(for unit in $$(python3 syn/summary.py held $$dir); do \
+	      ls $$work/$$unit/$$unit.model.lib $(SYNTH_WORK)/common/$$unit/$$unit.model.lib 2>/dev/null; done); \
+	    $(call boundary_run,$$dir,$$models) \
+	  done; \
+	done
