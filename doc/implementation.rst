@@ -82,6 +82,66 @@ input driver             BUFx2_ASAP7_75t_R
 A path from an input straight to an output therefore has 40 % of the
 period. There are no timing exceptions.
 
+Elaboration
+-----------
+
+``make elab`` reads the whole design of each build into Yosys through the
+slang frontend with the hierarchy kept, runs ``proc`` and fails on a latch,
+a combinational loop, or an undriven or multiply driven net (``check
+-assert``). The check node processor, its elementary check nodes, the
+variable node lane, the symbol LLR generator lane and the RAM macro models
+repeat in one shape per build. ``syn/elab.tcl`` reads them as blackboxes in
+the top and then elaborates each shape once on its own, with the
+parameters taken from the top's instances. The RAM wrappers, lane rotators
+and FIFOs come in several shapes with different port widths. A blackbox
+takes the port widths of one instance, so these are elaborated in place,
+and ``make elab`` fails when Yosys resizes a blackbox port, because the
+resized nets would go unchecked. ``ELAB_BUILDS`` selects the builds.
+
+=====  =================================  =========  ===========
+Build  Shapes elaborated after the top    CPU time   Peak memory
+=====  =================================  =========  ===========
+small  10                                 39 s       364 MB
+large  10                                 127 s      1.33 GB
+=====  =================================  =========  ===========
+
+The ten shapes are one check node processor, three elementary check nodes,
+one variable node lane, one LLR generator lane and four macro models. The
+figures are user and system time and the peak resident size from
+``/usr/bin/time -v make elab ELAB_BUILDS=SMALL`` and ``ELAB_BUILDS=LARGE``,
+run one after the other on a shared machine loaded to about 29 on eight
+cores. Most of the large build's time is the two cores, whose several
+hundred RAM wrappers slang elaborates once per instance.
+
+Wide arrays written at a computed index
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Yosys turns a register write at a computed index into a packed array into
+logic that spans the whole array, once for every such write. At the large
+build's parameters this kept ``bal_loader_sweep``, ``bal_loader``,
+``bal_core`` and ``bal_top`` from getting through elaboration until the
+loader sweep's staging slot was written at fixed lane indices, each lane
+enabled by its own half. The slot ring of the core and the code table,
+which stored a slot at its tag or slot number, now write each entry on its
+own decoded enable too. The table gives the CPU time of ``read_slang
+--keep-hierarchy`` with the check node and variable node column wrappers as
+blackboxes, followed by ``hierarchy``, ``proc`` and ``check``, at the large
+build's parameters, on the revision with the staging slot change and on
+this one.
+
+====================  =========  ============  ===========
+Module (large build)  Before     After         Peak memory
+====================  =========  ============  ===========
+``bal_loader_sweep``  8.8 s      unchanged     248 MB
+``bal_loader``        13.2 s     unchanged     319 MB
+``bal_core``          47.2 s     57.3 s        705 MB
+``bal_top``           140.4 s    133.8 s       1.43 GB
+====================  =========  ============  ===========
+
+Both columns were taken on the loaded machine, and the differences of the
+last two rows are within its spread. The loader files did not change after
+the staging slot change, so they were not measured again.
+
 Synthesis
 ---------
 
@@ -110,17 +170,28 @@ flow's driver cell and load. The units are:
 * ``bal_top`` with all of those as blackboxes, which leaves the glue, the
   statistics block and the reset synchronizer.
 
-``bal_recovery``, ``bal_ring_fetch`` and ``bal_cpl_writer`` have no
-parameters and are the same in both builds, so they are mapped once, into
-``build/synth/common``, and counted in each build. The check node
-processor's elementary check nodes differ only in their bubble shape, so
-the summary reads the shape of every ``bal_ecn`` instance from the
-``bal_cnp`` netlist and counts it against the unit of that shape. A core
-holds several hundred RAM wrappers and rotators in a few shapes. ABC maps
-every module that the slang frontend elaborates anew, at a cost of seconds
-to tens of seconds even for a small one, so ``make synth`` lists the shapes
-from the ``bal_core`` netlist (``syn/summary.py shapes``) and maps each
-once.
+A held unit that comes in several shapes (``bal_ecn`` in the check node
+processor, and ``bal_ram_1r1w``, ``bal_ram_sp`` and ``bal_rotate`` in the
+core) gets one blackbox per shape, named after its parameters
+(``bal_ram_1r1w_48x384`` is 48 bits by 384 words). ``syn/synth.tcl`` renames
+the instances of each shape, elaborates the shape alone to take its ports
+and turns it into a blackbox. One blackbox for all shapes has the port
+widths of one instance, and Yosys then resizes the ports of every other
+shape, which cuts the upper bits of wider read data and lets synthesis
+remove the logic behind them.
+
+The summary counts every instance of a shape against the unit of that
+name. A core holds several hundred RAM wrappers and rotators in a few
+shapes. ABC maps every module that the slang frontend elaborates anew, at a
+cost of seconds to tens of seconds even for a small one, so ``make synth``
+lists the shapes from the ``bal_core`` netlist (``syn/summary.py shapes``)
+and maps each once.
+
+Each build starts with its core, the longest and least known unit, and the
+large build comes first. ``bal_recovery``, ``bal_ring_fetch`` and
+``bal_cpl_writer`` have no parameters and are the same in both builds, so
+they are mapped once, last, into ``build/synth/common``, and counted in
+each build.
 
 ``syn/synth_timing.tcl`` times each netlist in OpenSTA with the
 slow-corner Liberty files of the flow's platform and ``syn/constraint.sdc``,
@@ -128,6 +199,39 @@ so the ports of every unit see the budgets of the constraint file. Resets
 are not buffered before placement, so the recovery and removal checks and
 the paths from ``rst_n`` are left out. The clock is ideal, and there are no
 wire loads.
+
+Paths across unit boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit timed alone sees 30 % of the period outside each of its ports. A
+path from one unit's output to another unit's input is therefore covered by
+the two runs only if the driver's logic after its last register and the
+receiver's logic before its first register fit in one period together. The
+constraint file lets each side take up to 70 %, 140 % in all, so the
+budgets prove nothing on their own. Not every boundary is registered at
+one end either. Several units have paths from an input straight to an
+output (in the results below, ``bal_job_table`` from
+``enc_sched_result_valid`` to ``jt_rec_next_entry``, ``bal_recovery`` from
+``regs_rec_epoch`` to ``rec_jt_failed`` and ``bal_code_table`` from
+``regs_code_wr_slot`` to ``code_regs_wr_refused``), and these chain through
+the top.
+
+So ``make synth`` ends by timing each unit that holds others (``bal_cnp``,
+``bal_core`` and ``bal_top``) a second time with every held unit replaced
+by a timing model (``syn/synth_boundary.tcl``). OpenSTA extracts each model
+from the held unit's netlist with ``write_timing_model``, bottom up: the
+units without held units first, then ``bal_cnp`` with the elementary check
+node models, ``bal_core`` with the models of the check node processor, the
+variable node lane, the LLR generator lane and each RAM and rotator shape,
+and ``bal_top`` with the core and the other top units. A model keeps the
+setup and hold arcs of every input, the clock-to-output arcs and the
+combinational arcs from input to output of its unit. The holding unit's
+worst slack then covers every path into, out of and between its held units
+through its own logic, and its own ports keep the budgets of the
+constraint file. A held unit without a model fails the run, so no instance
+is left untimed. The results follow the unit table as "Timing across unit
+boundaries", and a negative slack or a missing result fails the target.
+``make synth-boundary`` reruns this step on earlier results.
 
 Every run has a memory cap (``SYNTH_MEMORY_KB``, 8 GB) and a time limit
 (``SYNTH_TIMEOUT``, 60 minutes). ``bal_recovery``, ``bal_cnp`` and
@@ -202,7 +306,18 @@ needs about 18 GB for 60,000 cells.
 Results
 -------
 
-The figures below are from ``make synth`` on the slow corner at 2.78 ns.
+The figures below are from ``make synth`` on the slow corner at 2.78 ns,
+run before the per-shape blackboxes, the extracted models and the RTL
+changes of this revision (the parked columns of the address generator, the
+channel decision memory without its engine copy, and the decoded writes of
+the slot ring and the code table). In that run every RAM wrapper and
+rotator instance of ``bal_core`` took the port widths of one shape, and
+Yosys resized the ports of the other shapes (630 ports in the large core,
+among them the loader's count RAM read data from 768 to 192 bits). The
+``bal_core`` rows and the build and core totals are therefore too small and
+stand only until the run described under "Current run" has finished. The
+other units hold no blackbox of several shapes, and their RTL is unchanged
+apart from ``bal_code_table``, so their rows stand.
 The units were run in groups with ``SYNTH_ONLY``, at most two at a time, on
 a shared machine whose load stayed between 18 and 27 on eight cores, so the
 run times say little about an idle machine. Cells, area and flip-flops are
@@ -332,8 +447,9 @@ unchanged.
 The first run of the small build's ``bal_core`` was stopped by the
 kernel's out-of-memory killer after 35 minutes, when the shared machine ran
 short of memory, with 60 of its 430 modules mapped. ABC maps every module
-that the slang frontend elaborates, and a core holds 242 two-port RAM
-wrappers, 72 single-port RAM wrappers and 72 rotators. With those held as
+that the slang frontend elaborates, and a core then held 242 two-port RAM
+wrappers (218 since the channel decision memory lost its engine copy), 72
+single-port RAM wrappers and 72 rotators. With those held as
 blackboxes and mapped once per shape, the core's own part maps in 21
 minutes and each shape in under a minute.
 
