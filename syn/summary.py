@@ -79,7 +79,7 @@ def held_units(folder):
     """Print the units that a unit holds as blackboxes."""
     design = json.load(open(f"{folder}/stat.json"))["design"]
     for cell_type in sorted(design["num_cells_by_type"]):
-        if cell_type.startswith("bal_"):
+        if cell_type.startswith("bal_") and "$" not in cell_type:
             print(cell_type)
     return 0
 
@@ -145,6 +145,9 @@ def read_unit(folder, order):
     unit = {"status": "ok", "cells": 0, "macros": 0, "flops": 0, "children": {}, "paths": []}
     unit["area"] = design["area"]
     for cell_type, count in design["num_cells_by_type"].items():
+        # Submodules kept in the unit's netlist are counted in their cells already
+        if "$" in cell_type:
+            continue
         name = unit_name(cell_type)
         if cell_type in VARIANTS:
             return {"status": f"{cell_type} instance without a shape name"}
