@@ -529,21 +529,98 @@ shapes used by the cores, including same-address collisions and idle
 cycles. The decoder core testbench, which builds the cores with the macro
 models, passes all 122 of its checks on both builds (seed 7).
 
+Current run
+-----------
+
+``make synth`` was started as one command, with no ``SYNTH_ONLY``, on the
+RTL and flow of this revision, on the shared machine at a load of about 22
+to 29 on eight cores. It runs the large build first, then the small build,
+then the three units common to both. The large build's units had all
+finished after 56 minutes, and every one of them meets 2.78 ns. Cells, area
+and flip-flops are the unit's own, as in the tables above:
+
+=====================  =========  =======  ======  ========  ======  =================  ======
+Unit (large build)     Instances  Cells    Macros  Area um2  Flops   Worst setup slack  Time s
+=====================  =========  =======  ======  ========  ======  =================  ======
+bal_ecn_2x2            448        9,342    0       1,115.0   795     +344 ps            29
+bal_ecn_1x2            704        7,453    0       928.4     776     +413 ps            29
+bal_ecn_1x1            960        6,157    0       791.8     771     +492 ps            22
+bal_vnp                768        11,909   0       1,483.9   1,009   +1,018 ps          31
+bal_cnp                32         81,145   0       15,254.0  26,377  +1,242 ps          165
+bal_llr_gen            16         26,538   0       3,352.3   2,479   +1,407 ps          92
+bal_dma                1          127,287  48      24,503.1  20,870  +1,170 ps          165
+bal_encoder            1          103,871  4       14,727.7  11,679  +936 ps            279
+bal_regs               1          25,194   0       3,171.6   3,214   +584 ps            64
+bal_job_table          1          60,661   3       8,799.4   8,451   +63 ps             184
+bal_code_table         1          92,138   0       11,724.2  12,122  +815 ps            133
+bal_core               2          567,945  0       75,694.4  73,550  +1,170 ps          1,839
+bal_top (glue)         1          29,908   0       4,241.1   4,730   +1,746 ps          59
+bal_ram_1r1w_192x128   96         1        3       825.6     0       +1,708 ps          4
+bal_ram_1r1w_192x64    96         1        3       688.0     0       +1,708 ps          3
+bal_ram_1r1w_304x96    2          2        5       1,376.0   0       +1,708 ps          4
+bal_ram_1r1w_768x36    2          1        12      2,751.9   0       +1,682 ps          5
+bal_ram_1r1w_96x16     48         8,387    0       1,177.9   1,632   +1,609 ps          10
+bal_ram_1r1w_96x4      192        1,947    0       315.6     480     +1,697 ps          5
+bal_ram_sp_192x64      144        1        7       526.8     0       +1,708 ps          4
+bal_rotate_16x12x0     48         1,615    0       160.9     0       +829 ps            6
+bal_rotate_16x12x1     48         1,615    0       160.8     0       +828 ps            6
+bal_rotate_16x1x0      48         140      0       13.8      0       +876 ps            3
+=====================  =========  =======  ======  ========  ======  =================  ======
+
+The core went through in 1,839 s of wall time, of which Yosys itself used
+381 s of CPU and 1.6 GB at most. A second start of the flow by mistake then
+emptied the core's result folder and began mapping the core again beside
+the running flow. The figures here were read from the first mapping before
+that. Its worst path runs from a register of
+``u_iter_ctrl`` through the slot request to ``remaining_s1`` of the address
+generator. One core with everything it holds comes to 14,792,300 cells,
+809 macros, 2,054,367.1 um2 and 1,809,430 flip-flops, and a check node
+processor with its elementary nodes to 560,609 cells and 77,709 flip-flops.
+Without ``bal_recovery``, ``bal_ring_fetch`` and ``bal_cpl_writer``, which
+run last, the large build comes to 30,023,659 cells, 1,673 macros,
+4,175,901.3 um2 and 3,679,926 flip-flops. These sums were printed by
+``syn/summary.py synth`` over the finished units. The closest unit is
+``bal_job_table`` at +63 ps, on a path from ``core_sched_result`` to
+``jt_rec_end``.
+
+The timing across unit boundaries was run with ``make synth-boundary`` on
+the large build's results as soon as they were there, before the common
+units, so ``bal_top`` could not be timed with models yet:
+
+===========  ==================  ==================  ==============================
+Unit         Worst setup slack   Total negative      Worst path
+===========  ==================  ==================  ==============================
+bal_cnp      +1,046 ps           0                   network start registers to the
+                                                     elementary nodes' ``in_start``
+bal_core     -3,616 ps           -1,656,561 ps       ``u_read`` word count to the
+                                                     intrinsic RAMs' ``addr``
+bal_top      not run             not run             waits for the common units
+===========  ==================  ==================  ==============================
+
+The core misses by more than a period. Its worst paths run from the read
+stage's word counter (``first_word_s1`` and the word bits of
+``eng_intr_rd_addr``) to the address pins of the 72 intrinsic RAM wrappers.
+The low address bits are the same for every bank, so one inverter drives
+121 loads (4.9 ns), and each wrapper's address multiplexer (an ``AO21x1``)
+then drives the 35 fF of its seven macro address pins (1.2 ns). Timed
+alone, the core saw no load on its blackbox pins, which is why its own run
+gives +1,170 ps. ABC maps each kept submodule on its own, so it cannot
+buffer a net whose loads sit in another submodule, and no resizer runs
+before this timing. The failure is listed in the README's known issues. It
+is not fixed. Registering each bank's intrinsic and check-to-variable
+address beside its wrapper would cut these nets, at one more cycle of read
+latency that the slot timing would have to absorb, and the layout flow's
+``repair_design`` would buffer the fanout.
+
 What was not run
 ----------------
 
-* ``make synth`` as one command. The units were run in groups with
-  ``SYNTH_ONLY``, two groups at a time, and the tables above collect them.
-  ``make synth`` alone maps every unit in turn.
-* ``bal_core`` of the large build, with its RAM wrapper and rotator shapes.
-  Its first run ran out of the 8 GB cap in Yosys's latch check of
-  ``bal_loader_sweep``. The rerun after the staging slot change got through
-  elaboration and had mapped 25 of its modules in ABC when it was stopped
-  for the deadline after 35 minutes, in ``bal_slot_decide``. So the large
-  build has no total.
-* Timing across unit boundaries. Each unit is timed alone against the port
-  budgets of the constraint file, and a path through a blackbox is not
-  timed in its holder.
+* The small build and the common units of the current run had not finished
+  when this chapter was written, so the small build's table above is still
+  the earlier one, with its flawed core rows, and neither build has a
+  complete total from the current run.
+* ``bal_top`` timed with its units as models, and a fix for the core's
+  failing boundary paths.
 * A routed layout of any unit, see the layout results above.
 * Gate-level simulation of a synthesized netlist and the reset check from X
   in Icarus.
