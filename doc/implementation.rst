@@ -583,6 +583,11 @@ run last, the large build comes to 30,023,659 cells, 1,673 macros,
 ``bal_job_table`` at +63 ps, on a path from ``core_sched_result`` to
 ``jt_rec_end``.
 
+In the small build, which followed, the core maps in 657 s to 274,902
+cells, 36,409.3 um2 and 36,378 flip-flops of its own, with +1,201 ps, and
+every one of its ten RAM and rotator shapes has at least +924 ps. Its own
+figures stand in place of the small build's ``bal_core`` row above.
+
 The timing across unit boundaries was run with ``make synth-boundary`` on
 the large build's results as soon as they were there, before the common
 units, so ``bal_top`` could not be timed with models yet:
