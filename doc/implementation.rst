@@ -536,8 +536,10 @@ Current run
 RTL and flow of this revision, on the shared machine at a load of about 22
 to 29 on eight cores. It runs the large build first, then the small build,
 then the three units common to both. The large build's units had all
-finished after 56 minutes, and every one of them meets 2.78 ns. Cells, area
-and flip-flops are the unit's own, as in the tables above:
+finished after 56 minutes, and every one of them meets 2.78 ns timed
+alone. Cells, area and flip-flops are the unit's own, as in the tables
+above, and were added up by the summary script of this revision, which no
+longer counts a kept submodule as a cell of its own:
 
 =====================  =========  =======  ======  ========  ======  =================  ======
 Unit (large build)     Instances  Cells    Macros  Area um2  Flops   Worst setup slack  Time s
