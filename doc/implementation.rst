@@ -585,10 +585,17 @@ run last, the large build comes to 30,023,659 cells, 1,673 macros,
 ``bal_job_table`` at +63 ps, on a path from ``core_sched_result`` to
 ``jt_rec_end``.
 
-In the small build, which followed, the core maps in 657 s to 274,902
-cells, 36,409.3 um2 and 36,378 flip-flops of its own, with +1,201 ps, and
-every one of its ten RAM and rotator shapes has at least +924 ps. Its own
-figures stand in place of the small build's ``bal_core`` row above.
+The small build followed and had finished all but ``bal_recovery``, which
+runs last with the other common units, after 96 minutes. Every unit meets
+2.78 ns timed alone. The closest are ``bal_job_table`` (+134 ps) and the
+elementary check node with one bubble row and two columns (+263 ps). The
+core maps in 657 s to 274,902 cells, 36,409.3 um2 and 36,378 flip-flops of
+its own, with +1,201 ps, and every one of its ten RAM and rotator shapes
+has at least +924 ps. These figures replace the small build's ``bal_core``
+row above. One core with everything it holds comes to 4,461,154 cells, 594
+macros, 669,309.2 um2 and 624,356 flip-flops, and the build without
+``bal_recovery`` to 4,851,643 cells, 637 macros, 728,716.8 um2 and 680,631
+flip-flops (``syn/summary.py synth`` over the finished units).
 
 The timing across unit boundaries was run with ``make synth-boundary`` on
 the large build's results as soon as they were there, before the common
@@ -622,10 +629,8 @@ latency that the slot timing would have to absorb, and the layout flow's
 What was not run
 ----------------
 
-* The small build and the common units of the current run had not finished
-  when this chapter was written, so the small build's table above is still
-  the earlier one, with its flawed core rows, and neither build has a
-  complete total from the current run.
+* ``bal_recovery`` of the current run had not finished when this chapter
+  was written, so neither build has a complete total from it.
 * ``bal_top`` timed with its units as models, and a fix for the core's
   failing boundary paths.
 * A routed layout of any unit, see the layout results above.
