@@ -586,7 +586,7 @@ run last, the large build comes to 30,023,659 cells, 1,673 macros,
 ``jt_rec_end``.
 
 The small build followed and had finished all but ``bal_recovery``, which
-runs last with the other common units, after 96 minutes. Every unit meets
+runs last with the other common units, 96 minutes into the run. Every unit meets
 2.78 ns timed alone. The closest are ``bal_job_table`` (+134 ps) and the
 elementary check node with one bubble row and two columns (+263 ps). The
 core maps in 657 s to 274,902 cells, 36,409.3 um2 and 36,378 flip-flops of
