@@ -573,7 +573,8 @@ The core went through in 1,839 s of wall time, of which Yosys itself used
 381 s of CPU and 1.6 GB at most. A second start of the flow by mistake then
 emptied the core's result folder and began mapping the core again beside
 the running flow. The figures here were read from the first mapping before
-that. Its worst path runs from a register of
+that, and the second mapping, timed by hand with ``syn/synth_timing.tcl``
+as the flow does, gave the same cells, area, flip-flops and slack in 2,154 s. Its worst path runs from a register of
 ``u_iter_ctrl`` through the slot request to ``remaining_s1`` of the address
 generator. One core with everything it holds comes to 14,792,300 cells,
 809 macros, 2,054,367.1 um2 and 1,809,430 flip-flops, and a check node
