@@ -82,6 +82,66 @@ input driver             BUFx2_ASAP7_75t_R
 A path from an input straight to an output therefore has 40 % of the
 period. There are no timing exceptions.
 
+Elaboration
+-----------
+
+``make elab`` reads the whole design of each build into Yosys through the
+slang frontend with the hierarchy kept, runs ``proc`` and fails on a latch,
+a combinational loop, or an undriven or multiply driven net (``check
+-assert``). The check node processor, its elementary check nodes, the
+variable node lane, the symbol LLR generator lane and the RAM macro models
+repeat in one shape per build. ``syn/elab.tcl`` reads them as blackboxes in
+the top and then elaborates each shape once on its own, with the
+parameters taken from the top's instances. The RAM wrappers, lane rotators
+and FIFOs come in several shapes with different port widths. A blackbox
+takes the port widths of one instance, so these are elaborated in place,
+and ``make elab`` fails when Yosys resizes a blackbox port, because the
+resized nets would go unchecked. ``ELAB_BUILDS`` selects the builds.
+
+=====  =================================  =========  ===========
+Build  Shapes elaborated after the top    CPU time   Peak memory
+=====  =================================  =========  ===========
+small  10                                 39 s       364 MB
+large  10                                 127 s      1.33 GB
+=====  =================================  =========  ===========
+
+The ten shapes are one check node processor, three elementary check nodes,
+one variable node lane, one LLR generator lane and four macro models. The
+figures are user and system time and the peak resident size from
+``/usr/bin/time -v make elab ELAB_BUILDS=SMALL`` and ``ELAB_BUILDS=LARGE``,
+run one after the other on a shared machine loaded to about 29 on eight
+cores. Most of the large build's time is the two cores, whose several
+hundred RAM wrappers slang elaborates once per instance.
+
+Wide arrays written at a computed index
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Yosys turns a register write at a computed index into a packed array into
+logic that spans the whole array, once for every such write. At the large
+build's parameters this kept ``bal_loader_sweep``, ``bal_loader``,
+``bal_core`` and ``bal_top`` from getting through elaboration until the
+loader sweep's staging slot was written at fixed lane indices, each lane
+enabled by its own half. The slot ring of the core and the code table,
+which stored a slot at its tag or slot number, now write each entry on its
+own decoded enable too. The table gives the CPU time of ``read_slang
+--keep-hierarchy`` with the check node and variable node column wrappers as
+blackboxes, followed by ``hierarchy``, ``proc`` and ``check``, at the large
+build's parameters, on the revision with the staging slot change and on
+this one.
+
+====================  =========  ============  ===========
+Module (large build)  Before     After         Peak memory
+====================  =========  ============  ===========
+``bal_loader_sweep``  8.8 s      unchanged     248 MB
+``bal_loader``        13.2 s     unchanged     319 MB
+``bal_core``          47.2 s     57.3 s        705 MB
+``bal_top``           140.4 s    133.8 s       1.43 GB
+====================  =========  ============  ===========
+
+Both columns were taken on the loaded machine, and the differences of the
+last two rows are within its spread. The loader files did not change after
+the staging slot change, so they were not measured again.
+
 Synthesis
 ---------
 
@@ -110,17 +170,28 @@ flow's driver cell and load. The units are:
 * ``bal_top`` with all of those as blackboxes, which leaves the glue, the
   statistics block and the reset synchronizer.
 
-``bal_recovery``, ``bal_ring_fetch`` and ``bal_cpl_writer`` have no
-parameters and are the same in both builds, so they are mapped once, into
-``build/synth/common``, and counted in each build. The check node
-processor's elementary check nodes differ only in their bubble shape, so
-the summary reads the shape of every ``bal_ecn`` instance from the
-``bal_cnp`` netlist and counts it against the unit of that shape. A core
-holds several hundred RAM wrappers and rotators in a few shapes. ABC maps
-every module that the slang frontend elaborates anew, at a cost of seconds
-to tens of seconds even for a small one, so ``make synth`` lists the shapes
-from the ``bal_core`` netlist (``syn/summary.py shapes``) and maps each
-once.
+A held unit that comes in several shapes (``bal_ecn`` in the check node
+processor, and ``bal_ram_1r1w``, ``bal_ram_sp`` and ``bal_rotate`` in the
+core) gets one blackbox per shape, named after its parameters
+(``bal_ram_1r1w_48x384`` is 48 bits by 384 words). ``syn/synth.tcl`` renames
+the instances of each shape, elaborates the shape alone to take its ports
+and turns it into a blackbox. One blackbox for all shapes has the port
+widths of one instance, and Yosys then resizes the ports of every other
+shape, which cuts the upper bits of wider read data and lets synthesis
+remove the logic behind them.
+
+The summary counts every instance of a shape against the unit of that
+name. A core holds several hundred RAM wrappers and rotators in a few
+shapes. ABC maps every module that the slang frontend elaborates anew, at a
+cost of seconds to tens of seconds even for a small one, so ``make synth``
+lists the shapes from the ``bal_core`` netlist (``syn/summary.py shapes``)
+and maps each once.
+
+Each build starts with its core, the longest and least known unit, and the
+large build comes first. ``bal_recovery``, ``bal_ring_fetch`` and
+``bal_cpl_writer`` have no parameters and are the same in both builds, so
+they are mapped once, last, into ``build/synth/common``, and counted in
+each build.
 
 ``syn/synth_timing.tcl`` times each netlist in OpenSTA with the
 slow-corner Liberty files of the flow's platform and ``syn/constraint.sdc``,
@@ -128,6 +199,39 @@ so the ports of every unit see the budgets of the constraint file. Resets
 are not buffered before placement, so the recovery and removal checks and
 the paths from ``rst_n`` are left out. The clock is ideal, and there are no
 wire loads.
+
+Paths across unit boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit timed alone sees 30 % of the period outside each of its ports. A
+path from one unit's output to another unit's input is therefore covered by
+the two runs only if the driver's logic after its last register and the
+receiver's logic before its first register fit in one period together. The
+constraint file lets each side take up to 70 %, 140 % in all, so the
+budgets prove nothing on their own. Not every boundary is registered at
+one end either. Several units have paths from an input straight to an
+output (in the results below, ``bal_job_table`` from
+``enc_sched_result_valid`` to ``jt_rec_next_entry``, ``bal_recovery`` from
+``regs_rec_epoch`` to ``rec_jt_failed`` and ``bal_code_table`` from
+``regs_code_wr_slot`` to ``code_regs_wr_refused``), and these chain through
+the top.
+
+So ``make synth`` ends by timing each unit that holds others (``bal_cnp``,
+``bal_core`` and ``bal_top``) a second time with every held unit replaced
+by a timing model (``syn/synth_boundary.tcl``). OpenSTA extracts each model
+from the held unit's netlist with ``write_timing_model``, bottom up: the
+units without held units first, then ``bal_cnp`` with the elementary check
+node models, ``bal_core`` with the models of the check node processor, the
+variable node lane, the LLR generator lane and each RAM and rotator shape,
+and ``bal_top`` with the core and the other top units. A model keeps the
+setup and hold arcs of every input, the clock-to-output arcs and the
+combinational arcs from input to output of its unit. The holding unit's
+worst slack then covers every path into, out of and between its held units
+through its own logic, and its own ports keep the budgets of the
+constraint file. A held unit without a model fails the run, so no instance
+is left untimed. The results follow the unit table as "Timing across unit
+boundaries", and a negative slack or a missing result fails the target.
+``make synth-boundary`` reruns this step on earlier results.
 
 Every run has a memory cap (``SYNTH_MEMORY_KB``, 8 GB) and a time limit
 (``SYNTH_TIMEOUT``, 60 minutes). ``bal_recovery``, ``bal_cnp`` and
@@ -202,7 +306,18 @@ needs about 18 GB for 60,000 cells.
 Results
 -------
 
-The figures below are from ``make synth`` on the slow corner at 2.78 ns.
+The figures below are from ``make synth`` on the slow corner at 2.78 ns,
+run before the per-shape blackboxes, the extracted models and the RTL
+changes of this revision (the parked columns of the address generator, the
+channel decision memory without its engine copy, and the decoded writes of
+the slot ring and the code table). In that run every RAM wrapper and
+rotator instance of ``bal_core`` took the port widths of one shape, and
+Yosys resized the ports of the other shapes (630 ports in the large core,
+among them the loader's count RAM read data from 768 to 192 bits). The
+``bal_core`` rows and the build and core totals are therefore too small and
+stand only until the run described under "Current run" has finished. The
+other units hold no blackbox of several shapes, and their RTL is unchanged
+apart from ``bal_code_table``, so their rows stand.
 The units were run in groups with ``SYNTH_ONLY``, at most two at a time, on
 a shared machine whose load stayed between 18 and 27 on eight cores, so the
 run times say little about an idle machine. Cells, area and flip-flops are
@@ -332,8 +447,9 @@ unchanged.
 The first run of the small build's ``bal_core`` was stopped by the
 kernel's out-of-memory killer after 35 minutes, when the shared machine ran
 short of memory, with 60 of its 430 modules mapped. ABC maps every module
-that the slang frontend elaborates, and a core holds 242 two-port RAM
-wrappers, 72 single-port RAM wrappers and 72 rotators. With those held as
+that the slang frontend elaborates, and a core then held 242 two-port RAM
+wrappers (218 since the channel decision memory lost its engine copy), 72
+single-port RAM wrappers and 72 rotators. With those held as
 blackboxes and mapped once per shape, the core's own part maps in 21
 minutes and each shape in under a minute.
 
@@ -413,6 +529,104 @@ shapes used by the cores, including same-address collisions and idle
 cycles. The decoder core testbench, which builds the cores with the macro
 models, passes all 122 of its checks on both builds (seed 7).
 
+Current run
+-----------
+
+``make synth`` was started as one command, with no ``SYNTH_ONLY``, on the
+RTL and flow of this revision, on the shared machine at a load of about 22
+to 29 on eight cores. It runs the large build first, then the small build,
+then the three units common to both. The large build's units had all
+finished after 56 minutes, and every one of them meets 2.78 ns timed
+alone. Cells, area and flip-flops are the unit's own, as in the tables
+above, and were added up by the summary script of this revision, which no
+longer counts a kept submodule as a cell of its own:
+
+=====================  =========  =======  ======  ========  ======  =================  ======
+Unit (large build)     Instances  Cells    Macros  Area um2  Flops   Worst setup slack  Time s
+=====================  =========  =======  ======  ========  ======  =================  ======
+bal_ecn_2x2            448        9,342    0       1,115.0   795     +344 ps            29
+bal_ecn_1x2            704        7,453    0       928.4     776     +413 ps            29
+bal_ecn_1x1            960        6,157    0       791.8     771     +492 ps            22
+bal_vnp                768        11,909   0       1,483.9   1,009   +1,018 ps          31
+bal_cnp                32         81,145   0       15,254.0  26,377  +1,242 ps          165
+bal_llr_gen            16         26,538   0       3,352.3   2,479   +1,407 ps          92
+bal_dma                1          127,287  48      24,503.1  20,870  +1,170 ps          165
+bal_encoder            1          103,871  4       14,727.7  11,679  +936 ps            279
+bal_regs               1          25,194   0       3,171.6   3,214   +584 ps            64
+bal_job_table          1          60,661   3       8,799.4   8,451   +63 ps             184
+bal_code_table         1          92,138   0       11,724.2  12,122  +815 ps            133
+bal_core               2          567,945  0       75,694.4  73,550  +1,170 ps          1,839
+bal_top (glue)         1          29,908   0       4,241.1   4,730   +1,746 ps          59
+bal_ram_1r1w_192x128   96         1        3       825.6     0       +1,708 ps          4
+bal_ram_1r1w_192x64    96         1        3       688.0     0       +1,708 ps          3
+bal_ram_1r1w_304x96    2          2        5       1,376.0   0       +1,708 ps          4
+bal_ram_1r1w_768x36    2          1        12      2,751.9   0       +1,682 ps          5
+bal_ram_1r1w_96x16     48         8,387    0       1,177.9   1,632   +1,609 ps          10
+bal_ram_1r1w_96x4      192        1,947    0       315.6     480     +1,697 ps          5
+bal_ram_sp_192x64      144        1        7       526.8     0       +1,708 ps          4
+bal_rotate_16x12x0     48         1,615    0       160.9     0       +829 ps            6
+bal_rotate_16x12x1     48         1,615    0       160.8     0       +828 ps            6
+bal_rotate_16x1x0      48         140      0       13.8      0       +876 ps            3
+=====================  =========  =======  ======  ========  ======  =================  ======
+
+The core went through in 1,839 s of wall time, of which Yosys itself used
+381 s of CPU and 1.6 GB at most. A second start of the flow by mistake then
+emptied the core's result folder and began mapping the core again beside
+the running flow. The figures here were read from the first mapping before
+that, and the second mapping, timed by hand with ``syn/synth_timing.tcl``
+as the flow does, gave the same cells, area, flip-flops and slack in 2,154 s. Its worst path runs from a register of
+``u_iter_ctrl`` through the slot request to ``remaining_s1`` of the address
+generator. One core with everything it holds comes to 14,792,300 cells,
+809 macros, 2,054,367.1 um2 and 1,809,430 flip-flops, and a check node
+processor with its elementary nodes to 560,609 cells and 77,709 flip-flops.
+Without ``bal_recovery``, ``bal_ring_fetch`` and ``bal_cpl_writer``, which
+run last, the large build comes to 30,023,659 cells, 1,673 macros,
+4,175,901.3 um2 and 3,679,926 flip-flops. These sums were printed by
+``syn/summary.py synth`` over the finished units. The closest unit is
+``bal_job_table`` at +63 ps, on a path from ``core_sched_result`` to
+``jt_rec_end``.
+
+The small build followed and had finished all but ``bal_recovery``, which
+runs last with the other common units, 96 minutes into the run. Every unit meets
+2.78 ns timed alone. The closest are ``bal_job_table`` (+134 ps) and the
+elementary check node with one bubble row and two columns (+263 ps). The
+core maps in 657 s to 274,902 cells, 36,409.3 um2 and 36,378 flip-flops of
+its own, with +1,201 ps, and every one of its ten RAM and rotator shapes
+has at least +924 ps. These figures replace the small build's ``bal_core``
+row above. One core with everything it holds comes to 4,461,154 cells, 594
+macros, 669,309.2 um2 and 624,356 flip-flops, and the build without
+``bal_recovery`` to 4,851,643 cells, 637 macros, 728,716.8 um2 and 680,631
+flip-flops (``syn/summary.py synth`` over the finished units).
+
+The timing across unit boundaries was run with ``make synth-boundary`` on
+the large build's results as soon as they were there, before the common
+units, so ``bal_top`` could not be timed with models yet:
+
+===========  ==================  ==================  ==============================
+Unit         Worst setup slack   Total negative      Worst path
+===========  ==================  ==================  ==============================
+bal_cnp      +1,046 ps           0                   network start registers to the
+                                                     elementary nodes' ``in_start``
+bal_core     -3,616 ps           -1,656,561 ps       ``u_read`` word count to the
+                                                     intrinsic RAMs' ``addr``
+bal_top      not run             not run             waits for the common units
+===========  ==================  ==================  ==============================
+
+The core misses by more than a period. Its worst paths run from the read
+stage's word counter (``first_word_s1`` and the word bits of
+``eng_intr_rd_addr``) to the address pins of the 72 intrinsic RAM wrappers.
+The low address bits are the same for every bank, so one inverter drives
+121 loads (4.9 ns), and each wrapper's address multiplexer (an ``AO21x1``)
+then drives the 35 fF of its seven macro address pins (1.2 ns). Timed
+alone, the core saw no load on its blackbox pins, which is why its own run
+gives +1,170 ps. ABC maps each kept submodule on its own, so it cannot
+buffer a net whose loads sit in another submodule, and no resizer runs
+before this timing. The failure is listed in the README's known issues. It
+is not fixed. Registering each bank's intrinsic and check-to-variable
+address beside its wrapper would cut these nets, at one more cycle of read
+latency that the slot timing would have to absorb, and the layout flow's
+``repair_design`` would buffer the fanout.
+
 Simulation speed
 ----------------
 
@@ -491,18 +705,10 @@ not tried.
 What was not run
 ----------------
 
-* ``make synth`` as one command. The units were run in groups with
-  ``SYNTH_ONLY``, two groups at a time, and the tables above collect them.
-  ``make synth`` alone maps every unit in turn.
-* ``bal_core`` of the large build, with its RAM wrapper and rotator shapes.
-  Its first run ran out of the 8 GB cap in Yosys's latch check of
-  ``bal_loader_sweep``. The rerun after the staging slot change got through
-  elaboration and had mapped 25 of its modules in ABC when it was stopped
-  for the deadline after 35 minutes, in ``bal_slot_decide``. So the large
-  build has no total.
-* Timing across unit boundaries. Each unit is timed alone against the port
-  budgets of the constraint file, and a path through a blackbox is not
-  timed in its holder.
+* ``bal_recovery`` of the current run had not finished when this chapter
+  was written, so neither build has a complete total from it.
+* ``bal_top`` timed with its units as models, and a fix for the core's
+  failing boundary paths.
 * A routed layout of any unit, see the layout results above.
 * Gate-level simulation of a synthesized netlist and the reset check from X
   in Icarus.

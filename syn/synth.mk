@@ -1,6 +1,6 @@
 # Hierarchical synthesis and slow-corner timing of the full design
 
-SYNTH_BUILDS ?= small large
+SYNTH_BUILDS ?= large small
 SYNTH_WORK = $(abspath $(OUT))/synth
 SYNTH_MEMORY_KB ?= 8000000
 SYNTH_TIMEOUT ?= 3600
@@ -63,6 +63,8 @@ define synth_run
 endef
 
 # Map each distinct unit once, then add up per instance
+# Each build starts with its core, the longest unit, and the units that are
+# the same in both builds come last.
 # The lanes and check nodes repeat inside a core and the cores repeat in
 # the large build, so each is mapped and timed once and counted per instance.
 # The units without parameters are the same in both builds, so they are
@@ -74,22 +76,12 @@ synth:
 	  lib=$(SYNTH_WORK)/lib/asap7sc7p5t_$$name.lib; \
 	  test -s $$lib || { gzip -dc $(SYNTH_LIB_DIR)/asap7sc7p5t_$$name.lib.gz > $$lib.$$$$ && mv $$lib.$$$$ $$lib; }; \
 	done
-	@$(call synth_unit,common,bal_ring_fetch,,) \
-	  $(call synth_unit,common,bal_cpl_writer,,) \
-	  $(call synth_unit,common,bal_recovery,,) true
 	@for build in $(SYNTH_BUILDS); do \
 	  case $$build in \
 	    large) nm=16; enum=bal_pkg::BUILD_LARGE; clients=4; readers=3 ;; \
 	    *) nm=12; enum=bal_pkg::BUILD_SMALL; clients=3; readers=2 ;; \
 	  esac; \
 	  slot=$$((nm + 4)); \
-	  $(call synth_unit,$$build,bal_dma,CLIENTS $$clients,) \
-	  $(call synth_unit,$$build,bal_encoder,BUILD $$enum,) \
-	  $(call synth_unit,$$build,bal_regs,BUILD $$enum,) \
-	  $(call synth_unit,$$build,bal_job_table,BUILD $$enum,) \
-	  $(call synth_unit,$$build,bal_code_table,READERS $$readers,) \
-	  $(call synth_unit,$$build,bal_vnp,NM $$nm,) \
-	  $(call synth_unit,$$build,bal_top,BUILD $$enum,$(SYNTH_TOP_UNITS)) \
 	  $(call synth_unit,$$build,bal_core,BUILD $$enum CORE_ID 0,$(SYNTH_CORE_UNITS) $(SYNTH_SHAPED_UNITS)) \
 	  core=$(SYNTH_WORK)/$$build/bal_core; \
 	  if [ "$$(cat $$core/status 2>/dev/null)" = ok ]; then \
@@ -100,11 +92,57 @@ synth:
 	      esac; \
 	    done 3< $$core.shapes; \
 	  fi; \
+	  $(call synth_unit,$$build,bal_dma,CLIENTS $$clients,) \
+	  $(call synth_unit,$$build,bal_encoder,BUILD $$enum,) \
+	  $(call synth_unit,$$build,bal_regs,BUILD $$enum,) \
+	  $(call synth_unit,$$build,bal_job_table,BUILD $$enum,) \
+	  $(call synth_unit,$$build,bal_code_table,READERS $$readers,) \
+	  $(call synth_unit,$$build,bal_vnp,NM $$nm,) \
+	  $(call synth_unit,$$build,bal_top,BUILD $$enum,$(SYNTH_TOP_UNITS)) \
 	  $(call synth_unit,$$build,bal_llr_gen,NM $$nm SYMS 1,) \
 	  $(call synth_unit,$$build,bal_ecn_2x2,T $$slot BUBBLE_ROWS 2 BUBBLE_COLS 2,,bal_ecn) \
 	  $(call synth_unit,$$build,bal_ecn_1x2,T $$slot BUBBLE_ROWS 1 BUBBLE_COLS 2,,bal_ecn) \
 	  $(call synth_unit,$$build,bal_ecn_1x1,T $$slot BUBBLE_ROWS 1 BUBBLE_COLS 1,,bal_ecn) \
 	  $(call synth_unit,$$build,bal_cnp,NM $$nm,$(SYNTH_CNP_UNITS)) \
 	done
+	@$(call synth_unit,common,bal_ring_fetch,,) \
+	  $(call synth_unit,common,bal_cpl_writer,,) \
+	  $(call synth_unit,common,bal_recovery,,) true
+	@$(MAKE) --no-print-directory synth-boundary
 	@python3 syn/summary.py synth $(SYNTH_WORK) "$(SYNTH_BUILDS)" $(SYNTH_ORDER) > $(SYNTH_WORK)/summary.txt; \
-	  rc=$$?; cat $(SYNTH_WORK)/summary.txt; exit $$rc
+	  rc=$$?; python3 syn/summary.py boundary $(SYNTH_WORK) "$(SYNTH_BUILDS)" $(SYNTH_PARENTS) >> $(SYNTH_WORK)/summary.txt \
+	  || rc=1; cat $(SYNTH_WORK)/summary.txt; exit $$rc
+
+# Time each unit that holds others with the held units as extracted models
+# Every unit's model is extracted from its netlist by OpenSTA, bottom up, so
+# the holding unit's timing covers every path that crosses into, out of or
+# between its held units. The check node processor, the core and the top hold
+# units, so each is timed this way after the units it holds.
+SYNTH_PARENTS = bal_cnp bal_core bal_top
+define boundary_run
+	dir=$(1); unit=$$(basename $$dir); \
+	top=$$(ls $$dir/*.v | grep -v -e '_timing\.v$$' -e '_boundary\.v$$' | xargs -n 1 basename | sed 's/\.v$$//'); \
+	echo "synth-boundary: $$unit"; \
+	python3 syn/summary.py netlist $$dir $$top || exit 1; \
+	( export BAL_ROOT=$(CURDIR) BAL_SYNTH_OUT=$$dir BAL_SYNTH_TOP=$$top BAL_BOUNDARY_UNIT=$$unit BAL_BOUNDARY_MODELS="$(2)"; \
+	  ulimit -v $(SYNTH_MEMORY_KB); timeout $(SYNTH_TIMEOUT) sta -no_splash -exit syn/synth_boundary.tcl > $$dir/boundary.log 2>&1 ) \
+	  || { echo "synth-boundary: $$unit failed, see $$dir/boundary.log"; rm -f $$dir/boundary.txt; };
+endef
+
+.PHONY: synth-boundary
+synth-boundary:
+	@for dir in $(SYNTH_WORK)/common/* $(foreach build,$(SYNTH_BUILDS),$(SYNTH_WORK)/$(build)/*); do \
+	  case " $(SYNTH_PARENTS) " in *" $$(basename $$dir) "*) continue ;; esac; \
+	  test "$$(cat $$dir/status 2>/dev/null)" = ok || continue; \
+	  $(call boundary_run,$$dir,) \
+	done
+	@for build in $(SYNTH_BUILDS); do \
+	  work=$(SYNTH_WORK)/$$build; \
+	  for parent in $(SYNTH_PARENTS); do \
+	    dir=$$work/$$parent; \
+	    test "$$(cat $$dir/status 2>/dev/null)" = ok || continue; \
+	    models=$$(for unit in $$(python3 syn/summary.py held $$dir); do \
+	      ls $$work/$$unit/$$unit.model.lib $(SYNTH_WORK)/common/$$unit/$$unit.model.lib 2>/dev/null; done); \
+	    $(call boundary_run,$$dir,$$models) \
+	  done; \
+	done

@@ -86,10 +86,6 @@ module bal_core
   logic [BANK_BITS-1:0]                  out_chd_rd_bank;
   logic [ROW_BITS-1:0]                   out_chd_rd_row;
   logic [P-1:0][GF_BITS-1:0]             chd_out_rd_data;
-  // The engine never reads channel decisions, only the output writer does
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BANKS-1:0][P-1:0][GF_BITS-1:0]  chd_eng_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot issue
   logic                                  ctrl_addr_req_valid;
@@ -101,10 +97,6 @@ module bal_core
   logic [DC_MAX-1:0][GF_BITS-1:0]        addr_slot_coef;
 
   // Slot context ring
-  // The issue tag is followed by each stage's own count and is kept for the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SLOT_TAG_BITS-1:0]              ring_issue_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLOT_TAG_BITS-1:0]              read_ring_tag;
   slot_t                                 ring_read_slot;
   slot_col_t [DC_MAX-1:0]                ring_read_col;
@@ -261,7 +253,6 @@ module bal_core
       .addr_ring_col        (addr_slot_col),
       .addr_ring_known_zero (addr_slot_known_zero),
       .addr_ring_coef       (addr_slot_coef),
-      .ring_issue_tag       (ring_issue_tag),
       .read_ring_tag        (read_ring_tag),
       .ring_read_slot       (ring_read_slot),
       .ring_read_col        (ring_read_col),
@@ -535,11 +526,6 @@ module bal_core
       .load_chd_wr_bank  (load_chd_wr_bank),
       .load_chd_wr_row   (load_chd_wr_row),
       .load_chd_wr_data  (load_chd_wr_data),
-      .eng_chd_rd_valid  (1'b0),
-      .eng_chd_rd_buf    ('0),
-      .eng_chd_rd_bank_en('0),
-      .eng_chd_rd_row    ('0),
-      .chd_eng_rd_data   (chd_eng_rd_data),
       .out_chd_rd_valid  (out_chd_rd_valid),
       .out_chd_rd_buf    (out_chd_rd_buf),
       .out_chd_rd_bank   (out_chd_rd_bank),

@@ -17,7 +17,7 @@ module bal_slot_read
     input  logic                                      addr_read_start,
     output logic                                      read_busy,
     output logic [SLOT_TAG_BITS-1:0]                  read_ring_tag,
-    // The decision buffer is not read here
+    // The decision buffer and dc are not read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t                                     ring_read_slot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -90,8 +90,8 @@ module bal_slot_read
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       for (int b = 0; b < BANKS; b++) begin
-        hit_s0[c][b] = REACH[c][b] && busy_q && (c < int'(ring_read_slot.dc))
-                       && (ring_read_col[c].phase == phase_q) && (ring_read_col[c].bank == BANK_BITS'(b));
+        hit_s0[c][b] = REACH[c][b] && busy_q && (ring_read_col[c].phase == phase_q)
+                       && (ring_read_col[c].bank == BANK_BITS'(b));
       end
     end
   end

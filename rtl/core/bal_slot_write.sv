@@ -17,7 +17,7 @@ module bal_slot_write
     input  couple_t [P-1:0][DC_MAX-1:0]           cnp_write_couple,
     input  logic [P-1:0][GF_BITS-1:0]             cnp_write_parity,
     output logic [SLOT_TAG_BITS-1:0]              write_ring_tag,
-    // Buffers, offset and known-zero state are not needed on the way back
+    // Buffers, dc, offset and the no-message flag are not needed on the way back
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t                                 ring_write_slot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -127,7 +127,7 @@ module bal_slot_write
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       for (int b = 0; b < BANKS; b++) begin
-        column_bank[c][b] = REACH[c][b] && (c < int'(ring_write_slot.dc)) && (ring_write_col[c].phase == phase)
+        column_bank[c][b] = REACH[c][b] && (ring_write_col[c].phase == phase)
                             && (ring_write_col[c].bank == BANK_BITS'(b));
       end
     end
