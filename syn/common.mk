@@ -19,7 +19,9 @@ else
   BAL_CLIENTS = 3
   BAL_BUILD_ENUM = bal_pkg::BUILD_SMALL
 endif
-export DESIGN_NICKNAME = $(DESIGN_NAME)_$(BAL_BUILD)
+# Name the run after the configuration folder, one module can have several
+BAL_UNIT := $(notdir $(abspath $(dir $(DESIGN_CONFIG))))
+export DESIGN_NICKNAME = $(BAL_UNIT)_$(BAL_BUILD)
 
 # Read the RTL file list, the macros come from their Liberty views
 export SYNTH_HDL_FRONTEND = slang

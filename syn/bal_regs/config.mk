@@ -5,5 +5,5 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 export DESIGN_NAME = bal_regs
 export VERILOG_TOP_PARAMS = BUILD $(BAL_BUILD_ENUM)
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50

@@ -4,5 +4,5 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 
 export DESIGN_NAME = bal_ring_fetch
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50

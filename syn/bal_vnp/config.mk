@@ -5,5 +5,5 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 export DESIGN_NAME = bal_vnp
 export VERILOG_TOP_PARAMS = NM $(BAL_NM)
 
-export CORE_UTILIZATION = 50
-export PLACE_DENSITY = 0.65
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50

@@ -1,0 +1,9 @@
+# Elementary check node, one bubble row and two columns
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME = bal_ecn
+export VERILOG_TOP_PARAMS = T $(BAL_SLOT) BUBBLE_ROWS 1 BUBBLE_COLS 2
+
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
