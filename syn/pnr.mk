@@ -1,7 +1,7 @@
 # Unit-by-unit layout with OpenROAD-flow-scripts
 
-# Units under 40,000 cells, the rest is covered by make synth
-PNR_UNITS ?= bal_vnp bal_ecn bal_regs bal_ring_fetch bal_cpl_writer
+# Units of the layout table, smallest first
+PNR_UNITS ?= bal_cpl_writer bal_ecn_1x1 bal_ecn_1x2 bal_ecn_2x2 bal_vnp bal_ring_fetch bal_regs
 PNR_CORES ?= 3
 PNR_WORK = $(abspath $(OUT))/pnr
 PNR_RESULTS = $(foreach unit,$(PNR_UNITS),$(PNR_WORK)/reports/asap7/$(unit)_$(BUILD)/base/bal_pnr_result.txt)
@@ -19,8 +19,11 @@ pnr:
 	@for unit in $(PNR_UNITS); do \
 	  config=$(CURDIR)/syn/$$unit/config.mk; \
 	  log=$(PNR_WORK)/$${unit}_$(BUILD).log; \
+	  usage=$(PNR_WORK)/$${unit}_$(BUILD).time; \
+	  rm -f $$usage; \
 	  echo "pnr: $$unit BUILD=$(BUILD), log in $$log"; \
-	  if TMPDIR=/tmp $(PNR_FLOW) DESIGN_CONFIG=$$config > $$log 2>&1; then \
+	  if TMPDIR=/tmp /usr/bin/time -f "wall_s=%e peak_kb=%M" -o $$usage \
+	       $(PNR_FLOW) DESIGN_CONFIG=$$config > $$log 2>&1; then \
 	    echo "pnr: $$unit routed, reading timing at WC and BC"; \
 	    TMPDIR=/tmp $(PNR_FLOW) DESIGN_CONFIG=$$config run \
 	      RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=bal_pnr_report >> $$log 2>&1 \

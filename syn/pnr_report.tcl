@@ -37,6 +37,11 @@ dict set results cells $cells
 dict set results macros $macros
 dict set results area [format %.1f $area]
 
+# Take utilization against the core area
+set core [$block getCoreArea]
+set core_area [expr { [ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]] }]
+dict set results utilization [format %.1f [expr { 100.0 * $area / $core_area }]]
+
 # Report slack per corner in picoseconds
 foreach corner $::env(CORNERS) {
   dict set results wns_setup_$corner [format %.1f [sta::worst_slack -corner $corner -max]]

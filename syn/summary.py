@@ -6,12 +6,12 @@ import os
 import re
 import sys
 
-PNR_KEYS = ["cells", "macros", "area"] + [
+PNR_KEYS = ["cells", "macros", "area", "utilization"] + [
     f"{kind}_{check}_{corner}"
     for corner in ("WC", "BC")
     for check in ("setup", "hold")
     for kind in ("wns", "tns")
-] + ["unrouted", "drc"]
+] + ["unrouted", "drc", "wall_s", "peak_kb"]
 
 
 # Blackboxes mapped once per parameter set, named by these parameters
@@ -214,6 +214,14 @@ def pnr_table(result_files):
             status = 1
             continue
         fields = dict(item.split("=", 1) for item in line[1:])
+
+        # Add the flow's wall time and peak memory, written beside its log
+        work = os.path.join(os.path.dirname(result_file), *[".."] * 4)
+        try:
+            usage = open(os.path.join(work, fields.get("unit", "") + ".time")).read().split()
+            fields.update(item.split("=", 1) for item in usage if "=" in item)
+        except OSError:
+            pass
         missing = [key for key in PNR_KEYS if fields.get(key, "") == ""]
         failing = [
             key for key in PNR_KEYS
