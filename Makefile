@@ -23,6 +23,7 @@ comma := ,
 
 include syn/synth.mk
 include syn/pnr.mk
+include syn/gls.mk
 
 all: lint elab test
 

@@ -1,0 +1,130 @@
+#!/usr/bin/env bash
+# Unit benches on synthesized netlists
+# Usage: bal_gls_bench.sh vnp|cnp|host BUILD RESULTS OUTDIR
+set -euo pipefail
+
+bench=$1
+build=$2
+results=$3
+out=$4
+root=$(cd "$(dirname "$0")/../.." && pwd)
+libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_*.lib* | tr '\n' ' ')
+seed=${SEED:-1}
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+case $build in
+  large) nm=16 build_value=1 ;;
+  small) nm=12 build_value=0 ;;
+  *) echo "bal_gls_bench: BUILD must be large or small"; exit 2 ;;
+esac
+
+# Pick the bench, the units that it takes as netlists and the RTL beside them
+case $bench in
+  vnp)
+    top=bal_vnp_tb
+    parameters=(-GNM=$nm)
+    units=(bal_vnp)
+    sources=(rtl/pkg/bal_pkg.sv rtl/core/bal_core_pkg.sv rtl/core/bal_slot_pkg.sv
+             dv/model/bal_model_dpi_pkg.sv dv/gls/bal_vnp_gls.sv dv/unit/vnp/bal_vnp_tb.sv)
+    ;;
+  cnp)
+    top=bal_cnp_tb
+    parameters=(-GNM=$nm)
+    units=(bal_ecn_2x2 bal_ecn_1x2 bal_ecn_1x1)
+    sources=(rtl/pkg/bal_pkg.sv rtl/common/*.sv rtl/macros/*.sv)
+    for file in rtl/cnp/*.sv; do
+      [ "$file" = rtl/cnp/bal_ecn.sv ] || sources+=("$file")
+    done
+    sources+=(rtl/check/bal_cnp_chk.sv rtl/check/bal_cnp_compact_chk.sv rtl/check/bal_cnp_presort_chk.sv
+              rtl/check/bal_cnp_switch_chk.sv dv/model/bal_model_dpi_pkg.sv dv/gls/bal_ecn_gls.sv
+              dv/unit/cnp/bal_cnp_tb.sv)
+    ;;
+  host)
+    top=bal_host_tb
+    parameters=(-GBUILD=$build_value --timescale 1ns/1ps)
+    units=(bal_regs bal_ring_fetch bal_cpl_writer)
+    sources=(rtl/pkg/bal_pkg.sv rtl/host/bal_host_pkg.sv rtl/host/bal_regs_pkg.sv rtl/common/bal_fifo.sv
+             rtl/common/bal_ram_1r1w.sv rtl/macros/*.sv rtl/host/bal_code_stage.sv rtl/host/bal_ladder_table.sv
+             rtl/host/bal_regs_tables.sv rtl/host/bal_job_dispatch.sv rtl/host/bal_job_usage.sv
+             rtl/host/bal_job_table.sv rtl/host/bal_recovery.sv rtl/host/bal_stats.sv rtl/top/bal_code_table.sv
+             rtl/check/bal_fifo_chk.sv rtl/check/bal_stats_chk.sv rtl/check/bal_job_table_chk.sv
+             rtl/check/bal_recovery_chk.sv dv/unit/host/bal_host_tb.sv)
+    ;;
+  *)
+    echo "bal_gls_bench: no bench $bench"
+    exit 2
+    ;;
+esac
+
+# Flatten each netlist over the cells' Liberty functions, renamed where a
+# shell stands in for the unit
+# The platform's Verilog cell models are not used here, because under
+# Verilator they gave a wrong last couple for every bal_vnp message, where the
+# same netlist over the Liberty functions passes.
+netlists=()
+for unit in "${units[@]}"; do
+  netlist=$results/${unit}_$build/base/1_2_yosys.v
+  if [ ! -f "$netlist" ]; then
+    echo "bal_gls_bench: no netlist $netlist"
+    exit 1
+  fi
+  module=$(sed -n 's/^module \([a-z_0-9]*\)(.*/\1/p' "$netlist")
+  case $unit in
+    bal_vnp | bal_ecn_*) name=${unit}_netlist ;;
+    *) name=$module ;;
+  esac
+  script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog $netlist" -p "hierarchy -top $module"
+          -p "flatten" -p "opt_clean" -p "rename $module $name" -p "write_verilog -noattr $out/$unit.v")
+  if ! yosys -q "${script[@]}" > "$out/$unit.yosys.log" 2>&1; then
+    echo "bal_gls_bench: $unit did not flatten, see $out/$unit.yosys.log"
+    exit 3
+  fi
+  netlists+=("$out/$unit.v")
+done
+echo "== $bench bench, BUILD=$build, netlists of ${units[*]}"
+
+# Build the reference model
+mkdir -p "$out/model"
+objects=()
+for source in "$root"/dv/model/bal_model_*.c; do
+  case $source in *_test.c) continue ;; esac
+  object="$out/model/$(basename "${source%.c}").o"
+  gcc -std=c11 -O2 -fPIC -Wall -c "$source" -o "$object"
+  objects+=("$object")
+done
+rm -f "$out/model/libbal_model.a"
+ar rcs "$out/model/libbal_model.a" "${objects[@]}"
+
+# Compile the bench around the netlists
+# The host bench sets BUILD on bal_regs, which its netlist no longer has.
+echo "== verilator"
+cd "$root"
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
+    --x-assign unique --x-initial unique -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    --Mdir "$out/obj" --top-module $top "${parameters[@]}" \
+    "${sources[@]}" "${netlists[@]}" \
+    "$out/model/libbal_model.a" -LDFLAGS -lm > "$out/verilator.log" 2>&1; then
+  grep -m 20 '%Error' "$out/verilator.log" || tail -20 "$out/verilator.log"
+  echo "BUILD FAILED: $bench bench on netlists, see $out/verilator.log"
+  exit 3
+fi
+
+# Run from random initial state
+echo "== simulation, SEED=$seed"
+set +e
+"$out/obj/V$top" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 2>&1 | tee "$out/sim.log"
+status=${PIPESTATUS[0]}
+set -e
+result=$(grep -E "^(RESULT: )?[0-9]+ passed, [0-9]+ failed" "$out/sim.log" | tail -1)
+if [ -z "$result" ]; then
+  echo "bal_gls_bench: no result line from the $bench bench"
+  exit 1
+fi
+if [ "$(echo "$result" | sed -E 's/.* ([0-9]+) failed.*/\1/')" -ne 0 ] && [ "$status" -eq 0 ]; then
+  status=1
+fi
+if grep -q "Assertion failed" "$out/sim.log" && [ "$status" -eq 0 ]; then
+  status=1
+fi
+exit "$status"

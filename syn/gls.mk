@@ -1,0 +1,42 @@
+# Gate-level checks of the laid-out units' synthesized netlists
+
+GLS_UNITS ?= $(PNR_UNITS)
+GLS_BENCHES ?= vnp cnp host
+GLS_WORK = $(abspath $(OUT))/gls
+GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_NETLIST = $(PNR_WORK)/results/asap7/$(1)_$(BUILD)/base/1_2_yosys.v
+
+.PHONY: gls
+
+# Synthesize each unit with the flow, reset its netlist from X in Icarus,
+# then run the unit benches that take a netlist
+gls:
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GLS_WORK)
+	@status=0; \
+	for unit in $(GLS_UNITS); do \
+	  config=$(CURDIR)/syn/$$unit/config.mk; \
+	  netlist=$(call GLS_NETLIST,$$unit); \
+	  stem=$(GLS_WORK)/$${unit}_$(BUILD); \
+	  outputs=$$(sed -n "s/^$$unit //p" dv/gls/control_outputs.txt); \
+	  echo "gls: $$unit BUILD=$(BUILD), synthesizing with the flow"; \
+	  if ! TMPDIR=/tmp $(PNR_FLOW) DESIGN_CONFIG=$$config synth > $$stem.synth.log 2>&1; then \
+	    echo "gls: $$unit synthesis failed, see $$stem.synth.log"; status=1; continue; \
+	  fi; \
+	  if [ -z "$$outputs" ]; then \
+	    echo "gls: $$unit has no control outputs listed"; status=1; continue; \
+	  fi; \
+	  if ! python3 dv/gls/bal_gls_reset.py $$netlist $$stem.reset_tb.v $$outputs || \
+	     ! iverilog -g2012 -o $$stem.reset $$stem.reset_tb.v $$netlist $(GLS_CELLS)/*RVT*.v $(GLS_CELLS)/empty.v \
+	       > $$stem.iverilog.log 2>&1; then \
+	    echo "gls: $$unit reset bench did not build, see $$stem.iverilog.log"; status=1; continue; \
+	  fi; \
+	  vvp -n $$stem.reset | tee $$stem.reset.log; \
+	  grep -q "^gls reset: PASS" $$stem.reset.log || status=1; \
+	done; \
+	for bench in $(GLS_BENCHES); do \
+	  echo "gls: $$bench bench on netlists, BUILD=$(BUILD)"; \
+	  dv/gls/bal_gls_bench.sh $$bench $(BUILD) $(PNR_WORK)/results/asap7 $(GLS_WORK)/$${bench}_$(BUILD) || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "gls: FAIL"; exit 1; fi; \
+	echo "gls: PASS"
