@@ -49,8 +49,9 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 
-# Overfix hold by 60 ps in clock tree and global route repair
+# Overfix hold by 30 ps in clock tree and global route repair
 # A flop that drives an output has about 20 ps left at the fast corner after
 # repair, and the extracted wires of the routed design come out faster than
-# the global route estimate, which left bal_cpl_writer at -19 ps at BC.
-export HOLD_SLACK_MARGIN ?= 60
+# the global route estimate, which left bal_cpl_writer at -19 ps at BC. A
+# 60 ps margin took more hold buffers than the repair allows (RSZ-0060).
+export HOLD_SLACK_MARGIN ?= 30
