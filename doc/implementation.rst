@@ -7,7 +7,8 @@ cover it. ``make synth`` synthesizes the full ``bal_top`` of both builds
 hierarchically with Yosys and lists cells and area per unit. ``make pnr``
 takes the units one at a time through the stock flow, from one shared
 constraint file, to a routed layout timed at the slow and fast corners.
-Both targets need ``FLOW_HOME`` to point at the flow and fail if it is not
+``make gls`` simulates the synthesized netlists of the laid-out units. All
+three targets need ``FLOW_HOME`` to point at the flow and fail if it is not
 set.
 
 RAM mapping
@@ -154,7 +155,9 @@ Layout
 
 ``make pnr BUILD=small`` runs the units listed in ``PNR_UNITS`` in turn,
 each with its own ``syn/<unit>/config.mk``, which includes
-``syn/common.mk``. The shared settings are:
+``syn/common.mk``. A run is named after its configuration folder, so one
+module can be laid out in several shapes (the three elementary check node
+shapes are all ``bal_ecn``). The shared settings are:
 
 * the slang frontend, with unit parameters passed as ``VERILOG_TOP_PARAMS``
 * ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``, because the
@@ -162,42 +165,213 @@ each with its own ``syn/<unit>/config.mk``, which includes
 * timing at the WC and BC corners (``CORNERS = WC BC``, with the macro
   Liberty files added to both)
 * the macro LEF and Liberty files of the wrappers, ``MACRO_PLACE_HALO = 2 2``
-  and ``GDS_ALLOW_EMPTY = fake.*``.
+  and ``GDS_ALLOW_EMPTY = fake.*``
+* ``HOLD_SLACK_MARGIN = 30`` (ps), see below.
 
-The build selects the unit parameters. ``PNR_UNITS`` holds by default the
-units that synthesize to fewer than 40,000 cells.
+``PNR_UNITS`` holds by default the units that synthesize to fewer than
+40,000 cells, smallest first. Every one is laid out whole at 30 %
+utilization and a placement density of 0.50.
 
-==============  ==================================  =============  =======
-Unit            Parameters (small)                  Utilization %  Density
-==============  ==================================  =============  =======
-bal_vnp         NM = 12                             50             0.65
-bal_ecn         T = 16, 2 x 2 bubbles               50             0.65
-bal_regs        BUILD small                         40             0.60
-bal_ring_fetch  none                                40             0.60
-bal_cpl_writer  none                                40             0.60
-==============  ==================================  =============  =======
+==============  ========  ==================================
+Unit            Module    Parameters (small)
+==============  ========  ==================================
+bal_cpl_writer  own name  none
+bal_ecn_1x1     bal_ecn   T = 16, 1 x 1 bubbles
+bal_ecn_1x2     bal_ecn   T = 16, 1 x 2 bubbles
+bal_ecn_2x2     bal_ecn   T = 16, 2 x 2 bubbles
+bal_vnp         own name  NM = 12
+bal_ring_fetch  own name  none
+bal_regs        own name  BUILD small
+==============  ========  ==================================
 
 The configurations of ``bal_llr_gen``, ``bal_dma``, ``bal_job_table`` and
 ``bal_encoder`` are kept, so you can name them in ``PNR_UNITS``, but they
-are left out of the default list because each is past 40,000 cells.
-
-After each unit is routed, ``syn/pnr_report.tcl`` loads the final database
-with its extracted parasitics and records cells (without fill, decap and
-tap cells), macros, area, the worst and total negative slack for setup and
-hold at each corner, the number of signal nets without wires, and the
-router's final violation count. ``make pnr`` ends with a table of these
-figures and fails when a unit's flow fails, a figure is missing, any slack
-is negative, a net is unrouted or the router reports a violation. The flow
-runs with ``PNR_CORES`` threads (3 by default), and ``PNR_UNITS`` selects
-the units.
+are left out of the default list because each is past 40,000 cells and
+none has been laid out at a reduced size yet.
 
 The other units are too large to lay out whole, so ``make synth`` covers
 them. ``bal_cnp`` with its 66 elementary check nodes synthesizes to about
-495,000 cells in the small build, so its largest elementary check node
-(``bal_ecn``) is laid out in its place. ``bal_core`` of the small build, with its 96 VNP lanes and four
-check node processors, synthesizes to about 4.6 million cells. ``bal_dma`` (96,000 cells), ``bal_job_table``
-(59,000) and ``bal_code_table`` (73,000) are mostly flip-flops, and the flow
-needs about 18 GB for 60,000 cells.
+495,000 cells in the small build, so its three elementary check node
+shapes are laid out in its place. ``bal_core`` of the small build, with its
+96 VNP lanes and four check node processors, synthesizes to about 4.6
+million cells. ``bal_dma`` (96,000 cells), ``bal_job_table`` (59,000) and
+``bal_code_table`` (73,000) are mostly flip-flops, and the flow needs about
+18 GB for 60,000 cells. None of these has been laid out at a reduced size
+or as submodules yet, and neither has the processor's own logic.
+
+After each unit is routed, ``syn/pnr_report.tcl`` loads the final database
+with its extracted parasitics and records cells (without fill, decap and
+tap cells), macros, area, utilization of the core area, the worst and total
+negative slack for setup and hold at each corner, the number of signal nets
+without wires, and the router's final violation count. The flow itself runs
+under ``/usr/bin/time``, which gives its wall time and the peak memory of
+its largest step. ``make pnr`` ends with a table of these figures and fails
+when a unit's flow fails, a figure is missing, any slack is negative, a net
+is unrouted or the router reports a violation. The flow runs with
+``PNR_CORES`` threads (3 by default).
+
+Routing and hold
+~~~~~~~~~~~~~~~~
+
+The earlier runs at 40 to 50 % utilization and a density of 0.60 to 0.65
+had not finished detailed routing. In the run of ``bal_cpl_writer`` at 30 %
+and 0.50, global routing used at most 23 % of any layer (M2) with no
+overflow. The detailed router's first pass left 1,078 violations, mostly
+end-of-line keep-out and recheck markers on M2, and three more iterations
+brought them to 83, 26 and 0. The router's CPU
+time was close to its wall time with three threads on a machine loaded to
+about 25 on eight cores, so it ran at about one core's speed, and the
+detailed routing of those 6,500 cells took 25 minutes.
+
+Every output has a minimum delay of -5 % of the period, so a flop that
+drives an output must hold its value for 159 ps after the clock edge,
+uncertainty included. At the fast corner the clock tree, the flop and the
+output buffer give about 140 ps, and the flow's repair adds hold buffers
+until the estimate after global routing is met. The wires extracted after
+detailed routing come out faster than that estimate, so the first routed
+``bal_cpl_writer`` missed hold at BC by up to 19 ps on 88 output paths
+(setup slack +935 ps at WC). ``HOLD_SLACK_MARGIN = 30`` makes the repair
+overfix by 30 ps. A margin of 60 ps asked for more hold buffers than the
+repair allows (``RSZ-0060``) in ``bal_cpl_writer`` and ``bal_ecn_1x1``.
+There are no timing exceptions.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The units were run one at a time with ``make pnr BUILD=small
+PNR_UNITS=<unit>`` and three threads, on a machine loaded to 25 to 30 on
+eight cores. Slack is the worst slack after detailed routing with the
+extracted parasitics, and every unit listed meets every criterion of
+``make pnr``. Cells leave out fill, decap and tap cells, and utilization is
+the cell area over the core area.
+
+==============  =====  ========  ======  ========  =======  ========  =======  ==========  ======  =======
+Unit            Cells  Area um2  Util %  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Wall s  Peak GB
+==============  =====  ========  ======  ========  =======  ========  =======  ==========  ======  =======
+bal_cpl_writer  6,506  785.2     33.5    +888 ps   +56 ps   +1012 ps  +6 ps    0           1,836   2.97
+bal_ecn_1x1     5,163  694.9     30.6    +176 ps   +61 ps   +1134 ps  +14 ps   0           2,254   5.26
+==============  =====  ========  ======  ========  =======  ========  =======  ==========  ======  =======
+
+Both units are whole at the small build's parameters (the table above), with
+every net routed, no macros and no negative slack, so the total negative
+slack is zero at both corners.
+
+``bal_cpl_writer`` was routed once with ``HOLD_SLACK_MARGIN`` at zero, which
+missed hold at BC as described above, and then rerun from the clock tree
+with the margin, on the same synthesis and placement. ``bal_ecn_1x1`` had
+stopped in its first attempt at the clock tree step, with the 60 ps
+margin, and was rerun from there. So both wall times count the flow from
+the clock tree on, and synthesis to placement took about 4 minutes more in
+the earlier attempt. The detailed router took 25 and 30 minutes of these,
+and it set the peak memory. ``bal_ecn_1x1`` needed five router iterations
+(1,309, 183, 100, 4, 4 and 0 violations). Its worst setup path at WC has
++176 ps, against +509 ps before placement in ``make synth``.
+
+``bal_ecn_1x2`` was started at 15:18 and was still running at the
+deadline. ``bal_ecn_2x2``, ``bal_vnp``, ``bal_ring_fetch`` and ``bal_regs``
+were not reached, so ``make pnr BUILD=small`` does not pass yet.
+
+Gate-level checks
+-----------------
+
+``make gls BUILD=small`` checks the synthesized netlist of every unit in
+``GLS_UNITS`` (by default the units of ``PNR_UNITS``). The netlist is the
+flow's own synthesis result (``1_2_yosys.v``), from which the layout
+starts, and ``make gls`` runs the flow's synthesis step first, which reuses
+an earlier result. Two checks follow.
+
+The reset check runs in Icarus with the platform's cell models (the
+``*RVT*.v`` files and ``empty.v`` of ``platforms/asap7/verilog/stdcell``).
+``dv/gls/bal_gls_reset.py`` writes a bench from the netlist's ports that
+holds ``rst_n`` low for four clock cycles and every other input low, as the
+units beside it are in reset too, and every flop starts at X. At every
+falling clock edge from the second reset cycle to 16 cycles after the
+release, each control output of ``dv/gls/control_outputs.txt`` must be
+known, or the check fails. The bench then names the other outputs that are
+still unknown.
+
+==============  ==========================================================
+Unit            Control outputs checked
+==============  ==========================================================
+bal_cpl_writer  ``cpl_jt_ready``, ``cpl_regs_tail``, ``cpl_regs_stalled``,
+                ``cpl_regs_holding``, ``cpl_regs_error``,
+                ``cpl_regs_commit_valid``, ``cpl_dma_wr_req_valid``,
+                ``cpl_dma_wr_valid``
+bal_ecn_*       ``out_cz``, ``out_couple.valid`` (bit 12)
+bal_vnp         ``out_start``
+bal_ring_fetch  ``fetch_regs_sq_head``, ``fetch_regs_sq_stopped``,
+                ``fetch_regs_sq_busy``, ``fetch_regs_error``,
+                ``fetch_dma_rd_req_valid``, ``dma_fetch_rd_ready``,
+                ``fetch_jt_desc_valid``
+bal_regs        the AXI-Lite ready and valid outputs, ``irq``,
+                ``regs_ctrl_enable``, ``regs_ctrl_halt``,
+                ``regs_fetch_sq_tail``, ``regs_fetch_sq_reset``,
+                ``regs_fetch_sq_restart``, ``regs_cpl_head``,
+                ``regs_cpl_reset``, ``regs_cpl_retry``,
+                ``regs_jt_abort_valid``, ``regs_jt_hold``,
+                ``regs_code_wr_valid``, ``regs_rec_epoch_write``,
+                ``regs_stats_clear``, ``regs_stats_rd_valid``
+==============  ==========================================================
+
+A qualifier that is read only together with a handshake valid is not
+checked. ``cpl_dma_wr_last`` qualifies a write beat and stays unknown until
+the first batch, because it is computed from the batch size register, which
+has no reset. ``fetch_jt_desc_invalid`` qualifies a descriptor and is
+computed from the descriptor buffer, which has no reset either. Both
+were in the first list and were taken out after the first runs showed them
+unknown, so the bench names them among the unknown outputs. The elementary
+check node has no handshake of its own, so the valid bit of its output
+couple is checked.
+
+The unit benches then run on the netlists in Verilator
+(``dv/gls/bal_gls_bench.sh``, ``GLS_BENCHES``): the variable node bench on
+the ``bal_vnp`` netlist, the check node processor bench with its 66
+elementary check nodes taken from the three ``bal_ecn`` netlists, and the
+host bench with the netlists of ``bal_regs``, ``bal_ring_fetch`` and
+``bal_cpl_writer``. A small shell in ``dv/gls`` stands in for ``bal_vnp``
+and for ``bal_ecn``, because the benches read ``LATENCY`` from the lane and
+the processor picks a node by its bubble shape. For these runs Yosys first
+flattens each netlist over the functions of the cells' Liberty files. The
+platform's Verilog cell models are not used here, because under Verilator
+the ``bal_vnp`` netlist over them gave a wrong last couple in every message
+(4,467 failures), while the same netlist over the Liberty functions passes,
+and so does a netlist of the RTL written by Yosys before mapping.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+``make gls BUILD=small`` was run once, with ``fetch_jt_desc_invalid`` still
+on the list. Its reset checks gave:
+
+==============  ======  ===================================================
+Unit            Result  Outputs unknown out of reset
+==============  ======  ===================================================
+bal_cpl_writer  pass    none checked (``cpl_dma_wr_last`` unchecked)
+bal_ecn_1x1     fail    ``out_couple.valid``
+bal_ecn_1x2     fail    ``out_couple.valid``
+bal_ecn_2x2     fail    ``out_couple.valid``
+bal_vnp         pass    none
+bal_ring_fetch  fail    ``fetch_jt_desc_invalid``, since taken off the list
+bal_regs        pass    none
+==============  ======  ===================================================
+
+With ``fetch_jt_desc_invalid`` taken off the list, the reset check of
+``bal_ring_fetch`` passes. That rerun used the same script and Icarus
+command by hand, not ``make gls``.
+
+The elementary check node's output couple register (``out_couple_q`` in
+``bal_ecn``) has no reset, and its valid bit stays unknown until the first
+message. It is loaded only while the node emits, so the check fails in all
+three shapes. The check node processor bench on the RTL starts every flop
+from a random value, which does not show an unknown.
+
+The variable node bench (seed 1) passed all 4,467 messages on the
+``bal_vnp`` netlist, as it does on the RTL. The check node processor bench
+did not build: Verilator's front end had reached 6.5 GB after 10 minutes on
+the RTL with the 66 gate-level nodes, and it was stopped to stay within the
+memory of the layout run beside it. The host bench on the netlists of
+``bal_regs``, ``bal_ring_fetch`` and ``bal_cpl_writer`` was still building
+at the deadline.
 
 Results
 -------
@@ -396,15 +570,6 @@ bal_top         reset synchronizer          ``m_axi_arvalid``              +1,74
 
 Every RAM wrapper and rotator shape of the core has at least +924 ps.
 
-The layouts were started with ``make pnr BUILD=small`` and ``PNR_UNITS``
-set to ``bal_vnp bal_ecn bal_regs``, and beside it to ``bal_cpl_writer
-bal_ring_fetch``. None finished, so there are no routed figures.
-``bal_vnp`` reached the detailed router's second optimization iteration,
-with 543 violations left at 40 % of it, and the flow's report after global
-routing gave a worst setup slack of +511 ps. ``bal_cpl_writer`` was in the
-detailed router's first pass, with 588 violations at 90 % of it. ``bal_ecn``, ``bal_regs`` and ``bal_ring_fetch`` were not
-reached.
-
 The RAM wrappers were checked in simulation with their macro models by the
 DMA testbench (both client counts), the host testbench (both builds) and the
 encoder testbench (small build), all without a failure, and by a directed
@@ -428,6 +593,20 @@ What was not run
 * Timing across unit boundaries. Each unit is timed alone against the port
   budgets of the constraint file, and a path through a blackbox is not
   timed in its holder.
-* A routed layout of any unit, see the layout results above.
-* Gate-level simulation of a synthesized netlist and the reset check from X
-  in Icarus.
+* ``make pnr BUILD=small`` as one command. Each unit was run alone with
+  ``PNR_UNITS``, and the layout table collects them. ``bal_ecn_2x2``,
+  ``bal_vnp``, ``bal_ring_fetch`` and ``bal_regs`` were not reached, and
+  ``bal_ecn_1x2`` had not finished at the deadline.
+* A layout of ``bal_dma``, ``bal_job_table``, ``bal_code_table``,
+  ``bal_encoder``, ``bal_recovery``, ``bal_llr_gen``, the check node
+  processor's own logic or ``bal_core``'s own units, whole, at a reduced
+  size or split into submodules.
+* ``smoke_decode_hard`` on the small build's synthesized netlist. The whole
+  netlist is about 5.1 million cells and has never been built in one piece,
+  because ``make synth`` maps the units one at a time and Yosys needed over
+  21 GB to read the large top flat. It was not attempted. Verilator's RTL
+  lint of the large top alone took 7 GB, and the small build's RTL bench
+  runs at 750 to 950 cycles per CPU second, so a gate-level model of about
+  5 million cells was judged to be past the 9 GB and the time available on
+  this machine. The unit benches ran on the netlists of the laid-out units
+  instead, see the gate-level checks.
