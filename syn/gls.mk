@@ -16,7 +16,7 @@ gls:
 	@status=0; \
 	for unit in $(GLS_UNITS); do \
 	  config=$(CURDIR)/syn/$$unit/config.mk; \
-	  netlist=$(call GLS_NETLIST,$$unit); \
+	  netlist=$(call GLS_NETLIST,$${unit}); \
 	  stem=$(GLS_WORK)/$${unit}_$(BUILD); \
 	  outputs=$$(sed -n "s/^$$unit //p" dv/gls/control_outputs.txt); \
 	  echo "gls: $$unit BUILD=$(BUILD), synthesizing with the flow"; \
