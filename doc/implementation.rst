@@ -366,12 +366,16 @@ three shapes. The check node processor bench on the RTL starts every flop
 from a random value, which does not show an unknown.
 
 The variable node bench (seed 1) checked 4,467 messages with no failure on
-the ``bal_vnp`` netlist, as it does on the RTL. The check node processor
-bench did not build: Verilator's front end had reached 6.5 GB after 10
-minutes on the RTL with the 66 gate-level nodes, and it was stopped to stay
-within the memory of the layout run beside it. The host bench on the
-netlists of ``bal_regs``, ``bal_ring_fetch`` and ``bal_cpl_writer`` was
-still building at the deadline.
+the ``bal_vnp`` netlist, as it does on the RTL. The host bench (seed 1,
+small build) passed with 100,720 checks and no failure on the netlists of
+``bal_regs``, ``bal_ring_fetch`` and ``bal_cpl_writer``. The check node
+processor bench did not build: Verilator's front end had reached 6.5 GB
+after 10 minutes on the RTL with the 66 gate-level nodes, and it was
+stopped to stay within the memory of the layout run beside it. The whole
+``make gls BUILD=small`` run took 67 minutes of wall time, most of it the
+flow's synthesis of ``bal_ring_fetch`` and ``bal_regs`` and the Verilator
+builds, and it failed on the reset checks and the check node processor
+bench above.
 
 Results
 -------
