@@ -19,7 +19,9 @@ else
   BAL_CLIENTS = 3
   BAL_BUILD_ENUM = bal_pkg::BUILD_SMALL
 endif
-export DESIGN_NICKNAME = $(DESIGN_NAME)_$(BAL_BUILD)
+# Name the run after the configuration folder, one module can have several
+BAL_UNIT := $(notdir $(abspath $(dir $(DESIGN_CONFIG))))
+export DESIGN_NICKNAME = $(BAL_UNIT)_$(BAL_BUILD)
 
 # Read the RTL file list, the macros come from their Liberty views
 export SYNTH_HDL_FRONTEND = slang
@@ -46,3 +48,10 @@ export MACRO_PLACE_HALO = 2 2
 
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
+
+# Overfix hold by 30 ps in clock tree and global route repair
+# A flop that drives an output has about 20 ps left at the fast corner after
+# repair, and the extracted wires of the routed design come out faster than
+# the global route estimate, which left bal_cpl_writer at -19 ps at BC. A
+# 60 ps margin took more hold buffers than the repair allows (RSZ-0060).
+export HOLD_SLACK_MARGIN ?= 30
