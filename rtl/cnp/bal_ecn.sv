@@ -89,7 +89,9 @@ module bal_ecn
   ecn_couple_t                              combined        [QUEUE_DEPTH+1];
   logic                                     emit_take;
   logic                                     out_cz_q;
-  ecn_couple_t                              out_couple_q;
+  logic                                     out_valid_q;
+  logic        [           LLR_BITS-1:0]    out_llr_q;
+  logic        [            GF_BITS-1:0]    out_sym_q;
 
   // Read a stream position, from the port while it arrives
   function automatic ecn_couple_t read_stream(logic from_b, index_t index);
@@ -335,15 +337,28 @@ module bal_ecn
     end
   end
 
-  // Output position
+  // Output position, with its valid flag reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (emit_active) begin
+      if (emit_pass) out_valid_q <= pass_delayed.valid;
+      else if (emit_take) out_valid_q <= combined[0].valid;
+      else out_valid_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (emit_active) begin
       if (emit_pass) begin
-        out_couple_q <= pass_delayed;
+        out_llr_q <= pass_delayed.llr;
+        out_sym_q <= pass_delayed.sym;
       end else if (emit_take) begin
-        out_couple_q <= combined[0];
+        out_llr_q <= combined[0].llr;
+        out_sym_q <= combined[0].sym;
       end else begin
-        out_couple_q <= '{valid: 1'b0, llr: (emit_index == '0) ? '0 : out_couple_q.llr, sym: '0};
+        out_llr_q <= (emit_index == '0) ? '0 : out_llr_q;
+        out_sym_q <= '0;
       end
     end
   end
@@ -355,6 +370,6 @@ module bal_ecn
   end
 
   assign out_cz     = out_cz_q;
-  assign out_couple = out_couple_q;
+  assign out_couple = '{valid: out_valid_q, llr: out_llr_q, sym: out_sym_q};
 
 endmodule
