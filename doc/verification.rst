@@ -805,34 +805,80 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages the checks use, ccache included, and runs
-``make ci``. The steps of ``make ci`` run in two chains side by side, the
-small build's tests followed by the mutants, and lint, elab and the large
-build's tests. Each step uses every CPU (``CI_JOBS``), runs even when an
-earlier step of its chain failed, and prints its time when it ends. The model
-and GF(64) checks do not depend on the build, so they run with the small
-build's tests only.
+``make ci``. It is sized for a machine with two cores. The steps run in two
+chains side by side, each step with every CPU (``CI_JOBS``). A step runs even
+when an earlier step of its chain failed, and prints its time when it ends.
+Tests listed in ``dv/tests/known_issues.txt`` are skipped.
 
-The testbench C++ is compiled through ccache (``OBJCACHE=ccache``), with the
-cache in ``build/ccache``. The unit run scripts name their sources relative
-to the project root, so a build in another folder or copy of the tree, such
-as a mutant's, reuses every object whose C++ did not change. Verilator adds
-the path from its output folder back to the root as an include folder, so
-the cache leaves ``-I../`` options out of its key (``CCACHE_IGNOREOPTIONS``).
-Benches whose simulation takes seconds (check node, variable node lane,
-symbol LLR generator, encoder) compile without optimization. The others
-(core, host, DMA) compile at ``-O1``, with their start-up code at ``-O0``.
+The small build's tests run once, instrumented for coverage (``COVERAGE=1``)
+and in their short form (``FORM=short``), and their verdicts are the ones
+that count. The coverage report then reads their data, and the mutants take
+their unmutated verdicts from the same results. The model and GF(64) checks
+do not depend on the build, so they run with the small build only.
 
-=====================  ==========================================================
-Step                   What it runs
-=====================  ==========================================================
-``ci-test-small``      ``make test BUILD=small SEED=7`` without the listed tests
-``ci-mutants``         ``make mutants``, after ``ci-test-small``
-``ci-lint``            ``make lint``
-``ci-elab``            ``make elab``, after ``ci-lint``
-``ci-test-large``      the large build's unit suites, core bench and five subsystem tests
-                       (``smoke_decode_hard``, ``codeword``, ``encode_decode``,
-                       ``throughput_hard`` with 16 jobs and ``dual_core``), after ``ci-elab``
-=====================  ==========================================================
+=======================  ==========================================================
+Step                     What it runs
+=======================  ==========================================================
+``ci-test-small``        ``make test BUILD=small SEED=7 FORM=short COVERAGE=1``, every
+                         unit suite, core bench test and subsystem test
+``ci-coverage-small``    ``make coverage-report BUILD=small`` on the data of
+                         ``ci-test-small``
+``ci-mutants``           ``make mutants``, its unmutated verdicts from ``ci-test-small``
+``ci-lint``              ``make lint``
+``ci-elab``              ``make elab``, after ``ci-lint``
+``ci-formal``            ``make formal``, after ``ci-elab``
+``ci-test-large``        ``make test BUILD=large SEED=7 FORM=short`` for the unit suites,
+                         the core bench and the subsystem tests ``smoke_decode_hard``,
+                         ``codeword``, ``encode_decode``, ``throughput_hard``,
+                         ``dual_core``, ``decode_soft`` and ``recover_abort``, after
+                         ``ci-formal``
+=======================  ==========================================================
+
+The large build's other 30 subsystem tests run only under ``make test
+BUILD=large``, because its bench takes about 14 CPU-minutes to build and
+simulates several times slower than the small one. The seven that CI runs
+cover both cores, the recovery ladder and DECODE_SOFT.
+
+Short form
+~~~~~~~~~~
+
+``FORM=short`` (the plusarg ``+SHORT``) shortens the subsystem tests that
+decode many frames. ``make test`` runs the full form. The CPU times are those
+of the small build with seed 7, as the simulator reports them, measured
+side by side on a loaded machine, before the check node speed changes of the
+implementation chapter. The RECOVER code change runs every RECOVER test's
+ladders on the nominal code with an iteration limit of 8 instead of 20, so
+each failing rung decodes for fewer iterations.
+
+=======================  ==========================================================  ========  ============
+Test                     Short form                                                  Full      Short
+=======================  ==========================================================  ========  ============
+``decode_hard_random``   16 jobs instead of 48 (96 in the large build)               95 s      28 s
+``decode_hard_nominal``  16 jobs instead of 48 (96)                                  78 s      22 s
+``unaligned``            12 jobs instead of 32                                       44 s      18 s
+``backpressure``         12 jobs instead of 28                                       50 s      20 s
+``abort_decode``         one round of each abort instead of three                    66 s      26 s
+``tag_reuse``            9 sequential and 6 shared-tag jobs instead of 24 and 12     74 s      39 s
+``reset_traffic``        12 jobs before and 4 after each reset instead of 20 and 12  74 s      40 s
+``invalid_desc``         one round of the invalid descriptors instead of two         45 s      23 s
+``mixed_dc``             8 alternating jobs per partner code instead of 24           78 s      26 s
+``parity_errors``        every parity position of the short code, and every eighth   226 s     73 s
+                         and the last two of the nominal code
+``shortened_errors``     4 jobs of multiple errors per code instead of 12            93 s      35 s
+``iteration_time``       24 frames instead of 60 (48 instead of 120)                 99 s      51 s
+``stats``                12 decodes instead of 24 (48)                               97 s      not measured
+``fer_rtl``              one frame of each point instead of three                    42 s      22 s
+``decode_soft``          two of its three rounds of read counts                      57 s      28 s
+``recover_ladder``       the RECOVER code change, and 2 late-answer ladders          377 s     153 s
+                         instead of 4
+``recover_stale``        the RECOVER code change, and 2 ladders after the reset      276 s     149 s
+                         instead of 4
+``recover_abort``        the RECOVER code change, and 2 random aborts instead        107 s     57 s
+                         of 6
+``recover_errors``       the RECOVER code change                                     86 s      52 s
+``recover_many``         the RECOVER code change                                     285 s     219 s
+other RECOVER tests      the RECOVER code change
+=======================  ==========================================================  ========  ============
 
 Mutants
 -------
