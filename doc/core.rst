@@ -234,6 +234,8 @@ bank serves one column per cycle, that no read meets a write of the same
 message word or comes before its pending write, that the address generator
 answers every request after the same number of cycles, that the slots of a
 row flag exactly S lanes as known zero (every symbol is read once per row),
+that the address generator marks every column below dc as used and parks
+every column beyond it on bank number 24, which no bank decoder matches,
 that the output writer never reads a buffer the engine writes, and the load
 and output handshakes.
 

@@ -277,8 +277,8 @@ the job result.
 The loader writes the intrinsic banks on ``load_intr_wr_valid``,
 ``load_intr_wr_buf``, ``load_intr_wr_bank_en``, ``load_intr_wr_addr`` and
 ``load_intr_wr_data``, and the channel hard symbols on the
-``load_chd_wr_*`` port. ``bal_chd_mem`` keeps a copy behind each of its two
-read ports (``eng_chd_rd_*`` and ``out_chd_rd_*``). The output writer names
+``load_chd_wr_*`` port. Only the output writer reads ``bal_chd_mem``, on
+``out_chd_rd_*``. The output writer names
 the decision buffer it reads on ``out_dec_rd_buf``. A load answer can carry
 both ``error`` and ``aborted``.
 

@@ -312,7 +312,7 @@ Coverage below.
 ==========================================  =============================================
 Cover point                                 Reached by
 ==========================================  =============================================
-axi read / write unaligned start            unaligned, decode_hard_random
+axi read / write unaligned start            never, the DMA starts every burst 32-byte aligned
 axi read / write 16 beats                   every data test
 axi write partial strobes                   unaligned, decode_hard_random
 axi write data before its address           every data test, when the DMA sends W first
