@@ -70,7 +70,7 @@ module bal_cnp
   logic        [                 DC_MAX-1:0]                cz_now;
   logic                                                     entry_active;
   logic        [                NM_BITS-1:0]                entry_index;
-  // Phase outputs no step needs, and queue status for the bound checker
+  // Phase outputs no step needs, queue status that only the bound checker reads, and the queue count
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                     entry_last;
   logic                                                     switch_last;
