@@ -49,8 +49,10 @@ for build_param in ${BUILDS:-1 0}; do
   # Name the sources relative to the project root and keep one C++ file per
   # model part, so ccache (OBJCACHE=ccache) reuses every object that a change
   # elsewhere leaves alone
+  # Skip Verilator's gate optimization, which took two thirds of this bench's
+  # conversion time and gained no simulation speed here
   echo "host: building testbench with BUILD=$build_param in $dir"
-  if ! (cd "$root" && verilator --binary --timing --assert --timescale 1ns/1ps "${cover[@]}" -Wno-fatal -Wno-lint -Wno-style -j 4 --output-groups 0 \
+  if ! (cd "$root" && verilator --binary --timing --assert --timescale 1ns/1ps -fno-gate "${cover[@]}" -Wno-fatal -Wno-lint -Wno-style -j 4 --output-groups 0 \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --top-module bal_host_tb -GBUILD="$build_param" -Mdir "$dir" -o sim \
       "${sources[@]#"$root"/}") > "$dir.build.log" 2>&1; then
     grep -m 20 '%Error' "$dir.build.log" || tail -20 "$dir.build.log"

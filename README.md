@@ -211,4 +211,3 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
 14. The check node speed changes stored the variable node lane's lists as
     unpacked arrays, which made the lane slower to simulate, and that part
     was not taken back.
-@SEED1@
