@@ -50,7 +50,7 @@ for build_param in ${BUILDS:-1 0}; do
   # model part, so ccache (OBJCACHE=ccache) reuses every object that a change
   # elsewhere leaves alone
   # Skip Verilator's gate optimization, which took two thirds of this bench's
-  # conversion time and gained no simulation speed here
+  # conversion time, while a whole run without it was no slower
   echo "host: building testbench with BUILD=$build_param in $dir"
   if ! (cd "$root" && verilator --binary --timing --assert --timescale 1ns/1ps -fno-gate "${cover[@]}" -Wno-fatal -Wno-lint -Wno-style -j 4 --output-groups 0 \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --top-module bal_host_tb -GBUILD="$build_param" -Mdir "$dir" -o sim \
