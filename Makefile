@@ -155,6 +155,9 @@ CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core,smoke_decode_hard,codewo
   dual_core,decode_soft,recover_abort
 CI_TESTS_small := all
 CI_OPTIONS_small := COVERAGE=1
+# The histogram counters' bounded proof takes about 8 CPU-minutes, so only
+# make formal runs it
+CI_FORMAL_SKIP := bal_stats_hist
 
 # Compiler cache for the testbench C++, inside the build folder. The run
 # scripts name their sources relative to the project root. Verilator adds the
@@ -184,6 +187,7 @@ ci-%:
 	            FORM=short TEST=$(CI_TESTS_$(*:test-%=%)) $(CI_OPTIONS_$(*:test-%=%)) ;; \
 	  coverage-*) $(MAKE) --no-print-directory coverage-report BUILD=$(*:coverage-%=%) ;; \
 	  mutants) $(MAKE) --no-print-directory mutants MUTANT_RESULTS=$(OUT)/coverage/test ;; \
+	  formal) FORMAL_SKIP="$(CI_FORMAL_SKIP)" $(MAKE) --no-print-directory formal ;; \
 	  *) $(MAKE) --no-print-directory $* ;; \
 	esac; \
 	status=$$?; \

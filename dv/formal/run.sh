@@ -13,6 +13,9 @@ out=$(cd "$out" && pwd)
 # Run each proof in its own folder, one at a time
 for sby_file in "$here"/*.sby; do
   name=$(basename "$sby_file" .sby)
+  case " ${FORMAL_SKIP:-} " in
+    *" $name "*) echo "formal: $name skipped (FORMAL_SKIP)"; continue ;;
+  esac
   echo "formal: $name"
   start=$(date +%s)
   (cd "$here" && timeout "$limit" sby -f -d "$out/$name" "$sby_file" > "$out/$name.log" 2>&1)

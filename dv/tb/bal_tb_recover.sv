@@ -714,7 +714,7 @@ package bal_tb_recover_tests_pkg;
       int tags[$];
       mem_random();
       recover_codes(codes);
-      long_code = tb_code_derive(nominal, 0, 63, -1, -1);
+      long_code = tb_code_derive(nominal, 0, count_of(63, 24), -1, -1);
       codes.push_back(long_code);
       recover_start(default_setup(), codes);
 
