@@ -349,16 +349,19 @@ extracted parasitics, and every unit listed meets every criterion of
 ``make pnr``. Cells leave out fill, decap and tap cells, and utilization is
 the cell area over the core area.
 
-==============  =====  ========  ======  ========  =======  ========  =======  ==========  ======  =======
-Unit            Cells  Area um2  Util %  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Wall s  Peak GB
-==============  =====  ========  ======  ========  =======  ========  =======  ==========  ======  =======
-bal_cpl_writer  6,506  785.2     33.5    +888 ps   +56 ps   +1012 ps  +6 ps    0           1,836   2.97
-bal_ecn_1x1     5,163  694.9     30.6    +176 ps   +61 ps   +1134 ps  +14 ps   0           2,254   5.26
-==============  =====  ========  ======  ========  =======  ========  =======  ==========  ======  =======
+==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
+Unit            Cells   Area um2  Util %  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Wall s  Peak GB
+==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
+bal_cpl_writer  6,506   785.2     33.5    +888 ps   +56 ps   +1012 ps  +6 ps    0           1,836   2.97
+bal_ecn_1x1     5,163   694.9     30.6    +176 ps   +61 ps   +1134 ps  +14 ps   0           2,254   5.26
+bal_ring_fetch  14,269  1,909.7   33.1    +749 ps   +66 ps   +932 ps   +3 ps    0           2,227   5.43
+==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
 
-Both units are whole at the small build's parameters (the table above), with
-every net routed, no macros and no negative slack, so the total negative
-slack is zero at both corners.
+The units are whole at the small build's parameters, with every net routed,
+no macros and no negative slack, so the total negative slack is zero at both
+corners. ``bal_ring_fetch`` was run later, with two threads, on a machine
+running CI and synthesis beside it, and its wall time counts the whole
+flow. Its worst hold slack at BC is +2.6 ps.
 
 ``bal_cpl_writer`` was routed once with ``HOLD_SLACK_MARGIN`` at zero, which
 missed hold at BC as described above, and then rerun from the clock tree
@@ -371,9 +374,8 @@ and it set the peak memory. ``bal_ecn_1x1`` needed five router iterations
 (1,309, 183, 100, 4, 4 and 0 violations). Its worst setup path at WC has
 +176 ps, against +509 ps before placement in ``make synth``.
 
-``bal_ecn_1x2`` was started at 15:18 and was still running at the
-deadline. ``bal_ecn_2x2``, ``bal_vnp``, ``bal_ring_fetch`` and ``bal_regs``
-were not reached, so ``make pnr BUILD=small`` does not pass yet.
+``bal_ecn_1x2``, ``bal_ecn_2x2``, ``bal_vnp`` and ``bal_regs`` have no
+finished layout, so ``make pnr BUILD=small`` does not pass yet.
 
 Gate-level checks
 -----------------
