@@ -107,7 +107,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations, every record and output byte checked), and the full figure rests on the model held bit-exact on those 300 frames | `make fer BUILD=small FRAMES=2000` |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit finished and has positive slack (`bal_job_table` +63 ps, the core +1,170 ps with 567,945 cells of its own), 30.02 million cells without the three units common to both builds | every unit but `bal_recovery` finished and has positive slack (`bal_job_table` +134 ps), 4.85 million cells without `bal_recovery` | `make synth`, one run on the revision before the check node speed changes, stopped in `bal_recovery` (known issue 4) |
 | Timing with held units as extracted models | `bal_cnp` +1,046 ps, `bal_core` -3,616 ps, missed (known issue 4) | not run | `make synth` (synth-boundary step) |
-| Layout at 360 MHz on ASAP7 | not run | `bal_cpl_writer` (6,506 cells) and `bal_ecn_1x1` (5,163 cells) routed with no router violation and no negative setup or hold slack at WC and BC, the other units not finished (known issue 5) | `make pnr BUILD=small PNR_UNITS=<unit>` |
+| Layout at 360 MHz on ASAP7 | not run | `bal_cpl_writer` (6,506 cells), `bal_ecn_1x1` (5,163 cells) and `bal_ring_fetch` (14,269 cells) routed with no router violation and no negative setup or hold slack at WC and BC, the other units not finished (known issue 5) | `make pnr BUILD=small PNR_UNITS=<unit>` |
 
 ## Known issues
 
@@ -149,12 +149,12 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    That is not fixed, and `bal_top` with models has not been run. The
    earlier core figures were taken with one blackbox for every RAM shape,
    which resized their ports, and were too small.
-5. `make pnr BUILD=small` has routed `bal_cpl_writer` and `bal_ecn_1x1`
-   with every net routed, no router violation and no negative slack at WC
-   and BC (worst hold +6 ps at BC), each run alone with `PNR_UNITS`, before
-   the elementary check node's output valid flag was given a reset.
-   `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_ring_fetch` and
-   `bal_regs` have not finished, and no unit past 40,000 cells has been
+5. `make pnr BUILD=small` has routed `bal_cpl_writer`, `bal_ecn_1x1` and
+   `bal_ring_fetch` with every net routed, no router violation and no
+   negative slack at WC and BC (worst hold +2.6 ps at BC), each run alone
+   with `PNR_UNITS`, `bal_ecn_1x1` before the elementary check node's
+   output valid flag was given a reset. `bal_ecn_1x2`, `bal_ecn_2x2`,
+   `bal_vnp` and `bal_regs` have not finished, and no unit past 40,000 cells has been
    laid out at a reduced size. `make gls BUILD=small` failed because the
    elementary check node's `out_couple.valid` stayed unknown out of reset;
    that flag now has a reset, and the gate-level check has not been rerun.
