@@ -151,8 +151,7 @@ mutants:
 # test and the measured time of each step.
 CI_JOBS ?= $(shell nproc)
 CI_CHAINS := test-small,coverage-small,mutants lint,elab,formal,test-large
-CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core,smoke_decode_hard,codeword,encode_decode,throughput_hard,\
-  dual_core,decode_soft,recover_abort
+CI_TESTS_large := cnp,vnp,llr_gen,dma,host,encoder,core,smoke_decode_hard,codeword,encode_decode,throughput_hard,dual_core,decode_soft,recover_abort
 CI_TESTS_small := all
 CI_OPTIONS_small := COVERAGE=1
 # The histogram counters' bounded proof takes about 8 CPU-minutes, so only
