@@ -739,7 +739,22 @@ profiled.
 Results
 ~~~~~~~
 
-``make coverage BUILD=small SEED=7 JOBS=2`` ran every test of the small
+CI's own run (``ci-test-small`` and ``ci-coverage-small`` of ``make ci``,
+seed 7, the short form, on two pinned cores) passed the report. Every test
+passed and all 54 data files were read.
+
+=========================================  ==========================
+Figure, small build, CI's runs             Result
+=========================================  ==========================
+line points                                2,441 of 2,471, 98.8 %
+branch points                              1,809 of 1,837, 98.5 %
+cover properties of the bound checkers     43 of 43 hit
+testbench cover points                     every one in the list hit
+files below 90 % in lines or branches      ``bal_loader_sweep.sv`` (88.7 % of branches)
+=========================================  ==========================
+
+An earlier run of the full form, described next, gave nearly the same
+figures. ``make coverage BUILD=small SEED=7 JOBS=2`` ran every test of the small
 build instrumented, with the split described above: the check node,
 variable node lane, symbol LLR generator, DMA, host and encoder suites, the
 11 core bench tests and the 36 subsystem tests. On a machine that other work

@@ -178,7 +178,15 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    cut. 8 cycles hold no whole RECOVER flow. The statistics proofs are
    bounded (20 cycles, 17 for the histograms), without STAT_CLEAR, from any
    starting value of the counters.
-7. Coverage: @COVERAGE@
+7. Coverage is in CI and passes: over CI's small build runs (seed 7,
+   short form) `make coverage-report BUILD=small` counted 2,441 of 2,471
+   line points (98.8 %), 1,809 of 1,837 branch points (98.5 %), 43 of 43
+   checker cover properties and every testbench cover point. Still unhit
+   (verification chapter, Coverage): an abort of a loaded frame waiting for
+   its decode turn in `bal_iter_ctrl` (reachable, needs a core bench test),
+   an empty default arm there, the arms of `bank_slot` in
+   `bal_loader_sweep` (88.7 % of its branches), and two constructs that only
+   the large build reaches. The large build's coverage has not been run.
 8. Mutants: of the 30 rows, 27 are killed, row 13 is proved equivalent by
    eqy in both builds (run by `make mutants`), and rows 17 (encoder) and
    22 (symbol LLR generator) are waived as equivalent with written reasons,
