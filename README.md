@@ -108,6 +108,7 @@ of the units it covers.
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit finished and has positive slack (`bal_job_table` +63 ps, the core +1,170 ps with 567,945 cells of its own), 30.02 million cells without the three units common to both builds | every unit but `bal_recovery` finished and has positive slack (`bal_job_table` +134 ps), 4.85 million cells without `bal_recovery` | `make synth`, one run on the revision before the check node speed changes, stopped in `bal_recovery` (known issue 4) |
 | Timing with held units as extracted models | `bal_cnp` +1,046 ps, `bal_core` -3,616 ps, missed (known issue 4) | not run | `make synth` (synth-boundary step) |
 | Layout at 360 MHz on ASAP7 | not run | `bal_cpl_writer` (6,506 cells), `bal_ecn_1x1` (5,163 cells) and `bal_ring_fetch` (14,269 cells) routed with no router violation and no negative setup or hold slack at WC and BC, the other units not finished (known issue 5) | `make pnr BUILD=small PNR_UNITS=<unit>` |
+| Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.8 % of lines, 98.5 % of branches, 43 of 43 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Known issues
 
