@@ -196,7 +196,20 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    k-induction and no engine decided the accumulator half. For row 22 eqy
    had not finished partitioning after 12 minutes. Each row runs the test
    step's command for its test with seed 7.
-9. CI time: @CI@
+9. CI does not fit the 60-minute aim on two cores. A run of `.ci/run` on a
+   clean clone with an empty HOME under `taskset -c 0,1`, beside synthesis
+   and layout runs on the machine's other cores, took 185 s for lint,
+   250 s for elab, 889 s for formal and 2,659 s for the small build's
+   instrumented tests, with the coverage report 7 s after them; the
+   mutants started 58 minutes in. Its large build step failed on a test
+   list that a continued Makefile line had split, which was fixed after the
+   run, and the large build's three added tests then passed on their own
+   in their short form. From the CPU time of the earlier runs the whole of
+   `make ci` needs about 90 minutes on two cores, within the 120-minute
+   limit. The largest parts are the small build's subsystem tests (about
+   25 CPU-minutes in their short form), the mutants (about 40 CPU-minutes,
+   most of it Verilator conversion, and two host rows that run until the
+   host bench's 800,000-cycle watchdog) and the large build's bench builds.
 10. Target 3 on the hardware rests on the model beyond the 100 RTL frames
     of each point. `make fer BUILD=small FRAMES=2000` passed (6 of 6
     checks) with its RTL part on an earlier revision and took about two
