@@ -124,8 +124,9 @@ coverage-report:
 
 # Run the drawn RTL mutants of every unit, each on its own copy of the tree.
 # A row whose test is the test step's own command takes its unmutated verdict
-# from that step's passing result in $(OUT)/test when the result is newer
-# than the sources, and any other test first runs unmutated. A survivor whose
+# from that step's passing result in MUTANT_RESULTS (CI names its
+# instrumented run's results) when the result is newer than the sources, and
+# any other test first runs unmutated. A survivor whose
 # row names an eqy proof is proved equivalent in the same run, so eqy must be
 # installed. The rows start in the order of their units here, so the slowest
 # units come first.
