@@ -881,9 +881,8 @@ What was not run
 * ``bal_top`` timed with its units as models, and a fix for the core's
   failing boundary paths.
 * ``make pnr BUILD=small`` as one command. Each unit was run alone with
-  ``PNR_UNITS``, and the layout table collects them. ``bal_ecn_2x2``,
-  ``bal_vnp``, ``bal_ring_fetch`` and ``bal_regs`` were not reached, and
-  ``bal_ecn_1x2`` had not finished at the deadline.
+  ``PNR_UNITS``, and the layout table collects them. ``bal_ecn_1x2``,
+  ``bal_ecn_2x2``, ``bal_vnp`` and ``bal_regs`` have no finished layout.
 * A layout of ``bal_dma``, ``bal_job_table``, ``bal_code_table``,
   ``bal_encoder``, ``bal_recovery``, ``bal_llr_gen``, the check node
   processor's own logic or ``bal_core``'s own units, whole, at a reduced

@@ -727,10 +727,10 @@ The first two figures come from an earlier revision of the design and
 benches, before ``bal_coverage.vlt`` and ``bal_coverage_split.vlt`` existed,
 when line coverage was on in every file. The split figure was measured on
 the bench that ``make coverage BUILD=small`` built at this revision. The
-uninstrumented bench of this revision had not finished building at the
-deadline, so the overhead that remains at one revision is not known. The
-check node and variable node RTL is also being changed for simulation
-speed, which may explain part of the drop. The instrumented bench built in
+uninstrumented bench of that revision was not built, so the overhead that
+remains at one revision is not known. The check node and variable node RTL
+was changed for simulation speed at the same time, which may explain part
+of the drop. The instrumented bench built in
 1,038 s of wall time with two jobs. The CPU time of the plain suite was not
 measured, and that of the instrumented suite only in part (see Results). Builds with ``--coverage-line`` alone and
 ``--coverage-user`` alone were not run, and the instrumented bench was not
