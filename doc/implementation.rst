@@ -863,6 +863,15 @@ which would add gates to the silicon. That was not done. The unpacked lists
 made the variable node lanes slower in the profile above, and that change
 was not taken back, for lack of time to test the lane again on both builds.
 
+The elementary check node's part of the change was taken back after
+``make synth`` on the changed RTL: with its buffers unpacked and read at a
+truncated index, the 2 x 2 and 1 x 2 shapes missed 2.78 ns by 912 ps and
+696 ps (small build) on the path from ``in_start`` through the stream read
+into the selection, where the earlier RTL had +245 ps. ``bal_ecn`` is the
+earlier RTL again, with its output valid flag now reset, so the figures
+above overstate the gain of the elementary check nodes, and the profile
+was not taken again.
+
 The benches compile the generated C++ at ``-O1`` (``OPT_FAST``), which is
 unchanged. At ``-O2`` the small core bench took about 412 CPU seconds to
 build instead of about 301 to 307, and its ``nominal`` test took 8.8 and

@@ -20,7 +20,6 @@ module bal_ecn
 
   localparam int unsigned LINES = BUBBLE_ROWS + BUBBLE_COLS;
   localparam int unsigned INDEX_BITS = $clog2(T + 2);
-  localparam int unsigned POSITION_BITS = $clog2(T);
   localparam int unsigned KEY_BITS = SUM_BITS + 1;
   localparam int unsigned QUEUE_DEPTH = (T + 1) / 2;
   localparam int unsigned COUNT_BITS = $clog2(QUEUE_DEPTH + 2);
@@ -40,8 +39,8 @@ module bal_ecn
   index_t                                   arrive_index_q;
   logic                                     arrive_active;
   index_t                                   arrive_index;
-  ecn_couple_t                              a_buffer_q      [            T];
-  ecn_couple_t                              b_buffer_q      [            T];
+  ecn_couple_t [          T-1:0]            a_buffer_q;
+  ecn_couple_t [          T-1:0]            b_buffer_q;
   logic                                     a_cz_q;
   logic                                     b_cz_q;
   logic                                     select_active;
@@ -81,12 +80,12 @@ module bal_ecn
   logic                                     emit_pass;
   ecn_couple_t                              pass_couple;
   ecn_couple_t                              pass_delayed;
-  ecn_couple_t                              queue_q         [  QUEUE_DEPTH];
+  ecn_couple_t [QUEUE_DEPTH-1:0]            queue_q;
   count_t                                   queue_count_q;
   count_t                                   queue_count;
   count_t                                   queue_total;
   ecn_couple_t [            1:0]            new_couple;
-  ecn_couple_t                              combined        [QUEUE_DEPTH+1];
+  ecn_couple_t [  QUEUE_DEPTH:0]            combined;
   logic                                     emit_take;
   logic                                     out_cz_q;
   logic                                     out_valid_q;
@@ -94,10 +93,11 @@ module bal_ecn
   logic        [            GF_BITS-1:0]    out_sym_q;
 
   // Read a stream position, from the port while it arrives
-  function automatic ecn_couple_t read_stream(logic from_b, index_t index);
-    if (index == arrive_index) return from_b ? in_b_couple : in_a_couple;
+  function automatic ecn_couple_t read_stream(ecn_couple_t [T-1:0] buffer, ecn_couple_t port,
+                                              index_t at_port, index_t index);
+    if (index == at_port) return port;
     if (index >= index_t'(T)) return '0;
-    return from_b ? b_buffer_q[index[POSITION_BITS-1:0]] : a_buffer_q[index[POSITION_BITS-1:0]];
+    return buffer[index];
   endfunction
 
   function automatic cell_t make_cell(ecn_couple_t base, ecn_couple_t fetch);
@@ -143,11 +143,13 @@ module bal_ecn
     end
   end
 
-  // Store both streams, whose positions arrive below T
+  // Store both streams
   always_ff @(posedge clk) begin
-    if (arrive_active) begin
-      a_buffer_q[arrive_index[POSITION_BITS-1:0]] <= in_a_couple;
-      b_buffer_q[arrive_index[POSITION_BITS-1:0]] <= in_b_couple;
+    for (int n = 0; n < T; n++) begin
+      if (arrive_active && arrive_index == index_t'(n)) begin
+        a_buffer_q[n] <= in_a_couple;
+        b_buffer_q[n] <= in_b_couple;
+      end
     end
   end
 
@@ -169,13 +171,16 @@ module bal_ecn
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
       if (l < BUBBLE_ROWS) begin
-        line_base[l]       = read_stream(1'b0, index_t'(l));
-        line_head_fetch[l] = read_stream(1'b1, line_index_q[l]);
-        line_next_fetch[l] = read_stream(1'b1, line_index_q[l] + 1'b1);
+        line_base[l] = read_stream(a_buffer_q, in_a_couple, arrive_index, index_t'(l));
+        line_head_fetch[l] = read_stream(b_buffer_q, in_b_couple, arrive_index, line_index_q[l]);
+        line_next_fetch[l] =
+            read_stream(b_buffer_q, in_b_couple, arrive_index, line_index_q[l] + 1'b1);
       end else begin
-        line_base[l]       = read_stream(1'b1, index_t'(l - BUBBLE_ROWS));
-        line_head_fetch[l] = read_stream(1'b0, line_index_q[l]);
-        line_next_fetch[l] = read_stream(1'b0, line_index_q[l] + 1'b1);
+        line_base[l] =
+            read_stream(b_buffer_q, in_b_couple, arrive_index, index_t'(l - BUBBLE_ROWS));
+        line_head_fetch[l] = read_stream(a_buffer_q, in_a_couple, arrive_index, line_index_q[l]);
+        line_next_fetch[l] =
+            read_stream(a_buffer_q, in_a_couple, arrive_index, line_index_q[l] + 1'b1);
       end
       head[l]       = make_cell(line_base[l], line_head_fetch[l]);
       next[l]       = make_cell(line_base[l], line_next_fetch[l]);
