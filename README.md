@@ -202,18 +202,21 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    step's command for its test with seed 7.
 9. CI does not fit the 60-minute aim on two cores. A run of `.ci/run` on a
    clean clone with an empty HOME under `taskset -c 0,1`, beside synthesis
-   and layout runs on the machine's other cores, took 185 s for lint,
-   250 s for elab, 889 s for formal and 2,659 s for the small build's
-   instrumented tests, with the coverage report 7 s after them; the
-   mutants started 58 minutes in. Its large build step failed on a test
-   list that a continued Makefile line had split, which was fixed after the
-   run, and the large build's three added tests then passed on their own
-   in their short form. From the CPU time of the earlier runs the whole of
-   `make ci` needs about 90 minutes on two cores, within the 120-minute
-   limit. The largest parts are the small build's subsystem tests (about
-   25 CPU-minutes in their short form), the mutants (about 40 CPU-minutes,
-   most of it Verilator conversion, and two host rows that run until the
-   host bench's 800,000-cycle watchdog) and the large build's bench builds.
+   and layout runs on the machine's other cores, took 79 minutes and
+   156 CPU-minutes: lint 185 s, elab 250 s and formal 889 s in one chain,
+   then the large build's step 3,408 s; the small build's instrumented
+   tests 2,659 s, the coverage report 7 s and the mutants 1,919 s
+   (2,955 CPU-seconds) in the other. Every test and check passed, but the
+   large build's step failed, because a continued Makefile line had split
+   its test list and left out `dual_core`, `decode_soft` and
+   `recover_abort`. That was fixed after the run, and those three then
+   passed on their own in their short form, so the whole of `make ci`
+   needs about 85 to 90 minutes on two cores, within the 120-minute limit.
+   The largest parts are the small build's subsystem tests (about 25
+   CPU-minutes in their short form), the mutants (about 49 CPU-minutes,
+   most of it Verilator conversion, with two host rows that run to the host
+   bench's 800,000-cycle watchdog at about 370 CPU-seconds each) and the
+   large build's bench builds and unit suites.
 10. Target 3 on the hardware rests on the model beyond the 100 RTL frames
     of each point. `make fer BUILD=small FRAMES=2000` passed (6 of 6
     checks) with its RTL part on an earlier revision and took about two
