@@ -21,3 +21,4 @@ opt_clean
 ../../rtl/host/bal_job_table.sv
 ../../rtl/host/bal_recovery.sv
 bal_job_recovery_formal.sv
+bal_job_table_env.svh

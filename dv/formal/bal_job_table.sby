@@ -18,3 +18,4 @@ prep -top bal_job_table_formal
 ../../rtl/host/bal_job_usage.sv
 ../../rtl/host/bal_job_table.sv
 bal_job_table_formal.sv
+bal_job_table_env.svh
