@@ -180,7 +180,9 @@ def run_test(name, test, out, timeout, row=None):
     # the core bench converts its hierarchical blocks twice
     start = time.monotonic()
     status, cpu = execute(f"JOBS=1 CCACHE_STATSLOG={work}.ccache {test}", work, work + ".log", timeout)
-    log = test_log(test, os.path.join(work, "build", "test"), work + ".log")
+    tests = os.path.join(work, "build", "coverage", "test") if os.environ.get("COVERAGE") == "1" else \
+        os.path.join(work, "build", "test")
+    log = test_log(test, tests, work + ".log")
     with open(work + ".test.log", "w") as handle:
         handle.write(log)
     verdict, evidence = judge(status, log)
