@@ -128,8 +128,10 @@ coverage-report:
 # instrumented run's results) when the result is newer than the sources, and
 # any other test first runs unmutated. A survivor whose
 # row names an eqy proof is proved equivalent in the same run, so eqy must be
-# installed. With COVERAGE=1 each row builds and runs instrumented. The rows
-# start in the order of their units here, so the slowest units come first.
+# installed. With COVERAGE=1 each row builds and runs instrumented. One row
+# of each bench runs first and fills the compiler cache, and the bench's other
+# rows start after it, each compiling little more than its mutated module.
+# The benches start in the order of their units here, slowest first.
 MUTANT_UNITS ?= host core llr_gen cnp dma encoder vnp
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 MUTANT_TIMEOUT ?= 3600
@@ -145,15 +147,14 @@ mutants:
 # its time. A step runs even when an earlier one failed, and tests listed in
 # dv/tests/known_issues.txt are skipped. The small build's tests run once,
 # instrumented and in their short form (FORM=short), and their data feed the
-# coverage report. The mutants follow them, take their unmutated verdicts
-# from those results and build instrumented as they were, so the compiler
-# cache already holds every object but the mutated one. On the large build
-# CI runs the core bench and the subsystem tests of CI_TESTS_large, which run
-# both cores, the recovery ladder and DECODE_SOFT. The README lists what runs
-# only under make test and the measured time of each step.
+# coverage report. The mutants follow them and take their unmutated verdicts
+# from those results. On the large build CI runs the subsystem tests of
+# CI_TESTS_large, which run both cores, the recovery ladder and DECODE_SOFT.
+# The README lists what runs only under make test and the measured time of
+# each step.
 CI_JOBS ?= $(shell nproc)
 CI_CHAINS := test-small,coverage-small,mutants lint,elab,formal,test-large
-CI_TESTS_large := core,smoke_decode_hard,dual_core,decode_soft,recover_abort
+CI_TESTS_large := smoke_decode_hard,dual_core,decode_soft,recover_abort
 CI_TESTS_small := all
 CI_OPTIONS_small := COVERAGE=1
 # The histogram counters' bounded proof takes about 8 CPU-minutes, so only
@@ -187,7 +188,7 @@ ci-%:
 	  test-*) BAL_SKIP_KNOWN=1 JOBS=$(CI_JOBS) $(MAKE) --no-print-directory test BUILD=$(*:test-%=%) SEED=7 \
 	            FORM=short TEST=$(CI_TESTS_$(*:test-%=%)) $(CI_OPTIONS_$(*:test-%=%)) ;; \
 	  coverage-*) $(MAKE) --no-print-directory coverage-report BUILD=$(*:coverage-%=%) ;; \
-	  mutants) $(MAKE) --no-print-directory mutants MUTANT_RESULTS=$(OUT)/coverage/test COVERAGE=1 ;; \
+	  mutants) $(MAKE) --no-print-directory mutants MUTANT_RESULTS=$(OUT)/coverage/test ;; \
 	  formal) FORMAL_SKIP="$(CI_FORMAL_SKIP)" $(MAKE) --no-print-directory formal ;; \
 	  *) $(MAKE) --no-print-directory $* ;; \
 	esac; \

@@ -279,12 +279,27 @@ def run(args):
     runs += [(f"mutant_{row['id']}", row["test"], row) for row in rows]
     print(f"mutants: {len(rows)} rows, {len(runs) - len(rows)} unmutated runs, {args.jobs} jobs", flush=True)
 
+    # Start one run per bench, and the bench's other runs once it has filled the compiler cache
+    def bench(test):
+        name = re.search(r"TEST=(\w+)", test)[1]
+        return "core" if name.startswith("core") else name
+
     results = {}
+    held = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_test, name, test, args.out, args.timeout, row): (name, test, row)
-                   for name, test, row in runs}
-        for future in concurrent.futures.as_completed(futures):
-            name, test, row = futures[future]
+        futures = {}
+        for name, test, row in runs:
+            if bench(test) in held:
+                held[bench(test)].append((name, test, row))
+            else:
+                held[bench(test)] = []
+                futures[pool.submit(run_test, name, test, args.out, args.timeout, row)] = (name, test, row)
+        while futures:
+            done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+            future = done.pop()
+            name, test, row = futures.pop(future)
+            for waiting in held.pop(bench(test), []):
+                futures[pool.submit(run_test, waiting[0], waiting[1], args.out, args.timeout, waiting[2])] = waiting
             try:
                 verdict, evidence, line, run_cpu, proof_cpu = future.result()
             except Exception as error:
