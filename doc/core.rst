@@ -31,7 +31,7 @@ issued back to back.
 A slot releases when the write-back of its last phase begins, which is
 n_m - 1 cycles before its last write. Reads and writes both walk the n_m
 words of a message in order, one word a cycle, and the read of a slot issued
-in the release cycle reaches word n one cycle after word n was written. The
+in the release cycle reaches word n two cycles after word n was written. The
 next row can therefore overlap the tail of the previous row's write-back
 without reading a stale word. The checker ``bal_core_chk`` asserts that no
 read meets a write of the same word and that no read reaches a word whose
@@ -81,11 +81,19 @@ Rotate back         lanes back into memory order
 Write-back          n_m words per column, delayed columns after the others
 ==================  ============================================================
 
+The read stage forms each bank's address in the cycle after the slot
+starts, registers it in a flop of that bank's own, reads the bank in the
+next cycle and steers the returned word to its column, which registers it
+for the VNP. A word therefore reaches its VNP four cycles after the slot
+starts. The per-bank address flops keep the fanout of every address net to
+the five RAM wrappers of one bank (three intrinsic buffers, two
+check-to-variable rows).
+
 Slots start at least T = n_m + 4 cycles apart, which is the CNP and VNP
-spacing. A slot releases its frame's next row 5 + L_VNP + L_CNP cycles after
+spacing. A slot releases its frame's next row 6 + L_VNP + L_CNP cycles after
 it starts reading, where L_VNP and L_CNP are the ``LATENCY`` values of
 ``bal_vnp`` and ``bal_cnp``. With the address generator's five cycles, a
-slot request is followed by its release R = 10 + L_VNP + L_CNP cycles later.
+slot request is followed by its release R = 11 + L_VNP + L_CNP cycles later.
 The other frame's row fills W T cycles, so the nominal code needs no idle
 slot when R is at most (W + 1) T. Otherwise a frame's rows start
 (W - 1) T + R cycles apart, and that is also the iteration time of two
@@ -104,14 +112,14 @@ against these totals (see Results).
 Step                                    Large           Small
 ======================================  ==============  ==============
 Address generator                       5               5
-Slot start to VNP start                 3               3
+Slot start to VNP start                 4               4
 VNP (``LATENCY``)                       19              15
 Align and rotate                        1               1
 CNP (``LATENCY``)                       58              58
 CNP output to last write                n_m = 16        n_m = 12
-Request to last write                   102             94
+Request to last write                   103             95
 CNP output to release                   1               1
-Request to release, R                   87              83
+Request to release, R                   88              84
 No-idle limit (W + 1) T, nominal code   100             272
 Cycles per iteration, nominal code      160             512
 ======================================  ==============  ==============

@@ -43,18 +43,26 @@ module bal_slot_read
   localparam int unsigned WORD_BITS = $clog2(NM);
   localparam int unsigned G_BITS = $clog2(G);
   localparam bank_map_t REACH = bank_reach_table(P);
+  localparam int unsigned GROUP_BANKS = 4;
+  localparam int unsigned GROUPS = BANKS / GROUP_BANKS;
 
-  logic                              busy_q;
-  logic [PHASE_BITS-1:0]             phase_q;
-  logic [WORD_BITS-1:0]              word_q;
-  logic [SLOT_TAG_BITS-1:0]          tag_q;
-  logic                              last_word;
-  logic [DC_MAX-1:0][BANKS-1:0]      hit_s0;
-  logic [DC_MAX-1:0][BANKS-1:0]      hit_s1;
-  logic [DC_MAX-1:0]                 column_s1;
-  logic                              first_word_s1;
-  couple_t [DC_MAX-1:0][P-1:0]       intrinsic_s1;
-  couple_t [DC_MAX-1:0][P-1:0]       c2v_s1;
+  logic                                    busy_q;
+  logic [PHASE_BITS-1:0]                   phase_q;
+  logic [WORD_BITS-1:0]                    word_q;
+  logic [GROUPS-1:0][WORD_BITS-1:0]        group_word_q;
+  logic [SLOT_TAG_BITS-1:0]                tag_q;
+  logic                                    last_word;
+  logic [DC_MAX-1:0][BANKS-1:0]            hit_s0;
+  logic [BANKS-1:0]                        bank_en_s0;
+  logic [BANKS-1:0][INTR_ADDR_BITS-1:0]    intr_addr_s0;
+  logic [BANKS-1:0][C2V_ADDR_BITS-1:0]     c2v_addr_s0;
+  logic [DC_MAX-1:0][BANKS-1:0]            hit_s1;
+  logic [DC_MAX-1:0][BANKS-1:0]            hit_s2;
+  logic                                    first_word_s1;
+  logic                                    first_word_s2;
+  logic [DC_MAX-1:0]                       column_s2;
+  couple_t [DC_MAX-1:0][P-1:0]             intrinsic_s2;
+  couple_t [DC_MAX-1:0][P-1:0]             c2v_s2;
 
   assign last_word = (word_q == WORD_BITS'(NM - 1));
 
@@ -64,14 +72,19 @@ module bal_slot_read
       busy_q <= 1'b0;
       phase_q <= '0;
       word_q <= '0;
+      group_word_q <= '0;
       tag_q <= '0;
     end else begin
       if (addr_read_start) begin
         busy_q <= 1'b1;
         phase_q <= '0;
         word_q <= '0;
+        group_word_q <= '0;
       end else if (busy_q) begin
         word_q <= last_word ? '0 : word_q + 1'b1;
+        for (int g = 0; g < GROUPS; g++) begin
+          group_word_q[g] <= (group_word_q[g] == WORD_BITS'(NM - 1)) ? '0 : group_word_q[g] + 1'b1;
+        end
         if (last_word) begin
           phase_q <= phase_q + 1'b1;
           if (phase_q == ring_read_slot.phases_m1) begin
@@ -96,25 +109,54 @@ module bal_slot_read
     end
   end
 
-  // Drive per-bank enables and addresses
+  // Form per-bank enables and addresses
+  // Each group of four banks takes its word from its own counter copy, so
+  // that no counter bit drives more than eight address registers.
   always_comb begin
-    eng_intr_rd_valid = busy_q;
-    eng_intr_rd_buf = ring_read_slot.intr_buf;
-    eng_c2v_rd_row = !ring_read_slot.row;
     for (int b = 0; b < BANKS; b++) begin
       logic [G_BITS-1:0] row;
       row = '0;
-      eng_intr_rd_bank_en[b] = 1'b0;
+      bank_en_s0[b] = 1'b0;
       for (int c = 0; c < DC_MAX; c++) begin
         if (hit_s0[c][b]) begin
-          eng_intr_rd_bank_en[b] = 1'b1;
+          bank_en_s0[b] = 1'b1;
           row = row | ring_read_col[c].row[G_BITS-1:0];
         end
       end
-      eng_intr_rd_addr[b] = INTR_ADDR_BITS'(row) * INTR_ADDR_BITS'(NM) + INTR_ADDR_BITS'(word_q);
-      eng_c2v_rd_bank_en[b] = eng_intr_rd_bank_en[b] && !ring_read_slot.no_message;
-      eng_c2v_rd_addr[b] = C2V_ADDR_BITS'(ring_read_slot.frame) * C2V_ADDR_BITS'(G * NM)
-                           + C2V_ADDR_BITS'(eng_intr_rd_addr[b]);
+      intr_addr_s0[b] = INTR_ADDR_BITS'(row) * INTR_ADDR_BITS'(NM)
+                        + INTR_ADDR_BITS'(group_word_q[b/GROUP_BANKS]);
+      c2v_addr_s0[b] = C2V_ADDR_BITS'(ring_read_slot.frame) * C2V_ADDR_BITS'(G * NM)
+                       + C2V_ADDR_BITS'(intr_addr_s0[b]);
+    end
+  end
+
+  // Register the bank requests
+  // Each bank gets its own address register, so that no flop drives the
+  // address pins of more than five RAM wrappers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_intr_rd_valid <= 1'b0;
+      eng_intr_rd_buf <= '0;
+      eng_intr_rd_bank_en <= '0;
+      eng_c2v_rd_row <= 1'b0;
+      eng_c2v_rd_bank_en <= '0;
+    end else begin
+      eng_intr_rd_valid <= busy_q;
+      eng_intr_rd_bank_en <= bank_en_s0;
+      eng_c2v_rd_bank_en <= ring_read_slot.no_message ? '0 : bank_en_s0;
+      if (busy_q) begin
+        eng_intr_rd_buf <= ring_read_slot.intr_buf;
+        eng_c2v_rd_row <= !ring_read_slot.row;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (bank_en_s0[b]) begin
+        eng_intr_rd_addr[b] <= intr_addr_s0[b];
+        eng_c2v_rd_addr[b] <= c2v_addr_s0[b];
+      end
     end
   end
 
@@ -122,25 +164,28 @@ module bal_slot_read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hit_s1 <= '0;
+      hit_s2 <= '0;
     end else begin
       hit_s1 <= hit_s0;
+      hit_s2 <= hit_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     first_word_s1 <= (word_q == '0);
+    first_word_s2 <= first_word_s1;
   end
 
   // Steer bank data to columns
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
-      column_s1[c] = |hit_s1[c];
-      intrinsic_s1[c] = '0;
-      c2v_s1[c] = '0;
+      column_s2[c] = |hit_s2[c];
+      intrinsic_s2[c] = '0;
+      c2v_s2[c] = '0;
       for (int b = 0; b < BANKS; b++) begin
-        if (hit_s1[c][b]) begin
-          intrinsic_s1[c] = intrinsic_s1[c] | intr_eng_rd_data[b];
-          c2v_s1[c] = c2v_s1[c] | c2v_eng_rd_data[b];
+        if (hit_s2[c][b]) begin
+          intrinsic_s2[c] = intrinsic_s2[c] | intr_eng_rd_data[b];
+          c2v_s2[c] = c2v_s2[c] | c2v_eng_rd_data[b];
         end
       end
     end
@@ -152,22 +197,22 @@ module bal_slot_read
       read_vnp_start <= '0;
     end else begin
       for (int c = 0; c < DC_MAX; c++) begin
-        read_vnp_start[c] <= column_s1[c] && first_word_s1;
+        read_vnp_start[c] <= column_s2[c] && first_word_s2;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < DC_MAX; c++) begin
-      if (column_s1[c]) begin
-        read_vnp_intrinsic[c] <= intrinsic_s1[c];
-        read_vnp_c2v[c] <= c2v_s1[c];
+      if (column_s2[c]) begin
+        read_vnp_intrinsic[c] <= intrinsic_s2[c];
+        read_vnp_c2v[c] <= c2v_s2[c];
       end
-      if (column_s1[c] && first_word_s1) begin
+      if (column_s2[c] && first_word_s2) begin
         read_vnp_known_zero[c] <= ring_read_known_zero[c];
       end
     end
-    if (first_word_s1 && (|column_s1)) begin
+    if (first_word_s2 && (|column_s2)) begin
       read_vnp_no_message <= ring_read_slot.no_message;
       read_vnp_offset <= ring_read_slot.offset;
     end

@@ -520,7 +520,7 @@ module bal_core_tb;
 
   // Budget of the core's own steps: address generator, read to VNP start, align, write-back
   localparam int ADDR_CYCLES = 5;
-  localparam int READ_CYCLES = 3;
+  localparam int READ_CYCLES = 4;
   localparam int ALIGN_CYCLES = 1;
 
   // Request to last write of a slot read in phases_m1 + 1 phases
