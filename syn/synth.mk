@@ -129,11 +129,14 @@ define boundary_run
 	  || { echo "synth-boundary: $$unit failed, see $$dir/boundary.log"; rm -f $$dir/boundary.txt; };
 endef
 
+# A unit without held units keeps its model while the model is newer than
+# the unit's last mapping.
 .PHONY: synth-boundary
 synth-boundary:
 	@for dir in $(SYNTH_WORK)/common/* $(foreach build,$(SYNTH_BUILDS),$(SYNTH_WORK)/$(build)/*); do \
 	  case " $(SYNTH_PARENTS) " in *" $$(basename $$dir) "*) continue ;; esac; \
 	  test "$$(cat $$dir/status 2>/dev/null)" = ok || continue; \
+	  test $$dir/$$(basename $$dir).model.lib -nt $$dir/seconds && continue; \
 	  $(call boundary_run,$$dir,) \
 	done
 	@for build in $(SYNTH_BUILDS); do \
