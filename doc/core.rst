@@ -306,6 +306,24 @@ Idle slots, back to back                         19.6 (24.9)
 Lone frame, cycles per iteration                 296.0 (296.0)
 ===============================================  ==================  =========
 
+The tables above were measured before the read stage registered its bank
+addresses. With that change, all 11 tests of each build passed with seed 1,
+each in its own simulation (``make test BUILD=small TEST=core`` and
+``BUILD=large``), every slot matched the new budget, and the throughput test
+gave:
+
+=====================================  ============  ============  =========
+Figure                                 Small         Large         Target
+=====================================  ============  ============  =========
+Request to last write                  95 (95)       103 (103)
+Slot start to release of the next row  79 (79)       83 (83)
+Back to back, cycles per iteration     519.8         168.6         560 / 180
+Idle slots, back to back               30.8          26.6
+Lone frame, cycles per iteration       650.0         298.0
+=====================================  ============  ============  =========
+
+The budget is given in parentheses.
+
 The back-to-back window runs from the first slot request to the last
 verdict, so it includes the start, when one frame decodes while the second
 loads, and the end, when the last frame decodes alone. These account for

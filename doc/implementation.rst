@@ -232,7 +232,9 @@ through its own logic, and its own ports keep the budgets of the
 constraint file. A held unit without a model fails the run, so no instance
 is left untimed. The results follow the unit table as "Timing across unit
 boundaries", and a negative slack or a missing result fails the target.
-``make synth-boundary`` reruns this step on earlier results.
+``make synth-boundary`` reruns this step on earlier results. It extracts
+the model of a unit without held units again only when the unit was mapped
+after its model was written.
 
 Every run has a memory cap (``SYNTH_MEMORY_KB``, 8 GB) and a time limit
 (``SYNTH_TIMEOUT``, 60 minutes). ``bal_recovery``, ``bal_cnp`` and
@@ -769,34 +771,76 @@ macros, 669,309.2 um2 and 624,356 flip-flops, and the build without
 ``bal_recovery`` to 4,851,643 cells, 637 macros, 728,716.8 um2 and 680,631
 flip-flops (``syn/summary.py synth`` over the finished units).
 
-The timing across unit boundaries was run with ``make synth-boundary`` on
-the large build's results as soon as they were there, before the common
-units, so ``bal_top`` could not be timed with models yet:
+The one-command run ended with the timing across unit boundaries of both
+builds. Two holding units missed:
 
-===========  ==================  ==================  ==============================
-Unit         Worst setup slack   Total negative      Worst path
-===========  ==================  ==================  ==============================
-bal_cnp      +1,046 ps           0                   network start registers to the
-                                                     elementary nodes' ``in_start``
-bal_core     -3,616 ps           -1,656,561 ps       ``u_read`` word count to the
-                                                     intrinsic RAMs' ``addr``
-bal_top      not run             not run             waits for the common units
-===========  ==================  ==================  ==============================
+===========  =====  ==================  ==================  ==================================
+Unit         Build  Worst setup slack   Total negative      Worst path
+===========  =====  ==================  ==================  ==================================
+bal_cnp      large  -77 ps              -1,341 ps           network start register to an
+                                                            elementary node's ``in_start``
+bal_cnp      small  -202 ps             -3,240 ps           the same
+bal_core     large  -3,616 ps           -1,656,561 ps       ``u_read`` word count to the
+                                                            intrinsic RAMs' ``addr``
+bal_core     small  -3,485 ps           -724,620 ps         the same
+bal_top      large  +212 ps             0                   ``u_recovery`` to ``u_job_table``
+bal_top      small  +265 ps             0                   the same
+===========  =====  ==================  ==================  ==================================
 
-The core misses by more than a period. Its worst paths run from the read
-stage's word counter (``first_word_s1`` and the word bits of
-``eng_intr_rd_addr``) to the address pins of the 72 intrinsic RAM wrappers.
-The low address bits are the same for every bank, so one inverter drives
-121 loads (4.9 ns), and each wrapper's address multiplexer (an ``AO21x1``)
-then drives the 35 fF of its seven macro address pins (1.2 ns). Timed
-alone, the core saw no load on its blackbox pins, which is why its own run
-gives +1,170 ps. ABC maps each kept submodule on its own, so it cannot
-buffer a net whose loads sit in another submodule, and no resizer runs
-before this timing. The failure is listed in the README's known issues. It
-is not fixed. Registering each bank's intrinsic and check-to-variable
-address beside its wrapper would cut these nets, at one more cycle of read
-latency that the slot timing would have to absorb, and the layout flow's
-``repair_design`` would buffer the fanout.
+The check node processor's miss came from stale models. The elementary
+check nodes of that run had the unpacked buffers, and their models gave
+``in_start`` a setup time of 2,838 ps, longer than the period, so no driver
+could meet it. Each start register of the network drives the next
+register of its chain and at most four ``in_start`` pins. With the elementary nodes mapped again on the final RTL,
+the network, unchanged, meets 2.78 ns with +1,038 ps (small) and +995 ps
+(large), so its start was not duplicated.
+
+The core missed by more than a period on the read addresses. The low
+address bits were the same for every bank, so one inverter drove 121 loads
+(4.9 ns), and each wrapper's address multiplexer (an ``AO21x1``) then drove
+the 35 fF of its seven macro address pins (1.2 ns). Timed alone, the core
+saw no load on its blackbox pins. ABC maps each kept submodule on its own,
+so it cannot buffer a net whose loads sit in another submodule, and no
+resizer runs before this timing. Every one of the small core's 241 failing
+endpoints was such an address pin. The read stage now registers each bank's
+address and enable in flops of their own, fed from one of six copies of the
+word counter, so no address flop drives more than the five RAM wrappers of
+one bank. The read takes one cycle more, which the slot timing absorbs (see
+the decoder core chapter, Slot timing).
+
+The small build's core was mapped again with the change (``make synth
+SYNTH_BUILDS=small SYNTH_ONLY=bal_core``, stopped after the core itself,
+because its RAM and rotator shapes and their RTL were unchanged and their
+earlier results were kept). Its own part comes to 273,879 cells,
+36,398.4 um2 and 36,913 flip-flops with +1,256 ps timed alone, in 4,135 s on
+a machine loaded to about 20 on six cores. With the common units of the
+one-command run (``bal_recovery`` meets 2.78 ns with +639 ps), the small
+build comes to 4,901,557 cells, 637 macros, 743,007.2 um2 and 708,534
+flip-flops, and one core with everything it holds to 4,344,871 cells,
+594 macros, 661,197.4 um2 and 624,891 flip-flops (``syn/summary.py
+synth``). ``make synth-boundary SYNTH_BUILDS=small`` then gave:
+
+===========  =====  ==================  ==================  ==================================
+Unit         Build  Worst setup slack   Total negative      Worst path
+===========  =====  ==================  ==================  ==================================
+bal_cnp      small  +1,038 ps           0                   network start register to an
+                                                            elementary node's ``in_start``
+bal_cnp      large  +995 ps             0                   the same
+bal_core     small  +1,026 ps           0                   ``u_write`` done flag to a write
+                                                            delay RAM's ``read_addr``
+bal_core     large  not run             not run             not mapped again
+bal_top      small  +265 ps             0                   ``u_recovery`` to ``u_job_table``
+bal_top      large  not run             not run             needs the large core's model
+===========  =====  ==================  ==================  ==================================
+
+The ``bal_cnp`` rows were measured with ``make synth SYNTH_BUILDS="small
+large" SYNTH_ONLY="bal_ecn_2x2 bal_ecn_1x2 bal_ecn_1x1 bal_cnp"`` and its
+boundary step. The large core's mapping was started with the same change and
+stopped after 40 minutes with one of its 57 modules through ABC, because
+it could not finish in the time available on the loaded machine. The large
+core has the same read stage with wider words, so the fix is expected to
+carry over, but the large ``bal_core`` and ``bal_top`` boundaries have no
+figure on this RTL and remain open.
 
 Simulation speed
 ----------------
@@ -885,10 +929,9 @@ not tried.
 What was not run
 ----------------
 
-* ``bal_recovery`` of the current ``make synth`` run had not finished when
-  this chapter was written, so neither build has a complete total from it.
-* ``bal_top`` timed with its units as models, and a fix for the core's
-  failing boundary paths.
+* The large build's ``bal_core`` mapped with the registered read
+  addresses, and so the large ``bal_core`` and ``bal_top`` timed with their
+  units as models on this RTL.
 * ``make pnr BUILD=small`` as one command. Each unit was run alone with
   ``PNR_UNITS``, and the layout table collects them. ``bal_ecn_1x2``,
   ``bal_ecn_2x2``, ``bal_vnp`` and ``bal_regs`` have no finished layout.
