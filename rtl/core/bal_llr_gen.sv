@@ -8,15 +8,17 @@ module bal_llr_gen
     parameter int unsigned SYMS = SYMS_PER_CYCLE,
     localparam int unsigned LATENCY = LLR_GEN_LATENCY
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic                                           in_valid,
-    input  logic [SYMS-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] in_bit_llr,
-    output logic                                           out_valid,
-    output couple_t [SYMS-1:0][NM-1:0]                     out_message
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              in_valid,
+    input  logic    [SYMS-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] in_bit_llr,
+    output logic                                              out_valid,
+    output couple_t [SYMS-1:0][     NM-1:0]                   out_message
 );
 
   localparam int unsigned LIST = 16;
+  localparam int unsigned LIST_S2 = 4;
+  localparam int unsigned LIST_S3 = 8;
   localparam int unsigned WIDE_BITS = 8;
   localparam int unsigned MAG_BITS = BIT_LLR_BITS;
   // The empty flip and the six single flips never saturate
@@ -31,76 +33,32 @@ module bal_llr_gen
     logic [GF_BITS-1:0]   sym;
   } elem_t;
 
-  typedef elem_t [LIST-1:0] list_t;
+  // Lower element in entry 0
+  typedef elem_t [1:0] pair_t;
 
-  // Compare-exchange of two entries, lower element first
-  function automatic list_t exchange(list_t v, int low, int high);
-    list_t r;
-    r = v;
-    if ({v[low].sum, v[low].sym} > {v[high].sum, v[high].sym}) begin
-      r[low]  = v[high];
-      r[high] = v[low];
-    end
-    return r;
+  // Compare-exchange of two elements
+  function automatic pair_t order(elem_t first, elem_t second);
+    return (first > second) ? {first, second} : {second, first};
   endfunction
 
-  // Half-cleaner levels of a bitonic merge over the first n entries
-  function automatic list_t bitonic_levels(list_t v, int n, int first, int count);
-    list_t r;
-    int    stride;
-    r = v;
-    for (int level = 0; level < 5; level++) begin
-      stride = n >> (level + 1);
-      if ((level >= first) && (level < first + count) && (stride > 0)) begin
-        for (int i = 0; i < LIST; i++) begin
-          if ((i < n) && ((i & stride) == 0) && (i + stride < n)) r = exchange(r, i, i + stride);
-        end
-      end
-    end
-    return r;
+  // Element with one more bit flipped
+  function automatic elem_t add_flip(elem_t base, logic [MAG_BITS-1:0] mag,
+                                     logic [GF_BITS-1:0] flip);
+    return '{sum: base.sum + WIDE_BITS'(mag), sym: base.sym ^ flip};
   endfunction
 
-  // Bitonic sequence from a list and its copy with one more bit flipped
-  function automatic list_t join_shifted(list_t a, int size, logic [MAG_BITS-1:0] mag, int bit_index);
-    list_t r;
-    elem_t b;
-    r = a;
-    for (int i = 0; i < LIST; i++) begin
-      if (i < size) begin
-        b     = a[size-1-i];
-        b.sum = b.sum + WIDE_BITS'(mag);
-        b.sym = b.sym ^ (GF_BITS'(1) << bit_index);
-        if (2 * size <= LIST) begin
-          r[size+i] = b;
-        end else if ({b.sum, b.sym} < {a[i].sum, a[i].sym}) begin
-          r[i] = b;
-        end
-      end
+  // Symbols whose index has bit b set, one mask per bit
+  function automatic logic [GF_BITS-1:0][GF_SIZE-1:0] index_masks();
+    for (int b = 0; b < GF_BITS; b++) begin
+      for (int x = 0; x < GF_SIZE; x++) index_masks[b][x] = x[b];
     end
-    return r;
   endfunction
 
-  // Remaining saturated symbols and the picks so far
-  typedef struct packed {
-    logic [GF_SIZE-1:0]                 mask;
-    logic [PICK_SLOTS-1:0][GF_BITS-1:0] picks;
-  } pick_t;
+  localparam logic [GF_BITS-1:0][GF_SIZE-1:0] INDEX_MASK = index_masks();
 
-  // Take the next saturated symbols by index, PICKS_PER_STAGE a stage
-  function automatic pick_t pick_saturated(logic [GF_SIZE-1:0] mask, logic [PICK_SLOTS-1:0][GF_BITS-1:0] picks,
-                                     int stage);
-    pick_t r;
-    r.mask  = mask;
-    r.picks = picks;
-    for (int k = 0; k < PICKS_PER_STAGE; k++) begin
-      if ((stage - 1) * PICKS_PER_STAGE + k < SAT_PICKS) begin
-        for (int x = GF_SIZE - 1; x >= 0; x--) begin
-          if (r.mask[x]) r.picks[(stage-1)*PICKS_PER_STAGE+k] = GF_BITS'(x);
-        end
-        r.mask = r.mask & ~(GF_SIZE'(1) << r.picks[(stage-1)*PICKS_PER_STAGE+k]);
-      end
-    end
-    return r;
+  // Index of the set bit of a one-hot mask, zero for an empty one
+  function automatic logic [GF_BITS-1:0] one_hot_index(logic [GF_SIZE-1:0] one_hot);
+    for (int b = 0; b < GF_BITS; b++) one_hot_index[b] = |(one_hot & INDEX_MASK[b]);
   endfunction
 
   // Valid pipeline
@@ -115,37 +73,49 @@ module bal_llr_gen
 
   for (genvar s = 0; s < SYMS; s++) begin : g_sym
 
-    logic [GF_BITS-1:0][MAG_BITS-1:0] mag;
-    logic [GF_BITS-1:0]               hard;
+    logic    [   GF_BITS-1:0][MAG_BITS-1:0] mag;
+    logic    [   GF_BITS-1:0]               hard;
 
-    logic [GF_BITS-1:0][MAG_BITS-1:0] mag_s1;
-    logic [GF_BITS-1:0]               hard_s1;
-    logic [GF_BITS-1:2][MAG_BITS-1:0] mag_s2;
-    logic [GF_BITS-1:3][MAG_BITS-1:0] mag_s3;
-    logic [GF_BITS-1:4][MAG_BITS-1:0] mag_s4;
-    logic [GF_BITS-1:4][MAG_BITS-1:0] mag_s5;
-    logic [MAG_BITS-1:0]              mag_s6;
-    logic [MAG_BITS-1:0]              mag_s7;
+    logic    [   GF_BITS-1:0][MAG_BITS-1:0] mag_s1;
+    logic    [   GF_BITS-1:0]               hard_s1;
+    logic    [   GF_BITS-1:2][MAG_BITS-1:0] mag_s2;
+    logic    [   GF_BITS-1:3][MAG_BITS-1:0] mag_s3;
+    logic    [   GF_BITS-1:4][MAG_BITS-1:0] mag_s4;
+    logic    [   GF_BITS-1:4][MAG_BITS-1:0] mag_s5;
+    logic    [  MAG_BITS-1:0]               mag_s6;
+    logic    [  MAG_BITS-1:0]               mag_s7;
 
-    list_t list_s2;
-    list_t list_s3;
-    list_t list_s4;
-    list_t list_s5;
-    list_t list_s6;
-    list_t list_s7;
-    list_t list_s8;
-    list_t list_s9;
+    elem_t                                  list_s2            [  LIST_S2-1:0];
+    elem_t                                  list_s3            [  LIST_S3-1:0];
+    elem_t                                  list_s4            [     LIST-1:0];
+    elem_t                                  list_s5            [     LIST-1:0];
+    elem_t                                  list_s6            [     LIST-1:0];
+    elem_t                                  list_s7            [     LIST-1:0];
+    elem_t                                  list_s8            [     LIST-1:0];
+    elem_t                                  list_s9            [     LIST-1:0];
 
-    logic [15:0][WIDE_BITS-1:0] low_sum_s2;
-    logic [3:0][WIDE_BITS-1:0]  high_sum_s2;
-    logic [GF_BITS-1:0]         hard_s2;
-    logic [GF_SIZE-1:0]         saturated_s3;
+    elem_t                                  empty_s1;
+    elem_t                                  flip_s1;
+    elem_t                                  pair_s1            [          1:0];
+    elem_t                                  join_s1            [  LIST_S2-1:0];
+    elem_t                                  join_s2            [  LIST_S3-1:0];
+    elem_t                                  join_s3            [     LIST-1:0];
+    elem_t                                  join_s5            [     LIST-1:0];
+    elem_t                                  join_s7            [     LIST-1:0];
 
-    logic [GF_SIZE-1:0]                 mask_pick [1:PICK_STAGES];
-    logic [PICK_SLOTS-1:0][GF_BITS-1:0] picks     [1:PICK_STAGES];
-    logic [PICK_SLOTS-1:0][GF_BITS-1:0]               picks_s9;
+    logic    [ WIDE_BITS-1:0]               low_sum_s2         [         15:0];
+    logic    [ WIDE_BITS-1:0]               high_sum_s2        [          3:0];
+    logic    [   GF_BITS-1:0]               hard_s2;
+    logic    [   GF_SIZE-1:0]               saturated_s3;
 
-    couple_t [NM-1:0] message_q;
+    logic    [   GF_SIZE-1:0]               mask_pick          [1:PICK_STAGES];
+    logic    [PICK_SLOTS-1:0][ GF_BITS-1:0] picks              [1:PICK_STAGES];
+    logic    [PICK_SLOTS-1:0][ GF_BITS-1:0] picks_s9;
+
+    logic    [        NM-1:0]               saturated_s9;
+    logic    [        NM-1:0]               first_saturated_s9;
+
+    couple_t [        NM-1:0]               message_q;
 
     // Take magnitudes and hard bits
     always_comb begin
@@ -156,7 +126,7 @@ module bal_llr_gen
     end
 
     // Every stage is enabled by its valid bit, so an idle generator holds
-    // its registers and the simulator skips the stage logic.
+    // its registers.
     always_ff @(posedge clk) begin
       if (in_valid) begin
         mag_s1  <= mag;
@@ -164,57 +134,185 @@ module bal_llr_gen
       end
     end
 
-    // Build the lists of bits 0 and 1
+    // Order the empty flip and bit 0
+    assign empty_s1 = '{sum: '0, sym: hard_s1};
+    assign flip_s1 = '{sum: WIDE_BITS'(mag_s1[0]), sym: hard_s1 ^ GF_BITS'(1)};
+    assign {pair_s1[1], pair_s1[0]} = order(empty_s1, flip_s1);
+
+    // Join bit 1 and merge four
+    for (genvar i = 0; i < 2; i++) begin : g_join_s1
+      assign join_s1[i]   = pair_s1[i];
+      assign join_s1[2+i] = add_flip(pair_s1[1-i], mag_s1[1], GF_BITS'(1 << 1));
+    end
+
+    for (genvar level = 0; level < 2; level++) begin : g_merge_s1
+      localparam int unsigned STRIDE = LIST_S2 >> (level + 1);
+      elem_t merge_in [LIST_S2-1:0];
+      elem_t merge_out[LIST_S2-1:0];
+      if (level == 0) begin : g_first
+        assign merge_in = join_s1;
+      end else begin : g_next
+        assign merge_in = g_merge_s1[level-1].merge_out;
+      end
+      for (genvar i = 0; i < LIST_S2; i++) begin : g_entry
+        if ((i & STRIDE) == 0) begin : g_exchange
+          assign {merge_out[i+STRIDE], merge_out[i]} = order(merge_in[i], merge_in[i+STRIDE]);
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
-      list_t one;
       if (valid_q[0]) begin
-        one = '0;
-        one[0].sum = '0;
-        one[0].sym = hard_s1;
-        one[1].sum = WIDE_BITS'(mag_s1[0]);
-        one[1].sym = hard_s1 ^ GF_BITS'(1);
-        one = exchange(one, 0, 1);
-        list_s2 <= bitonic_levels(join_shifted(one, 2, mag_s1[1], 1), 4, 0, 2);
+        list_s2 <= g_merge_s1[1].merge_out;
         mag_s2  <= mag_s1[GF_BITS-1:2];
       end
     end
 
-    // Add bit 2
+    // Join bit 2 and merge eight
+    for (genvar i = 0; i < LIST_S2; i++) begin : g_join_s2
+      assign join_s2[i]         = list_s2[i];
+      assign join_s2[LIST_S2+i] = add_flip(list_s2[LIST_S2-1-i], mag_s2[2], GF_BITS'(1 << 2));
+    end
+
+    for (genvar level = 0; level < 3; level++) begin : g_merge_s2
+      localparam int unsigned STRIDE = LIST_S3 >> (level + 1);
+      elem_t merge_in [LIST_S3-1:0];
+      elem_t merge_out[LIST_S3-1:0];
+      if (level == 0) begin : g_first
+        assign merge_in = join_s2;
+      end else begin : g_next
+        assign merge_in = g_merge_s2[level-1].merge_out;
+      end
+      for (genvar i = 0; i < LIST_S3; i++) begin : g_entry
+        if ((i & STRIDE) == 0) begin : g_exchange
+          assign {merge_out[i+STRIDE], merge_out[i]} = order(merge_in[i], merge_in[i+STRIDE]);
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (valid_q[1]) begin
-        list_s3 <= bitonic_levels(join_shifted(list_s2, 4, mag_s2[2], 2), 8, 0, 3);
+        list_s3 <= g_merge_s2[2].merge_out;
         mag_s3  <= mag_s2[GF_BITS-1:3];
       end
     end
 
-    // Add bit 3 over two stages
+    // Join bit 3 and merge sixteen over two stages
+    for (genvar i = 0; i < LIST_S3; i++) begin : g_join_s3
+      assign join_s3[i]         = list_s3[i];
+      assign join_s3[LIST_S3+i] = add_flip(list_s3[LIST_S3-1-i], mag_s3[3], GF_BITS'(1 << 3));
+    end
+
+    for (genvar level = 0; level < 2; level++) begin : g_merge_s3
+      localparam int unsigned STRIDE = LIST >> (level + 1);
+      elem_t merge_in [LIST-1:0];
+      elem_t merge_out[LIST-1:0];
+      if (level == 0) begin : g_first
+        assign merge_in = join_s3;
+      end else begin : g_next
+        assign merge_in = g_merge_s3[level-1].merge_out;
+      end
+      for (genvar i = 0; i < LIST; i++) begin : g_entry
+        if ((i & STRIDE) == 0) begin : g_exchange
+          assign {merge_out[i+STRIDE], merge_out[i]} = order(merge_in[i], merge_in[i+STRIDE]);
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (valid_q[2]) begin
-        list_s4 <= bitonic_levels(join_shifted(list_s3, 8, mag_s3[3], 3), 16, 0, 2);
+        list_s4 <= g_merge_s3[1].merge_out;
         mag_s4  <= mag_s3[GF_BITS-1:4];
       end
+    end
+
+    for (genvar level = 2; level < 4; level++) begin : g_merge_s4
+      localparam int unsigned STRIDE = LIST >> (level + 1);
+      elem_t merge_in [LIST-1:0];
+      elem_t merge_out[LIST-1:0];
+      if (level == 2) begin : g_first
+        assign merge_in = list_s4;
+      end else begin : g_next
+        assign merge_in = g_merge_s4[level-1].merge_out;
+      end
+      for (genvar i = 0; i < LIST; i++) begin : g_entry
+        if ((i & STRIDE) == 0) begin : g_exchange
+          assign {merge_out[i+STRIDE], merge_out[i]} = order(merge_in[i], merge_in[i+STRIDE]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
       if (valid_q[3]) begin
-        list_s5 <= bitonic_levels(list_s4, 16, 2, 2);
+        list_s5 <= g_merge_s4[3].merge_out;
         mag_s5  <= mag_s4;
       end
     end
 
-    // Add bit 4 and keep the sixteen lowest
+    // Join bit 4 keeping the lower of each pair, then merge sixteen
+    for (genvar i = 0; i < LIST; i++) begin : g_join_s5
+      elem_t flipped;
+      assign flipped    = add_flip(list_s5[LIST-1-i], mag_s5[4], GF_BITS'(1 << 4));
+      assign join_s5[i] = (flipped < list_s5[i]) ? flipped : list_s5[i];
+    end
+
+    for (genvar level = 0; level < 4; level++) begin : g_merge_s5
+      localparam int unsigned STRIDE = LIST >> (level + 1);
+      elem_t merge_in [LIST-1:0];
+      elem_t merge_out[LIST-1:0];
+      if (level == 0) begin : g_first
+        assign merge_in = join_s5;
+      end else if (level == 1) begin : g_stage
+        assign merge_in = list_s6;
+      end else begin : g_next
+        assign merge_in = g_merge_s5[level-1].merge_out;
+      end
+      for (genvar i = 0; i < LIST; i++) begin : g_entry
+        if ((i & STRIDE) == 0) begin : g_exchange
+          assign {merge_out[i+STRIDE], merge_out[i]} = order(merge_in[i], merge_in[i+STRIDE]);
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (valid_q[4]) begin
-        list_s6 <= bitonic_levels(join_shifted(list_s5, 16, mag_s5[4], 4), 16, 0, 1);
+        list_s6 <= g_merge_s5[0].merge_out;
         mag_s6  <= mag_s5[5];
       end
       if (valid_q[5]) begin
-        list_s7 <= bitonic_levels(list_s6, 16, 1, 3);
+        list_s7 <= g_merge_s5[3].merge_out;
         mag_s7  <= mag_s6;
       end
     end
 
-    // Add bit 5 and keep the sixteen lowest
+    // Join bit 5 keeping the lower of each pair, then merge sixteen
+    for (genvar i = 0; i < LIST; i++) begin : g_join_s7
+      elem_t flipped;
+      assign flipped    = add_flip(list_s7[LIST-1-i], mag_s7, GF_BITS'(1 << 5));
+      assign join_s7[i] = (flipped < list_s7[i]) ? flipped : list_s7[i];
+    end
+
+    for (genvar level = 0; level < 4; level++) begin : g_merge_s7
+      localparam int unsigned STRIDE = LIST >> (level + 1);
+      elem_t merge_in [LIST-1:0];
+      elem_t merge_out[LIST-1:0];
+      if (level == 0) begin : g_first
+        assign merge_in = join_s7;
+      end else if (level == 1) begin : g_stage
+        assign merge_in = list_s8;
+      end else begin : g_next
+        assign merge_in = g_merge_s7[level-1].merge_out;
+      end
+      for (genvar i = 0; i < LIST; i++) begin : g_entry
+        if ((i & STRIDE) == 0) begin : g_exchange
+          assign {merge_out[i+STRIDE], merge_out[i]} = order(merge_in[i], merge_in[i+STRIDE]);
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
-      if (valid_q[6]) list_s8 <= bitonic_levels(join_shifted(list_s7, 16, mag_s7, 5), 16, 0, 1);
-      if (valid_q[7]) list_s9 <= bitonic_levels(list_s8, 16, 1, 3);
+      if (valid_q[6]) list_s8 <= g_merge_s7[0].merge_out;
+      if (valid_q[7]) list_s9 <= g_merge_s7[3].merge_out;
     end
 
     // Form the subset sums of the low and high bits
@@ -251,39 +349,79 @@ module bal_llr_gen
     end
 
     for (genvar stage = 1; stage <= PICK_STAGES; stage++) begin : g_pick
+      localparam int unsigned FIRST_SLOT = (stage - 1) * PICKS_PER_STAGE;
+
+      logic [   GF_SIZE-1:0]              remaining  [PICKS_PER_STAGE+1];
+      logic [   GF_BITS-1:0]              taken      [  PICKS_PER_STAGE];
+      logic [PICK_SLOTS-1:0][GF_BITS-1:0] picks_next;
+
+      assign remaining[0] = mask_pick[stage];
+
+      // Take the lowest remaining symbol and clear it
+      for (genvar k = 0; k < PICKS_PER_STAGE; k++) begin : g_take
+        if (FIRST_SLOT + k < SAT_PICKS) begin : g_used
+          logic [GF_SIZE-1:0] lowest;
+          assign lowest         = remaining[k] & (~remaining[k] + GF_SIZE'(1));
+          assign remaining[k+1] = remaining[k] & ~lowest;
+          assign taken[k]       = one_hot_index(lowest);
+        end else begin : g_unused
+          assign remaining[k+1] = remaining[k];
+          assign taken[k]       = picks[stage][FIRST_SLOT+k];
+        end
+      end
+
+      for (genvar slot = 0; slot < PICK_SLOTS; slot++) begin : g_slot
+        if ((slot >= FIRST_SLOT) && (slot < FIRST_SLOT + PICKS_PER_STAGE)) begin : g_new
+          assign picks_next[slot] = taken[slot-FIRST_SLOT];
+        end else begin : g_old
+          assign picks_next[slot] = picks[stage][slot];
+        end
+      end
+
       if (stage < PICK_STAGES) begin : g_stage
         always_ff @(posedge clk) begin
           if (valid_q[stage+2]) begin
-            {mask_pick[stage+1], picks[stage+1]} <= pick_saturated(mask_pick[stage], picks[stage], stage);
+            mask_pick[stage+1] <= remaining[PICKS_PER_STAGE];
+            picks[stage+1]     <= picks_next;
           end
         end
       end else begin : g_last
         always_ff @(posedge clk) begin
-          // The mask left after the last picks is not needed
-          /* verilator lint_off UNUSEDSIGNAL */
-          pick_t last;
-          /* verilator lint_on UNUSEDSIGNAL */
-          if (valid_q[stage+2]) begin
-            last = pick_saturated(mask_pick[stage], picks[stage], stage);
-            picks_s9 <= last.picks;
-          end
+          if (valid_q[stage+2]) picks_s9 <= picks_next;
         end
       end
     end
 
+    // Find where the sorted list saturates
+    for (genvar i = 0; i < NM; i++) begin : g_saturated
+      assign saturated_s9[i] = list_s9[i].sum >= WIDE_BITS'(LLR_MAX);
+      if (i == 0) begin : g_head
+        assign first_saturated_s9[i] = saturated_s9[i];
+      end else begin : g_tail
+        assign first_saturated_s9[i] = saturated_s9[i] && !saturated_s9[i-1];
+      end
+    end
+
     // Unsaturated couples first, then saturated ones by symbol
+    // A saturated entry takes pick k when its run of saturated entries
+    // started k places before it.
     always_ff @(posedge clk) begin
-      int unsaturated;
+      logic [GF_BITS-1:0] sym;
+      logic               run;
       if (valid_q[8]) begin
-        unsaturated = 0;
         for (int i = 0; i < NM; i++) begin
-          if (list_s9[i].sum < WIDE_BITS'(LLR_MAX)) begin
-            unsaturated = i + 1;
-            message_q[i].llr <= list_s9[i].sum[LLR_BITS-1:0];
+          if (!saturated_s9[i]) begin
+            message_q[i].llr <= LLR_BITS'(list_s9[i].sum);
             message_q[i].sym <= list_s9[i].sym;
           end else begin
+            sym = '0;
+            run = 1'b1;
+            for (int k = 0; (k <= i) && (k < PICK_SLOTS); k++) begin
+              run = run && saturated_s9[i-k];
+              if (run && first_saturated_s9[i-k]) sym = picks_s9[k];
+            end
             message_q[i].llr <= LLR_BITS'(LLR_MAX);
-            message_q[i].sym <= picks_s9[i-unsaturated];
+            message_q[i].sym <= sym;
           end
         end
       end
