@@ -298,6 +298,38 @@ The test passes on the design in both builds. The older ``recover slow
 head`` test passes on the faulty copy too. It does not force its 17 jobs
 onto one entry, so nothing in it makes an id alias.
 
+Symbol LLR generator recoding
+-----------------------------
+
+``bal_llr_gen`` was recoded from functions that copied the whole 16-entry
+list for every compare-exchange into generated networks of single
+elements, to cut the C++ that Verilator writes for it. The recoded module
+was checked against the module of commit 469b05c with eqy, at ``NM = 12``
+and ``NM = 16`` with ``SYMS = 1``. The check is not part of ``make formal``,
+because it needs the earlier module, which is not kept in the repository.
+To repeat it, you take ``rtl/core/bal_llr_gen.sv`` from that commit, rename
+its module, and give eqy the two modules as gold and gate, each read with
+``read_slang`` and followed by ``prep`` and ``memory_map``.
+
+eqy matches the stage registers by name (``list_s2`` to ``list_s9``,
+``mag_s1`` to ``mag_s7``, ``hard_s1``, ``hard_s2``, ``saturated_s3``,
+``picks_s9`` and ``message_q``), and each register bus is collected into one
+partition. The valid pipeline is left unmatched (``gold-nomatch`` and
+``gate-nomatch``), so every partition holds both copies of it and sees that
+a stage loads only after the stage before it. With the pipeline as a cut
+point, the ``picks_s9`` partition could not be proved, because its
+intermediate pick registers are named differently in the two versions and
+stay inside it. Each partition is proved with the ``sat`` strategy, which
+runs temporal induction up to 12 steps. At ``NM = 12``, 21 of the 24
+partitions were proved, among them every list, magnitude and hard-bit stage,
+``message_q`` and ``picks_s9`` (induction length 9). At ``NM = 16``, 20 were
+proved, the same ones but ``picks_s9``. The ``saturated_s3`` partition (the
+subset sums and the saturation marks), the two output partitions and, at
+``NM = 16``, ``picks_s9`` had not finished when this was written (the
+``saturated_s3`` run at ``NM = 12`` after more than 10 minutes on a loaded
+host) and are not proved. Nothing was found not equivalent. The unit bench,
+which compares every output with the reference model, passes on both builds.
+
 Results
 -------
 

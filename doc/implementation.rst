@@ -872,6 +872,26 @@ earlier RTL again, with its output valid flag now reset, so the figures
 above overstate the gain of the elementary check nodes, and the profile
 was not taken again.
 
+The symbol LLR generator was recoded later to cut its compile time. Each
+stage is now a generated network of single 14-bit elements with one
+compare-exchange per assignment, where functions had copied the whole
+16-entry list for every compare-exchange and were unrolled at every call.
+The stages, enables and outputs are those of the earlier code, which the
+eqy proof in the formal chapter checks. Built without the compiler cache,
+the unit bench (``make test TEST=llr_gen``, eight symbols a cycle) dropped
+from 37.5 MB of generated C++ and 113 CPU seconds to 9.6 MB and 64 CPU
+seconds in the small build, and from 39.4 MB and 108 CPU seconds to 10.3 MB
+and 63 CPU seconds in the large build. In the small core bench the
+generator's class is 3.1 MB of C++. In synthesis the small lane went from
+27,890 to 26,548 cells (3,425 to 3,272 um2) at +1,390 ps, and the large
+lane from 30,745 to 29,081 cells (3,730 to 3,572 um2) at +1,321 ps (``make
+synth SYNTH_ONLY=bal_llr_gen``). The mapped lanes have 51 (small) and 110
+(large) fewer flip-flops than before, and which registers synthesis now
+removes was not traced. The merge networks are continuous assignments now,
+which Verilator evaluates in every cycle, so in simulation the stage
+enables no longer skip the merge logic of an idle generator. The
+generator's share of the simulation time was not measured again.
+
 The benches compile the generated C++ at ``-O1`` (``OPT_FAST``), which is
 unchanged. At ``-O2`` the small core bench took about 412 CPU seconds to
 build instead of about 301 to 307, and its ``nominal`` test took 8.8 and
