@@ -320,15 +320,15 @@ a stage loads only after the stage before it. With the pipeline as a cut
 point, the ``picks_s9`` partition could not be proved, because its
 intermediate pick registers are named differently in the two versions and
 stay inside it. Each partition is proved with the ``sat`` strategy, which
-runs temporal induction up to 12 steps. At ``NM = 12``, 21 of the 24
-partitions were proved, among them every list, magnitude and hard-bit stage,
-``message_q`` and ``picks_s9`` (induction length 9). At ``NM = 16``, 20 were
-proved, the same ones but ``picks_s9``. The ``saturated_s3`` partition (the
-subset sums and the saturation marks), the two output partitions and, at
-``NM = 16``, ``picks_s9`` had not finished when this was written (the
-``saturated_s3`` run at ``NM = 12`` after more than 10 minutes on a loaded
-host) and are not proved. Nothing was found not equivalent. The unit bench,
-which compares every output with the reference model, passes on both builds.
+runs temporal induction up to 12 steps. At both ``NM = 12`` and ``NM = 16``,
+21 of the 24 partitions were proved: every list, magnitude and hard-bit
+stage, ``message_q`` and ``picks_s9`` (induction length 9). The
+``saturated_s3`` partition (the subset sums and the saturation marks) and
+the two output partitions are not proved. The ``saturated_s3`` run had not
+finished after more than 20 minutes at ``NM = 12`` on a loaded host, stuck
+in its induction step at length 3, and the output partitions were queued
+behind it. Nothing was found not equivalent. The unit bench, which compares
+every output with the reference model, passes on both builds.
 
 Results
 -------
