@@ -1097,8 +1097,7 @@ the root build. Three things still cause misses:
 * The host and DMA benches inline every module into the model's root
   class, which Verilator splits into chunks. A fault that changes the
   design's structure shifts every chunk, so row 11 missed 41 of 44 objects
-  (387 CPU-seconds). In the symbol LLR generator bench the generator is most
-  of the C++, so row 22 missed 8 of 13 objects (322 CPU-seconds).
+  (387 CPU-seconds).
 * Verilator gives each hierarchical block wrapper a new random hash on
   every build, also with a fixed ``--protect-key``. So every core row
   misses the two wrappers and the 3 MB start-up file of the top, which checks
@@ -1195,8 +1194,7 @@ the flattened encoder, with the differing registers unmatched, was stopped
 in its partitioning step after ten minutes. No check of a stated invariant
 and no test against the model can kill the row, because the extra groups
 change no output, count or stated invariant. Row 17 is therefore waived
-with that reason, which leaves one other waiver (row 22), and the encoder's
-rows run in ``make mutants``.
+with that reason, and the encoder's rows run in ``make mutants``.
 
 Row 13 runs the generate loop that connects the LLR table ports of the cores
 one step too far, so its last iteration writes element ``CORES`` of the
@@ -1215,18 +1213,11 @@ fail, the same small-build proof was run on the loop bound lowered by one,
 which leaves the last port undriven. eqy reported the ``tables_core_table``
 partition not equivalent and the run FAIL.
 
-Row 22 lets the LLR generator's bitonic stages apply every half-cleaner
-level from their first one on, so the stages that end a merge early (stages
-4, 6 and 8) sort their lists completely, and the stages after them (5, 7
-and 9) find nothing left to exchange. Every other register holds the same
-values in both versions. It is not proved. An eqy run that left the lists of
-stages 4, 6 and 8 unmatched and grouped the other lists was stopped in its
-partitioning step after 12 minutes, as was an earlier run without the
-groups after 10 minutes. A SymbiYosys miter of the two modules at the small
-build's NM, with every register but those three lists asserted equal, passed
-its base case at depth 2 with yices. Its induction step failed on the output
-valid, because the harness did not assert the two valid pipelines equal, and
-it was not run again. The row keeps its waiver.
+Row 22 was drawn on a line of the LLR generator's merge function, which
+left the file when the generator was recoded as element networks, so the
+row left the table. Row 36 was drawn in its place from the recoded file by
+``dv/mutants/bal_mutants.py draw`` and inverts the reset of the valid
+pipeline. The generator's unit bench kills it.
 
 Not covered yet
 ---------------
