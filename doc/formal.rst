@@ -321,14 +321,17 @@ point, the ``picks_s9`` partition could not be proved, because its
 intermediate pick registers are named differently in the two versions and
 stay inside it. Each partition is proved with the ``sat`` strategy, which
 runs temporal induction up to 12 steps. At both ``NM = 12`` and ``NM = 16``,
-21 of the 24 partitions were proved: every list, magnitude and hard-bit
-stage, ``message_q`` and ``picks_s9`` (induction length 9). The
-``saturated_s3`` partition (the subset sums and the saturation marks) and
-the two output partitions are not proved. The ``saturated_s3`` run had not
-finished after more than 20 minutes at ``NM = 12`` on a loaded host, stuck
-in its induction step at length 3, and the output partitions were queued
-behind it. Nothing was found not equivalent. The unit bench, which compares
-every output with the reference model, passes on both builds.
+eqy proved 21 of the 24 partitions: every list, magnitude and hard-bit
+stage, ``message_q`` and ``picks_s9`` (induction length 9). Its ``sat`` run
+on the ``saturated_s3`` partition (the subset sums and the saturation marks)
+had not finished after more than 20 minutes on a loaded host, so that
+partition and the two output partitions, queued behind it, were proved with
+the SymbiYosys file that eqy writes for each partition, with ``async2sync``
+added after ``proc`` because the valid pipeline has an asynchronous reset.
+Its ``abc pdr`` engine returned PASS for ``out_valid`` and ``out_message``
+at both sizes and for ``saturated_s3`` at ``NM = 12`` (371 s) and ``NM =
+16`` (140 s). So all 24 partitions are proved at both sizes. Nothing was
+found not equivalent.
 
 Results
 -------
