@@ -329,9 +329,9 @@ partition and the two output partitions, queued behind it, were proved with
 the SymbiYosys file that eqy writes for each partition, with ``async2sync``
 added after ``proc`` because the valid pipeline has an asynchronous reset.
 Its ``abc pdr`` engine returned PASS for ``out_valid`` and ``out_message``
-at both sizes and for ``saturated_s3`` at ``NM = 12`` (371 s) and ``NM =
-16`` (140 s). So all 24 partitions are proved at both sizes. Nothing was
-found not equivalent.
+at both sizes and for ``saturated_s3`` at ``NM = 12`` (371 s) and
+``NM = 16`` (140 s). So all 24 partitions are proved at both sizes. Nothing
+was found not equivalent.
 
 Results
 -------
