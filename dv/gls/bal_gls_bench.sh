@@ -20,6 +20,7 @@ case $build in
 esac
 
 # Pick the bench, the units that it takes as netlists and the RTL beside them
+hier=()
 case $bench in
   vnp)
     top=bal_vnp_tb
@@ -39,6 +40,9 @@ case $bench in
     sources+=(rtl/check/bal_cnp_chk.sv rtl/check/bal_cnp_compact_chk.sv rtl/check/bal_cnp_presort_chk.sv
               rtl/check/bal_cnp_switch_chk.sv dv/model/bal_model_dpi_pkg.sv dv/gls/bal_ecn_gls.sv
               dv/unit/cnp/bal_cnp_tb.sv)
+    # Build the 66 gate-level nodes as three hierarchical blocks, because the
+    # flat build had not finished in 6.5 GB
+    hier=(--hierarchical dv/gls/bal_gls.vlt)
     ;;
   host)
     top=bal_host_tb
@@ -99,10 +103,11 @@ ar rcs "$out/model/libbal_model.a" "${objects[@]}"
 # Compile the bench around the netlists
 # The host bench sets BUILD on bal_regs, which its netlist no longer has.
 echo "== verilator"
+rm -rf "$out/obj"
 cd "$root"
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
     --x-assign unique --x-initial unique -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    --Mdir "$out/obj" --top-module $top "${parameters[@]}" \
+    --Mdir "$out/obj" --top-module $top "${parameters[@]}" "${hier[@]}" \
     "${sources[@]}" "${netlists[@]}" \
     "$out/model/libbal_model.a" -LDFLAGS -lm > "$out/verilator.log" 2>&1; then
   grep -m 20 '%Error' "$out/verilator.log" || tail -20 "$out/verilator.log"
