@@ -273,25 +273,35 @@ shapes are all ``bal_ecn``). The shared settings are:
 * ``HOLD_SLACK_MARGIN = 30`` (ps), see below.
 
 ``PNR_UNITS`` holds by default the units that synthesize to fewer than
-40,000 cells, smallest first. Every one is laid out whole at 30 %
-utilization and a placement density of 0.50.
+40,000 cells, smallest first, and the job table at a reduced size. Every
+one is laid out at 30 % utilization and a placement density of 0.50.
 
-==============  ========  ==================================
-Unit            Module    Parameters (small)
-==============  ========  ==================================
-bal_cpl_writer  own name  none
-bal_ecn_1x1     bal_ecn   T = 16, 1 x 1 bubbles
-bal_ecn_1x2     bal_ecn   T = 16, 1 x 2 bubbles
-bal_ecn_2x2     bal_ecn   T = 16, 2 x 2 bubbles
-bal_vnp         own name  NM = 12
-bal_ring_fetch  own name  none
-bal_regs        own name  BUILD small
-==============  ========  ==================================
+===============  =============  ==================================
+Unit             Module         Parameters (small)
+===============  =============  ==================================
+bal_cpl_writer   own name       none
+bal_ecn_1x1      bal_ecn        T = 16, 1 x 1 bubbles
+bal_ecn_1x2      bal_ecn        T = 16, 1 x 2 bubbles
+bal_ecn_2x2      bal_ecn        T = 16, 2 x 2 bubbles
+bal_vnp          own name       NM = 12
+bal_ring_fetch   own name       none
+bal_job_table_8  bal_job_table  BUILD small, ENTRIES = 8
+bal_regs         own name       BUILD small
+===============  =============  ==================================
 
-The configurations of ``bal_llr_gen``, ``bal_dma``, ``bal_job_table`` and
-``bal_encoder`` are kept, so you can name them in ``PNR_UNITS``, but they
-are left out of the default list because each is past 40,000 cells and
-none has been laid out at a reduced size yet.
+The job table holds 64 entries in the design and synthesizes to about
+59,000 cells. ``bal_job_table_8`` lays it out with ``ENTRIES = 8``, its own
+parameter, which the formal proofs also reduce. The flow's synthesis gives
+22,470 cells at 8 entries. At 16 and 32 entries it gave 38,357 and 37,599
+cells, because below 32 entries the 163-bit dispatch payload RAM stays in
+flops (4,096 bits or less), so neither size is much smaller than 40,000
+cells. The completion record queue (``CPL_QUEUE_DEPTH``) and the dispatch
+registers of each unit do not depend on ``ENTRIES`` and keep their size.
+
+The configurations of ``bal_llr_gen``, ``bal_dma``, ``bal_job_table`` (at
+64 entries) and ``bal_encoder`` are kept, so you can name them in
+``PNR_UNITS``, but they are left out of the default list because each is
+past 40,000 cells.
 
 The other units are too large to lay out whole, so ``make synth`` covers
 them. ``bal_cnp`` with its 66 elementary check nodes synthesizes to about
@@ -396,28 +406,38 @@ release, each control output of ``dv/gls/control_outputs.txt`` must be
 known, or the check fails. The bench then names the other outputs that are
 still unknown.
 
-==============  ==========================================================
-Unit            Control outputs checked
-==============  ==========================================================
-bal_cpl_writer  ``cpl_jt_ready``, ``cpl_regs_tail``, ``cpl_regs_stalled``,
-                ``cpl_regs_holding``, ``cpl_regs_error``,
-                ``cpl_regs_commit_valid``, ``cpl_dma_wr_req_valid``,
-                ``cpl_dma_wr_valid``
-bal_ecn_*       ``out_cz``, ``out_couple.valid`` (bit 12)
-bal_vnp         ``out_start``
-bal_ring_fetch  ``fetch_regs_sq_head``, ``fetch_regs_sq_stopped``,
-                ``fetch_regs_sq_busy``, ``fetch_regs_error``,
-                ``fetch_dma_rd_req_valid``, ``dma_fetch_rd_ready``,
-                ``fetch_jt_desc_valid``
-bal_regs        the AXI-Lite ready and valid outputs, ``irq``,
-                ``regs_ctrl_enable``, ``regs_ctrl_halt``,
-                ``regs_fetch_sq_tail``, ``regs_fetch_sq_reset``,
-                ``regs_fetch_sq_restart``, ``regs_cpl_head``,
-                ``regs_cpl_reset``, ``regs_cpl_retry``,
-                ``regs_jt_abort_valid``, ``regs_jt_hold``,
-                ``regs_code_wr_valid``, ``regs_rec_epoch_write``,
-                ``regs_stats_clear``, ``regs_stats_rd_valid``
-==============  ==========================================================
+===============  ==========================================================
+Unit             Control outputs checked
+===============  ==========================================================
+bal_cpl_writer   ``cpl_jt_ready``, ``cpl_regs_tail``, ``cpl_regs_stalled``,
+                 ``cpl_regs_holding``, ``cpl_regs_error``,
+                 ``cpl_regs_commit_valid``, ``cpl_dma_wr_req_valid``,
+                 ``cpl_dma_wr_valid``
+bal_ecn_*        ``out_cz``, ``out_couple.valid`` (bit 12)
+bal_vnp          ``out_start``
+bal_ring_fetch   ``fetch_regs_sq_head``, ``fetch_regs_sq_stopped``,
+                 ``fetch_regs_sq_busy``, ``fetch_regs_error``,
+                 ``fetch_dma_rd_req_valid``, ``dma_fetch_rd_ready``,
+                 ``fetch_jt_desc_valid``
+bal_job_table_8  ``jt_fetch_desc_ready``, ``jt_fetch_free``,
+                 ``jt_regs_abort_ready``, ``jt_regs_jobs``, ``jt_slot_busy``,
+                 ``sched_core_job_valid``, ``sched_core_abort_valid``,
+                 ``core_sched_result_ready``, ``sched_enc_job_valid``,
+                 ``sched_enc_abort_valid``, ``enc_sched_result_ready``,
+                 ``jt_cpl_valid``, ``jt_regs_llr_busy``,
+                 ``jt_regs_recover_busy``, ``jt_rec_take_valid``,
+                 ``jt_rec_start_valid``, ``jt_rec_ready_ready``,
+                 ``jt_rec_src_valid``, ``jt_rec_next_valid``, ``jt_rec_end``,
+                 ``jt_rec_fail_ready``
+bal_regs         the AXI-Lite ready and valid outputs, ``irq``,
+                 ``regs_ctrl_enable``, ``regs_ctrl_halt``,
+                 ``regs_fetch_sq_tail``, ``regs_fetch_sq_reset``,
+                 ``regs_fetch_sq_restart``, ``regs_cpl_head``,
+                 ``regs_cpl_reset``, ``regs_cpl_retry``,
+                 ``regs_jt_abort_valid``, ``regs_jt_hold``,
+                 ``regs_code_wr_valid``, ``regs_rec_epoch_write``,
+                 ``regs_stats_clear``, ``regs_stats_rd_valid``
+===============  ==========================================================
 
 A qualifier that is read only together with a handshake valid is not
 checked. ``cpl_dma_wr_last`` qualifies a write beat and stays unknown until

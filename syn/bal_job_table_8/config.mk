@@ -1,0 +1,9 @@
+# Job table at 8 entries
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME = bal_job_table
+export VERILOG_TOP_PARAMS = BUILD $(BAL_BUILD_ENUM) ENTRIES 8
+
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
