@@ -352,9 +352,8 @@ There are no timing exceptions.
 Layout results
 ~~~~~~~~~~~~~~
 
-The units were run one at a time with ``make pnr BUILD=small
-PNR_UNITS=<unit>`` and three threads, on a machine loaded to 25 to 30 on
-eight cores. Slack is the worst slack after detailed routing with the
+Each unit was run with ``make pnr BUILD=small PNR_UNITS=<unit>`` on a
+shared machine. Slack is the worst slack after detailed routing with the
 extracted parasitics, and every unit listed meets every criterion of
 ``make pnr``. Cells leave out fill, decap and tap cells, and utilization is
 the cell area over the core area.
@@ -363,29 +362,36 @@ the cell area over the core area.
 Unit            Cells   Area um2  Util %  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Wall s  Peak GB
 ==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
 bal_cpl_writer  6,506   785.2     33.5    +888 ps   +56 ps   +1012 ps  +6 ps    0           1,836   2.97
-bal_ecn_1x1     5,163   694.9     30.6    +176 ps   +61 ps   +1134 ps  +14 ps   0           2,254   5.26
+bal_ecn_1x1     5,308   703.5     30.4    +121 ps   +52 ps   +1088 ps  +13 ps   0           4,794   2.67
 bal_ring_fetch  14,269  1,909.7   33.1    +749 ps   +66 ps   +932 ps   +3 ps    0           2,227   5.43
 ==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
 
 The units are whole at the small build's parameters, with every net routed,
 no macros and no negative slack, so the total negative slack is zero at both
-corners. ``bal_ring_fetch`` was run later, with two threads, on a machine
-running CI and synthesis beside it, and its wall time counts the whole
-flow. Its worst hold slack at BC is +2.6 ps.
+corners.
 
-``bal_cpl_writer`` was routed once with ``HOLD_SLACK_MARGIN`` at zero, which
-missed hold at BC as described above, and then rerun from the clock tree
-with the margin, on the same synthesis and placement. ``bal_ecn_1x1`` had
-stopped in its first attempt at the clock tree step, with the 60 ps
-margin, and was rerun from there. So both wall times count the flow from
-the clock tree on, and synthesis to placement took about 4 minutes more in
-the earlier attempt. The detailed router took 25 and 30 minutes of these,
-and it set the peak memory. ``bal_ecn_1x1`` needed five router iterations
-(1,309, 183, 100, 4, 4 and 0 violations). Its worst setup path at WC has
-+176 ps, against +509 ps before placement in ``make synth``.
+``bal_cpl_writer`` was run with three threads on a machine loaded to 25 to
+30 on eight cores. It was routed once with ``HOLD_SLACK_MARGIN`` at zero,
+which missed hold at BC as described above, and then rerun from the clock
+tree with the margin, on the same synthesis and placement, so its wall time
+counts the flow from the clock tree on. The detailed router took 25
+minutes of it and set the peak memory. ``bal_ring_fetch`` was run with two
+threads on a machine running CI and synthesis beside it, and its wall time
+counts the whole flow. Its worst hold slack at BC is +2.6 ps.
 
-``bal_ecn_1x2``, ``bal_ecn_2x2``, ``bal_vnp`` and ``bal_regs`` have no
-finished layout, so ``make pnr BUILD=small`` does not pass yet.
+``bal_ecn_1x1`` was run on the current RTL of the elementary check node
+(packed buffers and the output valid flag with its reset), from synthesis
+on, with two threads pinned to two cores. The layouts of ``bal_ecn_1x2``
+and ``bal_job_table_8`` ran on the same two cores, and the machine was
+loaded to 17 to 24 on eight cores, so the router's 62 minutes of wall time
+hold 25 minutes of CPU time. The router needed four iterations after its
+first pass (1,467, 191, 135, 4 and 0 violations). An earlier
+run on the RTL before the valid flag had a reset gave 5,163 cells, +176 ps
+of setup slack at WC and +14 ps of hold slack at BC.
+
+``bal_ecn_1x2``, ``bal_ecn_2x2``, ``bal_vnp``, ``bal_job_table_8`` and
+``bal_regs`` have no finished layout, so ``make pnr BUILD=small`` does not
+pass yet.
 
 Gate-level checks
 -----------------
@@ -462,6 +468,12 @@ platform's Verilog cell models are not used here, because under Verilator
 the ``bal_vnp`` netlist over them gave a wrong last couple in every message
 (4,467 failures), while the same netlist over the Liberty functions passes,
 and so does a netlist of the RTL written by Yosys before mapping.
+
+The check node processor bench compiles each of the three node netlists
+once as a Verilator hierarchical block (``dv/gls/bal_gls.vlt`` and
+``--hierarchical``). Built flat, the 66 gate-level nodes had taken 6.5 GB
+and 10 minutes without finishing. The hierarchical build peaks at about
+1.1 GB.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
