@@ -363,6 +363,7 @@ Unit            Cells   Area um2  Util %  Setup WC  Hold WC  Setup BC  Hold BC  
 ==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
 bal_cpl_writer  6,506   785.2     33.5    +888 ps   +56 ps   +1012 ps  +6 ps    0           1,836   2.97
 bal_ecn_1x1     5,308   703.5     30.4    +121 ps   +52 ps   +1088 ps  +13 ps   0           4,794   2.67
+bal_ecn_1x2     6,279   809.8     30.3    +149 ps   +48 ps   +1103 ps  +11 ps   0           6,073   3.01
 bal_ring_fetch  14,269  1,909.7   33.1    +749 ps   +66 ps   +932 ps   +3 ps    0           2,227   5.43
 ==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
 
@@ -379,18 +380,20 @@ minutes of it and set the peak memory. ``bal_ring_fetch`` was run with two
 threads on a machine running CI and synthesis beside it, and its wall time
 counts the whole flow. Its worst hold slack at BC is +2.6 ps.
 
-``bal_ecn_1x1`` was run on the current RTL of the elementary check node
-(packed buffers and the output valid flag with its reset), from synthesis
-on, with two threads pinned to two cores. The layouts of ``bal_ecn_1x2``
-and ``bal_job_table_8`` ran on the same two cores, and the machine was
-loaded to 17 to 24 on eight cores, so the router's 62 minutes of wall time
-hold 25 minutes of CPU time. The router needed four iterations after its
-first pass (1,467, 191, 135, 4 and 0 violations). An earlier
+``bal_ecn_1x1`` and ``bal_ecn_1x2`` were run on the current RTL of the
+elementary check node (packed buffers and the output valid flag with its
+reset), from synthesis on, at the same time and with two threads each,
+pinned to the same two cores as the layout of ``bal_job_table_8``. The
+machine was loaded to 17 to 24 on eight cores, so the detailed router of
+``bal_ecn_1x1`` held 25 minutes of CPU time in 62 minutes of wall time,
+and that of ``bal_ecn_1x2`` ran for 80 minutes. Both needed four router
+iterations after the first pass (1,467, 191, 135, 4 and 0 violations for
+``bal_ecn_1x1``, and 2,000, 262, 218, 1 and 0 for ``bal_ecn_1x2``). An earlier
 run on the RTL before the valid flag had a reset gave 5,163 cells, +176 ps
 of setup slack at WC and +14 ps of hold slack at BC.
 
-``bal_ecn_1x2``, ``bal_ecn_2x2``, ``bal_vnp``, ``bal_job_table_8`` and
-``bal_regs`` have no finished layout, so ``make pnr BUILD=small`` does not
+``bal_ecn_2x2``, ``bal_vnp``, ``bal_job_table_8`` and ``bal_regs`` have no
+finished layout, so ``make pnr BUILD=small`` does not
 pass yet.
 
 Gate-level checks
