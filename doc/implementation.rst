@@ -393,8 +393,16 @@ run on the RTL before the valid flag had a reset gave 5,163 cells, +176 ps
 of setup slack at WC and +14 ps of hold slack at BC.
 
 ``bal_ecn_2x2``, ``bal_vnp``, ``bal_job_table_8`` and ``bal_regs`` have no
-finished layout, so ``make pnr BUILD=small`` does not
-pass yet.
+finished layout, so ``make pnr BUILD=small`` does not pass yet. The runs
+of ``bal_ecn_2x2`` and ``bal_vnp`` were queued behind the two other
+elementary check node shapes and were stopped right after synthesis,
+because they could not have finished in the time available.
+``bal_job_table_8`` was stopped during global routing after 80 minutes of
+wall time. By then its clock tree step had found no setup violation (worst
+setup slack +78 ps at WC, estimated from placement) and had inserted 4,982
+hold buffers on 3,269 endpoints, for 3,844 um2 at 36 % utilization. These
+are not sign-off figures and meet none of the criteria of ``make pnr`` on
+their own.
 
 Gate-level checks
 -----------------
@@ -481,42 +489,50 @@ and 10 minutes without finishing. The hierarchical build peaks at about
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gls BUILD=small`` was run once, with ``fetch_jt_desc_invalid`` still
-on the list. Its reset checks gave:
+On this revision ``make gls BUILD=small`` was run in four parts with
+``GLS_UNITS`` and ``GLS_BENCHES`` set, beside the layout runs: the reset
+checks of ``bal_ecn_1x1`` and ``bal_ecn_1x2``, that of ``bal_job_table_8``,
+those of ``bal_ecn_2x2`` and ``bal_vnp`` with the variable node and check
+node processor benches, and those of ``bal_cpl_writer``,
+``bal_ring_fetch`` and ``bal_regs`` with the host bench. Every reset check
+passed.
 
-==============  ======  ===================================================
-Unit            Result  Outputs unknown out of reset
-==============  ======  ===================================================
-bal_cpl_writer  pass    none checked (``cpl_dma_wr_last`` unchecked)
-bal_ecn_1x1     fail    ``out_couple.valid``
-bal_ecn_1x2     fail    ``out_couple.valid``
-bal_ecn_2x2     fail    ``out_couple.valid``
-bal_vnp         pass    none
-bal_ring_fetch  fail    ``fetch_jt_desc_invalid``, since taken off the list
-bal_regs        pass    none
-==============  ======  ===================================================
+===============  ======  ==============================================================
+Unit             Result  Unchecked outputs still unknown 16 cycles after reset
+===============  ======  ==============================================================
+bal_cpl_writer   pass    ``cpl_dma_wr_data``, ``cpl_dma_wr_last``, ``cpl_dma_wr_req``,
+                         ``cpl_regs_commit_rec``
+bal_ecn_1x1      pass    none
+bal_ecn_1x2      pass    none
+bal_ecn_2x2      pass    none
+bal_vnp          pass    ``out_couple``, ``out_decision``
+bal_ring_fetch   pass    ``fetch_dma_rd_req``, ``fetch_jt_desc``,
+                         ``fetch_jt_desc_invalid``
+bal_job_table_8  pass    ``jt_cpl_rec``, ``jt_rec_src_entry``, ``jt_rec_start_die``,
+                         ``jt_rec_start_block``, ``jt_rec_start_page``,
+                         ``jt_rec_take_job``, ``sched_core_job``, ``sched_enc_job``
+bal_regs         pass    ``regs_code_wr_data``, ``regs_code_wr_slot``,
+                         ``regs_jt_abort_tag``, ``regs_stats_rd_sel``,
+                         ``s_axil_rdata``, ``s_axil_rresp``
+===============  ======  ==============================================================
 
-With ``fetch_jt_desc_invalid`` taken off the list, the reset check of
-``bal_ring_fetch`` passes. That rerun used the same script and Icarus
-command by hand, not ``make gls``.
-
-The elementary check node's output couple register (``out_couple_q`` in
-``bal_ecn``) has no reset, and its valid bit stays unknown until the first
-message. It is loaded only while the node emits, so the check fails in all
-three shapes. The check node processor bench on the RTL starts every flop
-from a random value, which does not show an unknown.
+Judged from the port lists, each output in the last column is a payload
+that is sampled only with a valid or start output of its unit. The elementary check node's ``out_couple.valid`` was
+unknown out of reset in the previous run, and with the flag now reset it
+is known in all three shapes from the second reset cycle on.
 
 The variable node bench (seed 1) checked 4,467 messages with no failure on
-the ``bal_vnp`` netlist, as it does on the RTL. The host bench (seed 1,
-small build) passed with 100,720 checks and no failure on the netlists of
-``bal_regs``, ``bal_ring_fetch`` and ``bal_cpl_writer``. The check node
-processor bench did not build: Verilator's front end had reached 6.5 GB
-after 10 minutes on the RTL with the 66 gate-level nodes, and it was
-stopped to stay within the memory of the layout run beside it. The whole
-``make gls BUILD=small`` run took 67 minutes of wall time, most of it the
-flow's synthesis of ``bal_ring_fetch`` and ``bal_regs`` and the Verilator
-builds, and it failed on the reset checks and the check node processor
-bench above.
+the ``bal_vnp`` netlist. The check node processor bench (seed 1) passed
+2,003 checks with no failure on the 66 gate-level elementary check nodes.
+Its measured latency matched the processor's ``LATENCY`` of 58 cycles, and
+it took one check every 16 cycles. The part with these two benches took
+30 minutes of wall time and at most 1.1 GB in one process.
+
+The host bench (seed 1, small build) passed 101,995 checks with no
+failure on the netlists of ``bal_regs``, ``bal_ring_fetch`` and
+``bal_cpl_writer``, in a part that took 36 minutes of wall time and at most
+1.2 GB in one process. The job table at 8 entries has no bench on its
+netlist, because the host bench holds the job table at 64 entries.
 
 Results
 -------
