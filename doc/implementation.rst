@@ -275,25 +275,35 @@ shapes are all ``bal_ecn``). The shared settings are:
 * ``HOLD_SLACK_MARGIN = 30`` (ps), see below.
 
 ``PNR_UNITS`` holds by default the units that synthesize to fewer than
-40,000 cells, smallest first. Every one is laid out whole at 30 %
-utilization and a placement density of 0.50.
+40,000 cells, smallest first, and the job table at a reduced size. Every
+one is laid out at 30 % utilization and a placement density of 0.50.
 
-==============  ========  ==================================
-Unit            Module    Parameters (small)
-==============  ========  ==================================
-bal_cpl_writer  own name  none
-bal_ecn_1x1     bal_ecn   T = 16, 1 x 1 bubbles
-bal_ecn_1x2     bal_ecn   T = 16, 1 x 2 bubbles
-bal_ecn_2x2     bal_ecn   T = 16, 2 x 2 bubbles
-bal_vnp         own name  NM = 12
-bal_ring_fetch  own name  none
-bal_regs        own name  BUILD small
-==============  ========  ==================================
+===============  =============  ==================================
+Unit             Module         Parameters (small)
+===============  =============  ==================================
+bal_cpl_writer   own name       none
+bal_ecn_1x1      bal_ecn        T = 16, 1 x 1 bubbles
+bal_ecn_1x2      bal_ecn        T = 16, 1 x 2 bubbles
+bal_ecn_2x2      bal_ecn        T = 16, 2 x 2 bubbles
+bal_vnp          own name       NM = 12
+bal_ring_fetch   own name       none
+bal_job_table_8  bal_job_table  BUILD small, ENTRIES = 8
+bal_regs         own name       BUILD small
+===============  =============  ==================================
 
-The configurations of ``bal_llr_gen``, ``bal_dma``, ``bal_job_table`` and
-``bal_encoder`` are kept, so you can name them in ``PNR_UNITS``, but they
-are left out of the default list because each is past 40,000 cells and
-none has been laid out at a reduced size yet.
+The job table holds 64 entries in the design and synthesizes to about
+59,000 cells. ``bal_job_table_8`` lays it out with ``ENTRIES = 8``, its own
+parameter, which the formal proofs also reduce. The flow's synthesis gives
+22,470 cells at 8 entries. At 16 and 32 entries it gave 38,357 and 37,599
+cells, because below 32 entries the 163-bit dispatch payload RAM stays in
+flops (4,096 bits or less), so neither size is much smaller than 40,000
+cells. The completion record queue (``CPL_QUEUE_DEPTH``) and the dispatch
+registers of each unit do not depend on ``ENTRIES`` and keep their size.
+
+The configurations of ``bal_llr_gen``, ``bal_dma``, ``bal_job_table`` (at
+64 entries) and ``bal_encoder`` are kept, so you can name them in
+``PNR_UNITS``, but they are left out of the default list because each is
+past 40,000 cells.
 
 The other units are too large to lay out whole, so ``make synth`` covers
 them. ``bal_cnp`` with its 66 elementary check nodes synthesizes to about
@@ -344,9 +354,8 @@ There are no timing exceptions.
 Layout results
 ~~~~~~~~~~~~~~
 
-The units were run one at a time with ``make pnr BUILD=small
-PNR_UNITS=<unit>`` and three threads, on a machine loaded to 25 to 30 on
-eight cores. Slack is the worst slack after detailed routing with the
+Each unit was run with ``make pnr BUILD=small PNR_UNITS=<unit>`` on a
+shared machine. Slack is the worst slack after detailed routing with the
 extracted parasitics, and every unit listed meets every criterion of
 ``make pnr``. Cells leave out fill, decap and tap cells, and utilization is
 the cell area over the core area.
@@ -355,29 +364,47 @@ the cell area over the core area.
 Unit            Cells   Area um2  Util %  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Wall s  Peak GB
 ==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
 bal_cpl_writer  6,506   785.2     33.5    +888 ps   +56 ps   +1012 ps  +6 ps    0           1,836   2.97
-bal_ecn_1x1     5,163   694.9     30.6    +176 ps   +61 ps   +1134 ps  +14 ps   0           2,254   5.26
+bal_ecn_1x1     5,308   703.5     30.4    +121 ps   +52 ps   +1088 ps  +13 ps   0           4,794   2.67
+bal_ecn_1x2     6,279   809.8     30.3    +149 ps   +48 ps   +1103 ps  +11 ps   0           6,073   3.01
 bal_ring_fetch  14,269  1,909.7   33.1    +749 ps   +66 ps   +932 ps   +3 ps    0           2,227   5.43
 ==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
 
 The units are whole at the small build's parameters, with every net routed,
 no macros and no negative slack, so the total negative slack is zero at both
-corners. ``bal_ring_fetch`` was run later, with two threads, on a machine
-running CI and synthesis beside it, and its wall time counts the whole
-flow. Its worst hold slack at BC is +2.6 ps.
+corners.
 
-``bal_cpl_writer`` was routed once with ``HOLD_SLACK_MARGIN`` at zero, which
-missed hold at BC as described above, and then rerun from the clock tree
-with the margin, on the same synthesis and placement. ``bal_ecn_1x1`` had
-stopped in its first attempt at the clock tree step, with the 60 ps
-margin, and was rerun from there. So both wall times count the flow from
-the clock tree on, and synthesis to placement took about 4 minutes more in
-the earlier attempt. The detailed router took 25 and 30 minutes of these,
-and it set the peak memory. ``bal_ecn_1x1`` needed five router iterations
-(1,309, 183, 100, 4, 4 and 0 violations). Its worst setup path at WC has
-+176 ps, against +509 ps before placement in ``make synth``.
+``bal_cpl_writer`` was run with three threads on a machine loaded to 25 to
+30 on eight cores. It was routed once with ``HOLD_SLACK_MARGIN`` at zero,
+which missed hold at BC as described above, and then rerun from the clock
+tree with the margin, on the same synthesis and placement, so its wall time
+counts the flow from the clock tree on. The detailed router took 25
+minutes of it and set the peak memory. ``bal_ring_fetch`` was run with two
+threads on a machine running CI and synthesis beside it, and its wall time
+counts the whole flow. Its worst hold slack at BC is +2.6 ps.
 
-``bal_ecn_1x2``, ``bal_ecn_2x2``, ``bal_vnp`` and ``bal_regs`` have no
-finished layout, so ``make pnr BUILD=small`` does not pass yet.
+``bal_ecn_1x1`` and ``bal_ecn_1x2`` were run on the current RTL of the
+elementary check node (packed buffers and the output valid flag with its
+reset), from synthesis on, at the same time and with two threads each,
+pinned to the same two cores as the layout of ``bal_job_table_8``. The
+machine was loaded to 17 to 24 on eight cores, so the detailed router of
+``bal_ecn_1x1`` held 25 minutes of CPU time in 62 minutes of wall time,
+and that of ``bal_ecn_1x2`` ran for 80 minutes. Both needed four router
+iterations after the first pass (1,467, 191, 135, 4 and 0 violations for
+``bal_ecn_1x1``, and 2,000, 262, 218, 1 and 0 for ``bal_ecn_1x2``). An earlier
+run on the RTL before the valid flag had a reset gave 5,163 cells, +176 ps
+of setup slack at WC and +14 ps of hold slack at BC.
+
+``bal_ecn_2x2``, ``bal_vnp``, ``bal_job_table_8`` and ``bal_regs`` have no
+finished layout, so ``make pnr BUILD=small`` does not pass yet. The runs
+of ``bal_ecn_2x2`` and ``bal_vnp`` were queued behind the two other
+elementary check node shapes and were stopped right after synthesis,
+because they could not have finished in the time available.
+``bal_job_table_8`` was stopped during global routing after 80 minutes of
+wall time. By then its clock tree step had found no setup violation (worst
+setup slack +78 ps at WC, estimated from placement) and had inserted 4,982
+hold buffers on 3,269 endpoints, for 3,844 um2 at 36 % utilization. These
+are not sign-off figures and meet none of the criteria of ``make pnr`` on
+their own.
 
 Gate-level checks
 -----------------
@@ -398,28 +425,38 @@ release, each control output of ``dv/gls/control_outputs.txt`` must be
 known, or the check fails. The bench then names the other outputs that are
 still unknown.
 
-==============  ==========================================================
-Unit            Control outputs checked
-==============  ==========================================================
-bal_cpl_writer  ``cpl_jt_ready``, ``cpl_regs_tail``, ``cpl_regs_stalled``,
-                ``cpl_regs_holding``, ``cpl_regs_error``,
-                ``cpl_regs_commit_valid``, ``cpl_dma_wr_req_valid``,
-                ``cpl_dma_wr_valid``
-bal_ecn_*       ``out_cz``, ``out_couple.valid`` (bit 12)
-bal_vnp         ``out_start``
-bal_ring_fetch  ``fetch_regs_sq_head``, ``fetch_regs_sq_stopped``,
-                ``fetch_regs_sq_busy``, ``fetch_regs_error``,
-                ``fetch_dma_rd_req_valid``, ``dma_fetch_rd_ready``,
-                ``fetch_jt_desc_valid``
-bal_regs        the AXI-Lite ready and valid outputs, ``irq``,
-                ``regs_ctrl_enable``, ``regs_ctrl_halt``,
-                ``regs_fetch_sq_tail``, ``regs_fetch_sq_reset``,
-                ``regs_fetch_sq_restart``, ``regs_cpl_head``,
-                ``regs_cpl_reset``, ``regs_cpl_retry``,
-                ``regs_jt_abort_valid``, ``regs_jt_hold``,
-                ``regs_code_wr_valid``, ``regs_rec_epoch_write``,
-                ``regs_stats_clear``, ``regs_stats_rd_valid``
-==============  ==========================================================
+===============  ==========================================================
+Unit             Control outputs checked
+===============  ==========================================================
+bal_cpl_writer   ``cpl_jt_ready``, ``cpl_regs_tail``, ``cpl_regs_stalled``,
+                 ``cpl_regs_holding``, ``cpl_regs_error``,
+                 ``cpl_regs_commit_valid``, ``cpl_dma_wr_req_valid``,
+                 ``cpl_dma_wr_valid``
+bal_ecn_*        ``out_cz``, ``out_couple.valid`` (bit 12)
+bal_vnp          ``out_start``
+bal_ring_fetch   ``fetch_regs_sq_head``, ``fetch_regs_sq_stopped``,
+                 ``fetch_regs_sq_busy``, ``fetch_regs_error``,
+                 ``fetch_dma_rd_req_valid``, ``dma_fetch_rd_ready``,
+                 ``fetch_jt_desc_valid``
+bal_job_table_8  ``jt_fetch_desc_ready``, ``jt_fetch_free``,
+                 ``jt_regs_abort_ready``, ``jt_regs_jobs``, ``jt_slot_busy``,
+                 ``sched_core_job_valid``, ``sched_core_abort_valid``,
+                 ``core_sched_result_ready``, ``sched_enc_job_valid``,
+                 ``sched_enc_abort_valid``, ``enc_sched_result_ready``,
+                 ``jt_cpl_valid``, ``jt_regs_llr_busy``,
+                 ``jt_regs_recover_busy``, ``jt_rec_take_valid``,
+                 ``jt_rec_start_valid``, ``jt_rec_ready_ready``,
+                 ``jt_rec_src_valid``, ``jt_rec_next_valid``, ``jt_rec_end``,
+                 ``jt_rec_fail_ready``
+bal_regs         the AXI-Lite ready and valid outputs, ``irq``,
+                 ``regs_ctrl_enable``, ``regs_ctrl_halt``,
+                 ``regs_fetch_sq_tail``, ``regs_fetch_sq_reset``,
+                 ``regs_fetch_sq_restart``, ``regs_cpl_head``,
+                 ``regs_cpl_reset``, ``regs_cpl_retry``,
+                 ``regs_jt_abort_valid``, ``regs_jt_hold``,
+                 ``regs_code_wr_valid``, ``regs_rec_epoch_write``,
+                 ``regs_stats_clear``, ``regs_stats_rd_valid``
+===============  ==========================================================
 
 A qualifier that is read only together with a handshake valid is not
 checked. ``cpl_dma_wr_last`` qualifies a write beat and stays unknown until
@@ -445,45 +482,59 @@ the ``bal_vnp`` netlist over them gave a wrong last couple in every message
 (4,467 failures), while the same netlist over the Liberty functions passes,
 and so does a netlist of the RTL written by Yosys before mapping.
 
+The check node processor bench compiles each of the three node netlists
+once as a Verilator hierarchical block (``dv/gls/bal_gls.vlt`` and
+``--hierarchical``). Built flat, the 66 gate-level nodes had taken 6.5 GB
+and 10 minutes without finishing. The hierarchical build peaks at about
+1.1 GB.
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gls BUILD=small`` was run once, with ``fetch_jt_desc_invalid`` still
-on the list. Its reset checks gave:
+On this revision ``make gls BUILD=small`` was run in four parts with
+``GLS_UNITS`` and ``GLS_BENCHES`` set, beside the layout runs: the reset
+checks of ``bal_ecn_1x1`` and ``bal_ecn_1x2``, that of ``bal_job_table_8``,
+those of ``bal_ecn_2x2`` and ``bal_vnp`` with the variable node and check
+node processor benches, and those of ``bal_cpl_writer``,
+``bal_ring_fetch`` and ``bal_regs`` with the host bench. Every reset check
+passed.
 
-==============  ======  ===================================================
-Unit            Result  Outputs unknown out of reset
-==============  ======  ===================================================
-bal_cpl_writer  pass    none checked (``cpl_dma_wr_last`` unchecked)
-bal_ecn_1x1     fail    ``out_couple.valid``
-bal_ecn_1x2     fail    ``out_couple.valid``
-bal_ecn_2x2     fail    ``out_couple.valid``
-bal_vnp         pass    none
-bal_ring_fetch  fail    ``fetch_jt_desc_invalid``, since taken off the list
-bal_regs        pass    none
-==============  ======  ===================================================
+===============  ======  ==============================================================
+Unit             Result  Unchecked outputs still unknown 16 cycles after reset
+===============  ======  ==============================================================
+bal_cpl_writer   pass    ``cpl_dma_wr_data``, ``cpl_dma_wr_last``, ``cpl_dma_wr_req``,
+                         ``cpl_regs_commit_rec``
+bal_ecn_1x1      pass    none
+bal_ecn_1x2      pass    none
+bal_ecn_2x2      pass    none
+bal_vnp          pass    ``out_couple``, ``out_decision``
+bal_ring_fetch   pass    ``fetch_dma_rd_req``, ``fetch_jt_desc``,
+                         ``fetch_jt_desc_invalid``
+bal_job_table_8  pass    ``jt_cpl_rec``, ``jt_rec_src_entry``, ``jt_rec_start_die``,
+                         ``jt_rec_start_block``, ``jt_rec_start_page``,
+                         ``jt_rec_take_job``, ``sched_core_job``, ``sched_enc_job``
+bal_regs         pass    ``regs_code_wr_data``, ``regs_code_wr_slot``,
+                         ``regs_jt_abort_tag``, ``regs_stats_rd_sel``,
+                         ``s_axil_rdata``, ``s_axil_rresp``
+===============  ======  ==============================================================
 
-With ``fetch_jt_desc_invalid`` taken off the list, the reset check of
-``bal_ring_fetch`` passes. That rerun used the same script and Icarus
-command by hand, not ``make gls``.
-
-The elementary check node's output couple register (``out_couple_q`` in
-``bal_ecn``) has no reset, and its valid bit stays unknown until the first
-message. It is loaded only while the node emits, so the check fails in all
-three shapes. The check node processor bench on the RTL starts every flop
-from a random value, which does not show an unknown.
+Judged from the port lists, each output in the last column is a payload
+that is sampled only with a valid or start output of its unit. The elementary check node's ``out_couple.valid`` was
+unknown out of reset in the previous run, and with the flag now reset it
+is known in all three shapes from the second reset cycle on.
 
 The variable node bench (seed 1) checked 4,467 messages with no failure on
-the ``bal_vnp`` netlist, as it does on the RTL. The host bench (seed 1,
-small build) passed with 100,720 checks and no failure on the netlists of
-``bal_regs``, ``bal_ring_fetch`` and ``bal_cpl_writer``. The check node
-processor bench did not build: Verilator's front end had reached 6.5 GB
-after 10 minutes on the RTL with the 66 gate-level nodes, and it was
-stopped to stay within the memory of the layout run beside it. The whole
-``make gls BUILD=small`` run took 67 minutes of wall time, most of it the
-flow's synthesis of ``bal_ring_fetch`` and ``bal_regs`` and the Verilator
-builds, and it failed on the reset checks and the check node processor
-bench above.
+the ``bal_vnp`` netlist. The check node processor bench (seed 1) passed
+2,003 checks with no failure on the 66 gate-level elementary check nodes.
+Its measured latency matched the processor's ``LATENCY`` of 58 cycles, and
+it took one check every 16 cycles. The part with these two benches took
+30 minutes of wall time and at most 1.1 GB in one process.
+
+The host bench (seed 1, small build) passed 101,995 checks with no
+failure on the netlists of ``bal_regs``, ``bal_ring_fetch`` and
+``bal_cpl_writer``, in a part that took 36 minutes of wall time and at most
+1.2 GB in one process. The job table at 8 entries has no bench on its
+netlist, because the host bench holds the job table at 64 entries.
 
 Results
 -------
