@@ -48,7 +48,24 @@ module bal_job_table_chk
     input logic                                  rec_head_valid,
     input logic        [      JOB_BITS-1:0]      rec_head,
     input logic                                  rec_jt_entry_avail,
-    input cpl_rec_t                              record
+    input cpl_rec_t                              record,
+    input logic        [         CORES-1:0]      core_sched_result_ready,
+    input logic                                  enc_sched_result_ready,
+    input logic                                  regs_jt_hold,
+    input logic        [         RUNGS-1:0][READ_COUNT_BITS-1:0] ladder_reads,
+    input logic                                  jt_rec_take_valid,
+    input logic        [      JOB_BITS-1:0]      jt_rec_take_job,
+    input logic                                  rec_jt_ready_valid,
+    input logic                                  jt_rec_ready_ready,
+    input logic        [      JOB_BITS-1:0]      rec_jt_ready_job,
+    input logic                                  rec_jt_fail_valid,
+    input logic                                  jt_rec_fail_ready,
+    input logic        [      JOB_BITS-1:0]      rec_jt_fail_job,
+    input logic                                  jt_cpl_valid,
+    input logic                                  cpl_jt_ready,
+    input logic        [      TAG_BITS-1:0]      jt_cpl_tag,
+    input logic        [     RING_BITS-1:0]      jt_cpl_ring,
+    input logic                                  jt_cpl_invalid
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -214,6 +231,239 @@ module bal_job_table_chk
       record.status == STATUS_UNCORRECTABLE && record.iterations == '0 && record.corrected == '0 &&
       record.zero_to_one == '0 && record.one_to_zero == '0);
 
+  // Ladder bound. The interface specification bounds a job's life by its
+  // environment terms (the wait for an entry, the dispatch queue, the time a
+  // unit holds each attempt, the record path) plus a fixed share per rung. The
+  // checker classifies every cycle of a job as environment, seen at the ports,
+  // or as the table's own, and bounds the own cycles by n_k + 8 + S per rung.
+  // RR_TIMEOUT and the offered re-read requests are not at the job table's
+  // ports, so the cycles from an entry's take, or from a failed attempt, to the
+  // attempt joining the dispatch queue or the ladder failing count as the
+  // sequencer's. bal_recovery_chk bounds those cycles from RR_TIMEOUT.
+  localparam int unsigned BOUND_BITS = 16;
+  localparam int unsigned SEQUENCER_SHARE = 32;
+  localparam int unsigned TIMEOUT_GRACE = 8;
+  localparam int unsigned RUNG_SHARE = SEQUENCER_SHARE + TIMEOUT_GRACE;
+  localparam int unsigned DISPATCH_GAP = 4;
+  localparam int unsigned RECORD_SLACK = 16;
+
+  typedef enum logic [2:0] {
+    PHASE_ENTRY,
+    PHASE_SEQUENCER,
+    PHASE_DISPATCH,
+    PHASE_UNIT,
+    PHASE_DECIDED
+  } phase_e;
+
+  phase_e [JOBS-1:0]                 phase_q;
+  logic   [JOBS-1:0]                 encode_q;
+  logic   [JOBS-1:0]                 invalid_q;
+  logic   [JOBS-1:0][RUNG_BITS-1:0]  attempt_q;
+  logic   [JOBS-1:0][BOUND_BITS-1:0] spent_q;
+  logic   [JOBS-1:0][BOUND_BITS-1:0] allowance_q;
+  logic   [JOBS-1:0]                 own_cycle;
+  logic   [JOBS-1:0]                 other_dispatch;
+  logic                              environment_cycle;
+  logic                              record_channel_busy;
+  logic                              record_fire;
+  logic                              take_fire;
+  logic                              ready_fire;
+  logic                              fail_fire;
+  logic                              core_ready_any;
+  logic                              core_offer_any;
+  logic   [CORES-1:0]                retry_follows;
+
+  // Name the port events
+  assign record_channel_busy = jt_cpl_valid;
+  assign record_fire         = jt_cpl_valid && cpl_jt_ready;
+  assign take_fire           = jt_rec_take_valid;
+  assign ready_fire          = rec_jt_ready_valid && jt_rec_ready_ready;
+  assign fail_fire           = rec_jt_fail_valid && jt_rec_fail_ready;
+  assign environment_cycle   = regs_jt_hold || regs_jt_abort_valid;
+  assign core_ready_any      = |sched_core_job_ready;
+  assign core_offer_any      = |sched_core_job_valid;
+
+  // An UNCORRECTABLE attempt of a RECOVER below its last rung goes back to the sequencer
+  always_comb begin
+    for (int c = 0; c < CORES; c++) begin
+      retry_follows[c] = recover_q[core_sched_result[c].job] &&
+                         core_sched_result[c].status == STATUS_UNCORRECTABLE &&
+                         attempt_q[core_sched_result[c].job] != ladder_q[core_sched_result[c].job];
+    end
+  end
+
+  // Classify each job's cycle as environment or own
+  always_comb begin
+    for (int i = 0; i < JOBS; i++) begin
+      logic result_waiting;
+      result_waiting = 1'b0;
+      for (int c = 0; c < CORES; c++) begin
+        if (core_sched_result_valid[c] && !core_sched_result_ready[c] &&
+            core_sched_result[c].job == JOB_BITS'(i)) begin
+          result_waiting = 1'b1;
+        end
+      end
+      if (enc_sched_result_valid && !enc_sched_result_ready && enc_result_job == JOB_BITS'(i)) begin
+        result_waiting = 1'b1;
+      end
+
+      other_dispatch[i] = 1'b0;
+      if (encode_q[i]) begin
+        other_dispatch[i] = sched_enc_job_valid && sched_enc_job_ready && sched_enc_job.job != JOB_BITS'(i);
+      end else begin
+        for (int c = 0; c < CORES; c++) begin
+          if (sched_core_job_valid[c] && sched_core_job_ready[c] && sched_core_job[c].job != JOB_BITS'(i)) begin
+            other_dispatch[i] = 1'b1;
+          end
+        end
+      end
+
+      unique case (phase_q[i])
+        PHASE_ENTRY: own_cycle[i] = rec_jt_entry_avail && !take_fire;
+        PHASE_SEQUENCER:
+        own_cycle[i] = (rec_jt_ready_valid && !jt_rec_ready_ready && rec_jt_ready_job == JOB_BITS'(i)) ||
+                       (rec_jt_fail_valid && !jt_rec_fail_ready && rec_jt_fail_job == JOB_BITS'(i) &&
+                        !record_channel_busy);
+        PHASE_DISPATCH:
+        own_cycle[i] = encode_q[i] ? sched_enc_job_ready && !sched_enc_job_valid : core_ready_any && !core_offer_any;
+        PHASE_UNIT: own_cycle[i] = result_waiting && !record_channel_busy;
+        default: own_cycle[i] = !record_channel_busy;
+      endcase
+      own_cycle[i] = own_cycle[i] && !environment_cycle;
+    end
+  end
+
+  // Follow each job through its phases and count its own cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < JOBS; i++) phase_q[i] <= PHASE_DECIDED;
+      encode_q      <= '0;
+      invalid_q     <= '0;
+      attempt_q     <= '0;
+      spent_q       <= '0;
+      allowance_q   <= '0;
+    end else begin
+      for (int i = 0; i < JOBS; i++) begin
+        if (owed_q[i] && own_cycle[i] && spent_q[i] != '1) spent_q[i] <= spent_q[i] + 1'b1;
+        if (owed_q[i] && phase_q[i] == PHASE_DISPATCH && other_dispatch[i]) begin
+          allowance_q[i] <= allowance_q[i] + BOUND_BITS'(DISPATCH_GAP);
+        end
+      end
+
+      // Take an entry and ask for re-reads
+      if (take_fire) phase_q[jt_rec_take_job] <= PHASE_SEQUENCER;
+      if (ready_fire) phase_q[rec_jt_ready_job] <= PHASE_DISPATCH;
+      if (fail_fire) phase_q[rec_jt_fail_job] <= PHASE_DECIDED;
+
+      // Hand jobs to units and take their results
+      for (int c = 0; c < CORES; c++) begin
+        if (sched_core_job_valid[c] && sched_core_job_ready[c]) phase_q[sched_core_job[c].job] <= PHASE_UNIT;
+        if (core_sched_result_valid[c] && core_sched_result_ready[c]) begin
+          attempt_q[core_sched_result[c].job] <= attempt_q[core_sched_result[c].job] + 1'b1;
+          phase_q[core_sched_result[c].job]   <= retry_follows[c] ? PHASE_SEQUENCER : PHASE_DECIDED;
+        end
+      end
+      if (sched_enc_job_valid && sched_enc_job_ready) phase_q[sched_enc_job.job] <= PHASE_UNIT;
+      if (enc_sched_result_valid && enc_sched_result_ready) phase_q[enc_result_job] <= PHASE_DECIDED;
+      if (abort_hit_queued) phase_q[abort_pick] <= PHASE_DECIDED;
+
+      // Open a job's account at acceptance with the fixed share of its rungs
+      if (accept_fire) begin
+        encode_q[alloc]      <= fetch_jt_desc.opcode == OP_ENCODE;
+        invalid_q[alloc]     <= fetch_jt_desc_invalid;
+        attempt_q[alloc]     <= '0;
+        spent_q[alloc]       <= '0;
+        if (fetch_jt_desc_invalid) begin
+          phase_q[alloc]     <= PHASE_DECIDED;
+          allowance_q[alloc] <= BOUND_BITS'(RUNG_SHARE + 1);
+        end else if (fetch_jt_desc.opcode == OP_RECOVER) begin
+          phase_q[alloc]     <= PHASE_ENTRY;
+          allowance_q[alloc] <= BOUND_BITS'(ladder_reads[fetch_jt_desc.ladder]) +
+                                BOUND_BITS'(RUNG_SHARE) * (BOUND_BITS'(fetch_jt_desc.ladder) + 1'b1);
+        end else begin
+          phase_q[alloc]     <= PHASE_DISPATCH;
+          allowance_q[alloc] <= BOUND_BITS'(RUNG_SHARE + 1);
+        end
+      end
+    end
+  end
+
+  // Every job keeps within its own share until its terminal status
+  for (genvar i = 0; i < JOBS; i++) begin : g_bound
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q[i] |-> spent_q[i] <= allowance_q[i]);
+  end
+
+  // Records owed to firmware, from the terminal status to the completion writer
+  logic [JOBS-1:0]                 pending_q;
+  logic [JOBS-1:0][TAG_BITS-1:0]   pending_tag_q;
+  logic [JOBS-1:0][RING_BITS-1:0]  pending_ring_q;
+  logic [JOBS-1:0]                 pending_invalid_q;
+  logic [JOBS-1:0][BOUND_BITS-1:0] pending_wait_q;
+  logic [JOBS-1:0]                 pending_match;
+  logic [JOBS-1:0]                 pending_match_exact;
+  logic [JOBS-1:0]                 pending_retire;
+  logic [JOBS-1:0]                 pending_free;
+  logic [JOBS-1:0]                 pending_insert;
+  logic                            release_fire;
+  logic [JOB_BITS-1:0]             release_job;
+  logic                            release_match;
+  logic                            release_bypass;
+
+  assign release_fire  = result_fire || emit_fire;
+  assign release_job   = result_fire ? result_job : emit_job_q;
+  assign release_match = release_fire && tag_q[release_job] == jt_cpl_tag && ring_q[release_job] == jt_cpl_ring &&
+                         (!invalid_q[release_job] || jt_cpl_invalid);
+
+  // Match the record handed on against the owed records, an exact match first
+  always_comb begin
+    for (int p = 0; p < JOBS; p++) begin
+      pending_match[p] = pending_q[p] && pending_tag_q[p] == jt_cpl_tag && pending_ring_q[p] == jt_cpl_ring &&
+                         (!pending_invalid_q[p] || jt_cpl_invalid);
+      pending_match_exact[p] = pending_match[p] && (pending_invalid_q[p] == jt_cpl_invalid);
+    end
+    pending_retire = '0;
+    if (record_fire) begin
+      if (pending_match_exact != '0) pending_retire = pending_match_exact & (~pending_match_exact + 1'b1);
+      else pending_retire = pending_match & (~pending_match + 1'b1);
+    end
+    release_bypass = record_fire && pending_match == '0 && release_match;
+    pending_free   = ~pending_q;
+    pending_insert = '0;
+    if (release_fire && !release_bypass) pending_insert = pending_free & (~pending_free + 1'b1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q      <= '0;
+      pending_wait_q <= '0;
+    end else begin
+      for (int p = 0; p < JOBS; p++) begin
+        if (pending_q[p] && !record_channel_busy && !regs_jt_hold && pending_wait_q[p] != '1) begin
+          pending_wait_q[p] <= pending_wait_q[p] + 1'b1;
+        end
+        if (pending_retire[p]) pending_q[p] <= 1'b0;
+        if (pending_insert[p]) begin
+          pending_q[p]         <= 1'b1;
+          pending_tag_q[p]     <= tag_q[release_job];
+          pending_ring_q[p]    <= ring_q[release_job];
+          pending_invalid_q[p] <= invalid_q[release_job];
+          pending_wait_q[p]    <= '0;
+        end
+      end
+    end
+  end
+
+  // A record reaches the completion writer within a few idle cycles of the record channel
+  for (genvar p = 0; p < JOBS; p++) begin : g_record
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pending_q[p] |-> pending_wait_q[p] <= BOUND_BITS'(RECORD_SLACK));
+  end
+
+  // Every record completes exactly one accepted job
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_fire && !jt_cpl_invalid |-> pending_match != '0 || release_match);
+  assert property (@(posedge clk) disable iff (!rst_n) !(release_fire && pending_q == '1));
+
   // Cover points
   table_full: cover property (@(posedge clk) disable iff (!rst_n) jobs_q == JOB_COUNT_BITS'(JOBS));
   recover_waits_for_entry: cover property (@(posedge clk) disable iff (!rst_n)
@@ -274,5 +524,22 @@ bind bal_job_table bal_job_table_chk #(
     .rec_head_valid         (rec_head_valid),
     .rec_head               (rec_head),
     .rec_jt_entry_avail     (rec_jt_entry_avail),
-    .record                 (record)
+    .record                 (record),
+    .core_sched_result_ready(core_sched_result_ready),
+    .enc_sched_result_ready (enc_sched_result_ready),
+    .regs_jt_hold           (regs_jt_hold),
+    .ladder_reads           (regs_ladder.reads),
+    .jt_rec_take_valid      (jt_rec_take_valid),
+    .jt_rec_take_job        (jt_rec_take_job),
+    .rec_jt_ready_valid     (rec_jt_ready_valid),
+    .jt_rec_ready_ready     (jt_rec_ready_ready),
+    .rec_jt_ready_job       (rec_jt_ready_job),
+    .rec_jt_fail_valid      (rec_jt_fail_valid),
+    .jt_rec_fail_ready      (jt_rec_fail_ready),
+    .rec_jt_fail_job        (rec_jt_fail_job),
+    .jt_cpl_valid           (jt_cpl_valid),
+    .cpl_jt_ready           (cpl_jt_ready),
+    .jt_cpl_tag             (jt_cpl_rec.tag),
+    .jt_cpl_ring            (jt_cpl_rec.ring),
+    .jt_cpl_invalid         (jt_cpl_rec.invalid)
 );
