@@ -2206,6 +2206,78 @@ module bal_host_tb
     write_ok(RR_TIMEOUT, 32'd0);
   endtask
 
+  // Test: a timed-out id stays reserved, so its entry is not taken again under the same generation
+  // until the late answer has arrived and been dropped
+  task automatic test_recover_reserved_gen();
+    int counts[RUNGS];
+    int late;
+    int last_take;
+    int placed;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    logic [31:0] status;
+    $display("test recover reserved generation: a timed-out id holds back its generation");
+    counts = '{1, 0, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_TIMEOUT, 32'd0);
+    flash_slow_cycles = 4500;
+    flash_late_cycles = 3500;
+    flash_req_id.delete();
+    flash_req_cycle.delete();
+    flash_rsp_cycle.delete();
+
+    // Hold 31 of the 32 waiting entries with slow answers that never time out
+    for (int i = 0; i < RR_ENTRIES - 1; i++) begin
+      place(2, OP_RECOVER, 0, 0, 16'(16'hE780 + i), STATUS_OK);
+      db[next_id-1].slow_read = 0;
+    end
+    doorbell(2);
+    while (!flash_req_id.exists(next_id - 1)) wait_cycles(4);
+
+    // The free entry's request times out and its answer comes late
+    read_reg(RR_STALE, stale_before);
+    write_ok(RR_TIMEOUT, 32'd50);
+    late = next_id;
+    place(0, OP_RECOVER, 0, 0, 16'hE7C0, STATUS_OK, 1'b0, 0, -1, 0);
+    doorbell(0);
+    while (!flash_req_id.exists(late)) wait_cycles(4);
+    write_ok(RR_TIMEOUT, 32'd0);
+    while (!db[late].recorded) drain_some();
+
+    // Fifteen takes use the entry's other generations, and the sixteenth must wait for the answer
+    for (int i = 0; i < RR_GENS; i++) begin
+      place(0, OP_RECOVER, 0, 0, 16'(16'hE7D0 + i), STATUS_OK);
+      doorbell(0);
+      if (i < RR_GENS - 1) begin
+        status = 32'h0020_0000;
+        while (status[22:16] > RR_ENTRIES - 1) begin
+          read_reg(STATUS, status);
+          drain_some();
+        end
+      end
+    end
+    last_take = next_id - 1;
+    placed = cycle;
+    while (!flash_req_id.exists(last_take)) wait_cycles(4);
+    $display("reserved generation: 16th take placed %0d cycles and requested %0d cycles after the timed-out request",
+             placed - flash_req_cycle[late], flash_req_cycle[last_take] - flash_req_cycle[late]);
+
+    // The sixteenth take reuses the id only after the late answer was taken as stale
+    expect_eq("reserved generation: same entry, read and generation", flash_req_id[last_take], flash_req_id[late]);
+    checks++;
+    if (!flash_rsp_cycle.exists(buffer_addr(late, 0)) || flash_rsp_cycle[buffer_addr(late, 0)] <= placed)
+      fail("reserved generation: the late answer came before the 16th take was placed");
+    else if (flash_req_cycle[last_take] <= flash_rsp_cycle[buffer_addr(late, 0)])
+      fail("reserved generation: the reserved id was issued again before its late answer");
+    read_reg(RR_STALE, stale_after);
+    expect_eq("reserved generation: stale answers", stale_after - stale_before, 1);
+    drain_all("recover reserved generation");
+    wait_cycles(200);
+    expect_eq("buffers not released after the reserved generation test", flash_held.size(), 0);
+    flash_slow_cycles = 0;
+    flash_late_cycles = 0;
+  endtask
+
   // Test: abort RECOVER jobs waiting on re-reads or queued behind them
   task automatic test_recover_abort();
     int first;
@@ -2418,6 +2490,7 @@ module bal_host_tb
     test_recover_abort_decided();
     test_recover_slow_head();
     test_recover_alias();
+    test_recover_reserved_gen();
     test_register_readback();
 
     // Reset under traffic after the halt sequence
