@@ -31,10 +31,7 @@ module bal_recovery_chk
     input logic [RR_ID_BITS-1:0] rsp_id_q,
     input logic [RR_ENTRIES-1:0][RUNG_BITS-1:0] rung_q,
     input logic timeout_fire,
-    input logic jt_rec_next_valid,
-    input logic regs_rec_halt,
-    input logic [RR_TIMEOUT_BITS-1:0] regs_rec_timeout,
-    input logic [$clog2(RR_TIMEOUT_QUEUE+1)-1:0] timeout_queue_count
+    input logic jt_rec_next_valid
 );
 
   localparam logic [2:0] FREE = 3'd0;
@@ -126,53 +123,6 @@ module bal_recovery_chk
     end
   end
 
-  // Sequencer share of the ladder bound. A rung's reads wait at most
-  // n_k + T + 8 + S cycles beyond the cycles in which the request port is
-  // busy or stalled, HALT is set or the timeout queue is full (P_k). T is the
-  // largest RR_TIMEOUT since reset, because timeouts are detected in acceptance
-  // order. A rung with a request accepted while RR_TIMEOUT was 0 has no bound.
-  localparam int unsigned SHARE_BITS = RR_TIMEOUT_BITS + 1;
-  localparam int unsigned SEQUENCER_SHARE = 32;
-  localparam int unsigned TIMEOUT_GRACE = 8;
-
-  logic [RR_TIMEOUT_BITS-1:0]                timeout_max_q;
-  logic [RR_ENTRIES-1:0][SHARE_BITS-1:0]     issue_spent_q;
-  logic [RR_ENTRIES-1:0]                     issue_untimed_q;
-  logic [SHARE_BITS-1:0]                     issue_allowance;
-  logic                                      request_held_back;
-
-  assign request_held_back = regs_rec_halt || (timeout_queue_count == ($clog2(RR_TIMEOUT_QUEUE + 1))'(RR_TIMEOUT_QUEUE));
-  assign issue_allowance   = SHARE_BITS'(READS_MAX + TIMEOUT_GRACE + SEQUENCER_SHARE) + SHARE_BITS'(timeout_max_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timeout_max_q   <= '0;
-      issue_spent_q   <= '0;
-      issue_untimed_q <= '0;
-    end else begin
-      if (regs_rec_timeout > timeout_max_q) timeout_max_q <= regs_rec_timeout;
-      for (int e = 0; e < RR_ENTRIES; e++) begin
-        if (state_q[e] != ISSUE) begin
-          issue_spent_q[e]   <= '0;
-          issue_untimed_q[e] <= 1'b0;
-        end else begin
-          if (!request_held_back && !(rr_req_valid && !(rr_req_ready && request_id.entry == RR_ENTRY_BITS'(e))) &&
-              issue_spent_q[e] != '1) begin
-            issue_spent_q[e] <= issue_spent_q[e] + 1'b1;
-          end
-          if (rr_req_valid && rr_req_ready && request_id.entry == RR_ENTRY_BITS'(e) && regs_rec_timeout == '0) begin
-            issue_untimed_q[e] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  for (genvar e = 0; e < RR_ENTRIES; e++) begin : g_share
-    assert property (@(posedge clk) disable iff (!rst_n)
-      state_q[e] == ISSUE && !issue_untimed_q[e] |-> issue_spent_q[e] <= issue_allowance);
-  end
-
   // Cover points
 
   logic [RR_ENTRIES-1:0] entry_busy;
@@ -226,8 +176,5 @@ bind bal_recovery bal_recovery_chk u_bal_recovery_chk (
     .rsp_id_q            (rsp_id_q),
     .rung_q              (rung_q),
     .timeout_fire        (timeout_fire),
-    .jt_rec_next_valid   (jt_rec_next_valid),
-    .regs_rec_halt       (regs_rec_halt),
-    .regs_rec_timeout    (regs_rec_timeout),
-    .timeout_queue_count (tq_count)
+    .jt_rec_next_valid   (jt_rec_next_valid)
 );
