@@ -239,7 +239,7 @@ module bal_job_table_chk
   // RR_TIMEOUT and the offered re-read requests are not at the job table's
   // ports, so the cycles from an entry's take, or from a failed attempt, to the
   // attempt joining the dispatch queue or the ladder failing count as the
-  // sequencer's. bal_recovery_chk bounds those cycles from RR_TIMEOUT.
+  // sequencer's and are not bounded here.
   localparam int unsigned BOUND_BITS = 16;
   localparam int unsigned SEQUENCER_SHARE = 32;
   localparam int unsigned TIMEOUT_GRACE = 8;
