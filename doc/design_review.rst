@@ -56,7 +56,9 @@ Plan review
      - Murphi model of the re-read protocol (``make model``); with the
        generation and epoch check removed the model finds a job decoding
        another page's buffer. Subsystem test ``recover_stale`` (late answers
-       after a timeout and after a reset with a new epoch).
+       after a timeout and after a reset with a new epoch), host unit bench
+       ``recover_reserved_gen`` (the generation comes round again while its
+       id waits for a late answer).
    * - Aborting a loading or encoding job frees its DMA client while its
        bursts are outstanding, and the next job takes the old beats.
      - critical
@@ -69,7 +71,8 @@ Plan review
      - major
      - Abort is ignored once the outcome is decided. The terminal status is
        set exactly once.
-     - Murphi model, ``abort_full_ring`` top-level test, job table checker
+     - Murphi model, ``abort_full_ring`` top-level test, host unit bench
+       ``recover_abort_decided``, job table checker
    * - The staircase chain at four steps a cycle falls below 256 bits a
        cycle for dc below 24.
      - minor
@@ -102,8 +105,11 @@ Second review
      - A release channel returns every buffer after its job's last read of
        it, and at once for a dropped response.
      - Murphi model (a buffer is released exactly once and never recycled
-       while a job holds it), host unit bench, and the flash sequencer model
-       of the subsystem testbench, which fails on a release of an unknown or
+       while a job holds it), the flash model of the host unit bench, which
+       fails on a buffer handed out twice or released while not held, and
+       whose ``recover``, ``recover_abort`` and ``recover_error_pair`` tests
+       end with every buffer released, and the flash sequencer model of the
+       subsystem testbench, which fails on a release of an unknown or
        released buffer and on a buffer still held at the end.
    * - New AXI bursts can start after firmware has read the idle bit and
        before reset arrives.
@@ -144,10 +150,14 @@ Protocol model
        arrives or the epoch changes, and its generation is not reissued
        meanwhile. An entry whose next generation is still reserved is not
        taken, and the job waits for another entry without a timeout.
-     - Murphi model (``make model``) and its directed test, subsystem test
+     - Murphi model (``make model``) and its directed tests. Subsystem test
        ``recover_stale``: a read times out, 33 held ladders then take every
        entry, the timed-out one's under its next generation, and the late
-       answer must be dropped as stale
+       answer must be dropped as stale. Host unit bench
+       ``recover_reserved_gen``: with 31 entries held, the free entry's read
+       times out, the entry serves 15 more jobs, and the 16th must wait
+       until the late answer has been dropped as stale before it reissues
+       the timed-out id
    * - Firmware reuses an epoch value while the flash sequencer still holds
        a request of that epoch.
      - major
