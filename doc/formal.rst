@@ -19,7 +19,9 @@ implications or sequences. The bound checker of the job table
 record properties as concurrent SVA over every entry, together with the
 record properties of the job table and recovery proof, and runs with them in
 Verilator. The record delivered property has no concurrent SVA counterpart
-yet. The statistics checker (``bal_stats_chk``) repeats the counter proof as
+yet. The job table's share of the ladder bound, which no proof covers, is
+asserted in simulation by ``bal_job_table_chk`` (verification chapter,
+section Ladder bound). The statistics checker (``bal_stats_chk``) repeats the counter proof as
 concurrent SVA over the unit's ports. Every check node property below is
 repeated as concurrent SVA in ``bal_cnp_presort_chk`` and
 ``bal_cnp_switch_chk``, which the check node unit testbench binds in both
@@ -280,21 +282,33 @@ accepted and that the 17th answer comes after the first take's deadline, so
 the old item is still queued when it could alias. It then expects every job
 to complete OK.
 
-The fault below is a deliberate test bug. It was applied to a copy of
+The fault below is a deliberate test bug. It removes the item numbers from
+the test of whether a queue item is live. It was applied to a copy of
 ``bal_recovery.sv`` outside ``rtl/``, and the host bench was built against
-that copy for the large build (seed 1). It removes the item numbers from the
-test of whether a queue item is live.
+that copy for each build. The test does not depend on the build: the
+sequencer, its 32 entries, 16 generations and 64-item timeout queue are the
+same in both, and the bench's unit models only change the number of cores.
 
-==============================================  ===================================  ===================================
-Old text                                        New text                             Result
-==============================================  ===================================  ===================================
-``outstanding_q[tq_head.entry][tq_head.read]    ``outstanding_q[tq_head.entry]       ``recover alias`` fails: the 17th
-&& (tq_last_q[tq_head.entry][tq_head.read]      [tq_head.read];``                    take completes UNCORRECTABLE with
-== tq_head.seq);``                                                                   RR_TIMEOUT (3 errors, no other
-                                                                                     test fails)
-==============================================  ===================================  ===================================
+The old text is
+``outstanding_q[tq_head.entry][tq_head.read] && (tq_last_q[tq_head.entry][tq_head.read] == tq_head.seq);``
+and the new text ``outstanding_q[tq_head.entry][tq_head.read];``. With it,
+``recover alias`` fails: the 17th take completes UNCORRECTABLE with
+RR_TIMEOUT (3 errors, no other test fails).
 
-The test passes on the design in both builds. The older ``recover slow
+=======  ===============  ======================================================
+Build    Seeds            Result on the faulty copy
+=======  ===============  ======================================================
+small    1, 2, 3 and 7    ``recover alias`` fails in every run as described above
+large    1 and 7          ``recover alias`` fails in both runs as described above
+=======  ===============  ======================================================
+
+The small build's runs used the sources of the revision before the
+``recover_reserved_gen`` test was added, with the fault and with diagnostic
+prints added to the copy's testbench. The large build's runs used the copy
+of an earlier revision whose host files differ in ``bal_ring_fetch``,
+``bal_code_table`` and two checkers, with the same test. An earlier note that
+only the large build showed the hazard came from a run of the large build
+alone. The test passes on the design in both builds. The older ``recover slow
 head`` test passes on the faulty copy too. It does not force its 17 jobs
 onto one entry, so nothing in it makes an id alias.
 
@@ -311,9 +325,9 @@ recovery and statistics proofs were added, most of it in
 ``bal_stats_hist``. ``make ci`` runs ``make formal`` after the large build's
 tests.
 
-============================  ==============  ==========================  ======  =======
+============================  =============== ==========================  ======  =======
 Proof                         Engine          Mode                        Wall    Process
-============================  ==============  ==========================  ======  =======
+============================  =============== ==========================  ======  =======
 ``bal_cnp_count``             smtbmc yices    k-induction, depth 1        5 s     0 s
 ``bal_cnp_order``             smtbmc yices    k-induction, depth 3        57 s    13 s
 ``bal_cnp_presort``           smtbmc yices    k-induction, depth 4        129 s   28 s
@@ -323,8 +337,8 @@ Proof                         Engine          Mode                        Wall  
 ``bal_job_table``             smtbmc yices    bounded, 10 cycles          240 s   66 s
 ``bal_stats``                 smtbmc bitwuzla bounded, 20 cycles          465 s   136 s
 ``bal_stats_cover``           smtbmc yices    cover, 20 cycles            69 s    23 s
-``bal_stats_hist``            smtbmc bitwuzla bounded, 17 cycles          1539 s    478 s
-============================  ==============  ==========================  ======  =======
+``bal_stats_hist``            smtbmc bitwuzla bounded, 17 cycles          1539 s  478 s
+============================  =============== ==========================  ======  =======
 
 ``bal_job_recovery_cover`` reaches, within its 8 cycles, a terminal status of
 the watched job (step 4), its record queued (step 5), a queued RECOVER
@@ -340,7 +354,8 @@ Not covered
 -----------
 
 * Progress within a bound is not proved. It needs fairness assumptions on the
-  units and the completion writer that the harness does not yet state.
+  units and the completion writer that the harness does not yet state. The
+  job table's share of the ladder bound is asserted in simulation only.
 * The context queue that carries the ranks from the input switch to the
   output switch is not part of the switch proofs. ``bal_cnp_chk`` checks in
   simulation that the output switch reads the ranks the input switch used.
