@@ -105,6 +105,81 @@ end state                               STATUS shows no job and SLOT_BUSY is 0 a
 watchdog                                a test fails after 400,000 cycles without a completion
 ======================================  ==============================================================
 
+Ladder bound
+~~~~~~~~~~~~
+
+The interface specification bounds the life of every accepted job (section
+Ladder bound). The environment terms of that bound (the wait for a waiting
+entry, the dispatch queue, the time a unit holds an attempt and the record
+path) can be any length, so no fixed cycle count can be asserted.
+``bal_job_table_chk`` therefore follows every job from acceptance to its
+record, counts a cycle as environment in the cases below, which it sees at
+the job table's ports, and bounds the job table's own cycles.
+
+======================================  ==========================================================
+Phase of the job                        Environment cycles
+======================================  ==========================================================
+RECOVER waiting for a waiting entry     no entry is offered (E), or another job takes one
+re-reads of a rung, from the take or    every cycle until the sequencer offers the attempt or the
+from an UNCORRECTABLE attempt below     failure, because RR_TIMEOUT and the re-read port are not
+the last rung                           at the job table's ports
+waiting for dispatch                    no unit of the job's kind is ready, or a job is offered to
+                                        one of them (Q). Each other job that a unit of the same
+                                        kind takes meanwhile adds 4 cycles to the job's allowance
+held by a core or the encoder           every cycle until the unit offers the result (D)
+result offered, failure offered, or     the record channel to the completion writer is busy (W)
+terminal status waiting for its record
+any                                     an ABORT write is in progress, or ``regs_jt_hold`` is set
+======================================  ==========================================================
+
+The other cycles are the table's own, and they must stay within
+n_k + 8 + S summed over the rungs up to LADDER (the READS of the last rung
+plus 40 cycles a rung), which is 41 cycles for every other job. The ITER_LIMIT
+of the slot is not at the job table's ports either, and is covered by the
+unit hold, which the checker measures. Once the terminal status is set, the
+record must reach the completion writer within 16 cycles in which the record
+channel is idle. Every record handed to the writer must retire exactly one job
+with its tag and ring whose terminal status is set, so a record that is lost,
+held back or written twice fails.
+
+The sequencer's part of each rung (P_k + n_k + T + 8 + S) is not asserted.
+An assertion in ``bal_recovery_chk`` that bounded an entry's cycles in the
+issue state by 7 + T + 8 + 32 beyond the cycles of P_k, with T the largest
+RR_TIMEOUT since reset, failed in the host bench's random ladders (``recover``
+test, seeds 3 and 7, RR_TIMEOUT 3,000) and was taken back. Its cause, a
+timeout detected later than T + 8 or an environment term that the assertion
+did not see, was not found. The subsystem scoreboard checks the whole bound,
+this part included, for a RECOVER job that ran alone with RR_TIMEOUT not 0,
+from the doorbell to the record, with a 2,000-cycle allowance for the fetch
+and for seeing the record.
+
+The assertion holds in the host unit bench on both builds (seed 1, and
+seed 7 in the small build) and in the subsystem tests ``recover_ladder``,
+``recover_timeouts``, ``recover_many``, ``recover_abort``, ``abort_full_ring``,
+``slverr_cpl``, ``reset_traffic`` and ``recover_errors`` (small build, seed 1,
+short form). The other subsystem tests and the large build's subsystem tests
+have not run with it.
+
+Three deliberate test bugs were applied to copies of ``bal_job_table.sv``
+outside ``rtl/``, and the host bench was built against each copy for the
+small build (seed 1):
+
+* ``|| !jt_cpl_valid`` appended to the right side of ``assign ready_blocked``,
+  so a ready attempt joins the dispatch queue only while a record is offered
+  to the completion writer, and a RECOVER with no other record behind it
+  waits. The bench fails at cycle 17,779, in its ``recover`` test, on the
+  bound assertion. No other check of the bench had failed by then, and its
+  drain wait would have ended only after 60,000 cycles.
+* ``&& 1'b0`` appended to the right side of ``assign enc_sched_result_ready``,
+  so no encoder result is taken. The bench fails at cycle 1,248 on the
+  checker's older assertion that a terminal status is set once, before the
+  bound assertion can see the lost completion.
+* ``&& !sched_core_job_valid[0]`` appended to ``assign jt_rec_ready_ready =
+  !ready_blocked;``, so a ready attempt waits while core 0 is offered a job.
+  The bench passed, so this fault survives. The offer lasts only until the
+  core model takes the job, and how long it held attempts back was not
+  measured.
+
 Tests
 -----
 
