@@ -153,8 +153,8 @@ this part included, for a RECOVER job that ran alone with RR_TIMEOUT not 0,
 from the doorbell to the record, with a 2,000-cycle allowance for the fetch
 and for seeing the record.
 
-The assertion holds in the host unit bench on both builds (seed 1, and
-seed 7 in the small build) and in the subsystem tests ``recover_ladder``,
+The assertion holds in the host unit bench on both builds (seeds 1 and 7)
+and in the subsystem tests ``recover_ladder``,
 ``recover_timeouts``, ``recover_many``, ``recover_abort``, ``abort_full_ring``,
 ``slverr_cpl``, ``reset_traffic`` and ``recover_errors`` (small build, seed 1,
 short form). The other subsystem tests and the large build's subsystem tests
