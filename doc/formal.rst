@@ -357,8 +357,8 @@ was added after that run started and was run on its own with ``sby``. The
 whole ``make formal`` run took 3,199 s and 934 s of CPU time (user and
 system, measured with ``/usr/bin/time``), against 261 s before the
 recovery and statistics proofs were added, most of it in
-``bal_stats_hist``. ``make ci`` runs ``make formal`` after the large build's
-tests.
+``bal_stats_hist``. ``make ci`` runs ``make formal`` without
+``bal_stats_hist``, before the large build's tests.
 
 ============================  =============== ==========================  ======  =======
 Proof                         Engine          Mode                        Wall    Process

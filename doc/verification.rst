@@ -917,17 +917,21 @@ Step                     What it runs
 ``ci-lint``              ``make lint``
 ``ci-elab``              ``make elab``, after ``ci-lint``
 ``ci-formal``            ``make formal``, after ``ci-elab``
-``ci-test-large``        ``make test BUILD=large SEED=7 FORM=short`` for the unit suites,
-                         the core bench and the subsystem tests ``smoke_decode_hard``,
-                         ``codeword``, ``encode_decode``, ``throughput_hard``,
-                         ``dual_core``, ``decode_soft`` and ``recover_abort``, after
-                         ``ci-formal``
+``ci-test-large``        ``make test BUILD=large SEED=7 FORM=short`` for the subsystem
+                         tests ``smoke_decode_hard``, ``dual_core``, ``decode_soft``
+                         and ``recover_abort``, after ``ci-formal``
 =======================  ==========================================================
 
-The large build's other 30 subsystem tests run only under ``make test
-BUILD=large``, because its bench takes about 14 CPU-minutes to build and
-simulates several times slower than the small one. The seven that CI runs
-cover both cores, the recovery ladder and DECODE_SOFT.
+The large build's unit suites, its core bench and its other 33 subsystem
+tests run only under ``make test BUILD=large``, because two cores cannot
+hold them within CI's hour. In a two-core run before the LLR generator was
+recoded, with the other chain beside it, the large subsystem bench took
+1,783 s to build and the large core bench 1,094 s, and ``recover_abort``
+alone simulated for 306 CPU-seconds in its short form. The four tests
+that CI runs cover both cores, the recovery ladder and DECODE_SOFT, and hold
+every record and output to the model. The large build's check node, variable
+node and LLR generator shapes therefore run in CI only inside those four
+tests.
 
 Short form
 ~~~~~~~~~~
@@ -1197,8 +1201,14 @@ its 125 seconds on the LLR table partition, which is the same in both
 versions. A run at depth 1 instead of 2 took 118 CPU-seconds, so the depth
 stays at 2.
 
-The step's share of CI's time on two cores is about 15 to 20 CPU-minutes.
-The run took 2,766 CPU-seconds (46 CPU-minutes), so it does not fit yet.
+The runner starts one run of each bench first, the core bench's baseline
+or a row, and the bench's other rows only after it has ended. The first run
+fills the compiler cache, so the others compile little more than their
+mutated module. Rows of one bench that start together miss the cache
+together (rows 10 and 11 each spent about 300 CPU-seconds compiling the host
+bench in a run before this order). The test step's own objects are not
+reused, because a row's copy of the tree misses every object of the test
+step's build, a cause that was not found.
 
 Rows that needed a new check or a proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
