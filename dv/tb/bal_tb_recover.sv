@@ -385,6 +385,10 @@ package bal_tb_recover_tests_pkg;
       mem_random();
       recover_codes(codes);
 
+      // Answer reads late, so that bursts of several clients are outstanding at once
+      mem_cfg.read_latency_min = 300;
+      mem_cfg.read_latency_max = 600;
+
       // One table per read count, fitted to the channel, and one of noise
       sets = '{0, -8, 8, -16, 16, -24, 24};
       read_counts = '{2, 4, 7, 1, 3};
@@ -414,6 +418,12 @@ package bal_tb_recover_tests_pkg;
           sigma = 380 + 30 * round + 10 * (reads % 3);
           src_align = (jobs % 3 == 0) ? 1 : random_align();
           stride_extra = (jobs % 4 == 0) ? 0 : int'($urandom % 97);
+
+          // Encode beside the first seven-read job, so the encoder's reads and
+          // the loader's are outstanding together
+          if (round == 0 && reads == 7) begin
+            for (int e = 0; e < 2; e++) submit_encode(codes[e%codes.size()], (jobs + 1 + e) % RINGS, 1, 1, handle);
+          end
           handle = tb_soft_job(code, slot_of(code), reads, pack_sets(sets), table_index, sigma, 0, src_align,
                                stride_extra, random_align());
           submit_full(jobs % RINGS, handle, tb_const("OP_DECODE_SOFT"), slot_of(code), new_tag(), 0, reads,
