@@ -252,7 +252,10 @@ fer_rtl                 frames read through the NAND channel model at the three 
 stats                   every statistics register against the test's own counts from the
                         records it checks, described below
 decode_soft             DECODE_SOFT with 1, 2, 3, 4 and 7 reads drawn by the NAND channel model,
-                        each through an LLR table fitted to its read count, against the model
+                        each through an LLR table fitted to its read count, against the model,
+                        with reads answered 300 to 600 cycles late and two ENCODE jobs beside
+                        the first seven-read job, so that eight or more read bursts of the
+                        loader, the encoder and the fetcher are outstanding together
 recover_ladder          RECOVER jobs that succeed at every rung, fail at the last rung and stop
                         at a shorter last rung, with the records' rung, iterations and counts
 recover_errors          a re-read error on rung 0's read and on a later rung's read, and a
