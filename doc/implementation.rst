@@ -366,6 +366,7 @@ Unit            Cells   Area um2  Util %  Setup WC  Hold WC  Setup BC  Hold BC  
 bal_cpl_writer  6,506   785.2     33.5    +888 ps   +56 ps   +1012 ps  +6 ps    0           1,836   2.97
 bal_ecn_1x1     5,308   703.5     30.4    +121 ps   +52 ps   +1088 ps  +13 ps   0           4,794   2.67
 bal_ecn_1x2     6,279   809.8     30.3    +149 ps   +48 ps   +1103 ps  +11 ps   0           6,073   3.01
+bal_ecn_2x2     7,261   914.0     30.3    +101 ps   +59 ps   +1088 ps  +8 ps    0           1,799   3.77
 bal_ring_fetch  14,269  1,909.7   33.1    +749 ps   +66 ps   +932 ps   +3 ps    0           2,227   5.43
 ==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
 
@@ -386,7 +387,7 @@ counts the whole flow. Its worst hold slack at BC is +2.6 ps.
 elementary check node (packed buffers and the output valid flag with its
 reset), from synthesis on, at the same time and with two threads each,
 pinned to the same two cores as the layout of ``bal_job_table_8``. The
-machine was loaded to 17 to 24 on eight cores, so the detailed router of
+machine was loaded to 17 to 24 on six cores, so the detailed router of
 ``bal_ecn_1x1`` held 25 minutes of CPU time in 62 minutes of wall time,
 and that of ``bal_ecn_1x2`` ran for 80 minutes. Both needed four router
 iterations after the first pass (1,467, 191, 135, 4 and 0 violations for
@@ -394,11 +395,15 @@ iterations after the first pass (1,467, 191, 135, 4 and 0 violations for
 run on the RTL before the valid flag had a reset gave 5,163 cells, +176 ps
 of setup slack at WC and +14 ps of hold slack at BC.
 
-``bal_ecn_2x2``, ``bal_vnp``, ``bal_job_table_8`` and ``bal_regs`` have no
-finished layout, so ``make pnr BUILD=small`` does not pass yet. The runs
-of ``bal_ecn_2x2`` and ``bal_vnp`` were queued behind the two other
-elementary check node shapes and were stopped right after synthesis,
-because they could not have finished in the time available.
+``bal_ecn_2x2`` was run later on its own, from synthesis on, with two
+threads on two cores that it shared with a synthesis run, while CI ran on
+two other cores. Its wall time counts the whole flow.
+
+``bal_vnp``, ``bal_job_table_8`` and ``bal_regs`` have no finished layout,
+so ``make pnr BUILD=small`` does not pass yet. A first run of ``bal_vnp``
+was queued behind the elementary check node shapes and stopped right after
+synthesis, and a second was stopped in placement to free its cores for CI,
+because neither could have finished in the time available.
 ``bal_job_table_8`` was stopped during global routing after 80 minutes of
 wall time. By then its clock tree step had found no setup violation (worst
 setup slack +78 ps at WC, estimated from placement) and had inserted 4,982
