@@ -884,19 +884,35 @@ bal_cnp      small  +1,038 ps           0                   network start regist
 bal_cnp      large  +995 ps             0                   the same
 bal_core     small  +1,026 ps           0                   ``u_write`` done flag to a write
                                                             delay RAM's ``read_addr``
-bal_core     large  not run             not run             not mapped again
+bal_core     large  -1,796 ps           -267,756 ps         write and align stages' time
+                                                            count to their delay RAMs' read
+                                                            enable and address
 bal_top      small  +265 ps             0                   ``u_recovery`` to ``u_job_table``
-bal_top      large  not run             not run             needs the large core's model
+bal_top      large  +212 ps             0                   the same
 ===========  =====  ==================  ==================  ==================================
 
 The ``bal_cnp`` rows were measured with ``make synth SYNTH_BUILDS="small
 large" SYNTH_ONLY="bal_ecn_2x2 bal_ecn_1x2 bal_ecn_1x1 bal_cnp"`` and its
-boundary step. The large core's mapping was started with the same change and
-stopped after 40 minutes with one of its 57 modules through ABC, because
-it could not finish in the time available on the loaded machine. The large
-core has the same read stage with wider words, so the fix is expected to
-carry over, but the large ``bal_core`` and ``bal_top`` boundaries have no
-figure on this RTL and remain open.
+boundary step. A first mapping of the large core with the change was
+stopped after 40 minutes with one of its 57 modules through ABC on the
+loaded machine. A second one (``make synth SYNTH_BUILDS=large
+SYNTH_ONLY=bal_core``, with the recoded LLR generator's results of ``make
+synth SYNTH_ONLY=bal_llr_gen``) mapped the core in 1,456 s: 565,866 cells,
+75,884.4 um2 and 73,989 flip-flops of its own, +1,170 ps timed alone. Its
+boundary step gave the large rows above. The read addresses now meet, but
+the large core misses by 1,796 ps on the same kind of net elsewhere. The
+time counters of the write stage (``u_write``) and of the align stage
+(``u_align``) feed the read enable and address of every column's delay RAM,
+so one counter bit drives 25 loads (2.3 ns) and the address logic after it
+25 more (1.9 ns). The small core, with fewer columns, meets on the same
+paths. Registering each column's delay read enable and address, as the
+read stage now does, is the fix, and it was not made. With the units of
+earlier runs whose RTL has not changed since, the large build comes to
+30,373,404 cells, 1,673 macros, 4,224,318.2 um2 and 3,709,222 flip-flops,
+and the small build, with the recoded LLR generator, to 4,896,189 cells,
+637 macros, 742,392.2 um2 and 708,330 flip-flops (``syn/summary.py
+synth``). Every unit of both builds meets 2.78 ns timed alone, the closest
+``bal_job_table`` with +63 ps (large) and +134 ps (small).
 
 Simulation speed
 ----------------

@@ -106,8 +106,8 @@ of the units it covers.
 | Target 1 in the core bench | 168.6 back to back, 298.0 lone (seed 1) | 519.8 back to back, 650.0 lone (seed 1) | `make test BUILD=large TEST=core`, `BUILD=small` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.511 GB/s, 528,000 user bytes in 125,800 cycles, three iterations a frame, met (seed 7) | 0.247 GB/s, 528,000 user bytes in 769,907 cycles, three iterations a frame, met (seed 7) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations, every record and output byte checked), and the full figure rests on the model held bit-exact on those 300 frames | `make fer BUILD=small FRAMES=2000` |
-| Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit mapped (the core in 1,690 s); all but two elementary check node shapes have positive slack (closest `bal_job_table` +63 ps); 30.1 million cells, 4.18 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit mapped; all but the same two shapes have positive slack (`bal_job_table` +134 ps); 4.85 million cells, 737,000 um2, 708,000 flip-flops and 637 macros in all | `make synth` on the commit before the elementary check node's buffers were taken back (2x2 and 1x2 shapes -912 and -696 ps small); on the final RTL `make synth SYNTH_BUILDS=small SYNTH_ONLY="bal_ecn_2x2 bal_ecn_1x2"` gives +338 and +467 ps (known issue 4) |
-| Timing with held units as extracted models | `bal_cnp` +1,046 ps, `bal_core` -3,616 ps, missed (known issue 4) | not run | `make synth` (synth-boundary step) |
+| Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 742,000 um2, 708,000 flip-flops and 637 macros in all | `make synth` once as one command on an earlier revision, then the units changed since (`SYNTH_ONLY`: the core, the check node and its elementary node shapes, the LLR generator lane) |
+| Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_top` +212 ps, `bal_core` -1,796 ps, missed (known issue 4) | `bal_cnp` +1,038 ps, `bal_core` +1,026 ps, `bal_top` +265 ps, met | `make synth-boundary` |
 | Layout at 360 MHz on ASAP7 | not run | `bal_cpl_writer` (6,506 cells), `bal_ecn_1x1` (5,308), `bal_ecn_1x2` (6,279), `bal_ecn_2x2` (7,261) and `bal_ring_fetch` (14,269) routed with no router violation and no negative setup or hold slack at WC and BC; `bal_vnp`, `bal_regs` and the job table at 8 entries not finished (known issue 5) | `make pnr BUILD=small PNR_UNITS=<unit>` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.8 % of lines, 98.5 % of branches, 43 of 43 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
@@ -143,7 +143,21 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    whole in Yosys (39 CPU-seconds and 364 MB small, 127 CPU-seconds and
    1.33 GB large). The single parameterized wrapper per unit, in place of
    the large and small pairs, was not tried.
-4. SYNTHESIS_PLACEHOLDER
+4. `make synth` was run once as one command on an earlier revision, and
+   the units changed since were mapped again with `SYNTH_ONLY` (the core,
+   the check node processor and its three elementary node shapes, the LLR
+   generator lane). Every unit of both builds meets 2.78 ns timed alone.
+   Timed with its held units as extracted models, the large `bal_core`
+   misses by 1,796 ps. The write and align stages each share one time
+   counter across the read enables and addresses of every column's delay
+   RAM, so one counter bit drives 25 loads, and ABC cannot buffer a net
+   whose loads sit in other kept submodules. The first measurement had
+   missed by 3,616 ps (large) and 3,485 ps (small) on the same kind of net
+   in the read stage, which now registers each bank's address. The small
+   core meets with +1,026 ps, and the check node processor (+995 ps large,
+   +1,038 ps small) and `bal_top` (+212 ps, +265 ps) meet in both builds.
+   The fix, registering each column's delay read enable and address, was
+   not made.
 5. `make pnr BUILD=small` has routed `bal_cpl_writer`, `bal_ecn_1x1`,
    `bal_ecn_1x2`, `bal_ecn_2x2` and `bal_ring_fetch` with every net routed,
    no router violation and no negative slack at WC and BC (worst hold
