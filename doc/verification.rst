@@ -824,8 +824,8 @@ passed and all 54 data files were read.
 =========================================  ==========================
 Figure, small build, CI's runs             Result
 =========================================  ==========================
-line points                                2,441 of 2,471, 98.8 %
-branch points                              1,809 of 1,837, 98.5 %
+line points                                2,442 of 2,475, 98.7 %
+branch points                              1,808 of 1,836, 98.5 %
 cover properties of the bound checkers     43 of 43 hit
 testbench cover points                     every one in the list hit
 files below 90 % in lines or branches      ``bal_loader_sweep.sv`` (88.7 % of branches)

@@ -109,7 +109,7 @@ of the units it covers.
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 742,000 um2, 708,000 flip-flops and 637 macros in all | `make synth` once as one command on an earlier revision, then the units changed since (`SYNTH_ONLY`: the core, the check node and its elementary node shapes, the LLR generator lane) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_top` +212 ps, `bal_core` -1,796 ps, missed (known issue 4) | `bal_cnp` +1,038 ps, `bal_core` +1,026 ps, `bal_top` +265 ps, met | `make synth-boundary` |
 | Layout at 360 MHz on ASAP7 | not run | `bal_cpl_writer` (6,506 cells), `bal_ecn_1x1` (5,308), `bal_ecn_1x2` (6,279), `bal_ecn_2x2` (7,261) and `bal_ring_fetch` (14,269) routed with no router violation and no negative setup or hold slack at WC and BC; `bal_vnp`, `bal_regs` and the job table at 8 entries not finished (known issue 5) | `make pnr BUILD=small PNR_UNITS=<unit>` |
-| Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.8 % of lines, 98.5 % of branches, 43 of 43 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
+| Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.5 % of branches, 43 of 43 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Known issues
 
@@ -186,7 +186,17 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    cut. 8 cycles hold no whole RECOVER flow. The statistics proofs are
    bounded (20 cycles, 17 for the histograms), without STAT_CLEAR, from any
    starting value of the counters.
-7. COVERAGE_PLACEHOLDER
+7. Coverage is in CI and passes: over CI's small build runs (seed 7,
+   short form) `make coverage-report BUILD=small` counted 2,442 of 2,475
+   line points (98.7 %), 1,808 of 1,836 branch points (98.5 %), 43 of 43
+   checker cover properties and every testbench cover point. Still unhit
+   (verification chapter, Coverage): an abort of a loaded frame waiting for
+   its decode turn in `bal_iter_ctrl` (reachable, needs a core bench test),
+   an empty default arm there, the arms of `bank_slot` in
+   `bal_loader_sweep`, a dispatch arm of `bal_job_dispatch` that only the
+   large build reaches, and the bodies of two constant functions
+   (`bal_cnp`'s inverse table and the LLR generator's index masks), which
+   run only at elaboration. The large build's coverage has not been run.
 8. Mutants: of the 30 rows, 28 are killed, row 13 is proved equivalent by
    eqy in both builds (run by `make mutants`), and row 17 (encoder) is
    waived as equivalent with a written reason. That waiver is not backed by
