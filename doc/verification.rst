@@ -564,8 +564,8 @@ runs under ``make test`` and is reported with its reason, but does not fail
 the run. A listed test that passes is reported as such, so that its line
 can be removed. ``make ci`` sets ``BAL_SKIP_KNOWN=1``, which skips the
 listed tests. Every test that is not listed runs in CI on the small build.
-On the large build CI runs the unit suites, the core bench and the five
-subsystem tests named in the table of CI steps below.
+On the large build CI runs the four subsystem tests named in the table of
+CI steps below.
 
 Coverage
 --------
