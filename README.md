@@ -69,7 +69,8 @@ ladder and DECODE_SOFT), skipping the tests listed in
 `dv/tests/known_issues.txt`. Every test runs with seed 7 and the subsystem
 tests in their short form. The full forms and the large build's unit
 suites, core bench and other 33 subsystem tests run only under `make
-test`, because CI must finish within an hour on two cores (known issue 9).
+test`, because CI must finish within an hour on two cores (known issue 9
+gives the measured run).
 
 ## Features
 
@@ -122,9 +123,9 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    revision, in 2 hours 48 minutes at four jobs on a loaded eight-core
    machine. The one failure was `gf_check`, because the machine lacked the
    galois package, which `.ci/run` installs. On this revision the large
-   build has run CI's four subsystem tests (seed 7, short form), the host
-   bench (seeds 1 and 7), and, before the job table's bound assertion was
-   added, the core bench (all 11 tests, seed 1), the `cnp` and `llr_gen`
+   build has run CI's four subsystem tests (seed 7, short form, with the
+   job table's bound assertion), the host bench (seeds 1 and 7), and,
+   before that assertion was added, the core bench (all 11 tests, seed 1), the `cnp` and `llr_gen`
    unit suites and `smoke_decode_hard`, `codeword`, `dual_core`,
    `decode_soft` and `recover_abort` (seed 1, short form). Its other
    subsystem tests, among them `recover_timeouts`, and the `dma`,
@@ -205,7 +206,16 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    symbol LLR generator was recoded and its line was gone, and row 36 was
    drawn in its place. Each row runs the test step's command for its test
    with seed 7.
-9. CI_PLACEHOLDER
+9. CI fits on two cores. `.ci/run` on a clean clone with an empty HOME
+   under `taskset -c 0,1`, on the commit that gave `decode_soft` its late
+   reads (the commits after it change documents only), passed in 39
+   minutes 30 seconds of wall time and 78.6 CPU-minutes, beside a layout
+   run on two of the machine's other cores. Its steps took: lint 111 s,
+   elab 122 s, formal 493 s and the large build's four tests 1,350 s in one
+   chain; the small build's instrumented tests 1,381 s, the coverage report
+   2 s and the mutants 980 s (1,595 CPU-seconds) in the other. The chain of
+   the small build set the wall time. The requirements aim at 30 minutes,
+   which this does not meet.
 10. Target 3 on the hardware rests on the model beyond the 100 RTL frames
     of each point. `make fer BUILD=small FRAMES=2000` passed (6 of 6
     checks) with its RTL part on an earlier revision and took about two
