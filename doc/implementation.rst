@@ -368,6 +368,7 @@ bal_ecn_1x1     5,308   703.5     30.4    +121 ps   +52 ps   +1088 ps  +13 ps   
 bal_ecn_1x2     6,279   809.8     30.3    +149 ps   +48 ps   +1103 ps  +11 ps   0           6,073   3.01
 bal_ecn_2x2     7,261   914.0     30.3    +101 ps   +59 ps   +1088 ps  +8 ps    0           1,799   3.77
 bal_ring_fetch  14,269  1,909.7   33.1    +749 ps   +66 ps   +932 ps   +3 ps    0           2,227   5.43
+bal_vnp         7,783   1,054.9   30.0    +615 ps   +59 ps   +1353 ps  +15 ps   0           1,290   3.95
 ==============  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
 
 The units are whole at the small build's parameters, with every net routed,
@@ -397,13 +398,12 @@ of setup slack at WC and +14 ps of hold slack at BC.
 
 ``bal_ecn_2x2`` was run later on its own, from synthesis on, with two
 threads on two cores that it shared with a synthesis run, while CI ran on
-two other cores. Its wall time counts the whole flow.
+two other cores. ``bal_vnp`` was run after it in the same way on two other
+cores, after two earlier runs had been stopped for time, one right after
+synthesis and one in placement. Both wall times count the whole flow.
 
-``bal_vnp``, ``bal_job_table_8`` and ``bal_regs`` have no finished layout,
-so ``make pnr BUILD=small`` does not pass yet. A first run of ``bal_vnp``
-was queued behind the elementary check node shapes and stopped right after
-synthesis, and a second was stopped in placement to free its cores for CI,
-because neither could have finished in the time available.
+``bal_job_table_8`` and ``bal_regs`` have no finished layout, so ``make pnr
+BUILD=small`` does not pass yet.
 ``bal_job_table_8`` was stopped during global routing after 80 minutes of
 wall time. By then its clock tree step had found no setup violation (worst
 setup slack +78 ps at WC, estimated from placement) and had inserted 4,982

@@ -109,7 +109,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (`make fer BUILD=large FRAMES=2000`, model) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations, every record and output byte checked), and the full figure rests on the model held bit-exact on those 300 frames | `make fer BUILD=small FRAMES=2000` |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 742,000 um2, 708,000 flip-flops and 637 macros in all | `make synth` once as one command on an earlier revision, then the units changed since (`SYNTH_ONLY`: the core, the check node and its elementary node shapes, the LLR generator lane) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_top` +212 ps, `bal_core` -1,796 ps, missed (known issue 4) | `bal_cnp` +1,038 ps, `bal_core` +1,026 ps, `bal_top` +265 ps, met | `make synth-boundary` |
-| Layout at 360 MHz on ASAP7 | not run | `bal_cpl_writer` (6,506 cells), `bal_ecn_1x1` (5,308), `bal_ecn_1x2` (6,279), `bal_ecn_2x2` (7,261) and `bal_ring_fetch` (14,269) routed with no router violation and no negative setup or hold slack at WC and BC; `bal_vnp`, `bal_regs` and the job table at 8 entries not finished (known issue 5) | `make pnr BUILD=small PNR_UNITS=<unit>` |
+| Layout at 360 MHz on ASAP7 | not run | `bal_cpl_writer` (6,506 cells), `bal_ecn_1x1` (5,308), `bal_ecn_1x2` (6,279), `bal_ecn_2x2` (7,261), `bal_vnp` (7,783) and `bal_ring_fetch` (14,269) routed with no router violation and no negative setup or hold slack at WC and BC; `bal_regs` and the job table at 8 entries not finished (known issue 5) | `make pnr BUILD=small PNR_UNITS=<unit>` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.5 % of branches, 43 of 43 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Known issues
@@ -160,9 +160,9 @@ yet built. The failing tests are listed by name in `dv/tests/known_issues.txt`.
    The fix, registering each column's delay read enable and address, was
    not made.
 5. `make pnr BUILD=small` has routed `bal_cpl_writer`, `bal_ecn_1x1`,
-   `bal_ecn_1x2`, `bal_ecn_2x2` and `bal_ring_fetch` with every net routed,
-   no router violation and no negative slack at WC and BC (worst hold
-   +2.6 ps at BC), each run with `PNR_UNITS`. `bal_vnp`, `bal_regs` and the
+   `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp` and `bal_ring_fetch` with every
+   net routed, no router violation and no negative slack at WC and BC
+   (worst hold +2.6 ps at BC), each run with `PNR_UNITS`. `bal_regs` and the
    job table at 8 entries (`bal_job_table_8`, the only unit past 40,000
    cells with a reduced-size configuration) have not finished, because the
    runs were stopped for time on a loaded machine, the job table's during
