@@ -1450,6 +1450,16 @@ module bal_host_tb
     repeat (count) drive_phase();
   endtask
 
+  // Drain records until STATUS shows a free re-read entry
+  task automatic wait_entry_free();
+    logic [31:0] status;
+    status = 32'h0020_0000;
+    while (status[22:16] > RR_ENTRIES - 1) begin
+      read_reg(STATUS, status);
+      drain_some();
+    end
+  endtask
+
   // Apply the documented reset sequence
   task automatic reset_subsystem();
     logic [31:0] status;
@@ -2145,7 +2155,6 @@ module bal_host_tb
     int first_take;
     int last_take;
     int timeout;
-    logic [31:0] status;
     $display("test recover alias: one free entry taken 17 times behind a slow head");
     counts = '{1, 0, 0, 0, 0, 0, 0};
     load_ladder(counts);
@@ -2171,13 +2180,7 @@ module bal_host_tb
       place(0, OP_RECOVER, 0, 0, 16'(16'hE740 + i), STATUS_OK);
       if (i == RR_GENS) db[next_id-1].slow_read = 0;
       doorbell(0);
-      if (i < RR_GENS) begin
-        status = 32'h0020_0000;
-        while (status[22:16] > RR_ENTRIES - 1) begin
-          read_reg(STATUS, status);
-          drain_some();
-        end
-      end
+      if (i < RR_GENS) wait_entry_free();
     end
     last_take = next_id - 1;
     while (!flash_req_id.exists(last_take)) wait_cycles(4);
@@ -2215,7 +2218,6 @@ module bal_host_tb
     int placed;
     logic [31:0] stale_before;
     logic [31:0] stale_after;
-    logic [31:0] status;
     $display("test recover reserved generation: a timed-out id holds back its generation");
     counts = '{1, 0, 0, 0, 0, 0, 0};
     load_ladder(counts);
@@ -2248,13 +2250,7 @@ module bal_host_tb
     for (int i = 0; i < RR_GENS; i++) begin
       place(0, OP_RECOVER, 0, 0, 16'(16'hE7D0 + i), STATUS_OK);
       doorbell(0);
-      if (i < RR_GENS - 1) begin
-        status = 32'h0020_0000;
-        while (status[22:16] > RR_ENTRIES - 1) begin
-          read_reg(STATUS, status);
-          drain_some();
-        end
-      end
+      if (i < RR_GENS - 1) wait_entry_free();
     end
     last_take = next_id - 1;
     placed = cycle;
