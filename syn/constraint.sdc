@@ -3,7 +3,21 @@
 # Define the clock (ASAP7 units are picoseconds)
 set clock_period 2780.0
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 20 [get_clocks clk]
+
+# Reference the ports to the neighbours' clock tree
+# In the subsystem the flops that launch a unit's inputs and capture its
+# outputs sit at the end of a clock tree like the unit's own, so the port
+# delays are taken from a virtual clock whose source latency stands for that
+# tree. The figure is the mean insertion delay at the fast corner, where hold
+# is checked, of six units after clock tree synthesis (83 to 224 ps, growing
+# with the unit). At the slow corner the trees are about 75 ps longer, so
+# there the inputs arrive about 75 ps early and the outputs are required about
+# 75 ps early. Without the virtual clock every flop that takes an input
+# directly meets its own tree's whole latency as hold time.
+set neighbour_tree_latency 135.0
+create_clock -name clk_ports -period $clock_period
+set_clock_latency -source $neighbour_tree_latency [get_clocks clk_ports]
+set_clock_uncertainty 20 [get_clocks {clk clk_ports}]
 
 # Set port budgets as fractions of the period
 set input_max_fraction 0.30
@@ -15,10 +29,10 @@ set output_min_fraction -0.05
 # rst_n is timed as data because bal_top releases it synchronously and a
 # unit laid out alone sees it as a plain input.
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clock_period * $input_max_fraction}] -clock clk $data_inputs
-set_input_delay -min [expr {$clock_period * $input_min_fraction}] -clock clk $data_inputs
+set_input_delay -max [expr {$clock_period * $input_max_fraction}] -clock clk_ports $data_inputs
+set_input_delay -min [expr {$clock_period * $input_min_fraction}] -clock clk_ports $data_inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # Constrain every output
-set_output_delay -max [expr {$clock_period * $output_max_fraction}] -clock clk [all_outputs]
-set_output_delay -min [expr {$clock_period * $output_min_fraction}] -clock clk [all_outputs]
+set_output_delay -max [expr {$clock_period * $output_max_fraction}] -clock clk_ports [all_outputs]
+set_output_delay -min [expr {$clock_period * $output_min_fraction}] -clock clk_ports [all_outputs]

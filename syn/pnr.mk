@@ -1,9 +1,10 @@
 # Unit-by-unit layout with OpenROAD-flow-scripts
 
-# Units of the layout table, smallest first
+# Units of the layout table
 PNR_UNITS ?= bal_cpl_writer bal_ecn_1x1 bal_ecn_1x2 bal_loader_fetch bal_ecn_2x2 bal_vnp bal_encoder_setup bal_encoder_unpack \
-             bal_output bal_ring_fetch bal_encoder_chain bal_regs bal_job_table_8
-PNR_CORES ?= 3
+             bal_output bal_ring_fetch bal_encoder_chain bal_regs bal_job_table_8 bal_encoder_output bal_iter_ctrl
+PNR_CORES ?= 2
+PNR_MEMORY_GB ?= 20
 PNR_WORK = $(abspath $(OUT))/pnr
 PNR_RESULTS = $(foreach unit,$(PNR_UNITS),$(PNR_WORK)/reports/asap7/$(unit)_$(BUILD)/base/bal_pnr_result.txt)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_WORK) \
@@ -11,26 +12,15 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR
 
 .PHONY: pnr
 
-# Run every unit to a routed layout, then report it
-# A unit whose flow fails leaves no result file, so the summary fails it.
+# Lay out every unit, several at once, then report them
+# Each configuration declares its flow's peak memory (BAL_PEAK_GB), and a
+# unit starts only while the declared peaks of the running ones stay within
+# PNR_MEMORY_GB. A unit whose flow fails leaves no result file, so the
+# summary fails it.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	@rm -f $(PNR_RESULTS)
-	@for unit in $(PNR_UNITS); do \
-	  config=$(CURDIR)/syn/$$unit/config.mk; \
-	  log=$(PNR_WORK)/$${unit}_$(BUILD).log; \
-	  usage=$(PNR_WORK)/$${unit}_$(BUILD).time; \
-	  rm -f $$usage; \
-	  echo "pnr: $$unit BUILD=$(BUILD), log in $$log"; \
-	  if TMPDIR=/tmp /usr/bin/time -f "wall_s=%e peak_kb=%M" -o $$usage \
-	       $(PNR_FLOW) DESIGN_CONFIG=$$config > $$log 2>&1; then \
-	    echo "pnr: $$unit routed, reading timing at WC and BC"; \
-	    TMPDIR=/tmp $(PNR_FLOW) DESIGN_CONFIG=$$config run \
-	      RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=bal_pnr_report >> $$log 2>&1 \
-	      || echo "pnr: $$unit report failed"; \
-	  else \
-	    echo "pnr: $$unit flow failed"; \
-	  fi; \
-	done
+	@python3 syn/pnr_run.py --work $(PNR_WORK) --syn $(CURDIR)/syn --build $(BUILD) \
+	  --memory-gb $(PNR_MEMORY_GB) --flow "$(PNR_FLOW)" $(PNR_UNITS)
 	@python3 syn/summary.py pnr $(PNR_RESULTS)

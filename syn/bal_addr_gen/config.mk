@@ -7,3 +7,6 @@ export VERILOG_TOP_PARAMS = BUILD $(BAL_BUILD_ENUM)
 
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
+
+# Declare the flow's peak memory for the layout runner
+BAL_PEAK_GB = 7.5

@@ -8,3 +8,6 @@ export VERILOG_TOP_PARAMS = CLIENTS $(BAL_CLIENTS)
 # Leave room for the buffer register files
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
+
+# Declare the flow's peak memory for the layout runner
+BAL_PEAK_GB = 30

@@ -6,3 +6,6 @@ export DESIGN_NAME = bal_encoder_chain
 
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
+
+# Declare the flow's peak memory for the layout runner
+BAL_PEAK_GB = 8

@@ -9,3 +9,6 @@ export DESIGN_NAME = bal_loader_fetch
 # (PPL-0024), so the core is drawn at 15 %.
 export CORE_UTILIZATION = 15
 export PLACE_DENSITY = 0.50
+
+# Declare the flow's peak memory for the layout runner
+BAL_PEAK_GB = 3.5

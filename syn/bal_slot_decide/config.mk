@@ -5,5 +5,11 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 export DESIGN_NAME = bal_slot_decide
 export VERILOG_TOP_PARAMS = BUILD $(BAL_BUILD_ENUM)
 
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.50
+# Spread the cells for the router
+# At 30 % and a density of 0.50 the detailed router's first pass left
+# 14,531 violations, four times those of units of the same size.
+export CORE_UTILIZATION = 20
+export PLACE_DENSITY = 0.35
+
+# Declare the flow's peak memory for the layout runner
+BAL_PEAK_GB = 6.5
