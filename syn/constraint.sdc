@@ -19,6 +19,12 @@ create_clock -name clk_ports -period $clock_period
 set_clock_latency -source $neighbour_tree_latency [get_clocks clk_ports]
 set_clock_uncertainty 20 [get_clocks {clk clk_ports}]
 
+# Give the unit's own clock that latency until its tree is built
+# Synthesis and placement time an ideal clock. The flow makes the clock
+# propagated after clock tree synthesis, which replaces this latency with the
+# tree's own.
+set_clock_latency $neighbour_tree_latency [get_clocks clk]
+
 # Set port budgets as fractions of the period
 set input_max_fraction 0.30
 set input_min_fraction 0.05
