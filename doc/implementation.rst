@@ -68,20 +68,59 @@ values on every port. ``rst_n`` is constrained as a data input. In
 ``bal_top`` it is released synchronously through ``bal_rst_sync``, and a
 unit laid out alone sees it as a plain input.
 
-=======================  ==============================
-Constraint               Value
-=======================  ==============================
-clock ``clk``            2,780 ps (360 MHz)
-clock uncertainty        20 ps
-input delay, maximum     30 % of the period (834 ps)
-input delay, minimum     5 % of the period (139 ps)
-output delay, maximum    30 % of the period (834 ps)
-output delay, minimum    -5 % of the period (-139 ps)
-input driver             BUFx2_ASAP7_75t_R
-=======================  ==============================
+=========================  ========================================
+Constraint                 Value
+=========================  ========================================
+clock ``clk``              2,780 ps (360 MHz)
+clock uncertainty          20 ps on both clocks
+port clock ``clk_ports``   virtual, 2,780 ps, source latency 135 ps
+``clk`` before its tree    ideal, latency 135 ps
+input delay, maximum       30 % of the period (834 ps)
+input delay, minimum       5 % of the period (139 ps)
+output delay, maximum      30 % of the period (834 ps)
+output delay, minimum      -5 % of the period (-139 ps)
+input driver               BUFx2_ASAP7_75t_R
+=========================  ========================================
 
 A path from an input straight to an output therefore has 40 % of the
 period. There are no timing exceptions.
+
+The port delays are taken from the virtual clock ``clk_ports``. In the
+subsystem the flops that drive a unit's inputs and take its outputs sit at
+the end of a clock tree like the unit's own, so the virtual clock's source
+latency stands for that tree. Measured from an ideal clock instead, every
+flop that registers an input straight from the port would have to absorb its
+own tree's whole latency as hold time, which is what stopped
+``bal_iter_ctrl``'s earlier layouts. The latency is one figure for every
+unit, the mean insertion delay at the fast corner (where hold is checked)
+of six units after clock tree synthesis, rise to rise, averaged over each
+unit's earliest and latest flop:
+
+==================  =================  =================
+Unit                BC insertion (ps)  WC insertion (ps)
+==================  =================  =================
+bal_cpl_writer      83 to 98           134 to 156
+bal_vnp             85 to 108          138 to 167
+bal_output          116 to 150         190 to 232
+bal_ring_fetch      121 to 151         189 to 226
+bal_regs            153 to 190         232 to 276
+bal_job_table_8     172 to 211         264 to 312
+==================  =================  =================
+
+The mean of the six units' mid-points is 136.5 ps at BC, rounded down to
+135 ps. At the slow corner the same trees are about 75 ps longer, so there
+the inputs arrive about 75 ps early and the outputs are required about 75
+ps early, compared with a neighbour whose tree matches the unit's own. The
+shift moves the port hold burden from the inputs to the outputs. A flop
+that drives an output at the end of a 135 ps tree must now hold its value
+until 294 ps after the ideal edge (latency, 139 ps and the uncertainty),
+so the hold repair buffers the output paths instead of the input
+registers. Until its tree is built, the unit's own clock carries the same
+latency as ideal network latency, so synthesis and placement see the ports
+where they will be. The flow makes the clock propagated after clock tree
+synthesis, which replaces that latency with the tree's own. The insertion
+delays were read with ``report_clock_latency`` from the clock tree step's
+database of each unit, with the placement parasitics estimated.
 
 Elaboration
 -----------

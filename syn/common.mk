@@ -49,9 +49,11 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 
-# Overfix hold by 30 ps in clock tree and global route repair
-# A flop that drives an output has about 20 ps left at the fast corner after
-# repair, and the extracted wires of the routed design come out faster than
-# the global route estimate, which left bal_cpl_writer at -19 ps at BC. A
-# 60 ps margin took more hold buffers than the repair allows (RSZ-0060).
-export HOLD_SLACK_MARGIN ?= 30
+# Overfix hold by 60 ps in clock tree and global route repair
+# With the ports timed from the neighbours' tree, every output must hold its
+# value for about 130 ps more than its flop gives, so the repair puts chains
+# of hold buffers on the outputs. The wires extracted after detailed routing
+# come out faster than the global route estimate, and with a 30 ps margin
+# bal_ring_fetch and bal_job_table_8 missed hold at BC by 10.8 and 19.1 ps on
+# such chains.
+export HOLD_SLACK_MARGIN ?= 60
