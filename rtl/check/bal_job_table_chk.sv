@@ -642,6 +642,41 @@ module bal_job_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) jt_cpl_valid == (shadow_count_q != '0));
   assert property (@(posedge clk) disable iff (!rst_n) record_fire |-> jt_cpl_rec == shadow_rec_q[shadow_head_q]);
 
+  // Next rung. A core result that sends a RECOVER on to its next rung is
+  // taken through the record arbiter, which grants one of CORES + 4 sources
+  // in rotating order whenever the record queue has room, and the request
+  // for the next rung leaves with the take. The sequencer has no ready on
+  // that request. Such a result may therefore wait at most CORES + 3 cycles
+  // with room in the record queue (5 large, 4 small), one for each other
+  // source. Cycles with the record queue full are the record path's.
+  localparam int unsigned NEXT_RUNG_WAIT = CORES + 3;
+
+  logic                            record_room;
+  logic [CORES-1:0]                next_due;
+  logic [CORES-1:0][BOUND_BITS-1:0] next_wait_q;
+
+  assign record_room = shadow_count_q != RECORD_COUNT_BITS'(CPL_QUEUE_DEPTH);
+  assign next_due    = core_sched_result_valid & retry_follows;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_wait_q <= '0;
+    end else begin
+      for (int c = 0; c < CORES; c++) begin
+        if (!next_due[c] || core_sched_result_ready[c]) next_wait_q[c] <= '0;
+        else if (record_room && next_wait_q[c] != '1) next_wait_q[c] <= next_wait_q[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CORES; c++) begin : g_next_rung
+    assert property (@(posedge clk) disable iff (!rst_n) next_wait_q[c] <= BOUND_BITS'(NEXT_RUNG_WAIT));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      next_due[c] && core_sched_result_ready[c] |->
+        jt_rec_next_valid && next_job == core_sched_result[c].job &&
+        jt_rec_next_entry == seq_entry_q[core_sched_result[c].job]);
+  end
+
   // Invariants that close the job table proof by k-induction, checked here
   // against independent models of the three job queues, the dispatch stage
   // and the units' holds
