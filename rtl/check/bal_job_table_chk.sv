@@ -682,18 +682,6 @@ module bal_job_table_chk
   // and the units' holds
   localparam logic [1:0] RECOVERY = 2'(CORES + 1);
 
-  logic [JOBS-1:0][JOB_BITS-1:0] dec_model_q;
-  logic [JOBS-1:0][JOB_BITS-1:0] enc_model_q;
-  logic [JOBS-1:0][JOB_BITS-1:0] rec_model_q;
-  logic [JOB_BITS-1:0]           dec_read_q;
-  logic [JOB_BITS-1:0]           dec_write_q;
-  logic [JOB_BITS-1:0]           enc_read_q;
-  logic [JOB_BITS-1:0]           enc_write_q;
-  logic [JOB_BITS-1:0]           rec_read_q;
-  logic [JOB_BITS-1:0]           rec_write_q;
-  logic [JOB_COUNT_BITS-1:0]     dec_count_q;
-  logic [JOB_COUNT_BITS-1:0]     enc_count_q;
-  logic [JOB_COUNT_BITS-1:0]     rec_count_q;
   logic [JOBS-1:0]               in_dec_q;
   logic [JOBS-1:0]               in_enc_q;
   logic [JOBS-1:0]               in_rec_q;
@@ -724,58 +712,49 @@ module bal_job_table_chk
     offer_fire             = unit_take != '0;
   end
 
-  // Follow the job queues, the dispatch stage and the units
+  // Follow the job queues, each head the oldest job pushed
+  bal_job_queue_model u_dec_model (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (dec_push),
+      .push_job  (dec_push_job),
+      .pop       (dec_pop),
+      .head_valid(dec_head_valid),
+      .head      (dec_head),
+      .member    (in_dec_q)
+  );
+
+  bal_job_queue_model u_enc_model (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (enc_push),
+      .push_job  (alloc),
+      .pop       (enc_pop),
+      .head_valid(enc_head_valid),
+      .head      (enc_head),
+      .member    (in_enc_q)
+  );
+
+  bal_job_queue_model u_rec_model (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (rec_push),
+      .push_job  (alloc),
+      .pop       (rec_pop),
+      .head_valid(rec_head_valid),
+      .head      (rec_head),
+      .member    (in_rec_q)
+  );
+
+  // Follow the dispatch stage and the units
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_read_q    <= '0;
-      dec_write_q   <= '0;
-      enc_read_q    <= '0;
-      enc_write_q   <= '0;
-      rec_read_q    <= '0;
-      rec_write_q   <= '0;
-      dec_count_q   <= '0;
-      enc_count_q   <= '0;
-      rec_count_q   <= '0;
-      in_dec_q      <= '0;
-      in_enc_q      <= '0;
-      in_rec_q      <= '0;
       stage_valid_q <= 1'b0;
       stage_job_q   <= '0;
       stage_unit_q  <= '0;
       held_valid_q  <= '0;
       held_unit_q   <= '0;
     end else begin
-      dec_count_q <= dec_count_q + JOB_COUNT_BITS'(dec_push) - JOB_COUNT_BITS'(dec_pop);
-      enc_count_q <= enc_count_q + JOB_COUNT_BITS'(enc_push) - JOB_COUNT_BITS'(enc_pop);
-      rec_count_q <= rec_count_q + JOB_COUNT_BITS'(rec_push) - JOB_COUNT_BITS'(rec_pop);
-      if (dec_pop) begin
-        dec_read_q          <= dec_read_q + 1'b1;
-        in_dec_q[dec_head]  <= 1'b0;
-      end
-      if (dec_push) begin
-        dec_model_q[dec_write_q] <= dec_push_job;
-        dec_write_q              <= dec_write_q + 1'b1;
-        in_dec_q[dec_push_job]   <= 1'b1;
-      end
-      if (enc_pop) begin
-        enc_read_q          <= enc_read_q + 1'b1;
-        in_enc_q[enc_head]  <= 1'b0;
-      end
-      if (enc_push) begin
-        enc_model_q[enc_write_q] <= alloc;
-        enc_write_q              <= enc_write_q + 1'b1;
-        in_enc_q[alloc]          <= 1'b1;
-      end
-      if (rec_pop) begin
-        rec_read_q          <= rec_read_q + 1'b1;
-        in_rec_q[rec_head]  <= 1'b0;
-      end
-      if (rec_push) begin
-        rec_model_q[rec_write_q] <= alloc;
-        rec_write_q              <= rec_write_q + 1'b1;
-        in_rec_q[alloc]          <= 1'b1;
-      end
-
       if (offer_fire) stage_valid_q <= 1'b0;
       if (launch) begin
         stage_valid_q <= 1'b1;
@@ -804,17 +783,6 @@ module bal_job_table_chk
       if (seq_held[j]) entry_holders[seq_entry_q[j]] += 2'd1;
     end
   end
-
-  // The queue heads are the oldest jobs pushed
-  assert property (@(posedge clk) disable iff (!rst_n) dec_head_valid == (dec_count_q != '0));
-  assert property (@(posedge clk) disable iff (!rst_n) enc_head_valid == (enc_count_q != '0));
-  assert property (@(posedge clk) disable iff (!rst_n) rec_head_valid == (rec_count_q != '0));
-  assert property (@(posedge clk) disable iff (!rst_n) dec_head_valid |-> dec_head == dec_model_q[dec_read_q]);
-  assert property (@(posedge clk) disable iff (!rst_n) enc_head_valid |-> enc_head == enc_model_q[enc_read_q]);
-  assert property (@(posedge clk) disable iff (!rst_n) rec_head_valid |-> rec_head == rec_model_q[rec_read_q]);
-  assert property (@(posedge clk) disable iff (!rst_n) !(dec_pop && !dec_head_valid));
-  assert property (@(posedge clk) disable iff (!rst_n) !(enc_pop && !enc_head_valid));
-  assert property (@(posedge clk) disable iff (!rst_n) !(rec_pop && !rec_head_valid));
 
   // Each queued entry sits in exactly one queue of its kind
   for (genvar j = 0; j < JOBS; j++) begin : g_queue

@@ -31,6 +31,7 @@ sources=(
   "$root/rtl/check/bal_fifo_chk.sv"
   "$root/rtl/check/bal_regs_chk.sv"
   "$root/rtl/check/bal_stats_chk.sv"
+  "$root/rtl/check/bal_job_queue_model.sv"
   "$root/rtl/check/bal_job_table_chk.sv"
   "$root/rtl/check/bal_recovery_chk.sv"
   "$root/dv/unit/host/bal_host_tb.sv"
