@@ -132,6 +132,9 @@ module bal_job_recovery_formal
     end
   end
 
+  // Constrain the job table's inputs
+  `include "bal_job_table_env.svh"
+
   bal_job_table #(
       .BUILD  (BUILD_LARGE),
       .ENTRIES(ENTRIES)
@@ -181,21 +184,7 @@ module bal_job_recovery_formal
       .jt_rec_start_die       (jt_rec_start_die),
       .jt_rec_start_block     (jt_rec_start_block),
       .jt_rec_start_page      (jt_rec_start_page),
-      .rec_jt_ready_valid     (rec_jt_ready_valid),
-      .jt_rec_ready_ready     (jt_rec_ready_ready),
-      .rec_jt_ready_job       (rec_jt_ready_job),
-      .jt_rec_src_valid       (jt_rec_src_valid),
-      .jt_rec_src_entry       (jt_rec_src_entry),
-      .rec_jt_src             (rec_jt_src),
-      .jt_rec_next_valid      (jt_rec_next_valid),
-      .jt_rec_next_entry      (jt_rec_next_entry),
-      .jt_rec_end             (jt_rec_end),
-      .rec_jt_fail_valid      (rec_jt_fail_valid),
-      .jt_rec_fail_ready      (jt_rec_fail_ready),
-      .rec_jt_fail_entry      (rec_jt_fail_entry),
-      .rec_jt_fail_job        (rec_jt_fail_job),
-      .rec_jt_fail_timeout    (rec_jt_fail_timeout),
-      .rec_jt_failed          (rec_jt_failed)
+      `BAL_JOB_TABLE_RECOVERY_PORTS
   );
 
   bal_recovery u_recovery (
@@ -248,9 +237,6 @@ module bal_job_recovery_formal
       .rr_rel_ready        (rr_rel_ready),
       .rr_rel_addr         (rr_rel_addr)
   );
-
-  // Constrain the job table's inputs
-  `include "bal_job_table_env.svh"
 
   // Only descriptors that validation passes reach the table as valid
   always_comb begin

@@ -1,5 +1,23 @@
 // Job table inputs of the job table proofs
 
+// Recovery ports of the job table instance in both harnesses
+`define BAL_JOB_TABLE_RECOVERY_PORTS \
+      .rec_jt_ready_valid     (rec_jt_ready_valid),  \
+      .jt_rec_ready_ready     (jt_rec_ready_ready),  \
+      .rec_jt_ready_job       (rec_jt_ready_job),    \
+      .jt_rec_src_valid       (jt_rec_src_valid),    \
+      .jt_rec_src_entry       (jt_rec_src_entry),    \
+      .rec_jt_src             (rec_jt_src),          \
+      .jt_rec_next_valid      (jt_rec_next_valid),   \
+      .jt_rec_next_entry      (jt_rec_next_entry),   \
+      .jt_rec_end             (jt_rec_end),          \
+      .rec_jt_fail_valid      (rec_jt_fail_valid),   \
+      .jt_rec_fail_ready      (jt_rec_fail_ready),   \
+      .rec_jt_fail_entry      (rec_jt_fail_entry),   \
+      .rec_jt_fail_job        (rec_jt_fail_job),     \
+      .rec_jt_fail_timeout    (rec_jt_fail_timeout), \
+      .rec_jt_failed          (rec_jt_failed)
+
   // Reset in the first cycle only
   logic started_q = 1'b0;
 

@@ -97,6 +97,9 @@ module bal_job_table_formal
   logic                                          jt_rec_fail_ready;
   logic        [    RR_ENTRIES-1:0]              rec_jt_failed;
 
+  // Constrain the job table's inputs
+  `include "bal_job_table_env.svh"
+
   bal_job_table #(
       .BUILD  (BUILD_LARGE),
       .ENTRIES(ENTRIES)
@@ -146,25 +149,8 @@ module bal_job_table_formal
       .jt_rec_start_die       (),
       .jt_rec_start_block     (),
       .jt_rec_start_page      (),
-      .rec_jt_ready_valid     (rec_jt_ready_valid),
-      .jt_rec_ready_ready     (jt_rec_ready_ready),
-      .rec_jt_ready_job       (rec_jt_ready_job),
-      .jt_rec_src_valid       (jt_rec_src_valid),
-      .jt_rec_src_entry       (jt_rec_src_entry),
-      .rec_jt_src             (rec_jt_src),
-      .jt_rec_next_valid      (jt_rec_next_valid),
-      .jt_rec_next_entry      (jt_rec_next_entry),
-      .jt_rec_end             (jt_rec_end),
-      .rec_jt_fail_valid      (rec_jt_fail_valid),
-      .jt_rec_fail_ready      (jt_rec_fail_ready),
-      .rec_jt_fail_entry      (rec_jt_fail_entry),
-      .rec_jt_fail_job        (rec_jt_fail_job),
-      .rec_jt_fail_timeout    (rec_jt_fail_timeout),
-      .rec_jt_failed          (rec_jt_failed)
+      `BAL_JOB_TABLE_RECOVERY_PORTS
   );
-
-  // Constrain the job table's inputs
-  `include "bal_job_table_env.svh"
 
   // Validation passes only known opcodes
   always_comb begin
