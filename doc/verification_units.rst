@@ -261,8 +261,46 @@ prints the longest such time over the whole run, and how many jobs core 1
 took during the 600 cycles. That count is not checked, because the
 specification does not say whether the job table may offer core 1 a job
 while core 0's offer waits. In the large build it was 0 with seeds 1 and 7.
-The third deliberate test bug in the job table, listed in the Verification
-chapter (section Ladder bound), fails this test.
+A fault that holds ready attempts back while core 0 is offered a job fails
+this test (section Deliberate test bugs in the job table below).
+
+Deliberate test bugs in the job table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The faults below are deliberate test bugs. Each was applied to a copy of
+``bal_job_table.sv`` or ``bal_job_dispatch.sv`` outside ``rtl/``, never to
+the design, and the bench was built against the copy for both builds with
+seed 1. A cycle is the bench's clock cycle.
+
+================================================  ===================================================
+Planted fault (new text)                          Result
+================================================  ===================================================
+``&& !sched_core_job_valid[0]`` appended to       small build only: fails in ``recover`` (cycle
+``assign jt_rec_ready_ready = !ready_blocked``    18,417) on the checker's assertion that an
+                                                  attempt handed over is queued, because the table
+                                                  still queues the attempt without the handshake
+``|| sched_core_job_valid[0]`` appended to        fails in ``recover offer held`` on the ladder bound
+``assign ready_blocked``, so an attempt is        assertion (small cycle 208,199, large cycle
+neither taken nor queued while core 0 is          190,019)
+offered a job
+``dec_can_go`` of ``bal_job_dispatch`` also       equivalent, not run. The dispatch stage launches
+needs the head not to be a RECOVER attempt        only from its idle state, and a job is offered to
+(``jt_dispatch_recover``) while                   core 0 only in its offer state, so the new term
+``sched_core_job_valid[0]`` is high, so queued    never changes a launch. Yosys proved every output
+attempts are not launched to any unit while       and register of the copy equal to the design's
+core 0 is offered a job                           (``equiv_make``, ``equiv_simple -seq 2``,
+                                                  ``equiv_induct``, ``ENTRIES = 4``, two cores)
+a core's result that continues its ladder is      fails in ``recover`` (small cycle 18,024, large
+not put to the record arbiter until it has        cycle 17,352) on the next rung assertion of
+waited 6 cycles (a 3-bit counter per core,        ``bal_job_table_chk``. With the small run
+``delay_q``, holds ``source_request`` of the      continued past assertion failures, that assertion
+core low while ``core_continue`` is set and       failed in 6,225 cycles and no other assertion or
+the counter is below 6)                           check of the bench failed
+================================================  ===================================================
+
+The first fault is the one listed in the Verification chapter (section
+Ladder bound). The checker's assertion on the attempt handshake, added after
+that list was written, now catches it in the ``recover`` test.
 
 Running the host testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -281,30 +319,28 @@ failed assertion fails the run.
 =====  ====  =======  =============  ======================  ===========
 Build  Seed  Cycles   Checks passed  Aborts meeting a load   Run CPU
 =====  ====  =======  =============  ======================  ===========
-small  1     242,051  104,820        21                      8.5 s
-small  2     238,692  105,249        18                      8.3 s
-small  3     241,127  105,745        24                      8.3 s
-small  4     242,565  105,068        25                      7.9 s
-small  5     238,829  106,626        25                      7.7 s
-small  7     246,392  105,892        22                      8.2 s
-large  1     220,613  105,417        18                      7.7 s
-large  7     223,641  105,610        20                      8.2 s
+small  1     245,138  106,413        24                      11.8 s
+small  2     246,457  106,271        17                      10.9 s
+small  3     244,460  105,706        21                      11.6 s
+small  4     248,151  106,463        21                      10.4 s
+small  5     242,785  106,076        23                      10.5 s
+small  7     243,838  107,114        17                      10.8 s
+large  1     223,326  107,494        15                      11.3 s
+large  7     223,802  105,514        24                      10.0 s
 =====  ====  =======  =============  ======================  ===========
 
-Every run passed with no assertion failure. In each, all 40 rounds of the
-abort test held a request, and every attempt of the whole run joined the
-dispatch queue within 3 cycles of its last answer. Run CPU is the
-simulator's own figure. Building the bench in an empty build folder and
+Every run passed with no assertion failure, with the next rung assertion
+and the queue model of ``bal_job_table_chk`` built in. In each, all 40
+rounds of the abort test held a request, and every attempt of the whole run
+joined the dispatch queue within 3 cycles of its last answer. Run CPU is the
+simulator's own figure. Seed 1 ran through ``run.sh``, and the other seeds
+ran the same binaries with ``+seed``. Building the bench in an empty build folder and
 running it took 218 CPU-seconds (small, seed 2) and 226 CPU-seconds (large,
 seed 1), with a peak of 420 MB for the build, on a machine loaded by other
 work. Two rebuilds and runs after changes to comments only took 35 and 136
 CPU-seconds (small, seed 1), as the compiler cache (``OBJCACHE``, which
 ``make`` sets) supplied more or fewer of the objects.
 
-The table was measured before ``recover late timeout`` was added. With
-that test the bench passed with seed 7 on both builds, 107,114 checks in
-243,838 cycles (small, 9.4 s) and 105,514 checks in 223,802 cycles (large,
-8.1 s), and the other seeds were not run again.
 
 Mutants
 -------
