@@ -57,3 +57,8 @@ export CORE_MARGIN ?= 2
 # bal_ring_fetch and bal_job_table_8 missed hold at BC by 10.8 and 19.1 ps on
 # such chains.
 export HOLD_SLACK_MARGIN ?= 60
+
+# Let the hold repair add buffers up to half the instance count
+export BAL_MAX_BUFFER_PERCENT ?= 50
+export PRE_CTS_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
