@@ -216,6 +216,9 @@ recover late timeout          the late answer to a timed-out read, arriving whil
                               failure waits for a record slot on a full completion ring, is
                               dropped as stale, counted in RR_STALE and released, and the one
                               record reports RR_TIMEOUT
+recover halt                  HALT set while a request is offered and nine more wait: IDLE stays
+                              clear, the offered request goes, no other is offered, IDLE is
+                              then set, and the nine follow once HALT is cleared
 register readback             ring, interrupt enable and staging registers, HI counter words
 reset                         the reset sequence in mid-traffic, reset values, then traffic
                               and a full completion ring

@@ -1062,6 +1062,7 @@ module bal_host_tb
   int flash_late_cycles = 0;
   int flash_slow_cycles = 0;
   bit flash_error_pair = 1'b0;
+  bit flash_refuse = 1'b0;
   logic [15:0] flash_req_id[int];
   int flash_req_cycle[int];
   int flash_rsp_cycle[longint unsigned];
@@ -1114,7 +1115,7 @@ module bal_host_tb
       end
       if (answer_taken) rr_rsp_valid = 1'b0;
       answer_taken = 1'b0;
-      rr_req_ready = rst_n && ($urandom % 4 != 0);
+      rr_req_ready = rst_n && !flash_refuse && ($urandom % 4 != 0);
       rr_rel_ready = rst_n && ($urandom % 3 != 0);
 
       // Hold the aimed request until its ladder has ended and the delay has run out
@@ -2600,6 +2601,61 @@ module bal_host_tb
     setup_cq(5);
   endtask
 
+  // Test: HALT lets the request already offered go and offers no other one
+  task automatic test_recover_halt();
+    int counts[RUNGS];
+    int first;
+    int requests_before;
+    int waited;
+    logic [31:0] status;
+    $display("test recover halt: no new re-read request while HALT is set");
+    counts = '{1, 0, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_TIMEOUT, 32'd0);
+
+    // Fetch ten ladders while the sequencer refuses their requests
+    flash_refuse = 1'b1;
+    first = next_id;
+    requests_before = flash_requests;
+    for (int i = 0; i < 10; i++) place(i % RINGS, OP_RECOVER, 0, 0, 16'(16'hE900 + i), STATUS_OK);
+    for (int r = 0; r < RINGS; r++) doorbell(r);
+    status = '0;
+    waited = 0;
+    while (!(rr_req_valid && status[22:16] == 10) && waited < 4000) begin
+      read_reg(STATUS, status);
+      waited++;
+    end
+    expect_eq("halt: ladders in the job table", status[22:16], 10);
+    expect_eq("halt: request offered before HALT", rr_req_valid, 1);
+
+    // Set HALT with the request still offered, so IDLE stays clear
+    write_ok(CTRL, 32'h3);
+    wait_cycles(20);
+    read_reg(STATUS, status);
+    expect_eq("halt: IDLE while a request is offered", status[0], 0);
+
+    // Let the offered request go, and no other may follow
+    flash_refuse = 1'b0;
+    wait_cycles(1000);
+    expect_eq("halt: requests accepted while HALT is set", flash_requests - requests_before, 1);
+    expect_eq("halt: request offered while HALT is set", rr_req_valid, 0);
+    read_reg(STATUS, status);
+    expect_eq("halt: IDLE after the offered request went", status[0], 1);
+
+    // Clear HALT and every other ladder requests and ends
+    write_ok(CTRL, 32'h1);
+    waited = 0;
+    while (flash_requests - requests_before < 10 && waited < 4000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    expect_eq("halt: requests after HALT is cleared", flash_requests - requests_before, 10);
+    drain_all("recover halt");
+    for (int id = first; id < next_id; id++) expect_eq("halt: ladder recorded", db[id].recorded, 1);
+    wait_cycles(200);
+    expect_eq("buffers not released after the halt test", flash_held.size(), 0);
+  endtask
+
   // Test: read back the ring, interrupt and staging registers
   task automatic test_register_readback();
     logic [31:0] saved;
@@ -2704,6 +2760,7 @@ module bal_host_tb
     test_recover_alias();
     test_recover_reserved_gen();
     test_recover_late_timeout();
+    test_recover_halt();
     test_register_readback();
 
     // Reset under traffic after the halt sequence
