@@ -19,7 +19,7 @@ CHECK_FILES := $(shell sed -e 's/\#.*//' rtl/bal_check.f)
 
 comma := ,
 
-.PHONY: all lint elab test model help mutants ci fer formal coverage coverage-report
+.PHONY: all lint elab test model model-faults help mutants ci fer formal coverage coverage-report
 
 include syn/synth.mk
 include syn/pnr.mk
@@ -28,7 +28,7 @@ include syn/gls.mk
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test [BUILD=large|small] [TEST=name] [SEED=n] | coverage | mutants | fer | formal | model | synth | pnr"
+	@echo "make lint | elab | test [BUILD=large|small] [TEST=name] [SEED=n] | coverage | mutants | fer | formal | model | model-faults | synth | pnr"
 
 # Lint every shipped build with Verilator and slang. Waivers: UNUSEDPARAM
 # because bal_pkg constants are shared by all units, SYNCASYNCNET because the
@@ -260,9 +260,20 @@ fer:
 formal:
 	@bash dv/formal/run.sh $(OUT)/formal
 
-# Model-check the re-read protocol (outside CI)
+# Model-check the re-read protocol (outside CI). Deadlock detection is off,
+# because a job may wait for an entry for good behind a lost request, as the
+# specification allows, and the liveness property catches every other stop.
+# make model-faults checks copies of the model with planted faults, each of
+# which must fail.
+MODEL_THREADS ?= 2
+MODEL_JOBS ?= 2
+
 model:
 	@mkdir -p $(OUT)/protocol
-	rumur --deadlock-detection=stuck --output $(OUT)/protocol/bal_reread.c dv/protocol/bal_reread.m
+	rumur --deadlock-detection=off --threads $(MODEL_THREADS) --output $(OUT)/protocol/bal_reread.c \
+	  dv/protocol/bal_reread.m
 	cc -O2 -mcx16 -o $(OUT)/protocol/bal_reread $(OUT)/protocol/bal_reread.c -lpthread
 	$(OUT)/protocol/bal_reread
+
+model-faults:
+	@python3 dv/protocol/bal_model_faults.py --out $(OUT)/protocol/faults --jobs $(MODEL_JOBS)

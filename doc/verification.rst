@@ -233,62 +233,160 @@ small build (seed 1), and against the third also for the large build:
   the test's 600 cycles. On the design every attempt joins within 3 cycles
   of its last answer.
 
-Protocol model counterexamples
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Protocol model
+~~~~~~~~~~~~~~
 
-``make model`` checks the Murphi model ``dv/protocol/bal_reread.m``, which
-finds no error as committed (966,060 states). To list the faults that it can
-find, each guard and action of the job table's side was removed in turn from
-a copy of the model, and the copy was checked with rumur on one thread.
-These removals give a counterexample:
+``dv/protocol/bal_reread.m`` is a Murphi model of the job table's side of
+the re-read, timeout, abort and reset protocol, with the flash sequencer and
+firmware around it. ``make model`` checks it with rumur and finds no error
+(1,857,030 states after symmetry reduction). On two threads the check took
+68 s and 77 s in two runs, and the whole target 72 s and 81 s. Its sizes
+are the smallest at which the interesting events collide:
+
+================  =====  ====================================================
+Constant          Value  Meaning
+================  =====  ====================================================
+JOBS              2      RECOVER jobs in the job table
+ENTRIES           1      waiting entries, so the second job waits for the first
+GENS              2      generations, so the entry wraps onto a reserved one
+EPOCHS            2      epochs, so the second reset reuses the first value
+RESETS            2      resets in one run
+BUFFERS, PAGES    2      read buffers and pages
+NET               2      requests and responses the sequencer holds at once
+TAGS              2      tags, so an abort can hit two jobs
+================  =====  ====================================================
+
+A job is submitted, takes the free entry at its next generation and offers
+its read, which the sequencer accepts and later answers with a buffer,
+answers with an error, or loses. The job table takes a current answer, drops
+a stale one and releases its buffer. An accepted read can time out at any
+time until its answer is taken. A job with its buffer starts the DMA read,
+and the end of that read decides the job (OK or UNCORRECTABLE). An abort
+decides every job of its tag at once, except a job in the middle of its DMA
+read, which is decided ABORTED when the read ends. The terminal status
+releases the job's buffer, moves an outstanding id to the reserved set and
+frees the entry, as the interface specification says (section Re-read
+port), and the record follows later. Firmware resets by the sequence of the
+interface specification (section Reset): it sets HALT, waits for IDLE,
+resets and writes the next epoch, which no request or response may carry.
+At the reset the sequencer takes back every buffer that it handed over and
+that was not released.
+
+The model checks these properties:
+
+=================================  ==========================================================
+Property                           Rule
+=================================  ==========================================================
+terminal status set twice          a job's terminal status is set once
+decode reads a buffer that is not  the DMA read finds the job's own page in a buffer the
+its own page                       job holds
+buffer released twice              a release finds the buffer handed over
+every buffer released once         a buffer in the pool has no holder, and a handed-over
+                                   buffer has exactly one, a response in flight or an entry
+entry held until terminal status   a held entry belongs to one undecided job, and every
+                                   undecided job past its issue holds its entry
+no lost tag, record for a tag      every open tag has a job, and no record comes for a tag
+with no open job                   without one
+reset withdraws a re-read request  IDLE holds at the reset, so no request is offered and no
+offer, reset with a DMA read       DMA read is outstanding
+outstanding
+every job ends (liveness)          once firmware is calm, every job can leave the table and
+                                   every buffer can return to the pool
+=================================  ==========================================================
+
+The liveness property is rumur's: from every reachable state, a state in
+which the property holds must be reachable. A ghost step ``calm`` can be
+taken once, after which firmware neither aborts nor sets HALT for a reset
+and the sequencer loses no request, so the jobs must end through answers,
+errors and timeouts alone. A job that waits for an entry whose next generation is held by a lost
+request is exempt, because the interface specification lets it wait until
+RR_EPOCH is written. The check shows that the jobs can always end, not that
+every order of steps ends them. In a finite model the two agree for every
+schedule that, in a state it visits infinitely often, takes each step that
+is enabled there infinitely often (a random choice among the enabled steps
+is one). So a job can only be kept from ending by a schedule that starves
+one step for good. Deadlock detection is off, because a job that is exempt
+above may stop the model, and the liveness property catches every other
+stop.
+
+The model leaves out the reads of a rung and the READ field (each job has
+one read), later rungs, the dispatch queue and the cores, the release queue
+and ``rr_rsp_ready``, the timeout queue and RR_TIMEOUT = 0, and a write of
+RR_EPOCH without a reset. A job's DMA read and its terminal status are one
+step, so the model cannot see a buffer released while an aborted job's read
+is still outstanding.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+These are deliberate test bugs. ``make model-faults`` runs
+``dv/protocol/bal_model_faults.py``, which writes a copy of the model with
+one fault at a time, checks it with rumur on one thread, two copies at a
+time, and passes only when every copy fails on the error given below. The
+run took 3 minutes 9 seconds and 3 minutes 30 seconds in two runs (6
+CPU-minutes each), mostly in the three liveness rows, which check the whole
+state space.
 
 ====================================  ====================================  ===========================================
-Removed from the model                Counterexample                        Directed test
+Fault in the copy                     Error found                           Directed test
 ====================================  ====================================  ===========================================
-the epoch check of a response         a read times out, a reset follows,    subsystem ``recover_stale`` (answers of
-                                      and the old epoch's answer is taken   the old epoch after a reset)
-                                      by a new job on the same entry and
-                                      generation, which then decodes
-                                      another page's buffer
-the generation check of a response    a timed-out read's late answer is     subsystem ``recover_stale`` (the entry
-                                      taken by the entry's next job under   taken again under its next generation)
-                                      the next generation
-the check that the response's job     a timed-out read's answer arrives     host ``recover late timeout``, and
-has the request outstanding           before the job's record and sets a    ``recover error pair`` for the same
-                                      second terminal status                check after a re-read error
-the issue guard on a reserved         the entry is taken again under the    host ``recover reserved generation``
-generation                            timed-out id's generation, and the
-                                      late answer is taken as current
-the move of outstanding ids to the    the same as the row above             host ``recover reserved generation``
-reserved set when a ladder ends                                             (timeout) and ``recover abort while
+a stale answer's buffer is not        every buffer released once            subsystem ``recover_stale``, which ends
+released                                                                    with every buffer released
+the terminal status does not release  every buffer released once            host ``recover abort``, subsystem
+the job's buffer                                                            ``recover_abort`` and every RECOVER test,
+                                                                            which end with every buffer released
+the sequencer keeps handed-over       every buffer released once            subsystem ``recover_stale`` (the flash
+buffers at a reset                                                          model takes them back at its reset)
+a timeout clears the request but      every job ends                        subsystem ``recover_timeouts``
+never ends the job
+a late answer does not free its       every job ends                        host ``recover reserved generation``
+reserved id
+a reset keeps the reserved ids        every job ends                        none, see below
+firmware resets without waiting for   reset withdraws a re-read request     the bench's own reset sequence, which
+IDLE                                  offer                                 waits for IDLE
+issue ignores HALT                    reset withdraws a re-read request     host ``recover halt``
+                                      offer
+the DMA read ignores HALT             reset with a DMA read outstanding     the HALT assertion of ``bal_dma_chk``
+firmware writes an epoch that a       decode reads a buffer that is not     subsystem ``recover_stale`` (answers of
+message still carries                 its own page                          the old epoch after a reset)
+the epoch check of a response         decode reads a buffer that is not     subsystem ``recover_stale``
+                                      its own page
+the generation check of a response    decode reads a buffer that is not     subsystem ``recover_stale`` (the entry
+                                      its own page                          taken again under its next generation)
+the issue guard on a reserved         decode reads a buffer that is not     host ``recover reserved generation``
+generation                            its own page
+the move of an outstanding id to the  decode reads a buffer that is not     host ``recover reserved generation``
+reserved set at the terminal status   its own page                          (timeout) and ``recover abort while
                                                                             issuing`` (abort)
-the abort's guard on decided jobs     an abort sets a second terminal       host ``recover abort decided``,
-                                      status                                subsystem ``abort_full_ring``
-the release of a held buffer at an    a buffer stays held with no owner     host ``recover abort`` and subsystem
-abort                                                                       ``recover_abort``, which end with every
-                                                                            buffer released
-the release of the buffer after a     a buffer stays held with no owner     every RECOVER test of both benches,
-decode                                                                      which end with every buffer released
+the abort's guard on decided jobs     terminal status set twice             host ``recover abort decided``,
+                                                                            subsystem ``abort_full_ring``
 ====================================  ====================================  ===========================================
 
-These removals give none: a late answer's release of its reserved id, a
-stale answer's release of its buffer, the reset's wait for re-read idle and
-its release of held buffers (which that wait leaves with nothing to do),
-the reset's release of reserved ids, and the halt guards of submission and
-issue. The model has no liveness property and no check that every buffer
-comes back, so an entry or a buffer that is never freed goes unseen. The
-model also allows one reset, so the reset's guards against messages of the
-next epoch cannot matter. With two resets (1,642,116 states, no error)
-removing either guard lets an answer of a reused epoch be taken as current.
-That rule is firmware's (interface specification, section Epoch), and the
-subsystem test ``recover_stale`` drops the old epoch's answers after a reset.
-Removing whole rules gives only deadlocks of the model itself: without the
-response, completion, reset or restart rules the model stops, and without
-aborts a job can wait for good on an entry whose generations are all held
-by lost requests, which the interface specification allows until RR_EPOCH
-is written.
+No directed test covers the row of the reserved ids at a reset. The reset
+of the recovery sequencer's registers clears them, and no test checks that
+a RECOVER job after a reset takes an entry whose generation was reserved
+before it.
 
-The check that a response's job has the request outstanding had no directed
+No test checked that the sequencer offers no request while HALT is set, so
+the host test ``recover halt`` was added. As a deliberate test bug,
+``&& !regs_rec_halt`` was removed from ``assign req_load`` in a copy of
+``bal_recovery.sv`` outside ``rtl/``, and the host bench was built against
+that copy for the small build (seed 7). It failed only in the new test, at
+cycle 238,454, with all ten requests accepted while HALT was set instead of
+the one already offered. On the design the host bench passes on both builds
+(seed 7, 107,423 checks small and 105,812 large).
+
+These removals give no error: the check that a response's job has the
+request outstanding (the entry is freed at the terminal status, so the
+check that the entry is held with the same generation already drops the
+late answer), the halt guard of submission, the guard that keeps a request
+from timing out before it is accepted, and ending an aborted job in the
+middle of its DMA read at once (see above). Each was checked the same way
+on a copy of the model, in 108 to 115 s.
+
+In the earlier model, which held an entry until its record, removing the
+check that a response's job has the request outstanding let a timed-out
+read's answer set a second terminal status. That check had no directed
 test for the timeout case, so the host test ``recover late timeout`` was
 added. As a deliberate test bug, ``(state_q[rsp_id_q.entry] == ENTRY_ISSUE)
 &&`` and ``&& outstanding_q[rsp_id_q.entry][rsp_id_q.read]`` were removed

@@ -1,7 +1,8 @@
--- Re-read, timeout and abort protocol of the job table
+-- Re-read, timeout, abort and reset protocol of the job table
 
 const
-  ENTRIES: 2;
+  JOBS: 2;
+  ENTRIES: 1;
   TAGS: 2;
   EPOCHS: 2;
   GENS: 2;
@@ -9,20 +10,23 @@ const
   BUFFERS: 2;
   NET: 2;
   SUBMITS: 2;
+  RESETS: 2;
 
 type
-  entry_t: 0..ENTRIES-1;
-  tag_t: 0..TAGS-1;
+  job_id_t: scalarset(JOBS);
+  entry_t: scalarset(ENTRIES);
+  tag_t: scalarset(TAGS);
+  page_t: scalarset(PAGES);
+  buffer_t: scalarset(BUFFERS);
+  slot_t: scalarset(NET);
   epoch_t: 0..EPOCHS-1;
   gen_t: 0..GENS-1;
-  page_t: 0..PAGES-1;
-  buffer_t: 0..BUFFERS-1;
-  slot_t: 0..NET-1;
   count_t: 0..SUBMITS;
 
-  job_state_t: enum { FREE, QUEUED, WAITING, DECODING, DECIDED };
+  job_state_t: enum { FREE, QUEUED, WAITING, READY, LOADING, DECIDED };
   status_t: enum { OK, UNCORRECTABLE, ABORTED };
   buffer_state_t: enum { POOL, FILLED, HELD };
+  phase_t: enum { RUNNING, HALTED, IDLE_SEEN };
 
   rr_id_t: record
     epoch: epoch_t;
@@ -31,11 +35,13 @@ type
   end;
 
   request_t: record
+    valid: boolean;
     id: rr_id_t;
     page: page_t;
   end;
 
   response_t: record
+    valid: boolean;
     id: rr_id_t;
     failed: boolean;
     buffer: buffer_t;
@@ -45,37 +51,72 @@ type
     state: job_state_t;
     tag: tag_t;
     page: page_t;
-    outstanding: boolean;
-    gen: gen_t;
-    buffer: buffer_t;
-    has_buffer: boolean;
+    entry: entry_t;
+    aborted: boolean;
     status: status_t;
+  end;
+
+  entry_rec_t: record
+    held: boolean;
+    job: job_id_t;
+    gen: gen_t;
+    outstanding: boolean;
+    has_buffer: boolean;
+    buffer: buffer_t;
   end;
 
 var
   epoch: epoch_t;
-  halted: boolean;
-  jobs: array[entry_t] of job_t;
-  zombie: array[entry_t] of array[gen_t] of boolean;
-  requests: array[slot_t] of record valid: boolean; body: request_t; end;
-  responses: array[slot_t] of record valid: boolean; body: response_t; end;
+  phase: phase_t;
+  resets_left: 0..RESETS;
+  submits_left: count_t;
+  jobs: array[job_id_t] of job_t;
+  entries: array[entry_t] of entry_rec_t;
+  reserved: array[entry_t] of array[gen_t] of boolean;
+  offer: request_t;
+  requests: array[slot_t] of request_t;
+  responses: array[slot_t] of response_t;
   buffer_state: array[buffer_t] of buffer_state_t;
   buffer_page: array[buffer_t] of page_t;
   firmware_open: array[tag_t] of count_t;
-  submits_left: count_t;
-  resets_left: 0..1;
+
+  -- Ghost state for the liveness property
+  calm: boolean;
+  lost: array[entry_t] of array[gen_t] of boolean;
 
 -- Clear idle fields so equal states compare equal
-procedure clear_job(e: entry_t);
+procedure clear_job(j: job_id_t);
 begin
-  jobs[e].state := FREE;
-  undefine jobs[e].tag;
-  undefine jobs[e].page;
-  jobs[e].outstanding := false;
-  undefine jobs[e].gen;
-  undefine jobs[e].buffer;
-  jobs[e].has_buffer := false;
-  undefine jobs[e].status;
+  jobs[j].state := FREE;
+  undefine jobs[j].tag;
+  undefine jobs[j].page;
+  undefine jobs[j].entry;
+  jobs[j].aborted := false;
+  undefine jobs[j].status;
+end;
+
+procedure clear_entry(e: entry_t);
+begin
+  entries[e].held := false;
+  undefine entries[e].job;
+  entries[e].outstanding := false;
+  entries[e].has_buffer := false;
+  undefine entries[e].buffer;
+end;
+
+procedure clear_request(var request: request_t);
+begin
+  request.valid := false;
+  undefine request.id;
+  undefine request.page;
+end;
+
+procedure clear_response(var response: response_t);
+begin
+  response.valid := false;
+  undefine response.id;
+  undefine response.failed;
+  undefine response.buffer;
 end;
 
 procedure release_buffer(b: buffer_t);
@@ -85,64 +126,133 @@ begin
   undefine buffer_page[b];
 end;
 
--- Decide a job's outcome exactly once
-procedure decide(e: entry_t; s: status_t);
+-- Set a job's terminal status exactly once and free its entry
+procedure decide(j: job_id_t; s: status_t);
+var e: entry_t;
 begin
-  assert jobs[e].state != DECIDED "terminal status set twice";
-  if jobs[e].outstanding then
-    zombie[e][jobs[e].gen] := true;
-    jobs[e].outstanding := false;
+  assert jobs[j].state != DECIDED & jobs[j].state != FREE "terminal status set twice";
+  if jobs[j].state != QUEUED then
+    e := jobs[j].entry;
+    assert entries[e].held & entries[e].job = j "job without its entry";
+    if entries[e].outstanding then
+      reserved[e][entries[e].gen] := true;
+    endif;
+    if entries[e].has_buffer then
+      release_buffer(entries[e].buffer);
+    endif;
+    clear_entry(e);
   endif;
-  jobs[e].state := DECIDED;
-  jobs[e].status := s;
+  jobs[j].state := DECIDED;
+  undefine jobs[j].entry;
+  jobs[j].aborted := false;
+  jobs[j].status := s;
+end;
+
+function next_gen(e: entry_t): gen_t;
+begin
+  return (entries[e].gen + 1) % GENS;
+end;
+
+function carried(epoch_value: epoch_t; e: entry_t; g: gen_t): boolean;
+begin
+  if offer.valid & offer.id.epoch = epoch_value & offer.id.entry = e & offer.id.gen = g then
+    return true;
+  endif;
+  for s: slot_t do
+    if requests[s].valid & requests[s].id.epoch = epoch_value & requests[s].id.entry = e
+      & requests[s].id.gen = g then
+      return true;
+    endif;
+    if responses[s].valid & responses[s].id.epoch = epoch_value & responses[s].id.entry = e
+      & responses[s].id.gen = g then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function epoch_in_flight(epoch_value: epoch_t): boolean;
+begin
+  if offer.valid & offer.id.epoch = epoch_value then return true; endif;
+  for s: slot_t do
+    if requests[s].valid & requests[s].id.epoch = epoch_value then return true; endif;
+    if responses[s].valid & responses[s].id.epoch = epoch_value then return true; endif;
+  endfor;
+  return false;
 end;
 
 function live_jobs(t: tag_t): count_t;
 var n: count_t;
 begin
   n := 0;
-  for e: entry_t do
-    if jobs[e].state != FREE & jobs[e].tag = t then n := n + 1; endif;
+  for j: job_id_t do
+    if jobs[j].state != FREE & jobs[j].tag = t then n := n + 1; endif;
   endfor;
   return n;
 end;
 
-function reread_idle(): boolean;
+function buffer_holders(b: buffer_t): 0..NET+ENTRIES;
+var n: 0..NET+ENTRIES;
 begin
-  for e: entry_t do
-    if jobs[e].outstanding | jobs[e].state = DECODING then return false; endif;
+  n := 0;
+  for s: slot_t do
+    if responses[s].valid & !responses[s].failed & responses[s].buffer = b then n := n + 1; endif;
   endfor;
-  return true;
+  for e: entry_t do
+    if entries[e].has_buffer & entries[e].buffer = b then n := n + 1; endif;
+  endfor;
+  return n;
 end;
 
--- Firmware submits a job
-ruleset e: entry_t; t: tag_t; p: page_t do
+-- An entry that only a lost request keeps from being taken, which the specification allows
+function blocked_by_loss(e: entry_t): boolean;
+begin
+  return !entries[e].held & reserved[e][next_gen(e)] & lost[e][next_gen(e)];
+end;
+
+-- Firmware submits a RECOVER job
+ruleset j: job_id_t; t: tag_t; p: page_t do
   rule "submit"
-    jobs[e].state = FREE & submits_left > 0 & !halted & firmware_open[t] < SUBMITS
+    jobs[j].state = FREE & submits_left > 0 & phase = RUNNING & firmware_open[t] < SUBMITS
   ==>
   begin
-    jobs[e].state := QUEUED;
-    jobs[e].tag := t;
-    jobs[e].page := p;
+    jobs[j].state := QUEUED;
+    jobs[j].tag := t;
+    jobs[j].page := p;
     firmware_open[t] := firmware_open[t] + 1;
     submits_left := submits_left - 1;
   end;
 endruleset;
 
--- Job table issues a re-read with a fresh generation
-ruleset e: entry_t; g: gen_t; s: slot_t do
+-- Take a free entry at its next generation and offer the read
+ruleset j: job_id_t; e: entry_t do
   rule "issue"
-    jobs[e].state = QUEUED & !halted & !zombie[e][g] & !requests[s].valid
+    jobs[j].state = QUEUED & !entries[e].held & !reserved[e][next_gen(e)] & !offer.valid
+    & phase = RUNNING
   ==>
   begin
-    jobs[e].state := WAITING;
-    jobs[e].outstanding := true;
-    jobs[e].gen := g;
-    requests[s].valid := true;
-    requests[s].body.id.epoch := epoch;
-    requests[s].body.id.entry := e;
-    requests[s].body.id.gen := g;
-    requests[s].body.page := jobs[e].page;
+    entries[e].held := true;
+    entries[e].job := j;
+    entries[e].gen := next_gen(e);
+    entries[e].outstanding := true;
+    jobs[j].state := WAITING;
+    jobs[j].entry := e;
+    offer.valid := true;
+    offer.id.epoch := epoch;
+    offer.id.entry := e;
+    offer.id.gen := entries[e].gen;
+    offer.page := jobs[j].page;
+  end;
+endruleset;
+
+-- Sequencer accepts the offered request
+ruleset s: slot_t do
+  rule "accept"
+    offer.valid & !requests[s].valid
+  ==>
+  begin
+    requests[s] := offer;
+    clear_request(offer);
   end;
 endruleset;
 
@@ -153,13 +263,12 @@ ruleset s: slot_t; r: slot_t; b: buffer_t do
   ==>
   begin
     buffer_state[b] := FILLED;
-    buffer_page[b] := requests[s].body.page;
+    buffer_page[b] := requests[s].page;
     responses[r].valid := true;
-    responses[r].body.id := requests[s].body.id;
-    responses[r].body.failed := false;
-    responses[r].body.buffer := b;
-    requests[s].valid := false;
-    undefine requests[s].body;
+    responses[r].id := requests[s].id;
+    responses[r].failed := false;
+    responses[r].buffer := b;
+    clear_request(requests[s]);
   end;
 endruleset;
 
@@ -170,22 +279,23 @@ ruleset s: slot_t; r: slot_t do
   ==>
   begin
     responses[r].valid := true;
-    responses[r].body.id := requests[s].body.id;
-    responses[r].body.failed := true;
-    undefine responses[r].body.buffer;
-    requests[s].valid := false;
-    undefine requests[s].body;
+    responses[r].id := requests[s].id;
+    responses[r].failed := true;
+    undefine responses[r].buffer;
+    clear_request(requests[s]);
   end;
 endruleset;
 
 -- Sequencer may lose a request outright
 ruleset s: slot_t do
   rule "lose"
-    requests[s].valid
+    requests[s].valid & !calm
   ==>
   begin
-    requests[s].valid := false;
-    undefine requests[s].body;
+    if requests[s].id.epoch = epoch then
+      lost[requests[s].id.entry][requests[s].id.gen] := true;
+    endif;
+    clear_request(requests[s]);
   end;
 endruleset;
 
@@ -195,149 +305,194 @@ ruleset r: slot_t do
     responses[r].valid
   ==>
   var id: rr_id_t;
-  var b: buffer_t;
+  var e: entry_t;
   begin
-    id := responses[r].body.id;
-    if !responses[r].body.failed then
-      b := responses[r].body.buffer;
-    endif;
-    if id.epoch = epoch & jobs[id.entry].outstanding & jobs[id.entry].gen = id.gen then
-      jobs[id.entry].outstanding := false;
-      if responses[r].body.failed then
-        decide(id.entry, UNCORRECTABLE);
+    id := responses[r].id;
+    e := id.entry;
+    if id.epoch = epoch & entries[e].held & entries[e].gen = id.gen & entries[e].outstanding then
+      entries[e].outstanding := false;
+      if responses[r].failed then
+        decide(entries[e].job, UNCORRECTABLE);
       else
-        buffer_state[b] := HELD;
-        jobs[id.entry].buffer := b;
-        jobs[id.entry].has_buffer := true;
-        jobs[id.entry].state := DECODING;
+        buffer_state[responses[r].buffer] := HELD;
+        entries[e].buffer := responses[r].buffer;
+        entries[e].has_buffer := true;
+        jobs[entries[e].job].state := READY;
       endif;
     else
       if id.epoch = epoch then
-        zombie[id.entry][id.gen] := false;
+        reserved[e][id.gen] := false;
+        lost[e][id.gen] := false;
       endif;
-      if !responses[r].body.failed then
-        release_buffer(b);
+      if !responses[r].failed then
+        release_buffer(responses[r].buffer);
       endif;
     endif;
-    responses[r].valid := false;
-    undefine responses[r].body;
+    clear_response(responses[r]);
   end;
 endruleset;
 
--- Request timeout; a job with no free generation waits untimed
+-- A read that the sequencer has accepted times out
 ruleset e: entry_t do
   rule "timeout"
-    jobs[e].state = WAITING
+    entries[e].held & entries[e].outstanding
+    & !(offer.valid & offer.id.epoch = epoch & offer.id.entry = e)
   ==>
   begin
-    decide(e, UNCORRECTABLE);
+    decide(entries[e].job, UNCORRECTABLE);
   end;
 endruleset;
 
--- Decode finishes; a stale page may still look like a codeword
-ruleset e: entry_t; ok: boolean do
+-- Core starts the DMA read of the buffer
+ruleset j: job_id_t do
+  rule "load"
+    jobs[j].state = READY & phase = RUNNING
+  ==>
+  begin
+    jobs[j].state := LOADING;
+  end;
+endruleset;
+
+-- DMA read ends and the decode decides; a stale page may still look like a codeword
+ruleset j: job_id_t; ok: boolean do
   rule "decode"
-    jobs[e].state = DECODING
+    jobs[j].state = LOADING
   ==>
+  var e: entry_t;
   begin
-    assert buffer_state[jobs[e].buffer] = HELD & buffer_page[jobs[e].buffer] = jobs[e].page
-      "decode reads a buffer that is not its own page";
-    release_buffer(jobs[e].buffer);
-    jobs[e].has_buffer := false;
-    undefine jobs[e].buffer;
-    if ok then decide(e, OK); else decide(e, UNCORRECTABLE); endif;
+    e := jobs[j].entry;
+    assert entries[e].has_buffer & buffer_state[entries[e].buffer] = HELD
+      & buffer_page[entries[e].buffer] = jobs[j].page "decode reads a buffer that is not its own page";
+    if jobs[j].aborted then
+      decide(j, ABORTED);
+    elsif ok then
+      decide(j, OK);
+    else
+      decide(j, UNCORRECTABLE);
+    endif;
   end;
 endruleset;
 
--- Abort by tag hits every undecided job with the tag
+-- Abort by tag; a job in a core ends once its DMA read has drained
 ruleset t: tag_t do
   rule "abort"
-    exists e: entry_t do
-      jobs[e].state != FREE & jobs[e].state != DECIDED & jobs[e].tag = t
+    !calm
+    & exists j: job_id_t do
+      (jobs[j].state = QUEUED | jobs[j].state = WAITING | jobs[j].state = READY
+        | (jobs[j].state = LOADING & !jobs[j].aborted)) & jobs[j].tag = t
     endexists
   ==>
   begin
-    for e: entry_t do
-      if jobs[e].state != FREE & jobs[e].state != DECIDED & jobs[e].tag = t then
-        if jobs[e].has_buffer then
-          release_buffer(jobs[e].buffer);
-          jobs[e].has_buffer := false;
-          undefine jobs[e].buffer;
-        endif;
-        decide(e, ABORTED);
+    for j: job_id_t do
+      if jobs[j].state = LOADING & jobs[j].tag = t then
+        jobs[j].aborted := true;
+      elsif (jobs[j].state = QUEUED | jobs[j].state = WAITING | jobs[j].state = READY) & jobs[j].tag = t then
+        decide(j, ABORTED);
       endif;
     endfor;
   end;
 endruleset;
 
 -- Completion record reaches firmware
-ruleset e: entry_t do
+ruleset j: job_id_t do
   rule "complete"
-    jobs[e].state = DECIDED
+    jobs[j].state = DECIDED
   ==>
   begin
-    assert firmware_open[jobs[e].tag] > 0 "record for a tag with no open job";
-    firmware_open[jobs[e].tag] := firmware_open[jobs[e].tag] - 1;
-    clear_job(e);
+    assert firmware_open[jobs[j].tag] > 0 "record for a tag with no open job";
+    firmware_open[jobs[j].tag] := firmware_open[jobs[j].tag] - 1;
+    clear_job(j);
   end;
 endruleset;
 
--- Firmware halts, waits for idle, resets and moves the epoch
+-- Firmware sets HALT, reads IDLE, resets and writes the next epoch
 rule "halt"
-  !halted & resets_left > 0
+  phase = RUNNING & resets_left > 0 & !calm
 ==>
 begin
-  halted := true;
+  phase := HALTED;
 end;
 
-rule "reset"
-  halted & reread_idle()
-  & forall s: slot_t do !requests[s].valid | requests[s].body.id.epoch != (epoch + 1) % EPOCHS endforall
-  & forall r: slot_t do !responses[r].valid | responses[r].body.id.epoch != (epoch + 1) % EPOCHS endforall
+rule "idle"
+  phase = HALTED & !offer.valid & forall j: job_id_t do jobs[j].state != LOADING endforall
 ==>
 begin
+  phase := IDLE_SEEN;
+end;
+
+-- Firmware writes only an epoch that no message carries
+rule "reset"
+  phase = IDLE_SEEN & !epoch_in_flight((epoch + 1) % EPOCHS)
+==>
+begin
+  assert !offer.valid "reset withdraws a re-read request offer";
+  assert forall j: job_id_t do jobs[j].state != LOADING endforall "reset with a DMA read outstanding";
+
+  -- Sequencer takes back every buffer that it handed over
+  for b: buffer_t do
+    if buffer_state[b] = HELD then
+      buffer_state[b] := POOL;
+      undefine buffer_page[b];
+    endif;
+  endfor;
+
+  for j: job_id_t do clear_job(j); endfor;
   for e: entry_t do
-    if jobs[e].has_buffer then release_buffer(jobs[e].buffer); endif;
-    clear_job(e);
-    for g: gen_t do zombie[e][g] := false; endfor;
+    clear_entry(e);
+    entries[e].gen := 0;
+    for g: gen_t do
+      reserved[e][g] := false;
+      lost[e][g] := false;
+    endfor;
   endfor;
   for t: tag_t do firmware_open[t] := 0; endfor;
   epoch := (epoch + 1) % EPOCHS;
-  halted := false;
+  phase := RUNNING;
   resets_left := resets_left - 1;
 end;
 
--- Start another round once everything has drained
+-- Start another round once every job has left
 rule "quiet"
-  submits_left = 0
-  & forall e: entry_t do jobs[e].state = FREE endforall
-  & forall s: slot_t do !requests[s].valid & !responses[s].valid endforall
+  submits_left = 0 & forall j: job_id_t do jobs[j].state = FREE endforall
 ==>
 begin
   submits_left := SUBMITS;
 end;
 
+-- From here on firmware neither aborts nor resets, and the sequencer loses nothing
+rule "calm"
+  !calm
+==>
+begin
+  calm := true;
+end;
+
 startstate
 begin
   epoch := 0;
-  halted := false;
+  phase := RUNNING;
+  resets_left := RESETS;
+  submits_left := SUBMITS;
+  for j: job_id_t do clear_job(j); endfor;
   for e: entry_t do
-    clear_job(e);
-    for g: gen_t do zombie[e][g] := false; endfor;
+    clear_entry(e);
+    entries[e].gen := 0;
+    for g: gen_t do
+      reserved[e][g] := false;
+      lost[e][g] := false;
+    endfor;
   endfor;
+  clear_request(offer);
   for s: slot_t do
-    requests[s].valid := false;
-    undefine requests[s].body;
-    responses[s].valid := false;
-    undefine responses[s].body;
+    clear_request(requests[s]);
+    clear_response(responses[s]);
   endfor;
   for b: buffer_t do
     buffer_state[b] := POOL;
     undefine buffer_page[b];
   endfor;
   for t: tag_t do firmware_open[t] := 0; endfor;
-  submits_left := SUBMITS;
-  resets_left := 1;
+  calm := false;
 end;
 
 -- Every open tag is held by a live job
@@ -346,8 +501,33 @@ invariant "no lost tag"
     firmware_open[t] <= live_jobs(t)
   endforall;
 
--- A buffer in a job's hands is never recycled
-invariant "held buffers are owned"
-  forall b: buffer_t do
-    buffer_state[b] = HELD -> exists e: entry_t do jobs[e].has_buffer & jobs[e].buffer = b endexists
+-- A held entry belongs to exactly one undecided job, which holds only it
+invariant "entry held until terminal status"
+  forall e: entry_t do
+    entries[e].held ->
+      (jobs[entries[e].job].state = WAITING | jobs[entries[e].job].state = READY
+       | jobs[entries[e].job].state = LOADING) & jobs[entries[e].job].entry = e
+  endforall
+  & forall j: job_id_t do
+    (jobs[j].state = WAITING | jobs[j].state = READY | jobs[j].state = LOADING) ->
+      entries[jobs[j].entry].held & entries[jobs[j].entry].job = j
   endforall;
+
+-- A handed-over buffer has one holder until its single release
+invariant "every buffer released once"
+  forall b: buffer_t do
+    (buffer_state[b] = POOL -> buffer_holders(b) = 0)
+    & (buffer_state[b] = FILLED -> buffer_holders(b) = 1
+       & exists s: slot_t do responses[s].valid & !responses[s].failed & responses[s].buffer = b endexists)
+    & (buffer_state[b] = HELD -> buffer_holders(b) = 1
+       & exists e: entry_t do entries[e].has_buffer & entries[e].buffer = b endexists)
+  endforall;
+
+-- Once firmware is calm every job ends and every buffer comes back
+liveness "every job ends"
+  calm
+  & forall j: job_id_t do
+    jobs[j].state = FREE
+    | (jobs[j].state = QUEUED & forall e: entry_t do blocked_by_loss(e) endforall)
+  endforall
+  & forall b: buffer_t do buffer_state[b] = POOL endforall;
