@@ -658,9 +658,13 @@ The script compiles the C model and ``bal_tb_dpi.c`` with gcc, builds every
 file under ``rtl/`` (the bound checkers of ``rtl/check`` included) with the
 testbench in Verilator with assertions on and random initial values, runs
 the tests, prints one line per test and ends with ``N passed, N failed``. It
-exits non-zero when any test fails. A single test prints its whole log, and
-every log is kept as ``<OUT>/<BUILD>/<test>.log``. The build is reused while
-no source file, header or option has changed.
+exits non-zero when any test fails. A single test prints its whole log.
+Each run keeps its test logs and its ``results.txt`` in a folder of its own,
+``<OUT>/<BUILD>/run_<date>_<time>_<suffix>``, whose name it prints at the
+start, so runs side by side in one ``OUT`` count only their own tests. The
+build is reused while no source file, header or option has changed. Runs in
+one folder share the bench, and a run that must rebuild it waits until no
+other run is building or simulating there.
 
 Verilator reads ``dv/verilator/bal_sim.vlt``, which keeps the symbol LLR
 generator, the encoder accumulator and the RAM wrappers and macro models as

@@ -109,9 +109,20 @@ build_bench() {
   fi
 }
 
-# Reuse the last build when no source or option has changed
+# Reuse the last build when no source or option has changed. Runs in one
+# folder share the bench under a shared lock, and a rebuild takes the lock
+# alone, so it waits until no other run is simulating.
 STAMP=$( (echo "$DEFINES $OPT $COVER_OPTS"; cat $RTL $TB $CSRC "$ROOT/dv/tb/bal_tb_coverage.cpp" "$ROOT"/include/*.h "$ROOT"/dv/fer/*.h "$ROOT"/dv/verilator/*.vlt) | sha1sum)
-if [ -x "$WORK/obj/Vbal_tb" ] && [ "$(cat "$WORK/stamp" 2>/dev/null)" = "$STAMP" ]; then
+up_to_date() {
+  [ -x "$WORK/obj/Vbal_tb" ] && [ "$(cat "$WORK/stamp" 2>/dev/null)" = "$STAMP" ]
+}
+exec 9>"$WORK/bench.lock"
+flock -s 9
+if ! up_to_date; then
+  flock -u 9
+  flock -x 9
+fi
+if up_to_date; then
   echo "== $BUILD testbench in $WORK is up to date"
 else
   echo "== building $BUILD testbench in $WORK with $JOBS jobs"
@@ -128,13 +139,18 @@ else
   echo "$STAMP" > "$WORK/stamp"
   echo "== built in $(($(date +%s) - START)) s"
 fi
+flock -s 9
+
+# Give this run its own folder for the test logs and results
+RUN_DIR=$(mktemp -d "$WORK/run_$(date +%Y%m%d_%H%M%S)_XXXX")
+echo "== logs in $RUN_DIR"
 
 # Run one test, leaving its log and a result line. With a second argument the
 # simulation output is also shown as it runs.
 run_one() {
   local name=$1
   local show=${2:-}
-  local log=$WORK/$name.log
+  local log=$RUN_DIR/$name.log
   local begin code took
   begin=$(date +%s)
 
@@ -170,7 +186,7 @@ run_one() {
   [ -n "$show" ] || grep -E '^(throughput_hard|iteration_time|fer_rtl):' "$log" || true
 }
 export -f run_one
-export WORK SEED ROOT TIMEOUT ARGS COVERAGE COVERAGE_DIR
+export WORK RUN_DIR SEED ROOT TIMEOUT ARGS COVERAGE COVERAGE_DIR
 
 # Show a lone test's output as it runs. Print each result as it comes and keep
 # a copy. Writing the copy through /dev/stderr would reopen the caller's log
@@ -179,8 +195,8 @@ SHOW=""
 [ "$(echo $TESTS | wc -w)" -eq 1 ] && SHOW=1
 export SHOW
 echo "== running $(echo $TESTS | wc -w) tests, seed $SEED"
-printf '%s\n' $TESTS | xargs -P "$JOBS" -I{} bash -c 'run_one {} "$SHOW"' | tee "$WORK/results.txt"
-RESULTS=$(cat "$WORK/results.txt")
+printf '%s\n' $TESTS | xargs -P "$JOBS" -I{} bash -c 'run_one {} "$SHOW"' | tee "$RUN_DIR/results.txt"
+RESULTS=$(cat "$RUN_DIR/results.txt")
 
 PASSED=$(printf '%s\n' "$RESULTS" | grep -c '^PASS')
 FAILED=$(printf '%s\n' "$RESULTS" | grep -c '^FAIL')
