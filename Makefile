@@ -130,7 +130,8 @@ coverage-report:
 # proof is proved equivalent in the same run, so eqy must be installed. One
 # row of each bench runs first and fills the compiler cache, and the bench's
 # other rows start after it, each compiling little more than its mutated
-# module.
+# module. Every row runs plain in its own copy's build folder, whatever
+# COVERAGE or OUT this make was given.
 # The benches start in the order of their units here, slowest first.
 MUTANT_UNITS ?= host core llr_gen cnp dma encoder vnp
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))

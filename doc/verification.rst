@@ -1252,7 +1252,12 @@ row runs exactly the bench, build and seed that CI's
 ``make test BUILD=small SEED=7`` runs, and nothing else. Each copy builds
 with one job (``JOBS=1``), because the runner already runs one row per CPU,
 and because a parallel build of the core bench converts its check node
-hierarchical block twice.
+hierarchical block twice. A row always runs plain, in its own copy's build
+folder, because the runner leaves the calling make's ``MAKEFLAGS``,
+``COVERAGE`` and ``OUT`` out of the row's environment. So ``make mutants
+COVERAGE=1`` runs exactly what ``make mutants`` runs. An instrumented row
+would only run slower, since a row's verdict does not depend on
+instrumentation and its coverage data would describe a faulty design.
 
 A kill counts only where the test passes on the unmutated tree. The runner
 takes that verdict from the test step's result file

@@ -36,6 +36,10 @@ KILL_EVIDENCE = [
 ]
 PASSED = re.compile(r"^(?:RESULT: )?\d+ passed, 0 failed", re.M)
 
+# Settings of the calling make that must not reach a row's own make. A row always runs plain and
+# writes into its own copy's build folder, where the runner reads its log
+CALLER_SETTINGS = ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "COVERAGE", "COVERAGE_DIR", "OUT")
+
 
 def mutate(text):
     for pattern, replacement in OPERATORS:
@@ -114,11 +118,11 @@ def apply_mutant(row, root, target):
     return index + 1
 
 
-def execute(command, folder, log_path, timeout):
+def execute(command, folder, log_path, timeout, env=None):
     """Run a command in its own process group and return its status (None on a time-out) and CPU time."""
     with open(log_path, "w") as log:
         process = subprocess.Popen(["bash", "-c", command], cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=env)
         deadline = time.monotonic() + timeout
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -179,7 +183,8 @@ def run_test(name, test, out, timeout, row=None):
     # Build with one job, because each row is one of the runner's jobs and a parallel build of
     # the core bench converts its hierarchical blocks twice
     start = time.monotonic()
-    status, cpu = execute(f"JOBS=1 CCACHE_STATSLOG={work}.ccache {test}", work, work + ".log", timeout)
+    env = {key: value for key, value in os.environ.items() if key not in CALLER_SETTINGS}
+    status, cpu = execute(f"JOBS=1 CCACHE_STATSLOG={work}.ccache {test}", work, work + ".log", timeout, env)
     log = test_log(test, os.path.join(work, "build", "test"), work + ".log")
     with open(work + ".test.log", "w") as handle:
         handle.write(log)
@@ -282,26 +287,29 @@ def run(args):
         name = re.search(r"TEST=(\w+)", test)[1]
         return "core" if name.startswith("core") else name
 
+    queues = {}
+    for name, test, row in runs:
+        queues.setdefault(bench(test), []).append((name, test, row))
+    launched, filled = set(), set()
     results = {}
-    held = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
-
-        def submit(name, test, row):
-            futures[pool.submit(run_test, name, test, args.out, args.timeout, row)] = (name, test, row)
-
-        for name, test, row in runs:
-            if bench(test) in held:
-                held[bench(test)].append((name, test, row))
-            else:
-                held[bench(test)] = []
-                submit(name, test, row)
-        while futures:
+        while queues or futures:
+            ready = []
+            for key in list(queues):
+                if key in filled:
+                    ready += queues.pop(key)
+                elif key not in launched:
+                    launched.add(key)
+                    ready.append(queues[key].pop(0))
+                    if not queues[key]:
+                        del queues[key]
+            for name, test, row in ready:
+                futures[pool.submit(run_test, name, test, args.out, args.timeout, row)] = (name, test, row)
             done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
             future = done.pop()
             name, test, row = futures.pop(future)
-            for waiting in held.pop(bench(test), []):
-                submit(*waiting)
+            filled.add(bench(test))
             try:
                 verdict, evidence, line, run_cpu, proof_cpu = future.result()
             except Exception as error:
