@@ -106,11 +106,11 @@ Second review
      - critical
      - A release channel returns every buffer after its job's last read of
        it, and at once for a dropped response.
-     - Murphi model (a buffer is released at most once and never recycled
-       while a job holds it. With the release at an abort or after a decode
-       removed, a buffer is left held with no owner. The model does not
-       check that every buffer comes back, and with a stale answer's release
-       removed it finds nothing), the flash model of the host unit bench, which
+     - Murphi model (every buffer handed over has exactly one holder until
+       its release, and every buffer comes back once firmware stops
+       aborting and resetting. With a stale answer's release, the terminal
+       status's release or the sequencer's take-back at a reset removed, the
+       invariant fails), the flash model of the host unit bench, which
        fails on a buffer handed out twice or released while not held, and
        whose ``recover``, ``recover_abort`` and ``recover_error_pair`` tests
        end with every buffer released, and the flash sequencer model of the
@@ -172,11 +172,9 @@ Protocol model
      - The interface specification requires that an epoch value is not
        reused while the sequencer may hold a request carrying it.
      - Murphi model (reset is only taken when no message of the next epoch
-       is in flight). With the model's one reset that guard cannot matter,
-       and removing it finds nothing. With two resets, removing it for
-       requests or for responses lets an answer of a reused epoch be taken
-       as current. Its directed tests are the subsystem test
-       ``recover_stale``, in which answers of the old epoch arrive after a
+       is in flight). The model resets twice, and with that guard removed an
+       answer of a reused epoch is taken as current (``make model-faults``).
+       Its directed tests are the subsystem test ``recover_stale``, in which answers of the old epoch arrive after a
        reset and a new epoch and must be dropped as stale, and the host unit
        bench register test, in which a write of the current epoch is refused
 
