@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Unit benches on synthesized netlists
-# Usage: bal_gls_bench.sh vnp|cnp|host BUILD RESULTS OUTDIR
+# Usage: bal_gls_bench.sh vnp|cnp|host|encoder|core BUILD RESULTS OUTDIR
 set -euo pipefail
 
 bench=$1
@@ -9,6 +9,7 @@ results=$3
 out=$4
 root=$(cd "$(dirname "$0")/../.." && pwd)
 libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_*.lib* | tr '\n' ' ')
+macros=$(ls "$root"/rtl/macros/*.sv | tr '\n' ' ')
 seed=${SEED:-1}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
@@ -21,6 +22,8 @@ esac
 
 # Pick the bench, the units that it takes as netlists and the RTL beside them
 hier=()
+dpi=()
+cpp=()
 case $bench in
   vnp)
     top=bal_vnp_tb
@@ -52,8 +55,42 @@ case $bench in
              rtl/common/bal_ram_1r1w.sv rtl/macros/*.sv rtl/host/bal_code_stage.sv rtl/host/bal_ladder_table.sv
              rtl/host/bal_regs_tables.sv rtl/host/bal_job_dispatch.sv rtl/host/bal_job_usage.sv
              rtl/host/bal_job_table.sv rtl/host/bal_recovery.sv rtl/host/bal_stats.sv rtl/top/bal_code_table.sv
-             rtl/check/bal_fifo_chk.sv rtl/check/bal_stats_chk.sv rtl/check/bal_job_table_chk.sv
+             rtl/check/bal_fifo_chk.sv rtl/check/bal_stats_chk.sv rtl/check/bal_job_queue_model.sv
+             rtl/check/bal_job_table_chk.sv
              rtl/check/bal_recovery_chk.sv dv/unit/host/bal_host_tb.sv)
+    ;;
+  encoder)
+    top=bal_encoder_tb
+    parameters=(-GBUILD=$build_value)
+    units=(bal_encoder_setup bal_encoder_unpack bal_encoder_output bal_encoder_chain)
+    sources=(rtl/pkg/bal_pkg.sv rtl/enc/bal_encoder_pkg.sv rtl/common/bal_fifo.sv rtl/common/bal_ram_1r1w.sv
+             rtl/macros/*.sv rtl/enc/bal_encoder_accum.sv rtl/enc/bal_encoder.sv rtl/check/bal_fifo_chk.sv
+             dv/unit/encoder/bal_encoder_tb.sv)
+    dpi=(dv/unit/encoder/bal_encoder_dpi.c)
+    # Leave out bal_encoder_chk, because it probes nets inside the output
+    # stage and the chain that the netlists no longer have
+    ;;
+  core)
+    top=bal_core_tb
+    parameters=(-GBUILD_SEL=$build_value)
+    units=(bal_output bal_loader_fetch)
+    sources=(rtl/pkg/bal_pkg.sv rtl/core/bal_core_pkg.sv rtl/core/bal_slot_pkg.sv rtl/common/bal_fifo.sv
+             rtl/common/bal_ram_1r1w.sv rtl/macros/*.sv rtl/common/bal_ram_sp.sv)
+    for file in rtl/cnp/*_pkg.sv; do
+      sources+=("$file")
+    done
+    for file in rtl/cnp/*.sv rtl/core/*.sv; do
+      case $file in
+        *_pkg.sv | rtl/core/bal_output.sv | rtl/core/bal_loader_fetch.sv) ;;
+        *) sources+=("$file") ;;
+      esac
+    done
+    sources+=(rtl/check/bal_fifo_chk.sv rtl/check/bal_vnp_chk.sv rtl/check/bal_cnp_chk.sv rtl/check/bal_core_chk.sv
+              rtl/check/bal_iter_ctrl_chk.sv rtl/check/bal_loader_chk.sv rtl/check/bal_output_chk.sv
+              dv/unit/core/bal_core_tb.sv)
+    dpi=(dv/unit/core/bal_core_dpi.c)
+    cpp=(dv/tb/bal_tb_coverage.cpp)
+    hier=(--hierarchical dv/verilator/bal_sim.vlt)
     ;;
   *)
     echo "bal_gls_bench: no bench $bench"
@@ -63,9 +100,9 @@ esac
 
 # Flatten each netlist over the cells' Liberty functions, renamed where a
 # shell stands in for the unit
-# The platform's Verilog cell models are not used here, because under
-# Verilator they gave a wrong last couple for every bal_vnp message, where the
-# same netlist over the Liberty functions passes.
+# The platform's Verilog cell models are not used here, because Verilator
+# 5.052 lets one UDP flop with asynchronous set and reset (DFFASRHQNx1) sample
+# another's new value at the same clock edge (bal_udp_order.sh shows it).
 netlists=()
 for unit in "${units[@]}"; do
   netlist=$results/${unit}_$build/base/1_2_yosys.v
@@ -78,7 +115,7 @@ for unit in "${units[@]}"; do
     bal_vnp | bal_ecn_*) name=${unit}_netlist ;;
     *) name=$module ;;
   esac
-  script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog $netlist" -p "hierarchy -top $module"
+  script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog -sv -lib $macros" -p "read_verilog $netlist" -p "hierarchy -top $module"
           -p "flatten" -p "opt_clean" -p "rename $module $name" -p "write_verilog -noattr $out/$unit.v")
   if ! yosys -q "${script[@]}" > "$out/$unit.yosys.log" 2>&1; then
     echo "bal_gls_bench: $unit did not flatten, see $out/$unit.yosys.log"
@@ -91,25 +128,33 @@ echo "== $bench bench, BUILD=$build, netlists of ${units[*]}"
 # Build the reference model
 mkdir -p "$out/model"
 objects=()
-for source in "$root"/dv/model/bal_model_*.c; do
+vltstd="$(verilator --getenv VERILATOR_ROOT)/include/vltstd"
+for source in "$root"/dv/model/bal_model_*.c "${dpi[@]/#/$root/}"; do
   case $source in *_test.c) continue ;; esac
   object="$out/model/$(basename "${source%.c}").o"
-  gcc -std=c11 -O2 -fPIC -Wall -c "$source" -o "$object"
+  gcc -std=gnu11 -O2 -fPIC -Wall -I"$root/dv/model" -I"$vltstd" -c "$source" -o "$object"
   objects+=("$object")
 done
 rm -f "$out/model/libbal_model.a"
 ar rcs "$out/model/libbal_model.a" "${objects[@]}"
 
 # Compile the bench around the netlists
-# The host bench sets BUILD on bal_regs, which its netlist no longer has.
-echo "== verilator"
-rm -rf "$out/obj"
-cd "$root"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
+# The host and core benches set parameters on units whose netlists no longer
+# have them, hence -Wno-PINNOTFOUND.
+compile_bench() {
+  rm -rf "$out/obj"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
     --x-assign unique --x-initial unique -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     --Mdir "$out/obj" --top-module $top "${parameters[@]}" "${hier[@]}" \
-    "${sources[@]}" "${netlists[@]}" \
-    "$out/model/libbal_model.a" -LDFLAGS -lm > "$out/verilator.log" 2>&1; then
+    "${sources[@]}" "${netlists[@]}" "${cpp[@]}" \
+    "$out/model/libbal_model.a" -LDFLAGS -lm > "$out/verilator.log" 2>&1
+}
+
+# Compile a second time after a failure, because Verilator 5.052 can convert
+# one hierarchical block twice at once under a parallel make
+echo "== verilator"
+cd "$root"
+if ! compile_bench && ! { echo "== verilator, second attempt"; compile_bench; }; then
   grep -m 20 '%Error' "$out/verilator.log" || tail -20 "$out/verilator.log"
   echo "BUILD FAILED: $bench bench on netlists, see $out/verilator.log"
   exit 3
