@@ -100,9 +100,11 @@ esac
 
 # Flatten each netlist over the cells' Liberty functions, renamed where a
 # shell stands in for the unit
-# The platform's Verilog cell models are not used here, because Verilator
-# 5.052 lets one UDP flop with asynchronous set and reset (DFFASRHQNx1) sample
-# another's new value at the same clock edge (bal_udp_order.sh shows it).
+# The platform's Verilog cell models are used only with
+# GLS_CELL_MODELS=platform, because Verilator 5.052 lets one UDP flop with
+# asynchronous set and reset (DFFASRHQNx1) sample another's new value at the
+# same clock edge (bal_udp_order.sh shows it).
+cell_models=${GLS_CELL_MODELS:-liberty}
 netlists=()
 for unit in "${units[@]}"; do
   netlist=$results/${unit}_$build/base/1_2_yosys.v
@@ -115,15 +117,24 @@ for unit in "${units[@]}"; do
     bal_vnp | bal_ecn_*) name=${unit}_netlist ;;
     *) name=$module ;;
   esac
-  script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog -sv -lib $macros" -p "read_verilog $netlist" -p "hierarchy -top $module"
-          -p "flatten" -p "opt_clean" -p "rename $module $name" -p "write_verilog -noattr $out/$unit.v")
+  if [ "$cell_models" = platform ]; then
+    sed "s/^module $module(/module $name(/" "$netlist" > "$out/$unit.v"
+    netlists+=("$out/$unit.v")
+    continue
+  fi
+  script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog -sv -lib $macros" -p "read_verilog $netlist"
+          -p "hierarchy -top $module" -p "flatten" -p "opt_clean" -p "rename $module $name"
+          -p "write_verilog -noattr $out/$unit.v")
   if ! yosys -q "${script[@]}" > "$out/$unit.yosys.log" 2>&1; then
     echo "bal_gls_bench: $unit did not flatten, see $out/$unit.yosys.log"
     exit 3
   fi
   netlists+=("$out/$unit.v")
 done
-echo "== $bench bench, BUILD=$build, netlists of ${units[*]}"
+if [ "$cell_models" = platform ]; then
+  netlists+=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v)
+fi
+echo "== $bench bench, BUILD=$build, netlists of ${units[*]} over $cell_models cell models"
 
 # Build the reference model
 mkdir -p "$out/model"
