@@ -13,6 +13,8 @@ macros=$(ls "$root"/rtl/macros/*.sv | tr '\n' ' ')
 seed=${SEED:-1}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
+results=$(cd "$results" && pwd)
+cd "$root"
 
 case $build in
   large) nm=16 build_value=1 ;;
@@ -77,7 +79,7 @@ case $bench in
     sources=(rtl/pkg/bal_pkg.sv rtl/core/bal_core_pkg.sv rtl/core/bal_slot_pkg.sv rtl/common/bal_fifo.sv
              rtl/common/bal_ram_1r1w.sv rtl/macros/*.sv rtl/common/bal_ram_sp.sv)
     for file in rtl/cnp/*_pkg.sv; do
-      sources+=("$file")
+      [ -f "$file" ] && sources+=("$file")
     done
     for file in rtl/cnp/*.sv rtl/core/*.sv; do
       case $file in
