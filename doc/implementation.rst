@@ -578,10 +578,14 @@ Gate-level checks
 -----------------
 
 ``make gls BUILD=small`` checks the synthesized netlist of every unit in
-``GLS_UNITS`` (by default the units of ``PNR_UNITS``). The netlist is the
+``GLS_UNITS`` (by default the 14 units of ``PNR_UNITS``). The netlist is the
 flow's own synthesis result (``1_2_yosys.v``), from which the layout
 starts, and ``make gls`` runs the flow's synthesis step first, which reuses
-an earlier result. Two checks follow.
+an earlier result in the same build folder. Two checks follow, a reset
+check of every unit and the unit benches of ``GLS_BENCHES`` on the
+netlists. The target fails if a unit has no netlist or no list of control
+outputs, or if a bench prints no result line, and it ends with a list of
+the units and benches that passed and failed.
 
 The reset check runs in Icarus with the platform's cell models (the
 ``*RVT*.v`` files and ``empty.v`` of ``platforms/asap7/verilog/stdcell``)
@@ -648,18 +652,87 @@ check node has no handshake of its own, so the valid bit of its output
 couple is checked.
 
 The unit benches then run on the netlists in Verilator
-(``dv/gls/bal_gls_bench.sh``, ``GLS_BENCHES``): the variable node bench on
-the ``bal_vnp`` netlist, the check node processor bench with its 66
-elementary check nodes taken from the three ``bal_ecn`` netlists, and the
-host bench with the netlists of ``bal_regs``, ``bal_ring_fetch`` and
-``bal_cpl_writer``. A small shell in ``dv/gls`` stands in for ``bal_vnp``
+(``dv/gls/bal_gls_bench.sh``). Each bench is built from the RTL with the
+netlists in place of the RTL of their units, and runs from random initial
+state with seed 1. Every unit of the layout table except the job table is
+covered.
+
+==================  =======  =========================================
+Unit                Bench    Other netlists in the bench
+==================  =======  =========================================
+bal_vnp             vnp      none
+bal_ecn_1x1         cnp      ``bal_ecn_1x2``, ``bal_ecn_2x2``
+bal_ecn_1x2         cnp      ``bal_ecn_1x1``, ``bal_ecn_2x2``
+bal_ecn_2x2         cnp      ``bal_ecn_1x1``, ``bal_ecn_1x2``
+bal_regs            host     ``bal_ring_fetch``, ``bal_cpl_writer``
+bal_ring_fetch      host     ``bal_regs``, ``bal_cpl_writer``
+bal_cpl_writer      host     ``bal_regs``, ``bal_ring_fetch``
+bal_encoder_setup   encoder  the other three parts of the encoder
+bal_encoder_unpack  encoder  the other three parts of the encoder
+bal_encoder_output  encoder  the other three parts of the encoder
+bal_encoder_chain   encoder  the other three parts of the encoder
+bal_output          core     ``bal_loader_fetch``
+bal_loader_fetch    core     ``bal_output``
+bal_job_table_8     none
+==================  =======  =========================================
+
+The check node processor bench takes all 66 of its elementary check nodes
+from the three node netlists. The host bench holds the job table at its 64
+entries, and its tests fill them, so the 8-entry layout configuration has
+no bench. The encoder's four parts have no parameters, so their netlists
+are exactly the modules that ``bal_encoder`` instantiates. The encoder
+bench leaves out ``bal_encoder_chk``, because the checker probes nets
+inside the output stage and the chain that the netlists no longer have, and
+the bench's own checks against the model remain. The core bench runs all of
+its tests (``+test=all``) with the netlists of the output writer and the
+loader's fetch, whose layout configurations take ``BUILD`` and ``WORDS`` as
+the core sets them. A small shell in ``dv/gls`` stands in for ``bal_vnp``
 and for ``bal_ecn``, because the benches read ``LATENCY`` from the lane and
-the processor picks a node by its bubble shape. For these runs Yosys first
-flattens each netlist over the functions of the cells' Liberty files. The
-platform's Verilog cell models are not used here, because under Verilator
-the ``bal_vnp`` netlist over them gave a wrong last couple in every message
-(4,467 failures), while the same netlist over the Liberty functions passes,
-and so does a netlist of the RTL written by Yosys before mapping.
+the processor picks a node by its bubble shape.
+
+For these runs Yosys first flattens each netlist over the functions of the
+cells' Liberty files, with the RAM macros left as instances of their models
+in ``rtl/macros``. The platform's Verilog cell models are not used in
+Verilator, because Verilator 5.052 schedules the sequential UDP of the flop
+with asynchronous set and reset (``DFFASRHQNx1_ASAP7_75t_R``, UDP
+``altos_dff_sr_0``) wrongly. When the set or reset input is a signal rather
+than a constant, the UDP is evaluated like combinational logic, so a second
+such flop samples the first flop's new value at the same clock edge. Every
+flop with an asynchronous reset in these netlists is of this cell. In
+``bal_vnp``, ``emit_valid_q`` takes ``merge_active_q``, so the output valid
+dropped one cycle early and the last couple (couple 11 at n_m = 12) was
+wrong in every message. Icarus runs the same UDP correctly. You can see the
+fault in two ways:
+
+* ``dv/gls/bal_udp_order.sh`` builds two of these flops in a chain (the
+  first flop's output through an inverter into the second, set and reset
+  driven inactive by the bench) over the platform's sequential cell file
+  in both simulators, toggles the first flop's input every cycle and counts
+  the cycles in which the second flop does not show the first flop's value
+  from one cycle earlier. It passes only if both simulators ran and Icarus
+  counts none, and it prints Verilator's count as a finding.
+* ``GLS_CELL_MODELS=platform dv/gls/bal_gls_bench.sh vnp small <results>
+  <folder>`` builds the variable node bench over the platform's cell models
+  instead of the Liberty functions.
+
+=======================================  ============  ==============================
+Run                                      Icarus        Verilator 5.052
+=======================================  ============  ==============================
+``bal_udp_order.sh``, 996 cycles         0 mismatches  996 mismatches
+``vnp`` bench, platform models           not run       4,467 of 4,467 messages failed
+``vnp`` bench, ``DFFASRHQNx1`` replaced  not run       4,467 passed, 0 failed
+``vnp`` bench, Liberty functions         not run       4,467 passed, 0 failed
+=======================================  ============  ==============================
+
+Every ``vnp`` bench failure was on couple 11. The third row replaced only
+``DFFASRHQNx1_ASAP7_75t_R`` by a behavioral flop of the same function, in a
+copy of the sequential cell file outside the repository. The ``vnp`` bench
+calls the C model over DPI and was not run in Icarus. With set and reset
+tied to constants the chain runs correctly in Verilator too, so the bench
+drives them from signals as a netlist does. The Verilator issue
+"t_udp_sequential is flaky" reports a mis-scheduled sequential UDP flop in
+Verilator's own regression test, which may have the same cause. The reset
+check keeps the platform's models, because it runs in Icarus.
 
 The check node processor bench compiles each of the three node netlists
 once as a Verilator hierarchical block (``dv/gls/bal_gls.vlt`` and
@@ -670,27 +743,32 @@ and 10 minutes without finishing. The hierarchical build peaks at about
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-On this revision ``make gls BUILD=small`` was run in four parts with
-``GLS_UNITS`` and ``GLS_BENCHES`` set, beside the layout runs: the reset
-checks of ``bal_ecn_1x1`` and ``bal_ecn_1x2``, that of ``bal_job_table_8``,
-those of ``bal_ecn_2x2`` and ``bal_vnp`` with the variable node and check
-node processor benches, and those of ``bal_cpl_writer``,
-``bal_ring_fetch`` and ``bal_regs`` with the host bench. Every reset check
-passed. The reset checks of ``bal_encoder_setup``, ``bal_encoder_unpack``
-and ``bal_encoder_chain`` were run later the same way, and passed.
-The reset check of each of the core's units was run on its own with
-``make gls BUILD=small GLS_UNITS=<unit> GLS_BENCHES=`` after its layout,
-and passed. The encoder's output stage holds the info RAM's register file
-macros, and its reset check could not be built until the macro models
-were added to the bench. With them it passed, although the stage's
-layout missed hold at BC.
-The reset checks of ``bal_loader_fetch``, ``bal_output`` and
-``bal_encoder_output`` were then run again as one command,
-``make gls BUILD=small GLS_UNITS="bal_loader_fetch bal_output
-bal_encoder_output" GLS_BENCHES=``, which passed in 8 seconds. The
-output stage's layout ran in another working copy with the same encoder
-RTL, package and configuration, so its netlist here comes from the flow's
-synthesis step that ``make gls`` runs.
+On this revision ``make gls BUILD=small`` passed as one command with
+``FLOW_HOME`` and ``OUT`` set, niced, on a machine shared with a layout run
+and other jobs. From an empty build folder it synthesized the 14 units with
+the flow and passed every reset check and all five benches in 19 min 48 s
+of wall time, with at most 1.5 GB in one process (``/usr/bin/time -v``). An
+earlier run of the same command on the same code, with the flow's synthesis
+results already in the build folder, passed in 15 min 1 s with at most 1.5
+GB.
+
+=======  ===========================================================================  =======
+Bench    Result (seed 1)                                                              Time
+=======  ===========================================================================  =======
+vnp      4,467 messages passed, 0 failed                                              0.5 min
+cnp      2,003 checks passed, 0 failed, latency 58 cycles, one check every 16 cycles  2 min
+host     106,413 checks passed, 0 failed                                              4 min
+encoder  643 checks passed, 0 failed                                                  2 min
+core     134 checks passed, 0 failed                                                  3.5 min
+=======  ===========================================================================  =======
+
+The times are those of the run from an empty folder, each from the bench's
+model build to its last line. Synthesis and the reset checks of the 14
+units took 7 min 25 s before them. Both runs gave the same counts. The
+measured check node processor latency matches its ``LATENCY``, and the
+variable node lane reported its ``LATENCY`` of 15 cycles. Every reset check
+passed, and the tables below name the outputs that were not checked and
+were still unknown 16 cycles after the release.
 
 ===============  ======  ==============================================================
 Unit             Result  Unchecked outputs still unknown 16 cycles after reset
@@ -727,22 +805,7 @@ bal_output          pass    ``core_dma_wr_data``, ``core_dma_wr_last``,
 ==================  ======  ===========================================================
 
 Judged from the port lists, each output in the last column is a payload
-that is sampled only with a valid or start output of its unit. The elementary check node's ``out_couple.valid`` was
-unknown out of reset in the previous run, and with the flag now reset it
-is known in all three shapes from the second reset cycle on.
-
-The variable node bench (seed 1) checked 4,467 messages with no failure on
-the ``bal_vnp`` netlist. The check node processor bench (seed 1) passed
-2,003 checks with no failure on the 66 gate-level elementary check nodes.
-Its measured latency matched the processor's ``LATENCY`` of 58 cycles, and
-it took one check every 16 cycles. The part with these two benches took
-30 minutes of wall time and at most 1.1 GB in one process.
-
-The host bench (seed 1, small build) passed 101,995 checks with no
-failure on the netlists of ``bal_regs``, ``bal_ring_fetch`` and
-``bal_cpl_writer``, in a part that took 36 minutes of wall time and at most
-1.2 GB in one process. The job table at 8 entries has no bench on its
-netlist, because the host bench holds the job table at 64 entries.
+that is sampled only with a valid or start output of its unit.
 
 Results
 -------
