@@ -14,7 +14,7 @@ jobs=${JOBS:-2}
 timeout=${BAL_TB_TIMEOUT:-14400}
 lock=${BAL_GLS_LOCK:-}
 flat=${FLAT:-$out/flat}
-flat_cap=${BAL_GLS_FLAT_KB:-}
+cap=${BAL_GLS_CAP_KB:-}
 libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_*.lib* | tr '\n' ' ')
 
 case $build in
@@ -44,10 +44,17 @@ measure() {
   echo "$wall wall, peak $((peak / 1024)) MB"
 }
 
-# Run a heavy step under the lock when one is given
+# Run a heavy step within the memory cap when one is given, and past the
+# cap again under the lock when one is given
 heavy() {
+  if [ -n "$cap" ]; then
+    if ( ulimit -v "$cap"; "$@" ); then
+      return 0
+    fi
+    echo "== failed within the $cap KB cap, again without it"
+  fi
   if [ -n "$lock" ]; then
-    flock "$lock" "$@"
+    ( flock 9 && "$@" ) 9> "$lock"
   else
     "$@"
   fi
@@ -131,7 +138,7 @@ echo "== netlists: ${units:-none}"
 # hierarchical block. A shape keeps its shape name, and any other unit's
 # netlist is renamed so that a shell of the RTL name can carry the parameters.
 # Internal names are dropped, because the cell names that synthesis gives
-# after their nets grow into wire names six times the netlist's size.
+# after their nets grow into wire names several times the netlist's size.
 # A flattened netlist newer than its synthesis result is reused.
 mkdir -p "$out/src" "$flat"
 rm -f "$out/src"/*
@@ -154,19 +161,11 @@ for unit in $units; do
   script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog $dir/$top.v" -p "hierarchy -top $top"
           -p "rename -hide w:* c:*" -p "flatten" -p "rename -hide w:* c:*" -p "opt_clean -purge"
           -p "rename $top $name" -p "write_verilog -noattr $flat/$name.v.part")
-  # Try within the memory cap first, then alone under the lock
-  if [ -n "$flat_cap" ] && ! ( ulimit -v "$flat_cap"; /usr/bin/time -v -o "$flat/$name.time" yosys -q "${script[@]}" ) \
-      > "$flat/$name.yosys.log" 2>&1; then
-    echo "== $unit did not flatten within $flat_cap KB, again without the cap"
-    flat_done=0
-  else
-    flat_done=$([ -n "$flat_cap" ] && echo 1 || echo 0)
-  fi
-  if [ "$flat_done" -eq 0 ] && ! heavy /usr/bin/time -v -o "$flat/$name.time" yosys -q "${script[@]}" \
-      > "$flat/$name.yosys.log" 2>&1; then
+  if ! heavy /usr/bin/time -v -o "$flat/$name.time" yosys -q -l "$flat/$name.yosys.log" "${script[@]}" > /dev/null; then
     echo "bal_gls_top: $unit did not flatten, see $flat/$name.yosys.log"
     exit 3
   fi
+  (cd "$root" && python3 dv/gls/top/bal_gls_params.py "$flat/$name.v.part" rtl/bal.f)
   mv "$flat/$name.v.part" "$flat/$name.v"
   echo "== flattened $unit in $(measure "$flat/$name.time")"
 done
@@ -254,7 +253,7 @@ done
 dropped=()
 for file in $(sed -e 's/#.*//' "$root/rtl/bal_check.f" | awk 'NF'); do
   target=$(sed -n 's/^bind \([a-z_0-9]*\) .*/\1/p' "$root/$file" | head -1)
-  if [[ " $modules " == *" $target "* ]]; then
+  if [ -n "$target" ] && [[ " $modules " == *" $target "* ]]; then
     dropped+=("$(basename "$file" .sv)")
   else
     sources+=("$root/$file")
@@ -277,27 +276,29 @@ done
 
 # Compile the bench with the netlists in place of their units
 # Start from an empty folder, because Verilator 5.052 converts a hierarchical
-# design again and again in a used one.
+# design again and again in a used one. The netlists give enum parameters of
+# their held units as plain numbers, so ENUMVALUE is waived.
+build_bench() {
+  rm -rf "$out/obj"
+  /usr/bin/time -v -o "$out/build.time" \
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ENUMVALUE \
+    "$root/dv/verilator/bal_sim.vlt" "$config" --hierarchical \
+    --timescale 1ps/1ps --top-module bal_tb -j "$jobs" --build-jobs "$jobs" \
+    --x-assign unique --x-initial unique $defines \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    --Mdir "$out/obj" -o Vbal_tb "${sources[@]}" "${shells[@]}" "${netlists[@]}" "${bench[@]}" \
+    "$root/dv/tb/bal_tb_coverage.cpp" "$out"/c/*.o
+}
 echo "== verilator, $jobs jobs"
-rm -rf "$out/obj"
 cd "$root"
-set +e
-heavy /usr/bin/time -v -o "$out/build.time" \
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-  "$root/dv/verilator/bal_sim.vlt" "$config" --hierarchical \
-  --timescale 1ps/1ps --top-module bal_tb -j "$jobs" --build-jobs "$jobs" \
-  --x-assign unique --x-initial unique $defines \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-  --Mdir "$out/obj" -o Vbal_tb "${sources[@]}" "${shells[@]}" "${netlists[@]}" "${bench[@]}" \
-  "$root/dv/tb/bal_tb_coverage.cpp" "$out"/c/*.o > "$out/build.log" 2>&1
-status=$?
-set -e
-if [ $status -ne 0 ]; then
+start=$(date +%s)
+if ! heavy build_bench > "$out/build.log" 2>&1; then
   grep -m 20 '%Error' "$out/build.log" || tail -20 "$out/build.log"
   echo "bal_gls_top: BUILD FAILED after $(measure "$out/build.time"), see $out/build.log"
   exit 3
 fi
-echo "== built in $(measure "$out/build.time")"
+grep '^== failed within' "$out/build.log" || true
+echo "== built in $(measure "$out/build.time"), $(($(date +%s) - start)) s with any wait for the lock"
 
 # Run the test from random initial state
 echo "== running $test_name"
