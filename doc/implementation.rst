@@ -744,6 +744,125 @@ failure on the netlists of ``bal_regs``, ``bal_ring_fetch`` and
 1.2 GB in one process. The job table at 8 entries has no bench on its
 netlist, because the host bench holds the job table at 64 entries.
 
+Subsystem test on netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gls/bal_gls_top.sh BUILD UNIT...`` runs one subsystem test with the
+named units' netlists from ``make synth`` in place of their RTL, and the
+rest of ``bal_top`` and the testbench as usual. The test is
+``smoke_decode_hard`` with seed 7 unless ``TEST`` and ``SEED`` say
+otherwise, and its verdict is the test's own, as in ``dv/tb/run.sh``. You
+synthesize the units first, for example ``make synth SYNTH_BUILDS=small
+SYNTH_ONLY="bal_regs bal_job_table"``, and the script reads the netlists
+from ``build/synth`` (``SYNTH``). The units are named as in ``make synth``.
+A unit mapped once per shape (``bal_ecn``, ``bal_ram_1r1w``, ``bal_ram_sp``
+and ``bal_rotate``) is taken in all of its shapes at once, and the shapes
+that a netlist holds come with it, so ``bal_cnp`` brings the three
+elementary check node shapes and ``bal_core`` its RAM and rotator shapes.
+
+Each netlist is flattened by Yosys over the functions of the cells'
+Liberty files, as for the unit benches, with its held units left as
+instances, and is compiled once as a Verilator hierarchical block. The
+internal names are dropped in that step, because the wire names that
+synthesis derives from its cell names made the flattened ``bal_dma``
+201 MB, nearly five times its 42 MB netlist. The held units' parameter
+overrides that name local or package parameters are removed
+(``dv/gls/top/bal_gls_params.py``), because Verilator refuses them. A
+shell made from the RTL module's own header stands in for the unit, so the
+parent's parameters and the testbench probe's ``CORE_ID`` still apply, and
+it stops the build if a port's width differs from the netlist's. Checkers
+bound to a unit at gate level are left out, because they read its internal
+signals, and the script names them.
+
+====================  ========================================================
+Variable              Use
+====================  ========================================================
+``OUT``               build folder (``build/gls_top``)
+``FLAT``              flattened netlists, reused while newer than their
+                      synthesis result (``$OUT/flat``)
+``SYNTH``             synthesis results (``build/synth``)
+``TEST``, ``SEED``    test and seed (``smoke_decode_hard``, 7)
+``JOBS``              Verilator and compiler jobs (2)
+``BAL_GLS_CAP_KB``    virtual memory cap for flattening and for the build,
+                      retried without it past the cap
+``BAL_GLS_LOCK``      lock file taken by a retry past the cap
+====================  ========================================================
+
+Results on netlists
+^^^^^^^^^^^^^^^^^^^
+
+Each row below is one run of ``dv/gls/bal_gls_top.sh small`` with the
+units of the first column, on the small build's netlists of ``make synth``
+of this revision, with seed 7, ``JOBS=1`` and
+``BAL_GLS_CAP_KB=2000000``, beside the layout runs on a machine with
+23 GB. Synthesis is the sum of the units' own synthesis and timing times
+in ``make synth``. The build time is that of Verilator with the C++
+compile, and the peak is that of its largest process. In every passing run
+``smoke_decode_hard`` checked its one completion record with no error.
+It took 4,082 cycles, and 4,090 with ``bal_dma`` and ``bal_top`` at gate
+level, which was not traced further.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units at gate level
+     - Synthesis
+     - Build
+     - Build peak
+     - Run
+     - Verdict
+   * - ``bal_regs``, ``bal_ring_fetch``, ``bal_cpl_writer``,
+       ``bal_job_table`` (64 entries)
+     - 154 s
+     - 612 s
+     - 1,356 MB
+     - 1.9 s
+     - pass
+   * - ``bal_encoder``, ``bal_code_table``
+     - 191 s
+     - 869 s
+     - 1,716 MB
+     - 1.9 s
+     - pass
+   * - ``bal_dma``, ``bal_top`` (with the statistics block and reset
+       synchronizer)
+     - 98 s
+     - 620 s
+     - 2,440 MB
+     - 2.2 s
+     - pass, after the build within the cap ran out of memory compiling
+       the ``bal_dma`` block and was repeated without it
+   * - ``bal_cnp`` with its three elementary check node shapes,
+       ``bal_vnp``, ``bal_llr_gen``
+     - 188 s
+     - not built
+     - over 3.7 GB
+     - not run
+     - a hierarchical block's Verilator ran out of memory within the cap,
+       and without the cap the kernel killed Verilator at 3.7 GB
+
+These units never ran at gate level:
+
+* ``bal_core`` with its RAM wrapper and rotator shapes (277,603 cells of
+  its own). Its flattening ran out of memory within the 2 GB cap, and the
+  flattening without the cap was stopped before it started, for lack of
+  time.
+* ``bal_recovery`` (161,603 cells). Its flattening needed more than the
+  2 GB cap too and was not run without it.
+* ``bal_cnp``, ``bal_vnp`` and ``bal_llr_gen``, whose build stopped as in
+  the table.
+
+The whole netlist was not built. A build with the top's own netlist and
+its seven units other than ``bal_recovery`` and ``bal_core``, without the
+cap, peaked at 3.8 GB in its first 33 s and then stopped on the parameter
+overrides that the script now removes, and it was not run again. The core
+holds 4.3 million of the build's 4.9 million cells and could not be
+flattened within 2 GB, and Verilator on the netlists of the check node
+processor and the two lanes was killed at 3.7 GB while the layout run held
+most of the machine's 23 GB. So the whole netlist was judged not to fit on
+this machine beside the layout run. No run failed the test, so there is
+no gate-level finding.
+
 Results
 -------
 
