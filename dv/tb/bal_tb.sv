@@ -290,6 +290,7 @@ module bal_tb;
   task automatic finish_test();
     int errors;
     string coverage_file;
+    env.bound_report();
     errors = tb_errors();
     $display("[%0d] %0d AXI4-Lite writes, %0d reads", cycle, env.axil.writes, env.axil.reads);
     $fflush();
@@ -338,6 +339,7 @@ module bal_tb;
     axil.rst_n = 1;
     fork
       env.completion_loop();
+      env.bound_loop();
     join_none
 
     env.run(test_name, known);

@@ -13,12 +13,54 @@ package bal_tb_env_pkg;
   localparam int unsigned STATUS_AXI_ERROR = 2;
   localparam int unsigned STATUS_ABORTED = 3;
 
+  // Ladder bound terms in cycles: F for the doorbell and the fetch decision,
+  // G per job for validation, dispatch and record queuing, V per attempt for
+  // the load and output pipelines (seven reads of 36 beats, 192 generator
+  // cycles, 36 output beats), S per rung for the sequencer, and the
+  // iteration time as a multiple of the iteration target
+  localparam longint BOUND_FETCH = 256;
+  localparam longint BOUND_JOB = 16;
+  localparam longint BOUND_ATTEMPT = 1024;
+  localparam longint BOUND_RUNG = 32;
+  localparam longint BOUND_ITERATION_FACTOR = 8;
+  localparam longint ITERATION_TARGET_LARGE = 180;
+  localparam longint ITERATION_TARGET_SMALL = 560;
+  localparam longint BURST_BEATS = 16;
+  localparam longint AXI_OUTSTANDING = 16;
+  localparam longint BURST_BYTES = 512;
+  localparam longint TIMEOUT_SLACK = 8;
+
+  // Work of one job in the terms of the ladder bound
   typedef struct {
-    int     handle;
-    int     tag;
-    int     ring;
-    int     accept;
-    longint submit_cycle;
+    longint bursts;
+    longint cycles;
+    longint reads;
+    longint rungs;
+  } bound_work_t;
+
+  // Largest environment limits seen in a job's life
+  typedef struct {
+    longint burst;
+    longint answer;
+    longint port;
+    longint timeout;
+    bit     timeout_off;
+  } bound_limits_t;
+
+  typedef struct {
+    int            handle;
+    int            tag;
+    int            ring;
+    int            accept;
+    longint        submit_cycle;
+    int            opcode;
+    longint        order;
+    bit            started;
+    bit            reported;
+    longint        elapsed;
+    bound_work_t   own;
+    bound_work_t   ahead;
+    bound_limits_t limits;
   } pending_t;
 
   typedef struct {
@@ -79,6 +121,20 @@ package bal_tb_env_pkg;
     longint                first_submit_cycle;
     longint                last_record_cycle;
 
+    // Ladder bound
+    longint                bound_order;
+    int                    bound_rr_timeout;
+    bit                    bound_halt;
+    bit                    bound_ring_stall;
+    int                    bound_checked;
+    longint                last_bound;
+    longint                last_elapsed;
+    real                   bound_ratio_max;
+    int                    bound_ratio_tag;
+    longint                bound_ratio_elapsed;
+    longint                bound_ratio_bound;
+    longint                bound_hold_cycles;
+
     function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
       this.vif = vif;
       this.is_large = is_large;
@@ -100,6 +156,7 @@ package bal_tb_env_pkg;
 
     task automatic reg_write(string name, int data, int index = 0);
       axil.write(reg_addr(name, index), data);
+      bound_register(name, data);
     endtask
 
     task automatic reg_read(string name, output int data, input int index = 0);
@@ -142,6 +199,8 @@ package bal_tb_env_pkg;
       end
       pending.delete();
       outstanding = 0;
+      bound_rr_timeout = 0;
+      bound_ring_stall = 0;
       foreach (slot_code[s]) slot_code[s] = -1;
     endfunction
 
@@ -302,7 +361,7 @@ package bal_tb_env_pkg;
 
     // Write one descriptor, waiting for room, and optionally ring the doorbell
     task automatic submit(int ring, int handle, int opcode, int slot, int tag, int accept, bit doorbell = 1,
-                          int reads = 1, int llr_table = 0);
+                          int reads = 1, int llr_table = 0, int last_rung = 0);
       longint addr;
       pending_t entry;
       int tries;
@@ -323,7 +382,9 @@ package bal_tb_env_pkg;
       tb_desc_write(addr, opcode, slot, reads, tag, llr_table, 0, tb_job_src(handle), tb_job_dst(handle));
       tb_job_bind(handle, tag);
       tb_job_bind_ring(handle, ring, accept);
-      entry = '{handle: handle, tag: tag, ring: ring, accept: accept, submit_cycle: longint'(cycle)};
+      entry = '{handle: handle, tag: tag, ring: ring, accept: accept, submit_cycle: longint'(cycle), opcode: opcode,
+                order: bound_order++, started: 0, reported: 0, elapsed: 0,
+                own: job_work(handle, opcode, reads, last_rung), ahead: '{0, 0, 0, 0}, limits: '{0, 0, 0, 0, 0}};
       pending[tag].push_back(entry);
       outstanding++;
       if (first_submit_cycle < 0) first_submit_cycle = longint'(cycle);
@@ -333,6 +394,7 @@ package bal_tb_env_pkg;
 
     task automatic ring_doorbell(int ring);
       reg_write("SQ_TAIL", sq_tail[ring], ring);
+      bound_start(ring);
     endtask
 
     task automatic submit_decode(int code, int ring, int errors, int src_align, int dst_align, output int handle,
@@ -395,6 +457,7 @@ package bal_tb_env_pkg;
       pending[record.tag].delete(pick);
       if (pending[record.tag].size() == 0) pending.delete(record.tag);
       outstanding--;
+      bound_record(entry);
 
       void'(tb_job_check(entry.handle, entry.accept, record.status, record.invalid, record.iterations, record.rung,
                          record.corrected, record.zero_to_one, record.one_to_zero));
@@ -536,7 +599,12 @@ package bal_tb_env_pkg;
       int value;
       wait_cycles(64);
       void'(read_records());
-      if (outstanding != 0) fail($sformatf("%0d jobs never completed", outstanding));
+      if (outstanding != 0) begin
+        fail($sformatf("%0d jobs never completed", outstanding));
+        foreach (pending[tag]) foreach (pending[tag][i])
+          $display("  tag 0x%04h ring %0d: no record, %0d of %0d bound cycles used", tag, pending[tag][i].ring,
+                   pending[tag][i].elapsed, bound_of(pending[tag][i]));
+      end
       reg_read("STATUS", value);
       if ((value & tb_const("STATUS_BUSY")) != 0 || (value & tb_const("STATUS_JOBS_MASK")) != 0)
         fail($sformatf("STATUS 0x%08h shows jobs after every record was read", value));
@@ -550,6 +618,211 @@ package bal_tb_env_pkg;
       $display("[%0d] %s: %0d records checked, %0d errors so far", cycle, label, records_seen, tb_errors());
       $fflush();
     endtask
+
+    // ------------------------------------------------------------------
+    // Ladder bound
+
+    // Cumulative reads of a RECOVER rung, from the ladder that tests load
+    virtual function int ladder_reads(int rung);
+      return rung + 1;
+    endfunction
+
+    function automatic longint iteration_limit_cycles();
+      return BOUND_ITERATION_FACTOR * (is_large ? ITERATION_TARGET_LARGE : ITERATION_TARGET_SMALL);
+    endfunction
+
+    // Bursts of a buffer at any byte alignment
+    function automatic longint buffer_bursts(longint bytes);
+      return bytes / BURST_BYTES + 2;
+    endfunction
+
+    // Work of one job from its descriptor and the slot's iteration limit
+    function automatic bound_work_t job_work(int handle, int opcode, int reads, int last_rung);
+      bound_work_t work;
+      int code;
+      longint limit;
+      longint frame;
+      longint attempts;
+      code = tb_job_code(handle);
+      limit = (code < 0 || opcode == tb_const("OP_ENCODE")) ? 0 : longint'(tb_code_iter_limit(code));
+      frame = code < 0 ? 0 : longint'(tb_code_frame_bytes(code));
+      if (last_rung > 6) last_rung = 6;
+      if (last_rung < 0) last_rung = 0;
+      attempts = opcode == tb_const("OP_RECOVER") ? longint'(last_rung) + 1 : 1;
+      work.bursts = 2;
+      work.reads = 0;
+      work.rungs = 0;
+      if (opcode == tb_const("OP_RECOVER")) begin
+        for (int k = 0; k <= last_rung; k++)
+          work.bursts += longint'(ladder_reads(k)) * buffer_bursts(frame) +
+              buffer_bursts(longint'(tb_job_dst_bytes(handle)));
+        work.reads = longint'(ladder_reads(last_rung));
+        work.rungs = attempts;
+      end else begin
+        work.bursts += buffer_bursts(longint'(tb_job_src_bytes(handle))) + longint'(reads > 1 ? reads : 1) +
+            buffer_bursts(longint'(tb_job_dst_bytes(handle)));
+      end
+      work.cycles = BOUND_JOB + attempts * (BOUND_ATTEMPT + limit * iteration_limit_cycles()) +
+          work.rungs * BOUND_RUNG;
+      return work;
+    endfunction
+
+    function automatic bound_work_t work_add(bound_work_t a, bound_work_t b);
+      return '{a.bursts + b.bursts, a.cycles + b.cycles, a.reads + b.reads, a.rungs + b.rungs};
+    endfunction
+
+    // Cycles of the work under the largest limits of the job's life
+    function automatic longint work_cycles(bound_work_t work, bound_limits_t limits);
+      longint answer;
+      longint queue_wait;
+      answer = limits.answer;
+      queue_wait = 0;
+      if (limits.timeout != 0) begin
+        queue_wait = limits.timeout + TIMEOUT_SLACK;
+        if (!limits.timeout_off && queue_wait < answer) answer = queue_wait;
+      end
+      return work.bursts * limits.burst + work.cycles + work.reads * limits.port + work.rungs * (answer + queue_wait);
+    endfunction
+
+    function automatic longint bound_of(pending_t entry);
+      return BOUND_FETCH + work_cycles(work_add(entry.own, entry.ahead), entry.limits);
+    endfunction
+
+    // Worst cycles of one burst under the memory model's settings: its latency,
+    // the beats of every other outstanding burst, and the handshakes
+    function automatic longint burst_limit();
+      longint least_pct;
+      longint latency;
+      least_pct = mem_cfg.ar_ready_pct;
+      if (mem_cfg.aw_ready_pct < least_pct) least_pct = mem_cfg.aw_ready_pct;
+      if (mem_cfg.w_ready_pct < least_pct) least_pct = mem_cfg.w_ready_pct;
+      if (mem_cfg.r_valid_pct < least_pct) least_pct = mem_cfg.r_valid_pct;
+      if (mem_cfg.b_valid_pct < least_pct) least_pct = mem_cfg.b_valid_pct;
+      if (least_pct < 1) least_pct = 1;
+      latency = mem_cfg.read_latency_max > mem_cfg.write_latency_max ? mem_cfg.read_latency_max :
+          mem_cfg.write_latency_max;
+      return latency + ((AXI_OUTSTANDING + 1) * BURST_BEATS + 4) * 100 / least_pct;
+    endfunction
+
+    // Registers that the bench writes and the bound depends on
+    function automatic void bound_register(string name, int data);
+      case (name)
+        "RR_TIMEOUT": bound_rr_timeout = data;
+        "CTRL": bound_halt = (data & tb_const("CTRL_HALT")) != 0 || (data & tb_const("CTRL_ENABLE")) == 0;
+        "SQ_ERROR", "CQ_ERROR": bound_ring_stall = 0;
+        default: ;
+      endcase
+    endfunction
+
+    // An error range that the bench placed on a ring stops it until the bench restarts it
+    function automatic bit ring_error_set();
+      for (int i = 0; i < RANGES; i++) begin
+        if (cq_log != 0 && write_error_lo[i] < cq_base + (16 << cq_log) && cq_base < write_error_hi[i]) return 1;
+        for (int r = 0; r < RINGS; r++)
+          if (sq_log[r] != 0 && read_error_lo[i] < sq_base[r] + (64 << sq_log[r]) && sq_base[r] < read_error_hi[i])
+            return 1;
+      end
+      return 0;
+    endfunction
+
+    // Cycles that the bench itself holds up: reset and setup, HALT or ENABLE
+    // clear, a stopped ring, unacknowledged records, held re-read answers
+    function automatic bit bound_hold();
+      if (ring_error_set()) bound_ring_stall = 1;
+      return !vif.rst_n || !poll_enable || bound_halt || bound_ring_stall || !cq_auto_ack || flash_stalled;
+    endfunction
+
+    // Start the bound of every job of the ring that the doorbell covers. Jobs
+    // in flight are ahead of it, and a later job is ahead of a RECOVER, whose
+    // attempts queue anew, or of a job of another ring, which can be fetched
+    // first. A later job of the same ring still shares the fetch and record paths.
+    function automatic void bound_start(int ring);
+      pending_t waiting[$];
+      foreach (pending[tag]) foreach (pending[tag][i])
+        if (!pending[tag][i].started && pending[tag][i].ring == ring) waiting.push_back(pending[tag][i]);
+      waiting.sort(entry) with (entry.order);
+      foreach (waiting[w]) begin
+        foreach (pending[tag]) foreach (pending[tag][i]) begin
+          if (!pending[tag][i].started) continue;
+          waiting[w].ahead = work_add(waiting[w].ahead, pending[tag][i].own);
+          if (pending[tag][i].ring != ring || pending[tag][i].opcode == tb_const("OP_RECOVER"))
+            pending[tag][i].ahead = work_add(pending[tag][i].ahead, waiting[w].own);
+          else pending[tag][i].ahead.bursts += 2;
+        end
+        foreach (pending[waiting[w].tag][i]) begin
+          if (pending[waiting[w].tag][i].order == waiting[w].order) begin
+            pending[waiting[w].tag][i] = waiting[w];
+            pending[waiting[w].tag][i].started = 1;
+            pending[waiting[w].tag][i].limits = '{burst: burst_limit(), answer: longint'(flash_answer_limit),
+                                                  port: longint'(flash_port_limit),
+                                                  timeout: longint'(bound_rr_timeout),
+                                                  timeout_off: bound_rr_timeout == 0};
+          end
+        end
+      end
+    endfunction
+
+    // Count every cycle not held by the bench against each started job, and
+    // fail a job as soon as it has used its bound without a record
+    task automatic bound_loop();
+      forever begin
+        bit     hold;
+        longint burst;
+        @(vif.cb);
+        hold = bound_hold();
+        if (hold) bound_hold_cycles++;
+        burst = burst_limit();
+        foreach (pending[tag]) foreach (pending[tag][i]) begin
+          if (!pending[tag][i].started) continue;
+          if (burst > pending[tag][i].limits.burst) pending[tag][i].limits.burst = burst;
+          if (flash_answer_limit > pending[tag][i].limits.answer)
+            pending[tag][i].limits.answer = longint'(flash_answer_limit);
+          if (flash_port_limit > pending[tag][i].limits.port) pending[tag][i].limits.port = longint'(flash_port_limit);
+          if (bound_rr_timeout > pending[tag][i].limits.timeout)
+            pending[tag][i].limits.timeout = longint'(bound_rr_timeout);
+          if (bound_rr_timeout == 0) pending[tag][i].limits.timeout_off = 1;
+          if (hold) continue;
+          pending[tag][i].elapsed++;
+          if (!pending[tag][i].reported && pending[tag][i].elapsed > bound_of(pending[tag][i])) begin
+            pending[tag][i].reported = 1;
+            fail($sformatf("tag 0x%04h ring %0d: no record %0d cycles after its doorbell, beyond its ladder bound of %0d",
+                           tag, pending[tag][i].ring, pending[tag][i].elapsed, bound_of(pending[tag][i])));
+          end
+        end
+      end
+    endtask
+
+    // Check a record against its job's bound and keep the largest ratio
+    function automatic void bound_record(pending_t entry);
+      longint bound;
+      real ratio;
+      bound = bound_of(entry);
+      if (!entry.started) begin
+        fail($sformatf("tag 0x%04h: record before its doorbell", entry.tag));
+        return;
+      end
+      bound_checked++;
+      last_bound = bound;
+      last_elapsed = entry.elapsed;
+      ratio = real'(entry.elapsed) / real'(bound);
+      if (ratio > bound_ratio_max) begin
+        bound_ratio_max = ratio;
+        bound_ratio_tag = entry.tag;
+        bound_ratio_elapsed = entry.elapsed;
+        bound_ratio_bound = bound;
+      end
+      if (entry.elapsed > bound && !entry.reported)
+        fail($sformatf("tag 0x%04h: record %0d cycles after its doorbell, beyond its ladder bound of %0d", entry.tag,
+                       entry.elapsed, bound));
+    endfunction
+
+    function automatic void bound_report();
+      $display("[%0d] ladder bound: %0d records checked, largest ratio %.4f (tag 0x%04h, %0d of %0d cycles), %0d cycles held by the bench",
+               cycle, bound_checked, bound_ratio_max, bound_ratio_tag, bound_ratio_elapsed, bound_ratio_bound,
+               bound_hold_cycles);
+      if (outstanding != 0) fail($sformatf("%0d accepted jobs have no record at the end of the test", outstanding));
+      $fflush();
+    endfunction
 
     // ------------------------------------------------------------------
     // Codes

@@ -27,6 +27,7 @@ module bal_tb_flash
     int          request;
     logic [15:0] id;
     longint      ready_cycle;
+    longint      delay;
   } read_request_t;
 
   read_request_t requests[$];
@@ -50,6 +51,24 @@ module bal_tb_flash
     rr_rel_ready = 0;
   end
 
+  bit buffer_wait;
+
+  // Publish the answer and port limits and any held answer for the ladder bound
+  always @(posedge clk) begin
+    longint longest;
+    bit     held;
+    longest = longint'(flash_latency_max);
+    held = flash_hold || buffer_wait;
+    foreach (requests[i]) begin
+      if (requests[i].delay > longest) longest = requests[i].delay;
+      if (tb_rr_request_held(requests[i].request)) held = 1;
+    end
+    flash_answer_limit = int'(longest);
+    flash_port_limit = 1 + 1600 / ((flash_req_ready_pct < flash_rel_ready_pct ? flash_req_ready_pct :
+                                    flash_rel_ready_pct) + 1);
+    flash_stalled = held;
+  end
+
   // The sequencer is outside the subsystem, so rst_n leaves its queue and a
   // presented response in place, and they reach the subsystem after the reset
   always @(posedge clk) begin
@@ -62,7 +81,7 @@ module bal_tb_flash
                               int'(rr_req_thresh), int'(chance(flash_error_pct)), error, delay);
       requests.push_back('{request: request, id: rr_req_id,
                            ready_cycle: longint'(cycle) + longint'(between(flash_latency_min, flash_latency_max)) +
-                           longint'(delay)});
+                           longint'(delay), delay: longint'(flash_latency_max) + longint'(delay)});
       flash_requests++;
       if (requests.size() > flash_queue_peak) flash_queue_peak = requests.size();
     end
@@ -74,6 +93,7 @@ module bal_tb_flash
       flash_responses++;
       rr_rsp_valid <= 0;
     end
+    buffer_wait = 0;
     if (!rr_rsp_valid || (rst_n && rr_rsp_ready)) begin
       int pick;
       longint addr;
@@ -88,6 +108,7 @@ module bal_tb_flash
           requests.delete(pick);
         end else begin
           cover_hit("re-read waits for a free buffer");
+          buffer_wait = 1;
         end
       end
     end

@@ -144,6 +144,15 @@ package bal_tb_pkg;
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
 
+  // Flash model limits for the ladder bound, set by the model every cycle. The
+  // answer limit is the longest delay the model gives a queued read, the port
+  // limit the cycles allowed per read for its request, response and release
+  // handshakes, and a stall is an answer the bench holds or one waiting for a
+  // free buffer.
+  int unsigned flash_answer_limit;
+  int unsigned flash_port_limit;
+  bit          flash_stalled;
+
   // Decoder core statistics seen at the documented bal_core ports
   localparam int unsigned CORES_MAX = 2;
   localparam int unsigned FRAME_LOG = 4096;

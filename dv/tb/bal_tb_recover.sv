@@ -113,25 +113,13 @@ package bal_tb_recover_tests_pkg;
     int last_rung;
     int abort_rung;
     longint submit_cycle;
-    longint busy_at_submit;
-    int records_at_submit;
-    int timeout_max;
-    bit timeout_off;
   } recover_job_t;
-
-  // Sequencer latency per rung that the ladder bound allows, and the bench's own
-  // allowance for the descriptor fetch before acceptance and for seeing the record
-  localparam int unsigned BOUND_RUNG_CYCLES = 32;
-  localparam int unsigned BOUND_BENCH_CYCLES = 2000;
 
   class bal_tb_recover extends bal_tb_tests;
     recover_job_t recover_jobs[int];
     int           soft_tables  [int];
     int           epoch;
     int           rr_timeout;
-    int           bound_checked;
-    longint       last_bound;
-    longint       last_elapsed;
 
     function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
       super.new(vif, is_large, cases_dir);
@@ -178,7 +166,6 @@ package bal_tb_recover_tests_pkg;
       end
       recover_jobs.delete(record.tag);
       tb_page_retire(job.page);
-      check_ladder_bound(record, job);
       cover_hit($sformatf("RECOVER record status %0d rung %0d", record.status, record.rung));
 
       // Reason flags only on the ladder's own end, and an aborted job names a rung it could reach
@@ -206,46 +193,13 @@ package bal_tb_recover_tests_pkg;
                        tb_job_dst_written(job.handle), job.flags != 0 ? 0 : tb_job_user_bytes(job.handle)));
     endfunction
 
-    // Sum the core busy cycles, which hold every attempt's decode
-    function automatic longint busy_total();
-      longint total;
-      total = 0;
-      for (int c = 0; c < CORES_MAX; c++) total += longint'(core_busy_cycles[c]);
-      return total;
+    virtual function int ladder_reads(int rung);
+      return tb_ladder_reads(rung);
     endfunction
 
-    // Ladder bound of the interface specification for a job that ran alone: no other job
-    // in flight, RR_TIMEOUT never 0, the completion ring acknowledged as records arrive
-    function automatic void check_ladder_bound(record_t record, recover_job_t job);
-      longint bound;
-      longint elapsed;
-      int added;
-      if (job.timeout_off || job.timeout_max == 0 || records_seen != job.records_at_submit + 1 ||
-          outstanding != 0 || !cq_auto_ack)
-        return;
-      bound = longint'(BOUND_BENCH_CYCLES) + busy_total() - job.busy_at_submit;
-      for (int k = 0; k <= job.last_rung; k++) begin
-        added = tb_ladder_reads(k) - (k == 0 ? 0 : tb_ladder_reads(k - 1));
-        bound += longint'(added) + longint'(job.timeout_max) + 8 + longint'(BOUND_RUNG_CYCLES);
-      end
-      elapsed = longint'(cycle) - job.submit_cycle;
-      last_bound = bound;
-      last_elapsed = elapsed;
-      bound_checked++;
-      cover_hit("RECOVER record checked against the ladder bound");
-      if (elapsed > bound)
-        fail($sformatf("tag 0x%04h: record %0d cycles after submission, beyond the ladder bound of %0d", record.tag,
-                       elapsed, bound));
-    endfunction
-
-    // Write RR_TIMEOUT and keep the largest value each waiting ladder has seen
     task automatic set_rr_timeout(int value);
       reg_write("RR_TIMEOUT", value);
       rr_timeout = value;
-      foreach (recover_jobs[tag]) begin
-        if (value == 0) recover_jobs[tag].timeout_off = 1;
-        if (value > recover_jobs[tag].timeout_max) recover_jobs[tag].timeout_max = value;
-      end
     endtask
 
     // ------------------------------------------------------------------
@@ -341,7 +295,7 @@ package bal_tb_recover_tests_pkg;
     task automatic submit_full(int ring, int handle, int opcode, int slot, int tag, int accept, int reads = 0,
                                int llr_table = 0, int last_rung = 0, int page = -1, int stride = 0);
       int entry;
-      submit(ring, handle, opcode, slot, tag, accept, 0, reads, llr_table);
+      submit(ring, handle, opcode, slot, tag, accept, 0, reads, llr_table, last_rung);
       entry = (sq_tail[ring] + (1 << sq_log[ring]) - 1) % (1 << sq_log[ring]);
       tb_desc_write_full(sq_base[ring] + 64 * entry, opcode, slot, reads, tag, llr_table, last_rung,
                          page >= 0 ? tb_page_die(page) : 0, page >= 0 ? tb_page_block(page) : 0,
@@ -357,9 +311,7 @@ package bal_tb_recover_tests_pkg;
       else handle = tb_recover_job(page, slot_of(code), last_rung, random_align());
       tag = new_tag();
       recover_jobs[tag] = '{page: page, handle: handle, exact_reads: exact_reads && flags == 0, flags: flags,
-                            last_rung: last_rung, abort_rung: -1, submit_cycle: longint'(cycle),
-                            busy_at_submit: busy_total(), records_at_submit: records_seen,
-                            timeout_max: rr_timeout, timeout_off: rr_timeout == 0};
+                            last_rung: last_rung, abort_rung: -1, submit_cycle: longint'(cycle)};
       submit_full(ring, handle, tb_const("OP_RECOVER"), slot_of(code), tag, accept, 0, 0, last_rung, page);
     endtask
 
