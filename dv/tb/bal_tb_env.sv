@@ -725,11 +725,11 @@ package bal_tb_env_pkg;
       return 0;
     endfunction
 
-    // Cycles that the bench itself holds up: reset and setup, HALT or ENABLE
-    // clear, a stopped ring, unacknowledged records, held re-read answers
+    // Cycles that the bench itself holds up: reset, HALT or ENABLE clear, a
+    // stopped ring, unacknowledged records, held re-read answers
     function automatic bit bound_hold();
       if (ring_error_set()) bound_ring_stall = 1;
-      return !vif.rst_n || !poll_enable || bound_halt || bound_ring_stall || !cq_auto_ack || flash_stalled;
+      return !vif.rst_n || bound_halt || bound_ring_stall || !cq_auto_ack || flash_stalled;
     endfunction
 
     // Start the bound of every job of the ring that the doorbell covers. Jobs
@@ -762,8 +762,9 @@ package bal_tb_env_pkg;
       end
     endfunction
 
-    // Count every cycle not held by the bench against each started job, and
-    // fail a job as soon as it has used its bound without a record
+    // Count every cycle not held by the bench against each started job until
+    // the write monitor has seen its record land, and fail a job as soon as it
+    // has used its bound without a record
     task automatic bound_loop();
       forever begin
         bit     hold;
@@ -781,7 +782,7 @@ package bal_tb_env_pkg;
           if (bound_rr_timeout > pending[tag][i].limits.timeout)
             pending[tag][i].limits.timeout = longint'(bound_rr_timeout);
           if (bound_rr_timeout == 0) pending[tag][i].limits.timeout_off = 1;
-          if (hold) continue;
+          if (hold || tb_job_record_addr(pending[tag][i].handle) >= 0) continue;
           pending[tag][i].elapsed++;
           if (!pending[tag][i].reported && pending[tag][i].elapsed > bound_of(pending[tag][i])) begin
             pending[tag][i].reported = 1;
