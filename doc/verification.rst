@@ -80,8 +80,11 @@ codeword                                an OK decode has zero syndrome in the mo
                                         re-encodes to that codeword
 encoded data                            the encoder output equals the model's and has zero syndrome
 aborted and invalid jobs                counts are 0 and the destination is untouched
-exactly once                            every submitted tag gets one record, and a record for a tag
-                                        with no job outstanding is an error
+exactly once                            every submitted tag gets one record, a record for a tag with
+                                        no job outstanding is an error, and so is a tag without a
+                                        record at the end of the test
+ladder bound                            every tag's record arrives within its bound, checked in every
+                                        cycle (section Ladder bound)
 record after data                       the record's write address is issued after every data write
                                         response of its job. When several outstanding jobs share the
                                         tag, the record goes to the oldest one whose ring and fields it
@@ -109,12 +112,107 @@ Ladder bound
 ~~~~~~~~~~~~
 
 The interface specification bounds the life of every accepted job (section
-Ladder bound). The environment terms of that bound (the wait for a waiting
-entry, the dispatch queue, the time a unit holds an attempt and the record
-path) can be any length, so no fixed cycle count can be asserted.
-``bal_job_table_chk`` therefore follows every job from acceptance to its
-record, counts a cycle as environment in the cases below, which it sees at
-the job table's ports, and bounds the job table's own cycles.
+Ladder bound). The subsystem scoreboard checks a bound of that form for
+every tag of every test, whatever its opcode, from the write response of
+the doorbell that covers its descriptor to the write response of its
+record, which the bench's write monitor matches to the job. The bound
+is built only from the specification's limits, from the settings of the
+bench's own memory and flash models and from the jobs that the bench has
+submitted. No count that the design reports (a status register, a busy
+count or a probe) enters it.
+
+For a job X the bound is
+
+::
+
+   B = F + sum over j in {X} and A(X) of
+           (G + a_j (V + L_j I) + b_j C + r_j P + m_j (S + R + Q))
+
+with the terms below. Every term is taken at the largest value it reaches
+between the doorbell and the record, so the bound grows when a test slows
+its models down while the job runs.
+
+=====  ========================================================================
+Term   Meaning
+=====  ========================================================================
+A(X)   the jobs ahead of X: every job without a record at X's doorbell, and
+       every later job of another ring, which the fetcher can reach first. For
+       a RECOVER job every later job counts, because each attempt joins the
+       dispatch queue anew. A later job of X's own ring adds two bursts, its
+       fetch and its record.
+F      256 cycles for the doorbell write and the fetcher's visit
+G      16 cycles per job for validation, dispatch and record queuing
+a_j    attempts, LADDER + 1 for a RECOVER and 1 for every other job
+V      1,024 cycles per attempt for the load and output pipelines (seven reads
+       of 36 beats, 192 symbol generator cycles and 36 output beats, doubled)
+L_j    the slot's ITER_LIMIT, 0 for ENCODE
+I      eight times the iteration target of the requirements, 1,440 cycles in
+       the large build and 4,480 in the small build. The target holds per core
+       for the nominal code (Z = 64) with two frames in the core. A frame shares
+       its core with another frame, Z can be 128, and a bank conflict splits a
+       slot into phases, so each of these factors is allowed a factor of 2.
+b_j    AXI bursts: the descriptor fetch, the record, and for every buffer that
+       an attempt reads or writes its bytes / 512 + 2, which covers any
+       alignment. A DECODE_SOFT job adds one burst per read.
+C      cycles per burst: the memory model's largest read or write latency plus
+       (17 x 16 + 4) x 100 / p, for the beats of 16 other outstanding bursts
+       and the handshakes, where p is the lowest ready or valid percentage of
+       the model
+r_j    the reads of a RECOVER's last rung, 0 for other jobs
+P      cycles per read for the request, response and release handshakes,
+       1 + 1,600 / (q + 1), where q is the lower of the flash model's request
+       and release ready percentages
+m_j    rungs, LADDER + 1 for a RECOVER and 0 for other jobs
+S      32 cycles, the sequencer's share of a rung in the interface specification
+R      the answer time of a read: the flash model's largest delay, or
+       RR_TIMEOUT + 8 when that is smaller and RR_TIMEOUT was never 0
+Q      RR_TIMEOUT + 8 for the wait while the timeout queue is full, 0 while
+       RR_TIMEOUT stays 0
+=====  ========================================================================
+
+A test stops some of the environment on purpose, and the bound does not
+count those cycles:
+
+=====================================  =========================================================
+Cycles not counted                     Why
+=====================================  =========================================================
+reset                                  ``rst_n`` is low
+HALT set or ENABLE clear               the bench wrote CTRL so
+error range on a ring                  from an error range over a submission or completion ring
+                                       until the bench writes SQ_ERROR or CQ_ERROR
+records not acknowledged               the bench holds CQ_HEAD back (``abort_full_ring``)
+re-read answers held                   the flash model holds an answer for a test, or waits for a
+                                       free buffer of its pool
+=====================================  =========================================================
+
+The bench counts every other cycle against each job whose doorbell has
+been written and checks the count against B in every cycle, so a test fails
+at the first cycle in which a job has passed its bound without a record,
+with the tag, the count and the bound. A record is checked against the
+bound once more when the bench reads it. Every submitted tag must get exactly one
+record, a record for a tag with no job outstanding is an error, and a job
+still without a record at the end of a test fails it. At the end of every
+test the bench prints the number of records checked and the largest ratio
+of the count to the bound:
+
+::
+
+   [cycle] ladder bound: N records checked, largest ratio r (tag 0xTTTT, c of B cycles), h cycles held by the bench
+
+The bound replaces the earlier scoreboard check, which covered only a
+RECOVER job that ran alone with RR_TIMEOUT not 0 and took the decode time
+from the cores' busy counts.
+
+Shares of the job table and the sequencer
+"""""""""""""""""""""""""""""""""""""""""
+
+The checkers bound the design's own share of each phase. The environment
+terms of the bound (the wait for a waiting entry, the dispatch queue, the
+time a unit holds an attempt and the record path) can be any length, so no
+fixed cycle count can be asserted. ``bal_job_table_chk`` therefore follows
+every job from acceptance to its record, counts a cycle as environment in
+the cases below, which it sees at the job table's ports, and bounds the job
+table's own cycles.
 
 ======================================  ==========================================================
 Phase of the job                        Environment cycles
@@ -142,6 +240,16 @@ channel is idle. Every record handed to the writer must retire exactly one job
 with its tag and ring whose terminal status is set, so a record that is lost,
 held back or written twice fails.
 
+The checker also bounds the step from a core's result to the next rung. A
+core's UNCORRECTABLE result for a RECOVER below its last rung is taken
+through the record arbiter, which grants one of CORES + 4 sources in
+rotating order while the record queue has room, and the next-rung request
+to the sequencer is made in the cycle of that take. The result must
+therefore be taken within CORES + 3 cycles in which the record queue has
+room (5 in the large build, 4 in the small build), and the take must come
+with the next-rung request for the job's own waiting entry. Cycles in which
+the record queue is full count toward W.
+
 ``bal_recovery_chk`` bounds the sequencer's part of each rung. It follows
 every waiting entry from its take, or from the job table's request for the
 next rung, to the attempt or the failure offered to the job table, or to
@@ -150,11 +258,9 @@ requested counts as P_k when ``rr_req_ready`` is low, the port carries
 another entry's request, the timeout queue holds 64 requests or HALT is
 set. The other cycles must stay within n_k + T + 8 + 32, with T the largest
 RR_TIMEOUT since the take, and an entry that sees RR_TIMEOUT at 0 is not
-bounded. The cycles from a core's result to the job table's request for the
-next rung are bounded by neither checker, and time spent waiting behind
-another entry's attempt or failure offer counts as the sequencer's own.
-T is taken from the take, not from the job's acceptance, and no test
-shortens RR_TIMEOUT under load.
+bounded. Time spent waiting behind another entry's attempt or failure offer
+counts as the sequencer's own. T is taken from the take, not from the
+job's acceptance, and no test shortens RR_TIMEOUT under load.
 
 This assertion found that the sequencer offered no request while its
 timeout queue held 63 requests, one below its 64 places, until the queue's
@@ -162,56 +268,77 @@ head timed out. In the host bench's ``recover`` test (seeds 3 and 7, both
 builds, RR_TIMEOUT 3,000) every ladder was then held back for about 2,500
 cycles, and one rung exceeded its share. The sequencer kept a place for the
 request in its output register even when that register was empty, and it
-now counts the place only while the register holds a request. The
-subsystem scoreboard also checks the whole bound for a RECOVER job that ran
-alone with RR_TIMEOUT not 0, from the doorbell to the record, with a
-2,000-cycle allowance for the fetch and for seeing the record.
+now counts the place only while the register holds a request.
 
-For a job that does not run alone the bound is the whole
-E + W + sum over k of (P_k + n_k + T + 8 + S + Q_k + D_k) of the interface
-specification, and E, P_k, Q_k and W are no longer 0. The scoreboard does
-not check it for such jobs, because it cannot measure those terms from the
-ports and the probe:
+The checker assertions hold in the host unit bench (seeds 1 to 5 and 7 on
+the small build, 1 and 7 on the large build) and in the subsystem tests
+``recover_ladder``, ``recover_timeouts``, ``recover_many``,
+``recover_abort``, ``abort_full_ring``, ``slverr_cpl``, ``reset_traffic``
+and ``recover_errors`` (small build, seed 1, short form).
 
-* The bound starts at the job's acceptance into the job table. A descriptor
-  fetch carries up to eight descriptors and is clipped to the free entries
-  of the table, so with other jobs in flight the doorbell can precede the
-  acceptance by the life of other jobs, and no port shows the acceptance.
-* E counts the cycles in which all 32 waiting entries are held. An entry is
-  held by a ladder until its terminal status is set, and one whose next
-  generation is reserved stays taken until the late answer arrives. Both
-  events are inside the job table and the sequencer.
-* P_k includes the cycles in which the timeout queue holds 64 requests. A
-  request leaves that queue only once every earlier one has left, and a
-  timeout falls anywhere from RR_TIMEOUT to RR_TIMEOUT + 8 cycles, so the
-  occupancy can only be bounded from the port, not counted.
-* Q_k starts when the attempt joins the dispatch queue and is limited by the
-  decodes of the jobs ahead of it. Neither the join nor the order of the
-  queue is visible, and the probe shows only the core handshake.
-* W starts at the terminal status, which no port shows, and includes the
-  records queued ahead of the job's own.
+With the check in place, ``make test BUILD=small FORM=short SEED=7 TEST=top``
+passed all 37 subsystem tests and checked 571 records, and ``make test
+BUILD=large FORM=short SEED=7
+TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort`` passed its four
+tests. No job passed its bound. The table gives the records each test
+checked and the largest ratio of a job's counted cycles to its bound. The
+large build ran only the four tests above, and the full forms and other
+seeds have not run with the check.
 
-Port-level upper estimates of these terms (every cycle in which any core is
-busy, a request waits on ``rr_req``, the completion ring is full or another
-record is written, and HALT is set) would give a weaker bound that can
-still fail, but the start of the bound and E would remain guesses, so such
-a check was not written. For every job in every test that binds them,
-``bal_job_table_chk`` and ``bal_recovery_chk`` bound the shares of the job
-table and of the sequencer. The cycles from a core's result to the job
-table's request for the next rung are bounded by no check unless the job
-runs alone.
+=======================  ===============  =====================  ===============  =====================
+Test                     Records (small)  Largest ratio (small)  Records (large)  Largest ratio (large)
+=======================  ===============  =====================  ===============  =====================
+``abort_decode``         17               0.0546
+``abort_full_ring``      9                0.0002
+``abort_queued``         14               0.0499
+``backpressure``         12               0.0267
+``codeword``             10               0.0127
+``decode_hard_nominal``  16               0.0208
+``decode_hard_random``   16               0.0304
+``decode_soft``          9                0.0506                 9                0.0343
+``dual_core``            24               0.0192                 64               0.0093
+``encode``               16               0.0135
+``encode_decode``        10               0.0316
+``fer_rtl``              3                0.1597
+``invalid_desc``         22               0.0148
+``irq_coalesce``         8                0.0424
+``iteration_time``       25               0.1540
+``mixed_dc``             16               0.0497
+``parity_errors``        50               0.0403
+``recover_abort``        7                0.0255                 7                0.0262
+``recover_errors``       6                0.0289
+``recover_ladder``       11               0.0538
+``recover_many``         36               0.0135
+``recover_mid_soft``     8                0.0309
+``recover_stale``        37               0.0186
+``recover_timeouts``     1                0.1681
+``reset_traffic``        20               0.0418
+``shortened_errors``     20               0.0582
+``slot_busy``            3                0.0800
+``slverr_cpl``           8                0.0196
+``slverr_desc``          17               0.0411
+``slverr_read``          24               0.0295
+``slverr_write``         24               0.0262
+``smoke_decode_hard``    1                0.0368                 1                0.0500
+``stats``                21               0.0443
+``table_busy``           3                0.1049
+``tag_reuse``            19               0.0305
+``throughput_hard``      16               0.0181
+``unaligned``            12               0.0264
+=======================  ===============  =====================  ===============  =====================
 
-The assertion holds in the host unit bench (seeds 1 to 5 and 7 on the small
-build, 1 and 7 on the large build)
-and in the subsystem tests ``recover_ladder``,
-``recover_timeouts``, ``recover_many``, ``recover_abort``, ``abort_full_ring``,
-``slverr_cpl``, ``reset_traffic`` and ``recover_errors`` (small build, seed 1,
-short form). The other subsystem tests and the large build's subsystem tests
-have not run with it.
+The bound is loose by a factor of about 6 or more. Most of it is the iteration
+allowance, since every attempt is allowed the slot's full ITER_LIMIT at
+eight times the iteration target and the jobs ahead are counted one after
+another, while the frames of these tests converge in a few iterations and
+two cores decode side by side.
 
-Three deliberate test bugs were applied to copies of ``bal_job_table.sv``
+Deliberate test bugs
+""""""""""""""""""""
+
+Two deliberate test bugs were applied to copies of ``bal_job_table.sv``
 outside ``rtl/``, and the host bench was built against each copy for the
-small build (seed 1), and against the third also for the large build:
+small build (seed 1), and against the second also for the large build:
 
 * ``|| !jt_cpl_valid`` appended to the right side of ``assign ready_blocked``,
   so a ready attempt joins the dispatch queue only while a record is offered
@@ -223,15 +350,27 @@ small build (seed 1), and against the third also for the large build:
   so no encoder result is taken. The bench fails at cycle 1,248 on the
   checker's older assertion that a terminal status is set once, before the
   bound assertion can see the lost completion.
-* ``&& !sched_core_job_valid[0]`` appended to ``assign jt_rec_ready_ready =
-  !ready_blocked;``, so a ready attempt waits while core 0 is offered a job.
-  The host bench test ``recover offer held`` keeps a job offered to core 0
-  and untaken while six ladders become ready. With this bug the bench fails
-  in that test on both builds. The bound assertion of ``bal_job_table_chk``
-  fails first (cycle 207,751 small, 186,245 large), and with the run
-  continued past assertion failures no attempt joined the dispatch queue in
-  the test's 600 cycles. On the design every attempt joins within 3 cycles
-  of its last answer.
+
+The faults that hold ready attempts while core 0 is offered a job, and that
+delay a continuing result at the record arbiter, are listed in the unit
+verification chapter (section Deliberate test bugs in the job table).
+
+The scoreboard's own check was shown to fail on a deliberate test bug. In a
+copy of ``bal_tb_env.sv`` outside the project, ``bound_of`` returned the
+bound divided by 100, and the small build's bench was built from the copy
+(seed 7, short form):
+
+==========================  ===================================================================
+Test                        Result
+==========================  ===================================================================
+``smoke_decode_hard``       fails at cycle 1,433, when tag 0x0101 has counted 942 cycles against
+                            its bound of 941. Its record landed after 3,469 counted cycles.
+``recover_timeouts``        fails at cycle 4,530, when the RECOVER tag 0x0101 has counted 3,527
+                            cycles against its bound of 3,526. Its record landed after 59,289.
+==========================  ===================================================================
+
+Both tests pass with the bound as committed, so the periodic check fails a
+test as soon as a job passes its bound, long before its record arrives.
 
 Protocol model counterexamples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
