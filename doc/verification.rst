@@ -150,7 +150,7 @@ I      eight times the iteration target of the requirements, 1,440 cycles in
        the large build and 4,480 in the small build. The target holds per core
        for the nominal code (Z = 64) with two frames in the core. A frame shares
        its core with another frame, Z can be 128, and a bank conflict splits a
-       slot into phases, so each of these factors is allowed a factor of 2.
+       slot into phases, so the bench allows a factor of 2 for each.
 b_j    AXI bursts: the descriptor fetch, the record, and for every buffer that
        an attempt reads or writes its bytes / 512 + 2, which covers any
        alignment. A DECODE_SOFT job adds one burst per read.
@@ -169,6 +169,10 @@ R      the answer time of a read: the flash model's largest delay, or
 Q      RR_TIMEOUT + 8 for the wait while the timeout queue is full, 0 while
        RR_TIMEOUT stays 0
 =====  ========================================================================
+
+The interface specification gives no iteration, load or output time, so
+I and V are the bench's own allowances, taken from the requirements'
+iteration target and the widths of the load and output paths.
 
 A test stops some of the environment on purpose, and the bound does not
 count those cycles:
@@ -189,8 +193,8 @@ The bench counts every other cycle against each job whose doorbell has
 been written and checks the count against B in every cycle, so a test fails
 at the first cycle in which a job has passed its bound without a record,
 with the tag, the count and the bound. A record is checked against the
-bound once more when the bench reads it. Every submitted tag must get exactly one
-record, a record for a tag with no job outstanding is an error, and a job
+bound once more when the bench reads it. Every submitted tag must get
+exactly one record, a record for a tag with no job outstanding is an error, and a job
 still without a record at the end of a test fails it. At the end of every
 test the bench prints the number of records checked and the largest ratio
 of the count to the bound:
