@@ -301,9 +301,8 @@ core low while ``core_continue`` is set and       failed in 6,225 cycles and no 
 the counter is below 6)                           check of the bench failed
 ================================================  ===================================================
 
-The first fault is the one listed in the Verification chapter (section
-Ladder bound). The checker's assertion on the attempt handshake, added after
-that list was written, now catches it in the ``recover`` test.
+The first fault once passed the host bench. The checker's assertion on the
+attempt handshake now catches it in the ``recover`` test.
 
 Running the host testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
