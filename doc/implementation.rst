@@ -298,9 +298,8 @@ are written under ``build/synth/<build>`` and ``build/synth/common``.
 Layout
 ------
 
-``make pnr BUILD=small`` runs the units listed in ``PNR_UNITS`` in turn,
-each with its own ``syn/<unit>/config.mk``, which includes
-``syn/common.mk``. A run is named after its configuration folder, so one
+``make pnr BUILD=small`` runs the units listed in ``PNR_UNITS``, each with
+its own ``syn/<unit>/config.mk``, which includes ``syn/common.mk``. A run is named after its configuration folder, so one
 module can be laid out in several shapes (the three elementary check node
 shapes are all ``bal_ecn``). The shared settings are:
 
@@ -311,11 +310,15 @@ shapes are all ``bal_ecn``). The shared settings are:
   Liberty files added to both)
 * the macro LEF and Liberty files of the wrappers, ``MACRO_PLACE_HALO = 2 2``
   and ``GDS_ALLOW_EMPTY = fake.*``
-* ``HOLD_SLACK_MARGIN = 30`` (ps), see below.
+* ``HOLD_SLACK_MARGIN = 60`` (ps) and a hold repair buffer limit of 50 %
+  of the instances, see below.
 
-``PNR_UNITS`` holds by default the units that have routed clean, smallest
-first, among them the job table at a reduced size and three parts of the
-encoder. Every one is laid out at a placement density of 0.50 and, unless
+``PNR_UNITS`` holds by default the 11 units that routed clean in the run
+below, among them the job table at a reduced size and two parts of the
+encoder. ``PNR_MISSED`` names the three units of the layout table that
+did not (``bal_loader_fetch``, ``bal_encoder_chain`` and
+``bal_encoder_output``), so you can add them to ``PNR_UNITS``, and
+``make gls`` checks all 14. Every one is laid out at a placement density of 0.50 and, unless
 its configuration says otherwise, at 30 % utilization.
 
 ==================  =============  ==================================
@@ -362,13 +365,13 @@ counts:
 =====================  =========  ==============================
 Unit                   Cells      Layout
 =====================  =========  ==============================
-``bal_loader_fetch``   3,909      routed
+``bal_loader_fetch``   3,909      missed twice
 ``bal_output``         12,260     routed
-``bal_slot_decide``    14,284     stopped in routing
+``bal_slot_decide``    14,284     no finished run
 ``bal_addr_gen``       20,561     not run yet
 ``bal_slot_read``      23,514     not run yet
 ``bal_loader_gather``  33,767     not run yet
-``bal_iter_ctrl``      37,668     failed twice, see below
+``bal_iter_ctrl``      37,668     missed, see below
 ``bal_slot_ring``      43,311     past 40,000 cells
 ``bal_loader_sweep``   137,073    past 40,000 cells
 ``bal_slot_write``     439,119    past 40,000 cells
@@ -383,7 +386,10 @@ of 0.70, meant to shorten the clock tree, stopped in pin placement
 (PPL-0024), because the smaller die has too few pin positions for the
 unit's ports. The input minimum delay is measured from an ideal clock, so
 a flop that takes an input directly must absorb the whole clock tree
-latency as hold time. The committed configuration is the first one.
+latency as hold time. The committed configuration is the first one. With
+the port delays taken from the neighbours' tree, its clock tree step
+passed, and the repair after global routing then worked on the outputs for
+more than 50 minutes and was stopped (Layout results).
 
 ``bal_slot_ring`` has no parameter besides ``BUILD`` and no submodule, so
 it has no smaller shape. ``bal_slot_write`` holds a 64-entry delay buffer
@@ -435,8 +441,15 @@ without wires, and the router's final violation count. The flow itself runs
 under ``/usr/bin/time``, which gives its wall time and the peak memory of
 its largest step. ``make pnr`` ends with a table of these figures and fails
 when a unit's flow fails, a figure is missing, any slack is negative, a net
-is unrouted or the router reports a violation. The flow runs with
-``PNR_CORES`` threads (3 by default).
+is unrouted or the router reports a violation.
+
+``syn/pnr_run.py`` runs several flows at once. Each configuration declares
+the peak memory of its flow (``BAL_PEAK_GB``), and a unit starts only while
+the declared peaks of the running units leave room within
+``PNR_MEMORY_GB`` (20 GB by default), largest first, so the small units
+fill in at the end. Each flow runs with ``PNR_CORES`` threads (2 by
+default). The runner prints the total wall time and the peak resident
+memory of the flows together, sampled every 10 seconds.
 
 Routing and hold
 ~~~~~~~~~~~~~~~~
@@ -451,128 +464,123 @@ time was close to its wall time with three threads on a machine loaded to
 about 25 on eight cores, so it ran at about one core's speed, and the
 detailed routing of those 6,500 cells took 25 minutes.
 
-Every output has a minimum delay of -5 % of the period, so a flop that
-drives an output must hold its value for 159 ps after the clock edge,
-uncertainty included. At the fast corner the clock tree, the flop and the
-output buffer give about 140 ps, and the flow's repair adds hold buffers
-until the estimate after global routing is met. The wires extracted after
-detailed routing come out faster than that estimate, so the first routed
-``bal_cpl_writer`` missed hold at BC by up to 19 ps on 88 output paths
-(setup slack +935 ps at WC). ``HOLD_SLACK_MARGIN = 30`` makes the repair
-overfix by 30 ps. A margin of 60 ps asked for more hold buffers than the
-repair allows (``RSZ-0060``) in ``bal_cpl_writer`` and ``bal_ecn_1x1``.
-There are no timing exceptions.
+Every output has a minimum delay of -5 % of the period from ``clk_ports``,
+so a flop that drives an output must hold its value until 294 ps after the
+ideal clock edge (the 135 ps latency of the neighbours' tree, 139 ps and
+the 20 ps uncertainty). The unit's own tree brings its flops to about the
+same latency, so the flop, the output wire and the hold buffers after it
+must give about 160 ps at the fast corner, some 130 ps more than a flop and
+a wire. The flow's repair therefore puts a chain of delay buffers on every
+output, and these chains are most of what the clock tree step adds to a
+unit. In the one-command run below the design area grew by 13 to 63 % in
+that step (``bal_vnp`` 13 %, ``bal_cpl_writer`` 63 %), and the repair
+after global routing added up to 2,700 more hold buffers in a unit.
+
+The repair works from the parasitics estimated after placement and after
+global routing, and the wires extracted after detailed routing come out
+faster. With a 30 ps margin ``bal_ring_fetch`` and ``bal_job_table_8``
+routed but missed hold at BC by 10.8 and 19.1 ps on such chains, so
+``HOLD_SLACK_MARGIN = 60`` makes the repair overfix by 60 ps. At that
+margin the chains asked for more buffers than the repair's default limit of
+20 % of the instances (``RSZ-0060``) in ten of the units. The flow sources
+``syn/repair_limit.tcl`` before its clock tree and global route steps
+(``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``), the two steps that repair
+timing, and the script passes ``-max_buffer_percent`` with
+``BAL_MAX_BUFFER_PERCENT`` (50) to each repair. Only the buffer limit
+changes. The constraints are those of the constraint file, and there are
+no timing exceptions.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Each unit was run with ``make pnr BUILD=small PNR_UNITS=<unit>`` on a
-shared machine. Slack is the worst slack after detailed routing with the
-extracted parasitics, and every unit listed meets every criterion of
-``make pnr``. Cells leave out fill, decap and tap cells, and utilization is
-the cell area over the core area.
+The units of the layout table were laid out by one command,
+``make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3``, on a
+copy of commit 6d25cec, pinned to six of the machine's eight cores
+(``taskset -c 2-7``), while tests, synthesis, gate-level runs and CI
+shared the machine and its 23 GB. Slack is the worst slack after detailed
+routing with the extracted parasitics. Cells leave out fill, decap and tap
+cells and include the hold buffers, and utilization is the cell area over
+the core area. The wall time is that of the unit's whole flow from
+synthesis, and the peak memory is that of its largest step. Every unit in
+this table has every net routed, no router violation and no negative slack,
+so the total negative slack is zero at both corners.
 
-====================  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
-Unit                  Cells   Area um2  Util %  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Wall s  Peak GB
-====================  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
-bal_cpl_writer        6,506   785.2     33.5    +888 ps   +56 ps   +1012 ps  +6 ps    0           1,836   2.97
-bal_ecn_1x1           5,308   703.5     30.4    +121 ps   +52 ps   +1088 ps  +13 ps   0           4,794   2.67
-bal_ecn_1x2           6,279   809.8     30.3    +149 ps   +48 ps   +1103 ps  +11 ps   0           6,073   3.01
-bal_ecn_2x2           7,261   914.0     30.3    +101 ps   +59 ps   +1088 ps  +8 ps    0           1,799   3.77
-bal_ring_fetch        14,269  1,909.7   33.1    +749 ps   +66 ps   +932 ps   +3 ps    0           2,227   5.43
-bal_vnp               7,783   1,054.9   30.0    +615 ps   +59 ps   +1353 ps  +15 ps   0           1,290   3.95
-bal_regs              27,487  3,335.5   33.7    +233 ps   +69 ps   +693 ps   +13 ps   0           3,128   9.27
-bal_job_table_8       28,888  3,799.8   35.4    +71 ps    +78 ps   +630 ps   +21 ps   0           3,146   9.88
-bal_encoder_setup     7,955   926.5     34.0    +785 ps   +58 ps   +1405 ps  +12 ps   0           1,486   2.87
-bal_encoder_unpack    10,544  1,250.8   38.0    +611 ps   +49 ps   +869 ps   +11 ps   0           2,214   3.49
-bal_encoder_chain     20,420  2,887.3   32.6    +1272 ps  +78 ps   +1605 ps  +1 ps    0           4,010   7.29
-bal_output            13,615  1,764.2   32.7    +857 ps   +68 ps   +1417 ps  +3 ps    0           2,790   4.79
-bal_loader_fetch      6,950   708.8     22.4    +794 ps   +56 ps   +960 ps   +6 ps    0           997     2.93
-====================  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
+====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
+Unit                  Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Violations  Wall s  Peak GB
+====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
+bal_ecn_1x1            7,051     829.9    35.8  +26.3 ps    +141.5 ps  +950.0 ps   +34.9 ps   0              820     3.08
+bal_ecn_1x2            8,070     941.5    35.2  +48.9 ps    +138.0 ps  +976.8 ps   +37.8 ps   0              994     3.32
+bal_ecn_2x2            8,969   1,039.5    34.5  +33.7 ps    +143.4 ps  +986.6 ps   +33.9 ps   0            1,163     3.95
+bal_vnp                9,292   1,166.9    33.2  +535.9 ps   +138.5 ps  +1240.4 ps  +46.4 ps   0            1,554     3.97
+bal_encoder_setup     11,966   1,219.1    44.8  +678.2 ps   +133.1 ps  +1286.9 ps  +42.1 ps   0            1,808     7.05
+bal_cpl_writer        14,523   1,369.8    58.4  +519.9 ps   +150.4 ps  +945.1 ps   +29.9 ps   0            1,460     6.88
+bal_encoder_unpack    17,129   1,732.1    52.6  +417.2 ps   +119.2 ps  +782.1 ps   +38.5 ps   0            3,683     7.04
+bal_output            21,963   2,371.8    43.9  +730.5 ps   +122.6 ps  +1407.8 ps  +23.7 ps   0            2,422     7.28
+bal_ring_fetch        25,771   2,748.7    47.7  +594.3 ps   +121.0 ps  +911.4 ps   +20.2 ps   0            2,065     6.56
+bal_job_table_8       42,380   4,794.1    44.7  +41.4 ps    +118.5 ps  +606.7 ps   +14.9 ps   0            3,821    11.18
+bal_regs              48,064   4,834.7    48.9  +119.9 ps   +125.2 ps  +596.9 ps   +9.9 ps    0            5,226    11.42
+====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
 
-The units are whole at the small build's parameters (the job table at 8
-entries, and the encoder's parts as its submodules), with every net routed,
-no macros and no negative slack, so the total negative slack is zero at both
-corners.
+These units did not finish:
 
-``bal_cpl_writer`` was run with three threads on a machine loaded to 25 to
-30 on eight cores. It was routed once with ``HOLD_SLACK_MARGIN`` at zero,
-which missed hold at BC as described above, and then rerun from the clock
-tree with the margin, on the same synthesis and placement, so its wall time
-counts the flow from the clock tree on. The detailed router took 25
-minutes of it and set the peak memory. ``bal_ring_fetch`` was run with two
-threads on a machine running CI and synthesis beside it, and its wall time
-counts the whole flow. Its worst hold slack at BC is +2.6 ps.
+.. list-table::
+   :header-rows: 1
 
-``bal_ecn_1x1`` and ``bal_ecn_1x2`` were run on the current RTL of the
-elementary check node (packed buffers and the output valid flag with its
-reset), from synthesis on, at the same time and with two threads each,
-pinned to the same two cores as the layout of ``bal_job_table_8``. The
-machine was loaded to 17 to 24 on six cores, so the detailed router of
-``bal_ecn_1x1`` held 25 minutes of CPU time in 62 minutes of wall time,
-and that of ``bal_ecn_1x2`` ran for 80 minutes. Both needed four router
-iterations after the first pass (1,467, 191, 135, 4 and 0 violations for
-``bal_ecn_1x1``, and 2,000, 262, 218, 1 and 0 for ``bal_ecn_1x2``). An earlier
-run on the RTL before the valid flag had a reset gave 5,163 cells, +176 ps
-of setup slack at WC and +14 ps of hold slack at BC.
+   * - Unit
+     - Cells after synthesis
+     - Step
+     - Failure
+   * - ``bal_encoder_chain``
+     - 18,500
+     - global route
+     - congestion (GRT-0116). The clock tree step's hold repair raised the
+       design area from 2,690 to 4,075 um2 (30 to 46 % utilization), and
+       3,226 routing edges overflowed on every layer.
+   * - ``bal_loader_fetch``
+     - 3,909
+     - clock tree
+     - hold buffer limit (RSZ-0060). Its 1,143 output endpoints, most of
+       them the count RAM's write data, were up to 142 ps short of hold
+       with the margin, and 3,360 buffers, half the instance count, took
+       the total from -80,270 to -20,427 ps.
 
-``bal_ecn_2x2`` was run later on its own, from synthesis on, with two
-threads on two cores that it shared with a synthesis run, while CI ran on
-two other cores. ``bal_vnp`` was run after it in the same way on two other
-cores, after two earlier runs had been stopped for time, one right after
-synthesis and one in placement. Both wall times count the whole flow.
 
-The encoder's parts were run one after the other with one thread on one
-core, from synthesis on. The output stage stopped in the clock tree step:
-hold repair on the write data pins of its info RAM's register file macros
-inserted 4,507 buffers and reached the repair's buffer limit (RSZ-0060)
-before it met the 30 ps margin. Its configuration now sets
-``HOLD_SLACK_MARGIN`` to 0 with that reason. The rerun with that setting
-was resumed from global routing after an interruption, and its detailed
-router left no violation after five iterations (9,772, 2,130, 1,727, 106,
-1 and 0). It missed hold at BC by 5.1 ps on one path, from bit 5 of the
-info read counter through one inverter to read address bit 5 of the info
-RAM's first register file macro, whose hold time is 50 ps, so it is not
-in the default ``PNR_UNITS``. Its wall time counts the flow from detailed
-routing on, and the detailed router set the peak memory.
+``bal_encoder_output`` (20,181 cells after synthesis) passed its clock
+tree step with 7,378 hold buffers and was still in global routing when
+this chapter was written, so it has no result of this run. Its earlier run
+with these constraints stopped at the default buffer limit, and under the
+earlier constraints it missed hold at BC by 5.1 ps on an info RAM read
+address pin.
 
-==================  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
-Unit (missed)       Cells   Area um2  Util %  Setup WC  Hold WC  Setup BC  Hold BC  Violations  Wall s  Peak GB
-==================  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
-bal_encoder_output  25,269  3,925.9   33.8    +647 ps   +38 ps   +884 ps   -5.1 ps  0           7,669   8.70
-==================  ======  ========  ======  ========  =======  ========  =======  ==========  ======  =======
-
-The area includes the info RAM's four register file macros. The chain's detailed router needed four iterations after the
-first pass (4,381, 713, 428, 10 and 0 violations), and its worst hold slack
-at BC is +1.4 ps.
-
-``bal_regs`` and ``bal_job_table_8`` were run one after the other, from
-synthesis on, with two threads pinned to two cores, while synthesis, CI
-and simulations ran on the machine's other four cores. Their detailed
-routers needed four and six iterations after the first pass (6,605, 900,
-498, 5 and 0 violations for ``bal_regs``, and 6,142, 748, 463, 12, 3, 3 and
-0 for ``bal_job_table_8``).
-
-The core's units were run one after the other with one thread on one
-core, from synthesis on, beside the encoder output stage's rerun on another
-core, on a six-core machine loaded to about 12. The detailed router of
-``bal_output`` needed four iterations after the first pass (3,351, 390,
-246, 6 and 0 violations).
+Two earlier runs used the same constraint file. With a 30 ps hold margin
+``bal_ring_fetch`` (18,952 cells) routed with a hold slack at BC of
+-10.8 ps and ``bal_job_table_8`` (31,381 cells) with -19.1 ps, and that
+run was stopped after 70 minutes. ``bal_iter_ctrl`` passed its clock tree
+step in that run with 3,138 hold buffers on 6,098 endpoints, so the input
+hold problem of its earlier runs was gone, but the repair after global
+routing worked on thousands of output endpoints (``ctrl_load`` and
+``ctrl_out``) for more than 50 minutes and was stopped, with the area up
+by 14 %. With a 60 ps margin and the repair's default buffer limit,
+``bal_ecn_1x2``, ``bal_ecn_2x2`` and ``bal_vnp`` routed clean, and ten
+units stopped in the clock tree step at the buffer limit, among them
+``bal_encoder_chain``, ``bal_loader_fetch`` and ``bal_encoder_output``.
+``bal_encoder_chain`` and ``bal_loader_fetch`` have therefore failed twice
+under this constraint file and are listed as misses. The chain may route
+at a lower utilization, which has not been tried. The loader's fetch would
+need more than half of its instance count in hold buffers, because nearly
+all of its cells drive the count RAM's write port, which leaves the unit
+as an output of the -5 % budget.
 
 ``bal_loader_fetch`` has 2,366 pins, more than the 1,768 pin positions
 on the edge of a die drawn at 30 % (``PPL-0024``), so its configuration
-draws the core at 15 %. It was run from floorplanning on the synthesis of
-the attempt that stopped in pin placement, so its wall time counts the
-flow from floorplanning. Its detailed router needed three iterations after
-the first pass (794, 73, 37 and 0 violations).
+draws the core at 15 %.
 
-``bal_slot_decide`` was stopped for time in detailed routing. After
-placement it had 17,306 cells, global routing used 52 % of M2 and 49 % of
-M3 with no overflow, and the detailed router's first pass left 14,531
-violations, of which 11,695 remained halfway through the next iteration
-after 20 minutes. That is four times the first-pass count of
-``bal_output`` at about the same size, and a rerun at a utilization below
-30 % has not been tried.
+``bal_slot_decide`` was stopped for time in detailed routing under the
+earlier constraints. After placement it had 17,306 cells, global routing
+used 52 % of M2 and 49 % of M3 with no overflow, and the detailed router's
+first pass left 14,531 violations, of which 11,695 remained halfway through
+the next iteration after 20 minutes. Its configuration now draws it at 20 %
+utilization and a density of 0.35, and it has not been run again.
 
 Gate-level checks
 -----------------
@@ -1286,18 +1294,17 @@ therefore be made in both wrappers of the unit and in both stand-ins.
 What was not run
 ----------------
 
-* ``make pnr BUILD=small`` as one command. Each unit was run alone or in
-  small groups with ``PNR_UNITS``, and the layout table collects them.
-* A layout of ``bal_dma``, ``bal_code_table``, ``bal_recovery``,
-  ``bal_llr_gen``, the encoder's check-sum accumulator and own logic, the
-  check node processor's own logic or ``bal_core``'s own units, whole, at a
-  reduced size or split into submodules.
-* ``smoke_decode_hard`` on the small build's synthesized netlist. The whole
-  netlist is about 5.1 million cells and has never been built in one piece,
-  because ``make synth`` maps the units one at a time and Yosys needed over
-  21 GB to read the large top flat. It was not attempted. Verilator's RTL
-  lint of the large top alone took 7 GB, and the small build's RTL bench
-  runs at 750 to 950 cycles per CPU second, so a gate-level model of about
-  5 million cells was judged to be past the 9 GB and the time available on
-  this machine. The unit benches ran on the netlists of the laid-out units
-  instead, see the gate-level checks.
+* A finished layout of ``bal_slot_decide``, ``bal_addr_gen``,
+  ``bal_slot_read``, ``bal_loader_gather``, ``bal_llr_gen`` with one symbol
+  a cycle or ``bal_dma`` with one client, each configured under 40,000
+  cells.
+* A layout of ``bal_code_table``, ``bal_recovery``, ``bal_slot_ring``,
+  ``bal_slot_write``, ``bal_slot_align``, ``bal_loader_sweep``'s own logic,
+  the encoder's check-sum accumulator and own logic, the check node
+  processor's own logic or ``bal_top``'s own logic, whole, at a reduced
+  size, in the flow's hierarchical mode or split into submodules.
+* ``smoke_decode_hard`` on the whole synthesized netlist of the small
+  build, about 4.9 million cells, of which the core holds 4.3 million. The
+  units ran at gate level in groups instead (Subsystem test on netlists),
+  and ``bal_core``'s own netlist could not be flattened within the memory
+  left beside the layout runs.

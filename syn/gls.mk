@@ -1,6 +1,6 @@
 # Gate-level checks of the laid-out units' synthesized netlists
 
-GLS_UNITS ?= $(PNR_UNITS)
+GLS_UNITS ?= $(PNR_UNITS) $(PNR_MISSED)
 GLS_BENCHES ?= vnp cnp host encoder core
 GLS_WORK = $(abspath $(OUT))/gls
 GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell

@@ -51,12 +51,14 @@ There are two builds with the same ports, register map and 16 code slots.
 | `make mutants` | the 30 drawn RTL mutants, each on a copy, against the test step's command for its test (seed 7), taking the unmutated verdict from that step's fresh result, one run of each bench first so that the bench's other rows find its objects in the compiler cache, and the eqy proof of the row proved equivalent |
 | `make coverage BUILD=small` | the build's tests instrumented for line, branch and cover point coverage, and the coverage report (`make test COVERAGE=1` runs them instrumented, `make coverage-report` reports) |
 | `make model` | the Murphi model of the re-read protocol (needs the rumur package) |
+| `make model-faults` | copies of the Murphi model, each with one planted fault, every one of which must fail |
 | `make fer BUILD=small FRAMES=2000` | frame error rate of the fixed-point model against the floating-point decoder, and the first `FER_RTL_FRAMES` (default 100) frames of each point through the subsystem testbench against the model |
 | `make test BUILD=large TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` | target 2 over 500 jobs, and likewise with `BUILD=small` (without `THROUGHPUT_JOBS`, `throughput_hard` runs 16 jobs) |
 | `make formal` | SymbiYosys proofs of the check node pre-sort and switches, of the job table with its recovery ports free (k-induction) and with the recovery sequencer (bounded), and of the statistics counters |
 | `make synth` | Yosys synthesis of every distinct unit of both builds (each elementary check node shape, LLR generator lane and core RAM shape once), timed at the slow corner with OpenSTA, then `bal_cnp`, `bal_core` and `bal_top` timed again with their units as extracted timing models |
-| `make pnr BUILD=small` | the stock OpenROAD flow on the units of the layout table, one at a time (see the implementation chapter) |
-| `make gls BUILD=small` | the flow's synthesized netlists of the laid-out units: a reset check from X in Icarus with the ASAP7 cell models, and the unit benches on the netlists in Verilator |
+| `make pnr BUILD=small` | the stock OpenROAD flow on the units of `PNR_UNITS`, several at once while their declared peak memory stays within `PNR_MEMORY_GB` (20 GB), each with `PNR_CORES` threads (2), and a table of their figures (implementation chapter, Layout) |
+| `make gls BUILD=small` | the flow's synthesized netlists of the 14 units of the layout configurations: a reset check from X in Icarus with the ASAP7 cell models, and the variable node, check node processor, host, encoder and core benches on the netlists in Verilator |
+| `dv/gls/bal_gls_top.sh small UNIT...` | `smoke_decode_hard` with the named units' `make synth` netlists in place of their RTL (implementation chapter, Subsystem test on netlists) |
 | `make ci` | what continuous integration runs |
 
 The test command of this repository is `make ci`, sized for a machine with
@@ -86,7 +88,7 @@ testbench.
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
 | Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 12 tests with seed 7 on both builds; the 11 earlier tests also with seed 1) |
 | DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | every subsystem test passes on both builds with seed 7 (`make test BUILD=large SEED=7` and `BUILD=small`, whole), and the large build's also with seed 1, among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic`, `throughput_hard` over 500 jobs and every SLVERR and abort test |
-| RECOVER through the re-read port | every RECOVER test passes on both builds with seed 7 in its full form (and in its short form in CI's small build run), and on the large build also with seed 1, among them `recover_many` with 32 jobs waiting and a 33rd behind them and `recover_timeouts`, whose ladder meets every timeout and completes within the ladder bound of the interface specification |
+| RECOVER through the re-read port | every RECOVER test passes on both builds with seed 7 in its full form (and in its short form in CI's small build run), and on the large build also with seed 1, among them `recover_many` with 32 jobs waiting and a 33rd behind them and `recover_timeouts`, whose ladder meets every timeout; the scoreboard checks every tag of every subsystem test against a bound built from the interface specification's limits |
 | Statistics: record counts per status, correction sums, busy counts and per-core iteration histograms | host unit bench passes, both builds; the subsystem `stats` test passes on both builds (seed 7) |
 
 ## Measured results
@@ -114,28 +116,26 @@ of the units it covers.
 
 ## Runs of this revision
 
-Each run below was made on a clone of this revision's last commit that
-changes code or tests, on a six-core machine shared with other runs,
-with every checker bound.
+The design's RTL (everything under `rtl/` but the bound checkers in
+`rtl/check/`) has not changed since commit e85e20e, on which the first four
+runs below were made. The checkers, the subsystem scoreboard, the host
+bench and the test runner changed after it, and the other runs are on this
+revision's code. Every run had every checker of its commit bound, on an
+eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
-| `make test BUILD=large SEED=7` | 57 of 57 passed | 37 min 26 s, two jobs on two cores |
-| `make test BUILD=small SEED=7` | 57 of 57 passed | 21 min 51 s, two jobs on two cores |
-| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed | 22 min 46 s on two cores |
-| `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed | 23 min 54 s, two jobs on two cores |
-| `.ci/run` | passed | 43 min 38 s on two cores (known issue 8) |
-
-On this revision, `make fer BUILD=large FRAMES=2000` passed its three
-model checks and its RTL run decoded the 300 frames exactly as the model,
-but the target printed a failure, because a `throughput_hard` run with 500
-jobs (the large build's target 2 figure above) ran at the same time in the
-same testbench folder, and `dv/tb/run.sh` keeps one result file per folder
-(known issue 14). On the commit before the testbench and checker changes
-of this revision, whose RTL is the same, `make fer BUILD=large
-FRAMES=2000` passed 6 of 6 checks (27 minutes, 21 of them in the RTL
-part) and `make test BUILD=large SEED=7` passed 57 of 57 (26 min 51 s,
-three jobs).
+| `make test BUILD=large SEED=7` | 57 of 57 passed (e85e20e) | 37 min 26 s, two jobs on two cores |
+| `make test BUILD=small SEED=7` | 57 of 57 passed (e85e20e) | 21 min 51 s, two jobs on two cores |
+| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed (e85e20e) | 22 min 46 s on two cores |
+| `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed (e85e20e) | 23 min 54 s, two jobs on two cores |
+| `make test BUILD=small FORM=short SEED=7 TEST=top` | 37 of 37 passed, 571 records checked against the ladder bound | 7 min 27 s, two jobs |
+| `make test BUILD=large FORM=short SEED=7 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort` | 4 of 4 passed | 2 min 58 s, two jobs |
+| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 107,423 and 105,812 checks | |
+| `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found | 72 s; 3 min 9 s |
+| `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 19 min 48 s |
+| `make pnr BUILD=small` | @PNR@ | @PNRTIME@ |
+| `.ci/run` under `taskset -c 0,1` | passed | 55 min 4 s on two cores (known issue 8) |
 
 ## Known issues
 
@@ -245,21 +245,24 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    engine decided the accumulator half. Row 22 left the table when the
    symbol LLR generator was recoded and its line was gone, and row 36 was
    drawn in its place. Each row runs the test step's command for its test
-   with seed 7. `make mutants COVERAGE=1` ends every row as an error,
-   because it builds the rows instrumented but reads the plain results; CI
-   does not use it.
-8. CI fits on two cores. `.ci/run` on a clean clone with an empty HOME
-   under `taskset -c 0,1` passed on the last commit that changes code,
-   tests or CI scripts in 43 minutes 38 seconds of wall time and 85
-   CPU-minutes, beside test and layout runs on the machine's other four
-   cores. Its steps took: lint 118 s, elab 129 s, formal 859 s and the
-   large build's four tests 1,509 s in one chain, which set the wall time;
-   the small build's instrumented tests 1,389 s, the coverage report 1 s
-   and the mutants 1,010 s (1,724 CPU-seconds) in the other. The build
-   folder peaked at about 2.6 GB, and `.ci/run` stops at once when less
-   than 4 GB is free. The requirements aim at 30 minutes, which this does
-   not meet. The commits after the measured one change documents, layout
-   configurations and the gate-level scripts, none of which CI reads.
+   with seed 7, always without coverage instrumentation and in its own
+   copy's build folder, so `make mutants` ignores `COVERAGE` and `OUT` for
+   the rows.
+8. CI fits on two cores with little room. `.ci/run` on a clean clone with
+   an empty HOME under `taskset -c 0,1` passed on the last commit that
+   changes code, tests or CI scripts in 55 minutes 4 seconds of wall time
+   and 105 CPU-minutes, while a layout run held the machine's other six
+   cores and up to 19 GB of its 23 GB. Its steps took: lint 132 s, elab
+   144 s, formal 1,028 s and the large build's four tests 1,991 s in one
+   chain, which set the wall time; the small build's instrumented tests
+   1,712 s, the coverage report 2 s and the mutants 1,356 s (2,364
+   CPU-seconds) in the other. The previous measurement, beside lighter
+   load, took 43 minutes 38 seconds with formal at 859 s and the large
+   tests at 1,509 s. How much of the rise is the load and how much the new
+   checks was not measured apart. Its largest process held 1.7 GB, and
+   `.ci/run` stops at once when less than 4 GB of disk is free. The
+   requirements aim at 30 minutes, which this does not meet. The commits
+   after the measured one change documents only.
 9. Target 3 on the hardware rests on the model beyond the 100 RTL frames
    of each point. `make fer` takes 23 to 27 minutes on three cores, so CI
    runs `fer_rtl` with one frame a point.
@@ -268,19 +271,24 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
     scripts build a second time after a failure, each time in an emptied
     folder. A rebuild in a used folder made Verilator convert the design
     without end, because it keeps an unchanged makefile with its old time.
-11. The job table's share of the ladder bound is asserted in
-    `bal_job_table_chk` (verification chapter, Ladder bound). Cycles that
-    the job table's ports show as the environment's (entry wait, dispatch
-    queue, unit hold, record path) are left out, and the rest must stay
-    within n_k + 8 + S per rung, and each record must reach the completion
-    writer within 16 idle cycles of the record channel. The sequencer's
-    share of each rung is asserted in `bal_recovery_chk`. Neither checker
-    bounds the cycles from a core's result to the job table's request for
-    the next rung, and the whole bound is checked only by the subsystem
-    scoreboard, for RECOVER jobs that run alone with RR_TIMEOUT not 0. The
-    scoreboard is not extended to other RECOVER jobs, because the start of
-    the bound, E, the timeout queue's share of P_k, Q_k and W depend on
-    events that no port shows (verification chapter, Ladder bound).
+11. The subsystem scoreboard checks the ladder bound for every tag of
+    every test and every opcode (verification chapter, Ladder bound). It
+    counts from the doorbell's write response to the record's, checks in
+    every cycle, and uses only the interface specification's limits, the
+    bench's memory and flash model settings and the jobs the bench
+    submitted. The interface specification gives no iteration, load or
+    output time, so the bench allows eight times the requirements'
+    iteration target per iteration and 1,024 cycles per attempt, and
+    counts the jobs ahead of a job one after another. The bound is loose:
+    the largest ratio of counted cycles to bound was 0.168 (`make test
+    BUILD=small FORM=short SEED=7 TEST=top`). Cycles that a test stops on
+    purpose are not counted, so no job is bounded while they last: HALT, a
+    ring stopped by an injected error until its restart, records not
+    acknowledged, and held re-read answers. The job table's and the
+    sequencer's own shares, including the step from a core's failing result
+    to the next rung request, are asserted in `bal_job_table_chk` and
+    `bal_recovery_chk`. The full forms and the large build's other 33
+    subsystem tests have not run with the scoreboard's bound.
 12. The check node speed changes stored the variable node lane's lists as
     unpacked arrays, which made the lane slower to simulate, and that part
     was not taken back. The symbol LLR generator's merge networks
@@ -290,18 +298,17 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
     the merge module against 1.34 to 1.45 with the previous code, run
     alternately on the same loaded machine. The generator's share of the
     core bench's time was not measured.
-13. The Murphi model of the re-read protocol (`make model`) has no
-    liveness property and no check that every buffer comes back, so
-    removing a stale answer's buffer release goes unnoticed in it. It
-    allows one reset, so its next-epoch guards cannot matter, and removing
-    the reset's idle wait, its releases or the halt guards finds nothing.
-    In the model an entry stays held until its record, while the
-    specification frees it at the terminal status. Each counterexample
-    that it does find has a directed test (verification chapter, Protocol
-    model counterexamples).
-14. Two runs of `dv/tb/run.sh` in one testbench folder at once (for
-    example `make fer` beside `make test` with the same `OUT`) write the
-    same `results.txt`, so the pass count that each prints at its end can
-    be wrong, and two runs of one test write the same test log. `make test`
-    takes each verdict from its own output and is not affected. Use another
-    `OUT` for runs side by side.
+13. The Murphi model of the re-read protocol (`make model`, 72 to 81 s on
+    two threads) has one waiting entry, two jobs, two generations and two
+    resets. It leaves out the reads of a rung, later rungs, the dispatch,
+    release and timeout queues and RR_TIMEOUT = 0. Its liveness property is
+    rumur's, that every job can end once firmware stops aborting and
+    resetting, which means every job does end only under a fair schedule.
+    Its DMA read and terminal status are one step, so it cannot see a buffer
+    released while an aborted job's read is outstanding. No directed test
+    checks that a reset clears the reserved ids (verification chapter,
+    Protocol model). `make model` is not part of CI.
+14. Two runs of one subsystem test with `COVERAGE=1` at once write the same
+    coverage data file (`tb_<test>.dat`). Runs of `dv/tb/run.sh` side by
+    side in one `OUT` otherwise keep their own logs and results, each in a
+    folder of its own under the testbench folder.
