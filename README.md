@@ -111,8 +111,49 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | `bal_cpl_writer` (6,506 cells), `bal_ecn_1x1` (5,308), `bal_ecn_1x2` (6,279), `bal_loader_fetch` (6,950), `bal_ecn_2x2` (7,261), `bal_vnp` (7,783), `bal_encoder_setup` (7,955), `bal_encoder_unpack` (10,544), `bal_output` (13,615), `bal_ring_fetch` (14,269), `bal_encoder_chain` (20,420), `bal_regs` (27,487) and `bal_job_table_8` (28,888) routed with no router violation and no negative setup or hold slack at WC and BC; the encoder's output stage misses hold at BC by 5.1 ps and `bal_iter_ctrl` failed twice; the other units not laid out (known issue 4) | `make pnr BUILD=small PNR_UNITS=<unit>` |
+| Layout at 360 MHz on ASAP7 | not run | `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`, `bal_job_table_8` and `bal_regs` routed with no router violation and no negative setup or hold slack at WC and BC, in one command with the port delays taken from the neighbours' clock tree; `bal_encoder_chain` and `bal_loader_fetch` missed twice, the encoder's output stage and `bal_iter_ctrl` have no finished run under these constraints, and the other units are not laid out (known issue 4, Layout table) | `make pnr BUILD=small` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.5 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
+
+## Layout table
+
+Every module of the small build that holds logic of its own, and the run
+that lays it out. Cells are from `make synth` (small build) unless marked
+"flow", which is the flow's own synthesis of the layout configuration. A
+module not named here is a submodule of the unit above it and is laid out
+with it, or is a wrapper of macros or a column of lanes with no logic of
+its own. The results of `make pnr BUILD=small` are in the implementation
+chapter (Layout results).
+
+| Module | Cells | Layout run and size | State |
+|--------|-------|---------------------|-------|
+| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | routed clean (`make pnr BUILD=small`) |
+| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean (`make pnr BUILD=small`) |
+| `bal_cnp` own logic (pre-sort, switch, compaction, phase, delay) | 80,377 | none | no shape under 40,000 cells |
+| `bal_llr_gen`, one symbol a cycle as the loader holds it | 25,375 flow | `bal_llr_gen`, `SYMS = 1` | configured, not run |
+| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | missed twice (known issue 4) |
+| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | configured, not run |
+| `bal_loader_sweep` own logic | 137,073 flow with four LLR generators | none | no shape under 40,000 cells |
+| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean (`make pnr BUILD=small`) |
+| `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | missed twice under the earlier constraints, not run under these (known issue 4) |
+| `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | configured, not run |
+| `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole | configured, not run |
+| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | stopped in routing under the earlier constraints, not run under these |
+| `bal_slot_ring` | 43,311 flow | none | no shape under 40,000 cells |
+| `bal_slot_write`, `bal_slot_align`, with their 24 delay RAMs each (`bal_ram_1r1w`, 48 x 64 in flops, 16,142 cells) | 439,119 flow (write) | none | no shape under 40,000 cells, hierarchical mode not configured |
+| core RAM wrappers in flops (`bal_ram_1r1w` 24 x 64 and 24 x 16) and lane rotators (`bal_rotate`) | 8,104, 2,123, 267 | none | not configured |
+| `bal_regs` with its tables | 22,695 | `bal_regs`, whole | routed clean (`make pnr BUILD=small`) |
+| `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | routed clean (`make pnr BUILD=small`) |
+| `bal_job_table` with its dispatch and usage logic | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean (`make pnr BUILD=small`) |
+| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean (`make pnr BUILD=small`) |
+| `bal_recovery` | 161,603 | none | no shape under 40,000 cells |
+| `bal_code_table` | 73,514 | none | no shape under 40,000 cells |
+| `bal_dma` | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | configured, not run |
+| `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean (`make pnr BUILD=small`) |
+| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | missed twice under the earlier constraints; no finished run under these (known issue 4) |
+| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | missed twice (known issue 4) |
+| `bal_encoder_accum` | about 46,000 | none | no shape under 40,000 cells |
+| `bal_encoder` own logic | about 5,200 | none | not configured |
+| `bal_top` own logic (statistics, reset synchronizer, glue) | 16,086 | none | not configured |
 
 ## Runs of this revision
 
@@ -134,7 +175,7 @@ eight-core machine shared with other runs.
 | `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 107,423 and 105,812 checks | |
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 19 min 48 s |
-| `make pnr BUILD=small` | @PNR@ | @PNRTIME@ |
+| `make pnr BUILD=small` | 11 of 14 units routed clean, two failed, one still running (known issue 4) | over 3 hours 10 minutes on six cores |
 | `.ci/run` under `taskset -c 0,1` | passed | 55 min 4 s on two cores (known issue 8) |
 
 ## Known issues
@@ -168,48 +209,60 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    figures before placement, with an ideal clock and no wire load, and only
    the units of the layout table have been timed after routing (known
    issue 4).
-4. Layout is not complete. `make pnr BUILD=small` has routed
-   `bal_cpl_writer`, `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`,
-   `bal_vnp`, `bal_ring_fetch`, `bal_regs`, the job table at 8 entries
-   (`bal_job_table_8`), the encoder's setup, unpacker and chain, and the
-   core's output writer (`bal_output`) and loader fetch
-   (`bal_loader_fetch`) with every net routed, no router violation and no
-   negative slack at WC and BC, each run with `PNR_UNITS`, never as one
-   command. These units are the default `PNR_UNITS`. Misses after two
-   attempts:
-   - The encoder's output stage. The first run stopped in the clock tree
-     step at the hold repair's buffer limit (RSZ-0060) with the 30 ps hold
-     margin. The second, without the margin, routed with no violation but
-     misses hold at BC by 5.1 ps on one info RAM read address path (25,269
-     cells, setup +647 ps WC and +884 ps BC, hold +38 ps WC).
-   - `bal_iter_ctrl` (37,668 cells after synthesis). At 30 % utilization
-     the clock tree step left about 5,100 flops that register the job and
-     code descriptors straight from the inputs 115 ps short of hold, and
-     stopped at the repair's buffer limit after 8,373 hold buffers. At 55 %
-     utilization, to shorten the clock tree, the die had too few pin
-     positions for its ports (PPL-0024). The input minimum delay of the
-     one SDC is measured from an ideal clock, so every unit that registers
-     a wide bus from its inputs meets the clock tree's whole latency as a
-     hold requirement.
+4. Layout is not complete. `make pnr BUILD=small` ran once as one command
+   over the 14 units of the layout configurations, then the default
+   `PNR_UNITS`, with the port delays taken from the
+   neighbours' clock tree, with `PNR_MEMORY_GB=19 PNR_CORES=3` on six
+   cores (the encoder's output stage was still running after 3 hours 10 minutes).
+   Eleven units, `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`, `bal_job_table_8` and `bal_regs`, routed with every net routed, no router violation and no
+   negative setup or hold slack at WC and BC (implementation chapter,
+   Layout results). Two units failed, so the command cannot pass, and
+   `PNR_UNITS` now holds the eleven. Every output must hold its
+   value about 130 ps longer than its flop gives, and the hold repair's
+   delay chains raise each unit's area by 13 to 63 %. Misses after two
+   attempts under this constraint file:
+   - `bal_encoder_chain` (18,500 cells after synthesis): with the 60 ps
+     hold margin it stopped in the clock tree step at the repair's default
+     buffer limit, and with the limit raised its hold buffers took it from
+     30 to 46 % utilization and global routing failed on congestion. It
+     routed clean under the earlier constraints (20,420 cells, hold +1.4
+     ps at BC). A lower utilization has not been tried.
+   - `bal_loader_fetch` (3,909 cells): its 1,143 outputs, mostly the count
+     RAM's write data, need more hold buffers than half its instance count,
+     and the clock tree step stopped at the buffer limit both times. It
+     routed clean under the earlier constraints (6,950 cells, hold +6 ps at
+     BC).
+   - The encoder's output stage (20,181 cells) has no finished run under
+     these constraints. With the default buffer limit it stopped in the
+     clock tree step, and in the one-command run it passed that step with
+     7,378 hold buffers and was still in global routing when this revision
+     was written. Under the earlier constraints it missed hold at BC by
+     5.1 ps.
+   - `bal_iter_ctrl` (37,668 cells) failed twice under the earlier
+     constraints. Under these its clock tree step passed, and the repair
+     after global routing ran for more than 50 minutes on its output
+     endpoints and was stopped. It is not in `PNR_UNITS`.
 
-   `bal_slot_decide` was stopped for time in detailed routing with 11,695
-   violations left. `bal_addr_gen` (20,561 cells), `bal_slot_read`
-   (23,514), `bal_loader_gather` (33,767), `bal_llr_gen` with one symbol
-   a cycle (25,375) and `bal_dma` with one client (36,524) are configured
-   under 40,000 cells but not laid out. `bal_slot_ring` (43,311),
-   `bal_slot_write`, `bal_slot_align`, `bal_loader_sweep`, `bal_recovery`,
-   `bal_code_table`, the encoder's check-sum accumulator and the check node
-   processor's own logic have no shape under 40,000 cells by their own
-   parameters or modules, and have no layout (implementation chapter,
-   Layout). `make gls BUILD=small` has been run only in parts with
-   `GLS_UNITS` and `GLS_BENCHES`. In those parts every reset check passed,
-   among them those of the encoder's four parts, `bal_output` and
-   `bal_loader_fetch`, as did the variable node, check node processor and
-   host benches on their netlists. The gate-level benches use models made
-   from the Liberty cell functions, because with the platform's Verilog
-   cell models the variable node bench failed every message on its last
-   couple, and the cause was not found. `smoke_decode_hard` has not been
-   run on the whole synthesized netlist of about 5 million cells.
+   `bal_slot_decide` (at 20 % utilization), `bal_addr_gen`,
+   `bal_slot_read`, `bal_loader_gather`, `bal_llr_gen` with one symbol a
+   cycle and `bal_dma` with one client are configured under 40,000 cells
+   but have no finished run. `bal_slot_ring`, `bal_slot_write`,
+   `bal_slot_align`, `bal_loader_sweep`, `bal_recovery`, `bal_code_table`,
+   the encoder's check-sum accumulator and the check node processor's own
+   logic have no shape under 40,000 cells by their own parameters or
+   modules, and the flow's hierarchical mode has not been configured for
+   them (Layout table above). `make gls BUILD=small` passed as one command
+   in 19 min 48 s: every reset check of the 14 units, and the variable
+   node, check node processor, host, encoder and core benches on the
+   netlists of 13 of them, all but `bal_job_table_8`, whose host bench
+   needs the 64 entries. The gate-level benches use models made from the
+   Liberty cell functions, because Verilator 5.052 schedules the
+   platform's sequential UDP of `DFFASRHQNx1_ASAP7_75t_R` wrongly, so one
+   flop samples another's new value at the same clock edge
+   (`dv/gls/bal_udp_order.sh`, implementation chapter, Gate-level
+   checks). `smoke_decode_hard` passed with the netlists of `bal_regs`, `bal_ring_fetch`, `bal_cpl_writer`, `bal_job_table`, `bal_encoder`, `bal_code_table`, `bal_dma`, `bal_top`'s own logic, `bal_cnp` with its elementary check nodes, `bal_vnp` and `bal_llr_gen` in four groups at gate level
+   (`dv/gls/bal_gls_top.sh`), but `bal_core`'s own netlist (277,603 cells) could not be flattened within the memory left beside the layout runs and `bal_recovery`'s run had not finished, so the whole netlist, the core and the recovery sequencer never ran at gate level.
+
 5. The pre-sort proof is split into a count lemma (k-induction, depth 1),
    an order lemma (depth 3) and the rank and round-trip proof (depth 4),
    which takes both lemmas as assumptions. The step that combines them is
