@@ -503,7 +503,11 @@ cells and include the hold buffers, and utilization is the cell area over
 the core area. The wall time is that of the unit's whole flow from
 synthesis, and the peak memory is that of its largest step. Every unit in
 this table has every net routed, no router violation and no negative slack,
-so the total negative slack is zero at both corners.
+so the total negative slack is zero at both corners. Since 6d25cec,
+``git diff 6d25cec -- rtl include syn`` shows no change to the RTL, the
+package, the constraint file or a unit's flow settings, only the peak
+memory that each configuration declares for the runner, the split of the
+units into ``PNR_UNITS`` and ``PNR_MISSED``, and the gate-level scripts.
 
 ====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
 Unit                  Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Violations  Wall s  Peak GB
