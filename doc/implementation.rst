@@ -916,15 +916,19 @@ level, which was not traced further.
      - pass, built with ``JOBS=2`` and without the cap (flattening 163 s)
        when the layout run had freed memory. Within the cap, and beside the layout run,
        the build had run out of memory at 3.7 GB
+   * - ``bal_recovery``
+     - 323 s
+     - 382 s
+     - 2,008 MB
+     - 2.0 s
+     - pass, built with ``JOBS=2`` and without the cap (flattening 51 s
+       at 2.4 GB)
 
-These units never ran at gate level:
+This unit never ran at gate level:
 
 * ``bal_core`` with its RAM wrapper and rotator shapes (277,603 cells of
   its own). Its flattening ran out of memory within the 2 GB cap, and the
   flattening without the cap was not run, for lack of time.
-* ``bal_recovery`` (161,603 cells). Its flattening needed more than the
-  2 GB cap and its run without the cap had not finished when this chapter
-  was written.
 
 The whole netlist was not built. The core holds 4.3 million of the
 build's 4.9 million cells and could not be flattened within 2 GB, and the

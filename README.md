@@ -260,8 +260,8 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    platform's sequential UDP of `DFFASRHQNx1_ASAP7_75t_R` wrongly, so one
    flop samples another's new value at the same clock edge
    (`dv/gls/bal_udp_order.sh`, implementation chapter, Gate-level
-   checks). `smoke_decode_hard` passed with the netlists of `bal_regs`, `bal_ring_fetch`, `bal_cpl_writer`, `bal_job_table`, `bal_encoder`, `bal_code_table`, `bal_dma`, `bal_top`'s own logic, `bal_cnp` with its elementary check nodes, `bal_vnp` and `bal_llr_gen` in four groups at gate level
-   (`dv/gls/bal_gls_top.sh`), but `bal_core`'s own netlist (277,603 cells) could not be flattened within the memory left beside the layout runs and `bal_recovery`'s run had not finished, so the whole netlist, the core and the recovery sequencer never ran at gate level.
+   checks). `smoke_decode_hard` passed with the netlists of `bal_regs`, `bal_ring_fetch`, `bal_cpl_writer`, `bal_job_table`, `bal_encoder`, `bal_code_table`, `bal_dma`, `bal_top`'s own logic, `bal_cnp` with its elementary check nodes, `bal_vnp` and `bal_llr_gen` in four groups and `bal_recovery` alone at gate level
+   (`dv/gls/bal_gls_top.sh`), but `bal_core`'s own netlist (277,603 cells) could not be flattened within the memory left beside the layout runs, so the whole netlist and the core never ran at gate level.
 
 5. The pre-sort proof is split into a count lemma (k-induction, depth 1),
    an order lemma (depth 3) and the rank and round-trip proof (depth 4),
