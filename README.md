@@ -158,10 +158,10 @@ chapter (Layout results).
 ## Runs of this revision
 
 The design's RTL (everything under `rtl/` but the bound checkers in
-`rtl/check/`) has not changed since commit e85e20e, on which the first four
-runs below were made. The checkers, the subsystem scoreboard, the host
-bench and the test runner changed after it, and the other runs are on this
-revision's code. Every run had every checker of its commit bound, on an
+`rtl/check/`) has not changed since commit e85e20e. The first five runs
+below were made on that commit or on earlier commits with the same RTL,
+before the checkers, the subsystem scoreboard, the host bench and the test
+runner changed, and the other runs are on this revision's code. Every run had every checker of its commit bound, on an
 eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
@@ -169,7 +169,8 @@ eight-core machine shared with other runs.
 | `make test BUILD=large SEED=7` | 57 of 57 passed (e85e20e) | 37 min 26 s, two jobs on two cores |
 | `make test BUILD=small SEED=7` | 57 of 57 passed (e85e20e) | 21 min 51 s, two jobs on two cores |
 | `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed (e85e20e) | 22 min 46 s on two cores |
-| `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed (e85e20e) | 23 min 54 s, two jobs on two cores |
+| `make fer BUILD=large FRAMES=2000` | 6 of 6 checks passed (9224752) | 27 min, 21 of them in the RTL part |
+| `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed | 23 min 54 s, two jobs on two cores |
 | `make test BUILD=small FORM=short SEED=7 TEST=top` | 37 of 37 passed, 571 records checked against the ladder bound | 7 min 27 s, two jobs |
 | `make test BUILD=large FORM=short SEED=7 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort` | 4 of 4 passed | 2 min 58 s, two jobs |
 | `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 107,423 and 105,812 checks | |
