@@ -550,7 +550,7 @@ These units did not finish:
 
 
 ``bal_encoder_output`` (20,181 cells after synthesis) passed its clock
-tree step with 7,378 hold buffers and was still in global routing when
+tree step with 7,378 hold buffers and was still in detailed routing when
 this chapter was written, so it has no result of this run. Its earlier run
 with these constraints stopped at the default buffer limit, and under the
 earlier constraints it missed hold at BC by 5.1 ps on an info RAM read

@@ -212,33 +212,35 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    issue 4).
 4. Layout is not complete. `make pnr BUILD=small` ran once as one command
    over the 14 units of the layout configurations, then the default
-   `PNR_UNITS`, with the port delays taken from the
-   neighbours' clock tree, with `PNR_MEMORY_GB=19 PNR_CORES=3` on six
-   cores (the encoder's output stage was still running after 3 hours 10 minutes).
-   Eleven units, `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`, `bal_job_table_8` and `bal_regs`, routed with every net routed, no router violation and no
-   negative setup or hold slack at WC and BC (implementation chapter,
-   Layout results). Two units failed, so the command cannot pass, and
-   `PNR_UNITS` now holds the eleven. Every output must hold its
-   value about 130 ps longer than its flop gives, and the hold repair's
-   delay chains raise each unit's area by 13 to 63 %. Misses after two
-   attempts under this constraint file:
+   `PNR_UNITS`, with the port delays taken from the neighbours' clock tree,
+   with `PNR_MEMORY_GB=19 PNR_CORES=3` on six cores (the encoder's output
+   stage was still running after 3 hours 10 minutes). Eleven units,
+   `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`,
+   `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`,
+   `bal_output`, `bal_ring_fetch`, `bal_job_table_8` and `bal_regs`, routed
+   with every net routed, no router violation and no negative setup or hold
+   slack at WC and BC (implementation chapter, Layout results). Two units
+   failed, so the command cannot pass, and `PNR_UNITS` now holds the
+   eleven. Every output must hold its value about 130 ps longer than its
+   flop gives, and the hold repair's delay chains raise each unit's area by
+   13 to 63 %. Misses after two attempts under this constraint file:
    - `bal_encoder_chain` (18,500 cells after synthesis): with the 60 ps
      hold margin it stopped in the clock tree step at the repair's default
      buffer limit, and with the limit raised its hold buffers took it from
      30 to 46 % utilization and global routing failed on congestion. It
-     routed clean under the earlier constraints (20,420 cells, hold +1.4
-     ps at BC). A lower utilization has not been tried.
+     routed clean under the earlier constraints (20,420 cells, hold +1.4 ps
+     at BC). A lower utilization has not been tried.
    - `bal_loader_fetch` (3,909 cells): its 1,143 outputs, mostly the count
      RAM's write data, need more hold buffers than half its instance count,
      and the clock tree step stopped at the buffer limit both times. It
      routed clean under the earlier constraints (6,950 cells, hold +6 ps at
      BC).
-   - The encoder's output stage (20,181 cells) has no finished run under
-     these constraints. With the default buffer limit it stopped in the
-     clock tree step, and in the one-command run it passed that step with
-     7,378 hold buffers and was still in global routing when this revision
-     was written. Under the earlier constraints it missed hold at BC by
-     5.1 ps.
+   - The encoder's output stage (20,181 cells after synthesis) has no
+     finished run under these constraints. With the default buffer limit it
+     stopped in the clock tree step, and in the one-command run it passed
+     that step with 7,378 hold buffers and was still in detailed routing
+     when this revision was written. Under the earlier constraints it
+     missed hold at BC by 5.1 ps.
    - `bal_iter_ctrl` (37,668 cells) failed twice under the earlier
      constraints. Under these its clock tree step passed, and the repair
      after global routing ran for more than 50 minutes on its output
@@ -257,12 +259,17 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    node, check node processor, host, encoder and core benches on the
    netlists of 13 of them, all but `bal_job_table_8`, whose host bench
    needs the 64 entries. The gate-level benches use models made from the
-   Liberty cell functions, because Verilator 5.052 schedules the
-   platform's sequential UDP of `DFFASRHQNx1_ASAP7_75t_R` wrongly, so one
-   flop samples another's new value at the same clock edge
-   (`dv/gls/bal_udp_order.sh`, implementation chapter, Gate-level
-   checks). `smoke_decode_hard` passed with the netlists of `bal_regs`, `bal_ring_fetch`, `bal_cpl_writer`, `bal_job_table`, `bal_encoder`, `bal_code_table`, `bal_dma`, `bal_top`'s own logic, `bal_cnp` with its elementary check nodes, `bal_vnp` and `bal_llr_gen` in four groups and `bal_recovery` alone at gate level
-   (`dv/gls/bal_gls_top.sh`), but `bal_core`'s own netlist (277,603 cells) could not be flattened within the memory left beside the layout runs, so the whole netlist and the core never ran at gate level.
+   Liberty cell functions, because Verilator 5.052 schedules the platform's
+   sequential UDP of `DFFASRHQNx1_ASAP7_75t_R` wrongly, so one flop samples
+   another's new value at the same clock edge (`dv/gls/bal_udp_order.sh`,
+   implementation chapter, Gate-level checks). `smoke_decode_hard` passed
+   with the netlists of `bal_regs`, `bal_ring_fetch`, `bal_cpl_writer`,
+   `bal_job_table`, `bal_encoder`, `bal_code_table`, `bal_dma`, `bal_top`'s
+   own logic, `bal_cnp` with its elementary check nodes, `bal_vnp` and
+   `bal_llr_gen` in four groups and `bal_recovery` alone at gate level
+   (`dv/gls/bal_gls_top.sh`), but `bal_core`'s own netlist (277,603 cells)
+   could not be flattened within the memory left beside the layout runs, so
+   the whole netlist and the core never ran at gate level.
 
 5. The pre-sort proof is split into a count lemma (k-induction, depth 1),
    an order lemma (depth 3) and the rank and round-trip proof (depth 4),
