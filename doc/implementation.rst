@@ -313,12 +313,11 @@ shapes are all ``bal_ecn``). The shared settings are:
 * ``HOLD_SLACK_MARGIN = 60`` (ps) and a hold repair buffer limit of 50 %
   of the instances, see below.
 
-``PNR_UNITS`` holds by default the 11 units that routed clean in the run
-below, among them the job table at a reduced size and two parts of the
-encoder. ``PNR_MISSED`` names the three units of the layout table that
-did not (``bal_loader_fetch``, ``bal_encoder_chain`` and
-``bal_encoder_output``), so you can add them to ``PNR_UNITS``, and
-``make gls`` checks all 14. Every one is laid out at a placement density of 0.50 and, unless
+``PNR_UNITS`` holds by default the 12 units that routed clean in the run
+below, among them the job table at a reduced size and three parts of the
+encoder. ``PNR_MISSED`` names the two units of the layout table that did
+not (``bal_loader_fetch`` and ``bal_encoder_chain``), so you can add them
+to ``PNR_UNITS``, and ``make gls`` checks all 14. Every one is laid out at a placement density of 0.50 and, unless
 its configuration says otherwise, at 30 % utilization.
 
 ==================  =============  ==================================
@@ -521,6 +520,7 @@ bal_cpl_writer        14,523   1,369.8    58.4  +519.9 ps   +150.4 ps  +945.1 ps
 bal_encoder_unpack    17,129   1,732.1    52.6  +417.2 ps   +119.2 ps  +782.1 ps   +38.5 ps   0            3,683     7.04
 bal_output            21,963   2,371.8    43.9  +730.5 ps   +122.6 ps  +1407.8 ps  +23.7 ps   0            2,422     7.28
 bal_ring_fetch        25,771   2,748.7    47.7  +594.3 ps   +121.0 ps  +911.4 ps   +20.2 ps   0            2,065     6.56
+bal_encoder_output    29,418   4,226.1    36.3  +615.5 ps   +107.9 ps  +868.8 ps   +24.8 ps   0            3,603     9.60
 bal_job_table_8       42,380   4,794.1    44.7  +41.4 ps    +118.5 ps  +606.7 ps   +14.9 ps   0            3,821    11.18
 bal_regs              48,064   4,834.7    48.9  +119.9 ps   +125.2 ps  +596.9 ps   +9.9 ps    0            5,226    11.42
 ====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
@@ -549,12 +549,13 @@ These units did not finish:
        the total from -80,270 to -20,427 ps.
 
 
-``bal_encoder_output`` (20,181 cells after synthesis) passed its clock
-tree step with 7,378 hold buffers and was still in detailed routing when
-this chapter was written, so it has no result of this run. Its earlier run
-with these constraints stopped at the default buffer limit, and under the
-earlier constraints it missed hold at BC by 5.1 ps on an info RAM read
-address pin.
+The command ran for 12,731 s (3 hours 32 minutes) and failed, because
+two units failed. The flows together peaked at 19.5 GB of resident memory
+(sampled every 10 s), above the 19 GB that their declared peaks were
+allowed, because six units needed more than they declared. Their
+declarations now give the measured peaks. The encoder's output stage
+routed clean with its info RAM's four register file macros, after missing
+hold at BC by 5.1 ps under the earlier constraints.
 
 Two earlier runs used the same constraint file. With a 30 ps hold margin
 ``bal_ring_fetch`` (18,952 cells) routed with a hold slack at BC of

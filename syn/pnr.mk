@@ -2,10 +2,10 @@
 
 # Units of the layout table that route clean
 PNR_UNITS ?= bal_cpl_writer bal_ecn_1x1 bal_ecn_1x2 bal_ecn_2x2 bal_vnp bal_encoder_setup bal_encoder_unpack \
-             bal_output bal_ring_fetch bal_regs bal_job_table_8
+             bal_output bal_ring_fetch bal_regs bal_job_table_8 bal_encoder_output
 
 # Units of the layout table that miss, kept for PNR_UNITS and make gls
-PNR_MISSED = bal_loader_fetch bal_encoder_chain bal_encoder_output
+PNR_MISSED = bal_loader_fetch bal_encoder_chain
 PNR_CORES ?= 2
 PNR_MEMORY_GB ?= 20
 PNR_WORK = $(abspath $(OUT))/pnr

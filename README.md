@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`, `bal_job_table_8` and `bal_regs` routed with no router violation and no negative setup or hold slack at WC and BC, in one command with the port delays taken from the neighbours' clock tree; `bal_encoder_chain` and `bal_loader_fetch` missed twice, the encoder's output stage and `bal_iter_ctrl` have no finished run under these constraints, and the other units are not laid out (known issue 4, Layout table) | `make pnr BUILD=small` |
+| Layout at 360 MHz on ASAP7 | not run | `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`, `bal_encoder_output`, `bal_job_table_8` and `bal_regs` routed with no router violation and no negative setup or hold slack at WC and BC, in one command with the port delays taken from the neighbours' clock tree; `bal_encoder_chain` and `bal_loader_fetch` missed twice, `bal_iter_ctrl` has no finished run under these constraints, and the other units are not laid out (known issue 4, Layout table) | `make pnr BUILD=small` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.5 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -149,7 +149,7 @@ chapter (Layout results).
 | `bal_code_table` | 73,514 | none | no shape under 40,000 cells |
 | `bal_dma` | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | configured, not run |
 | `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean (`make pnr BUILD=small`) |
-| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | missed twice under the earlier constraints; no finished run under these (known issue 4) |
+| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean (`make pnr BUILD=small`) |
 | `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | missed twice (known issue 4) |
 | `bal_encoder_accum` | about 46,000 | none | no shape under 40,000 cells |
 | `bal_encoder` own logic | about 5,200 | none | not configured |
@@ -176,7 +176,7 @@ eight-core machine shared with other runs.
 | `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 107,423 and 105,812 checks | |
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 19 min 48 s |
-| `make pnr BUILD=small` | 11 of 14 units routed clean, two failed, one still running (known issue 4) | over 3 hours 10 minutes on six cores |
+| `make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3` over 14 units | 12 routed clean, two failed, so it failed (known issue 4) | 3 h 32 min on six cores, 19.5 GB peak |
 | `.ci/run` under `taskset -c 0,1` | passed | 55 min 4 s on two cores (known issue 8) |
 
 ## Known issues
@@ -213,17 +213,17 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
 4. Layout is not complete. `make pnr BUILD=small` ran once as one command
    over the 14 units of the layout configurations, then the default
    `PNR_UNITS`, with the port delays taken from the neighbours' clock tree,
-   with `PNR_MEMORY_GB=19 PNR_CORES=3` on six cores (the encoder's output
-   stage was still running after 3 hours 10 minutes). Eleven units,
-   `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`,
-   `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`,
-   `bal_output`, `bal_ring_fetch`, `bal_job_table_8` and `bal_regs`, routed
-   with every net routed, no router violation and no negative setup or hold
+   with `PNR_MEMORY_GB=19 PNR_CORES=3` on six cores, in 3 hours 32 minutes,
+   the flows together at most 19.5 GB. Twelve units, `bal_ecn_1x1`,
+   `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`,
+   `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`,
+   `bal_encoder_output`, `bal_job_table_8` and `bal_regs`, routed with
+   every net routed, no router violation and no negative setup or hold
    slack at WC and BC (implementation chapter, Layout results). Two units
-   failed, so the command cannot pass, and `PNR_UNITS` now holds the
-   eleven. Every output must hold its value about 130 ps longer than its
-   flop gives, and the hold repair's delay chains raise each unit's area by
-   13 to 63 %. Misses after two attempts under this constraint file:
+   failed, so the command failed, and `PNR_UNITS` now holds the twelve.
+   Every output must hold its value about 130 ps longer than its flop
+   gives, and the hold repair's delay chains raise each unit's area by 13
+   to 63 %. Misses after two attempts under this constraint file:
    - `bal_encoder_chain` (18,500 cells after synthesis): with the 60 ps
      hold margin it stopped in the clock tree step at the repair's default
      buffer limit, and with the limit raised its hold buffers took it from
@@ -235,12 +235,6 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
      and the clock tree step stopped at the buffer limit both times. It
      routed clean under the earlier constraints (6,950 cells, hold +6 ps at
      BC).
-   - The encoder's output stage (20,181 cells after synthesis) has no
-     finished run under these constraints. With the default buffer limit it
-     stopped in the clock tree step, and in the one-command run it passed
-     that step with 7,378 hold buffers and was still in detailed routing
-     when this revision was written. Under the earlier constraints it
-     missed hold at BC by 5.1 ps.
    - `bal_iter_ctrl` (37,668 cells) failed twice under the earlier
      constraints. Under these its clock tree step passed, and the repair
      after global routing ran for more than 50 minutes on its output
