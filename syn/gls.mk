@@ -15,7 +15,7 @@ GLS_NETLIST = $(PNR_WORK)/results/asap7/$(1)_$(BUILD)/base/1_2_yosys.v
 gls:
 	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(GLS_WORK)
-	@status=0; passed=; failed=; \
+	@passed=; failed=; \
 	for unit in $(GLS_UNITS); do \
 	  config=$(CURDIR)/syn/$$unit/config.mk; \
 	  netlist=$(call GLS_NETLIST,$${unit}); \
@@ -23,30 +23,30 @@ gls:
 	  outputs=$$(sed -n "s/^$$unit //p" dv/gls/control_outputs.txt); \
 	  echo "gls: $$unit BUILD=$(BUILD), synthesizing with the flow"; \
 	  if ! TMPDIR=/tmp $(PNR_FLOW) DESIGN_CONFIG=$$config synth > $$stem.synth.log 2>&1; then \
-	    echo "gls: $$unit synthesis failed, see $$stem.synth.log"; status=1; failed="$$failed $$unit"; continue; \
+	    echo "gls: $$unit synthesis failed, see $$stem.synth.log"; failed="$$failed $$unit"; continue; \
 	  fi; \
 	  if [ ! -f $$netlist ]; then \
-	    echo "gls: $$unit has no netlist $$netlist"; status=1; failed="$$failed $$unit"; continue; \
+	    echo "gls: $$unit has no netlist $$netlist"; failed="$$failed $$unit"; continue; \
 	  fi; \
 	  if [ -z "$$outputs" ]; then \
-	    echo "gls: $$unit has no control outputs listed"; status=1; failed="$$failed $$unit"; continue; \
+	    echo "gls: $$unit has no control outputs listed"; failed="$$failed $$unit"; continue; \
 	  fi; \
 	  if ! python3 dv/gls/bal_gls_reset.py $$netlist $$stem.reset_tb.v $$outputs || \
 	     ! iverilog -g2012 -o $$stem.reset $$stem.reset_tb.v $$netlist $(GLS_CELLS)/*RVT*.v $(GLS_CELLS)/empty.v $(GLS_MACROS) \
 	       > $$stem.iverilog.log 2>&1; then \
-	    echo "gls: $$unit reset bench did not build, see $$stem.iverilog.log"; status=1; failed="$$failed $$unit"; continue; \
+	    echo "gls: $$unit reset bench did not build, see $$stem.iverilog.log"; failed="$$failed $$unit"; continue; \
 	  fi; \
 	  vvp -n $$stem.reset | tee $$stem.reset.log; \
 	  if grep -q "^gls reset: PASS" $$stem.reset.log; then passed="$$passed $$unit"; \
-	  else status=1; failed="$$failed $$unit"; fi; \
+	  else failed="$$failed $$unit"; fi; \
 	done; \
 	for bench in $(GLS_BENCHES); do \
 	  echo "gls: $$bench bench on netlists, BUILD=$(BUILD)"; \
 	  if dv/gls/bal_gls_bench.sh $$bench $(BUILD) $(PNR_WORK)/results/asap7 $(GLS_WORK)/$${bench}_$(BUILD); then \
 	    passed="$$passed $$bench-bench"; \
-	  else status=1; failed="$$failed $$bench-bench"; fi; \
+	  else failed="$$failed $$bench-bench"; fi; \
 	done; \
 	echo "gls: passed:$${passed:- none}"; \
 	echo "gls: failed:$${failed:- none}"; \
-	if [ $$status -ne 0 ]; then echo "gls: FAIL"; exit 1; fi; \
+	if [ -n "$$failed" ]; then echo "gls: FAIL"; exit 1; fi; \
 	echo "gls: PASS"
