@@ -2656,6 +2656,143 @@ module bal_host_tb
     expect_eq("buffers not released after the halt test", flash_held.size(), 0);
   endtask
 
+  // Let the flash model answer a held read in the next cycles
+  task automatic answer_now(logic [15:0] id);
+    foreach (flash_queue[i]) if (flash_queue[i].id == id) flash_queue[i].due = cycle;
+  endtask
+
+  // Test: an id reserved by a timed-out read is free after a subsystem reset, so its entry is taken
+  // again under the reserved generation, and the late answer of the old epoch is dropped
+  task automatic test_recover_reset_reserved();
+    int counts[RUNGS];
+    int late;
+    int id;
+    int start;
+    int holders;
+    int takes;
+    int last_gen;
+    int pending;
+    int since;
+    bit reached;
+    bit stuck;
+    rr_id_t reserved_id;
+    rr_id_t taken_id;
+    rr_id_t want_id;
+    logic [3:0] new_epoch;
+    flash_answer_t stale_answer;
+    logic [31:0] value;
+    $display("test recover reserved at reset: a reset frees the ids that timed-out reads reserved");
+    start = cycle;
+    counts = '{1, 0, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    flash_req_id.delete();
+    flash_req_cycle.delete();
+    flash_rsp_cycle.delete();
+
+    // Time out one read and hold its answer until after the reset
+    write_ok(RR_TIMEOUT, 32'd50);
+    flash_late_cycles = 1000000;
+    late = next_id;
+    place(0, OP_RECOVER, 0, 0, 16'hEA00, STATUS_OK, 1'b0, 0, -1, 0);
+    doorbell(0);
+    drain_all("recover reserved at reset, timed-out read");
+    expect_eq("reserved at reset: timed-out read requested", flash_req_id.exists(late), 1);
+    reserved_id = flash_req_id.exists(late) ? rr_id_t'(flash_req_id[late]) : '0;
+    pending = 0;
+    foreach (flash_queue[i]) if (flash_queue[i].id == reserved_id) pending++;
+    expect_eq("reserved at reset: late answer still held at the reset", pending, 1);
+
+    // Reset by the documented sequence and write an epoch that the late answer does not carry
+    reset_subsystem();
+    read_expect(RR_STALE, 0);
+    new_epoch = (reserved_id.epoch == 4'hA) ? 4'hB : 4'hA;
+    load_ladder(counts);
+    write_ok(RR_EPOCH, 32'(new_epoch));
+    fw_epoch = new_epoch;
+    bring_up();
+    flash_req_id.delete();
+    flash_req_cycle.delete();
+    flash_rsp_cycle.delete();
+    flash_late_cycles = 0;
+    flash_slow_cycles = 40000;
+
+    // Place ladders one at a time until the reserved entry is taken under the reserved generation.
+    // A ladder that takes another entry keeps it with a held answer, so the later ones must take the
+    // reserved entry, and each take of that entry is answered at once
+    holders  = 0;
+    takes    = 0;
+    last_gen = -1;
+    reached  = 1'b0;
+    stuck    = 1'b0;
+    for (int job = 0; job < RR_ENTRIES - 1 + RR_GENS && !reached && !stuck; job++) begin
+      id = next_id;
+      place(0, OP_RECOVER, 0, 0, 16'(16'hEA10 + job), STATUS_OK);
+      db[id].slow_read = 0;
+      doorbell(0);
+      since = cycle;
+      while (!flash_req_id.exists(id) && cycle - since < 2000) drain_some();
+      if (!flash_req_id.exists(id)) begin
+        fail($sformatf("reserved at reset: ladder %0d took no entry after %0d takes of entry %0d",
+                       job, takes, reserved_id.entry));
+        stuck = 1'b1;
+        db[id].abort_requested = 1'b1;
+        write_ok(ABORT, 32'(16'hEA10 + job));
+      end else begin
+        taken_id = rr_id_t'(flash_req_id[id]);
+        if (taken_id.entry != reserved_id.entry) begin
+          holders++;
+        end else begin
+          if (last_gen >= 0) expect_eq("reserved at reset: next generation", taken_id.gen, (last_gen + 1) % RR_GENS);
+          last_gen = int'(taken_id.gen);
+          takes++;
+          reached = (taken_id.gen == reserved_id.gen);
+          if (reached) begin
+            want_id       = reserved_id;
+            want_id.epoch = new_epoch;
+            expect_eq("reserved at reset: id of the reserved generation", taken_id, want_id);
+
+            // Send the late answer of the old epoch while the new request waits, and it must be dropped.
+            // The flash model forgot the request at the reset, so the test sends the answer itself
+            stale_answer.id    = reserved_id;
+            stale_answer.error = 1'b0;
+            stale_answer.addr  = STALE_BASE + 64'h10_0000;
+            stale_answer.due   = cycle;
+            flash_queue.push_back(stale_answer);
+            since = cycle;
+            while (!(flash_rsp_cycle.exists(stale_answer.addr) && !flash_held.exists(stale_answer.addr)) &&
+                   cycle - since < 1000) begin
+              wait_cycles(1);
+            end
+            expect_eq("reserved at reset: old epoch answer taken", flash_rsp_cycle.exists(stale_answer.addr), 1);
+            expect_eq("reserved at reset: old epoch answer released", flash_held.exists(stale_answer.addr), 0);
+            wait_cycles(4);
+            read_expect(RR_STALE, 1);
+            expect_eq("reserved at reset: attempt dispatched before its own answer", db[id].dispatched, 0);
+          end
+          answer_now(taken_id);
+          since = cycle;
+          while (!db[id].recorded && cycle - since < TIMEOUT) drain_some();
+          expect_eq("reserved at reset: take of the entry recorded", db[id].recorded, 1);
+          expect_eq("reserved at reset: take of the entry not aborted", db[id].recorded_aborted, 0);
+        end
+      end
+    end
+    checks++;
+    if (!reached) fail("reserved at reset: the reserved generation was never taken again");
+    $display("reserved at reset: %0d ladders kept other entries, %0d takes of entry %0d up to generation %0d",
+             holders, takes, reserved_id.entry, reserved_id.gen);
+
+    // Release the held answers and every buffer must come back
+    foreach (flash_queue[i]) flash_queue[i].due = cycle;
+    drain_all("recover reserved at reset");
+    wait_cycles(200);
+    expect_eq("buffers not released after the reset test", flash_held.size(), 0);
+    read_reg(RR_STALE, value);
+    expect_eq("reserved at reset: stale answers", value, 1);
+    flash_slow_cycles = 0;
+    $display("reserved at reset: %0d cycles", cycle - start);
+  endtask
+
   // Test: read back the ring, interrupt and staging registers
   task automatic test_register_readback();
     logic [31:0] saved;
@@ -2761,6 +2898,7 @@ module bal_host_tb
     test_recover_reserved_gen();
     test_recover_late_timeout();
     test_recover_halt();
+    test_recover_reset_reserved();
     test_register_readback();
 
     // Reset under traffic after the halt sequence
