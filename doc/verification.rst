@@ -484,7 +484,9 @@ a timeout clears the request but      every job ends                        subs
 never ends the job
 a late answer does not free its       every job ends                        host ``recover reserved generation``
 reserved id
-a reset keeps the reserved ids        every job ends                        none, see below
+a reset keeps the reserved ids        every job ends                        host ``recover reserved at reset``,
+                                                                            through an assertion of
+                                                                            ``bal_recovery_chk`` (see below)
 firmware resets without waiting for   reset withdraws a re-read request     the bench's own reset sequence, which
 IDLE                                  offer                                 waits for IDLE
 issue ignores HALT                    reset withdraws a re-read request     host ``recover halt``
@@ -505,10 +507,46 @@ the abort's guard on decided jobs     terminal status set twice             host
                                                                             subsystem ``abort_full_ring``
 ====================================  ====================================  ===========================================
 
-No directed test covers the row of the reserved ids at a reset. The reset
-of the recovery sequencer's registers clears them, and no test checks that
-a RECOVER job after a reset takes an entry whose generation was reserved
-before it.
+The host test ``recover reserved at reset`` covers the row of the reserved
+ids at a reset. The only read of a RECOVER job times out and its answer is
+held back, so its id is reserved when the test resets the subsystem by the
+sequence of the interface specification and writes a new RR_EPOCH. RECOVER
+jobs are then placed one at a time. A job that takes another entry keeps it
+with a held answer, so the later jobs must take the reserved entry, and each
+take of that entry must have the next generation. Once the entry is taken
+under the reserved generation, its request must carry the new epoch. The
+held answer of the old epoch, with the same entry, read and generation, is
+then sent and must be dropped as stale (RR_STALE reads 1) with its buffer
+released, and the job must complete OK on its own answer. The interface
+specification fixes neither which free entry a job takes nor the generation
+of an entry's first take after a reset, so the test reads both from the
+first request. On the design ``make test BUILD=small TEST=host SEED=7``
+passes with 107,737 checks, and the same command with ``BUILD=large`` with
+106,232. The test takes 1,859 cycles in the small build and 2,209 in the
+large build. Timed on the simulation binaries that these commands build, it
+adds about 0.6 s to the bench's simulation of about 10 s in each build.
+
+These deliberate test bugs were applied to copies of ``bal_recovery.sv``
+outside ``rtl/``, and the host bench was built against each copy for the
+small build (seed 7):
+
+* ``zombie_q <= '0;`` removed from the reset branch of the entry state, so
+  the reset keeps the reserved ids. The bench fails in the new test at
+  478,169 ns (cycle 239,085), the first cycle after the reset, on the
+  assertion of ``bal_recovery_chk`` that a reserved id is one still
+  unanswered. With the run continued past assertion failures, the
+  assertion fails in each of the 55 cycles up to the RR_EPOCH write and the
+  test's own checks pass, because that write frees every reserved id too.
+  Keeping the reserved ids through the reset alone therefore cannot be seen
+  at the ports when firmware follows the reset sequence.
+* the same line and ``if (regs_rec_epoch_write) zombie_q <= '0;`` both
+  removed, so nothing frees the reserved ids across a reset. The bench stops
+  on the same assertion. With the run continued, the new test fails at
+  cycle 243,339 with ``ladder 37 took no entry after 6 takes of entry 0``.
+  After six takes of the entry and 31 jobs that kept the other entries,
+  the next job found no free entry, so the reserved generation was never
+  taken again and no stale answer was counted. Every other test of the
+  continued run passes.
 
 No test checked that the sequencer offers no request while HALT is set, so
 the host test ``recover halt`` was added. As a deliberate test bug,

@@ -360,8 +360,11 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
     rumur's, that every job can end once firmware stops aborting and
     resetting, which means every job does end only under a fair schedule.
     Its DMA read and terminal status are one step, so it cannot see a buffer
-    released while an aborted job's read is outstanding. No directed test
-    checks that a reset clears the reserved ids (verification chapter,
+    released while an aborted job's read is outstanding. The host test
+    `recover reserved at reset` checks that an id reserved at a reset is
+    taken again after it, but a reset that keeps the reserved ids is caught
+    only by an assertion of `bal_recovery_chk`, because the RR_EPOCH write
+    that must follow every reset frees them too (verification chapter,
     Protocol model). `make model` is not part of CI.
 14. Two runs of one subsystem test with `COVERAGE=1` at once write the same
     coverage data file (`tb_<test>.dat`). Runs of `dv/tb/run.sh` side by
