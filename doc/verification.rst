@@ -555,7 +555,7 @@ the host test ``recover halt`` was added. As a deliberate test bug,
 that copy for the small build (seed 7). It failed only in the new test, at
 cycle 238,454, with all ten requests accepted while HALT was set instead of
 the one already offered. On the design the host bench passes on both builds
-(seed 7, 107,423 checks small and 105,812 large).
+(seed 7, 107,737 checks small and 106,232 large).
 
 These removals give no error: the check that a response's job has the
 request outstanding (the entry is freed at the terminal status, so the

@@ -219,6 +219,8 @@ recover late timeout          the late answer to a timed-out read, arriving whil
 recover halt                  HALT set while a request is offered and nine more wait: IDLE stays
                               clear, the offered request goes, no other is offered, IDLE is
                               then set, and the nine follow once HALT is cleared
+recover reserved at reset     an id reserved at a reset is taken again after it under its
+                              generation, and the held answer of the old epoch is dropped
 register readback             ring, interrupt enable and staging registers, HI counter words
 reset                         the reset sequence in mid-traffic, reset values, then traffic
                               and a full completion ring
