@@ -99,10 +99,10 @@ Register access
 Every register is 32 bits wide at a 4-byte aligned address. A write must
 set all four strobes. The subsystem answers:
 
-* SLVERR, and the write changes nothing, when the address is not in the
-  map below, when ``WSTRB`` is not 1111, or when the register refuses the
-  value (each refusal is listed with its register);
-* SLVERR with data 0 for a read of an address that is not in the map;
+* SLVERR to a write, which then changes nothing, when the address is not in
+  the map below, when ``WSTRB`` is not 1111, or when the register refuses
+  the value (each refusal is listed with its register)
+* SLVERR with data 0 to a read of an address that is not in the map
 * OKAY otherwise. Reads of write-only registers and of reserved fields
   return 0. Writes to read-only registers and reserved fields are ignored
   and answered OKAY.
@@ -177,17 +177,17 @@ STAT_HIST(c,b)          0x3000  RO      0x00000000  decode results of core c in 
 
 The indexed registers repeat at these addresses:
 
-* ``SQ_*(n)`` at 0x0100 + 0x20 n for ring n = 0 to 3;
+* ``SQ_*(n)`` at 0x0100 + 0x20 n for ring n = 0 to 3
 * ``STAT_CORE_BUSY_LO(c)`` at 0x0320 + 8c and ``STAT_CORE_BUSY_HI(c)`` at
-  0x0324 + 8c for core c = 0, 1 (core 1 reads 0 in the small build);
+  0x0324 + 8c for core c = 0, 1 (core 1 reads 0 in the small build)
 * ``STAT_HIST(c, b)`` at 0x3000 + 0x100 c + 4b for core c = 0, 1 and bin
-  b = 0 to 63 (core 1 reads 0 in the small build);
+  b = 0 to 63 (core 1 reads 0 in the small build)
 * ``STG_SHIFT(r, w)`` at 0x1040 + 0x20 r + 4w and ``STG_COEF(r, w)`` at
-  0x1080 + 0x20 r + 4w, for row r = 0, 1 and word w = 0 to 5;
+  0x1080 + 0x20 r + 4w, for row r = 0, 1 and word w = 0 to 5
 * ``LLR_TABLE(t, w)`` at 0x2000 + 8t + 4w, for table t = 0 to 31 and
-  word w = 0, 1;
+  word w = 0, 1
 * ``LADDER_STG_RUNG(k)`` at 0x0400 + 4k and ``LADDER_RUNG(k)`` at
-  0x0440 + 4k for rung k = 0 to 6;
+  0x0440 + 4k for rung k = 0 to 6
 * ``LADDER_STG_TH(w)`` at 0x0420 + 4w and ``LADDER_TH(w)`` at 0x0460 + 4w
   for word w = 0, 1.
 
@@ -269,12 +269,14 @@ entry as soon as HEAD has moved past it.
 
 Refusals with SLVERR:
 
-* SQ_TAIL with a value not below 2\ :sup:`SQ_SIZE`, or while SQ_SIZE is 0;
+* SQ_TAIL with a value not below 2\ :sup:`SQ_SIZE`, or while SQ_SIZE is 0
 * SQ_BASE_LO, SQ_BASE_HI or SQ_SIZE while the ring is not empty or a fetch
-  from it is in flight;
+  from it is in flight
 * SQ_SIZE with a value above 16.
 
-A write to SQ_SIZE sets HEAD and TAIL to 0.
+A write to SQ_SIZE sets HEAD and TAIL to 0. A doorbell on a stopped ring
+is accepted, and its descriptors are fetched after the ring is restarted
+(section Errors).
 
 Fetching
 ~~~~~~~~
@@ -333,16 +335,18 @@ RECOVER        re-read buffers              user data
 =============  ===========================  =============================
 
 Buffers may start at any byte. Packing and sizes are given in Decoding and
-encoding algorithm, section Packing.
+encoding algorithm, section Packing. The subsystem does not compare
+addresses, so when one job in flight writes bytes that another job in flight
+reads, either order can occur. Keep the buffers of jobs in flight apart.
 
 Validation
 ~~~~~~~~~~
 
 A descriptor is invalid when any of these holds:
 
-* OPCODE is not ENCODE, DECODE_HARD, DECODE_SOFT or RECOVER;
-* CODE_SLOT names a slot whose SLOT_VALID bit is clear;
-* the opcode is DECODE_SOFT and READS is 0 or above 7;
+* OPCODE is not ENCODE, DECODE_HARD, DECODE_SOFT or RECOVER
+* CODE_SLOT names a slot whose SLOT_VALID bit is clear
+* the opcode is DECODE_SOFT and READS is 0 or above 7
 * the opcode is RECOVER and LADDER is not below LADDER_STATUS.LENGTH (with
   no ladder loaded every RECOVER is invalid).
 
@@ -365,9 +369,9 @@ writer then waits, so records are delayed and never dropped.
 
 Refusals with SLVERR:
 
-* CQ_HEAD with a value not below 2\ :sup:`CQ_SIZE`;
+* CQ_HEAD with a value not below 2\ :sup:`CQ_SIZE`
 * CQ_BASE_LO, CQ_BASE_HI or CQ_SIZE while CQ_HEAD differs from CQ_TAIL or
-  the writer holds a record;
+  the writer holds a record
 * CQ_SIZE with a value above 16.
 
 A write to CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0 and the phase to 1.
@@ -418,12 +422,12 @@ passes its data.
 Code slots
 ----------
 
-A code slot holds the parameters of one code, defined in Decoding and encoding
-algorithm, section Codes. You fill the staging registers and then write SLOT_COMMIT,
-which copies the staging registers into the slot and sets its SLOT_VALID
-bit. Writing SLOT_COMMIT with CLEAR set empties the slot instead. The
-staging registers keep their values, so you can commit the same code to
-several slots.
+A code slot holds the parameters of one code, defined in Decoding and
+encoding algorithm, section Codes. You fill the staging registers and then
+write SLOT_COMMIT, which copies the staging registers into the slot and sets
+its SLOT_VALID bit. Writing SLOT_COMMIT with CLEAR set empties the slot
+instead. The staging registers keep their values, so you can commit the same
+code to several slots.
 
 =================  ========  ===========  ================================================
 Register           Bits      Field        Meaning
@@ -444,7 +448,7 @@ its high two bytes are reserved.
 
 A SLOT_COMMIT write is refused with SLVERR, and the slot is unchanged, when:
 
-* the slot is busy (its SLOT_BUSY bit is set), for a commit or a clear;
+* the slot is busy (its SLOT_BUSY bit is set), for a commit or a clear
 * for a commit, Z is not a multiple of 16 from 16 to 128, DC is not from
   12 to 24, DC x Z exceeds 1,536, SHORTENING is not below (DC-2) x Z,
   ITER_LIMIT is 0, a coefficient of a column below DC is 0, or a shift of a
@@ -597,21 +601,22 @@ The sequencer answers each request at most once, in any order. A response is
 taken when its EPOCH equals RR_EPOCH, its ENTRY is held by a job with that
 GEN, and that job has a request outstanding for READ. A job whose ladder has
 ended on an error, a timeout or an abort has no request outstanding. Every
-other response is stale. A stale response is accepted, dropped and counted in RR_STALE, and its
-buffer, if it has one, is released at once.
+other response is stale. A stale response is accepted, dropped and counted
+in RR_STALE, and its buffer, if it has one, is released at once.
 
 When a job's ladder ends on an error, a timeout or an abort while it has
-requests outstanding, those ids stay reserved: an entry is not taken again while its next generation has
-a request that can still be answered, and becomes free once every such
-request has been answered or RR_EPOCH has been written. A request that is
+requests outstanding, those ids stay reserved. An entry is not taken again
+while its next generation has a request that can still be answered, and it
+becomes free once every such request has been answered or RR_EPOCH has been
+written. A request that is
 never answered therefore holds its entry until you write RR_EPOCH.
 
-``rr_rsp_ready`` is high except while the release queue is full, in reset and
-for three cycles after it. At most 64 requests can wait in the timeout queue;
-a request joins it when accepted and leaves it when answered and every
-earlier request has left, or when it times out. A request accepted while
-RR_TIMEOUT is 0 does not join the queue. No request is offered while the
-queue is full.
+``rr_rsp_ready`` is high except while the release queue is full, in reset
+and for three cycles after it. At most 64 requests can wait in the timeout
+queue. A request joins it when accepted and leaves it when answered and
+every earlier request has left, or when it times out. A request accepted
+while RR_TIMEOUT is 0 does not join the queue. No request is offered while
+the queue is full.
 
 Timeout
 ~~~~~~~
@@ -620,11 +625,11 @@ RR_TIMEOUT gives the cycles from a request's acceptance to its response's
 acceptance, using the value when the request was accepted. RR_TIMEOUT = 0
 turns timeouts off. A write of 2\ :sup:`31` or more is refused with SLVERR
 and leaves RR_TIMEOUT unchanged. A response accepted less than RR_TIMEOUT
-cycles after its request is taken. A request that has no response RR_TIMEOUT + 8 cycles
-after its acceptance has timed out. In between either can happen, exactly one
-of them. Timeouts are detected in acceptance order, so after you shorten
-RR_TIMEOUT a request can time out as late as the requests accepted before
-it.
+cycles after its request is taken. A request that has had no response for
+RR_TIMEOUT + 8 cycles after its acceptance has timed out. In between either can happen,
+exactly one of them. Timeouts are detected in acceptance order, so after you
+shorten RR_TIMEOUT a request can time out as late as the requests accepted
+before it.
 
 Ladder bound
 ~~~~~~~~~~~~
@@ -675,7 +680,7 @@ Buffer release
 Every buffer address taken with a response is released exactly once on
 ``rr_rel_*``:
 
-* a stale response's buffer at once;
+* a stale response's buffer at once
 * a job's buffers once the job's terminal status is set, which happens after
   its last DMA read of them (a job in a core is released after its result
   returns, also when it was aborted there).
@@ -697,8 +702,8 @@ because an accepted write frees every reserved id and a late answer that
 carries the new value would be taken as current. A write to RR_EPOCH is
 refused with SLVERR while a RECOVER job is in the job table
 (LADDER_STATUS.BUSY), and a write of the current value is refused with
-SLVERR at any time. RR_STALE is cleared by STAT_CLEAR
-with the other statistics, and a response dropped in the cycle the clear
+SLVERR at any time. RR_STALE is cleared by STAT_CLEAR with the other
+statistics, and a response dropped in the cycle the clear
 takes effect is counted after it.
 
 Abort
@@ -726,12 +731,13 @@ finished, record waiting             ignored, the record is written as it stands
 ===================================  ==================================================
 
 An aborted RECOVER record has RUNG set to the rung it had reached and all
-counts 0. Abort against finish: the first event to reach the job decides its
-terminal status, which is set exactly once. A job that returns its result
-in the same cycle as the abort reaches it keeps that result, and so does a
-RECOVER whose re-read error or timeout is seen in the same cycle. A response
-taken before the abort reaches the job is released with the job's other
-buffers, and one that arrives after it is stale.
+counts 0. The first event to reach the job decides its terminal status,
+which is set exactly once. An AXI error response of the job counts as such
+an event, so the job completes either ABORTED or AXI_ERROR. A job that
+returns its result in the same cycle as the abort reaches it keeps that
+result, and so does a RECOVER whose re-read error or timeout is seen in the
+same cycle. A response taken before the abort reaches the job is released
+with the job's other buffers, and one that arrives after it is stale.
 
 Errors
 ------
@@ -805,8 +811,8 @@ Timing of updates, reads and clears:
   update made in that cycle is not seen, so the read returns the old value.
 * A clear takes effect in one cycle, at the latest in the cycle in which its
   write response is sent, and a read whose address handshake follows that
-  response sees the cleared counters. An update made in the same cycle as the clear is counted after
-  it, so the counter is left at 1 (or at the record's ZERO_TO_ONE or
+  response sees the cleared counters. An update made in the same cycle as
+  the clear is counted after it, so the counter is left at 1 (or at the record's ZERO_TO_ONE or
   ONE_TO_ZERO for the sums) instead of 0. Every event made before the
   clear cycle is cleared, also when its update is still in flight.
 * The LO latch is not cleared by STAT_CLEAR. A HI read after a clear returns
@@ -837,24 +843,64 @@ old epoch and are dropped as stale.
 Ordering
 --------
 
-Where two requests meet on one resource, the outcome is as follows.
+Where two requests meet on one register, table, job or port in one cycle,
+or overlap in time, the outcome is given below with the section that states
+the rule. Where the outcome is "either order", you must not rely on one.
 
-===================================  ==========================================================
-Requests                             Outcome
-===================================  ==========================================================
-doorbell and fetch on one ring       the fetch uses the tail it saw, the next fetch the new one
-abort and a job finishing            the first to reach the job wins, one record
-slot write and a job on the slot     the write is refused while the slot is busy
-two units finishing together         records in either order, each exactly once
-completion ring full                 the writer waits, no record is dropped
-record and its job's data            the record is written after the data write responses
-register read and write              the read sees the old or the new value
-table write and a job using it       the write to an LLR table, ladder or RR_EPOCH is refused
-re-read response and its timeout     taken below RR_TIMEOUT cycles, timed out from
-                                     RR_TIMEOUT + 8, either in between, never both
-abort and a re-read response         the abort wins unless output writing has begun
-abort and a re-read error or         the first to reach the job wins, error or timeout in
-timeout                              the same cycle
-33rd RECOVER needing an entry        waits without a timeout until an entry is free
-release and ``rr_rel_ready`` low     releases queue, then responses wait, none is lost
-===================================  ==========================================================
+====================================  ================================================  ==================
+Requests that meet                    Outcome                                           Section
+====================================  ================================================  ==================
+register read and write               the read returns the old or the new value         Register access
+two register writes                   they take effect in the order of their responses  Register access
+doorbell and a fetch decision on one  the fetch uses the tail it saw and the next       Fetching
+ring                                  decision the new one, so no descriptor is
+                                      skipped or fetched twice
+doorbell on a stopped ring            accepted, and fetched after the SQ_ERROR restart  Submission rings
+SQ_BASE or SQ_SIZE and a fetch        refused while the ring is not empty or a fetch    Submission rings
+                                      from it is in flight
+descriptors and a full job table      no burst starts until the table has an entry for  Fetching
+                                      each of its descriptors
+slot write and a job naming the slot  refused while the slot is busy, never in the      Code slots
+                                      cycle of an acceptance
+LLR table write and a job naming it   refused while the table is in use, never in the   LLR tables
+                                      cycle of an acceptance
+ladder commit and a RECOVER job       refused (cause 4) while a RECOVER job is in the   Ladder table
+                                      table
+RR_EPOCH write and a RECOVER job      refused while a RECOVER job is in the table       Epoch
+abort and a descriptor acceptance     no descriptor is accepted between the ABORT       Abort
+                                      write and its response
+abort and a job finishing             the first event to reach the job decides its      Abort
+                                      status, and a result in the same cycle wins
+abort and an AXI error of one job     the first event to reach the job decides between  Abort
+                                      ABORTED and AXI_ERROR, and for events close
+                                      together either can win
+abort and a re-read response          a response taken before the abort reaches the     Abort
+                                      job is released with its buffers, and a later
+                                      one is stale
+abort and a re-read error or timeout  the first to reach the job wins, and the error    Abort
+                                      or timeout wins in the same cycle
+re-read response and its timeout      taken below RR_TIMEOUT cycles, timed out from     Timeout
+                                      RR_TIMEOUT + 8, either in between, never both
+re-read error and timeout of one job  the record has RR_ERROR                           Running a ladder
+in one cycle
+RECOVER job and 32 held entries       the job waits without a timeout until an entry    Re-read port
+                                      is free
+release and ``rr_rel_ready`` low      releases queue, then responses wait, and none is  Buffer release
+                                      lost
+two units finishing together          records in either order, each exactly once        Completion record
+completion ring full                  the writer waits, and no record is dropped        Completion ring
+record and its job's data             the record is written after the data write        Completion record
+                                      responses
+completion write error and later      the held record is written again at the same      Errors
+records                               entry by the retry, and later records wait
+CQ_HEAD write and a record landing    CPL follows CQ_TAIL minus CQ_HEAD, so no record   Interrupt
+                                      goes unannounced
+a job's data write and another job's  either order                                      Descriptor
+read of the same bytes
+STAT_CLEAR and a counter update       the update is counted after the clear             Statistics
+counter read and a counter update     an update in the cycle after the address          Statistics
+                                      handshake is not seen
+reset and traffic                     every job is discarded without a record, and no   Reset
+                                      port accepts a transfer until three cycles after
+                                      ``rst_n`` rises
+====================================  ================================================  ==================
