@@ -114,8 +114,11 @@ effect in the order their responses are sent.
 Register map
 ------------
 
-Reset values are given in hexadecimal. RW registers read back what was
-written, within their fields.
+Reset values are given in hexadecimal, and every field of a register
+resets to its bits of that value. RW registers read back what was written,
+within their fields. RO registers ignore writes, and WO registers read 0.
+A W1C bit is cleared by writing 1 to it. An R/W1 register reads a status
+bit, and writing 1 to that bit starts the action named in the table.
 
 ======================  ======  ======  ==========  ========================================================
 Register                Offset  Access  Reset       Meaning
@@ -140,13 +143,13 @@ SQ_SIZE(n)              0x0108  RW      0x00000000  log2 of the entry count (4:0
 SQ_HEAD(n)              0x010C  RO      0x00000000  next entry to fetch (15:0)
 SQ_TAIL(n)              0x0110  RW      0x00000000  doorbell, next entry to fill (15:0)
 SQ_WEIGHT(n)            0x0114  RW      0x00000001  weight (7:0)
-SQ_ERROR(n)             0x0118  RW      0x00000000  STOPPED (0), write 1 to restart
+SQ_ERROR(n)             0x0118  R/W1    0x00000000  STOPPED (0), write 1 to restart
 CQ_BASE_LO              0x0200  RW      0x00000000  ring base address (31:4), bits 3:0 read 0
 CQ_BASE_HI              0x0204  RW      0x00000000  ring base address (63:32)
 CQ_SIZE                 0x0208  RW      0x00000000  log2 of the entry count (4:0)
 CQ_HEAD                 0x020C  RW      0x00000000  next record firmware reads (15:0)
 CQ_TAIL                 0x0210  RO      0x00000000  next record to write (15:0)
-CQ_ERROR                0x0214  RW      0x00000000  STALLED (0), write 1 to retry
+CQ_ERROR                0x0214  R/W1    0x00000000  STALLED (0), write 1 to retry
 STAT_OK                 0x0300  RO      0x00000000  records written with status OK
 STAT_UNCORR             0x0304  RO      0x00000000  records written with UNCORRECTABLE
 STAT_AXI_ERROR          0x0308  RO      0x00000000  records written with AXI_ERROR
