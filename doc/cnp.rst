@@ -215,10 +215,11 @@ for each of the 24 streams), about 2,100 at the entry and 1,080 in the context
 queue (four entries of 270 bits, five in the small build). Because each
 result is read while its stream still arrives, the compaction needs no
 NM-couple buffer per stream, which would take about 3,900 more flip-flops per
-CNP in the large build. The same mapping gives cell areas of 614, 699 and 789
-square micrometres for a (1, 1), (1, 2) and (2, 2) node at T = 20, about
-45,000 square micrometres for the 66 nodes of one CNP (30, 22 and 14 nodes of
-each kind).
+CNP in the large build. ``make synth`` gives cell areas of 808.7, 931.4
+and 1,109.7 square micrometres for a (1, 1), (1, 2) and (2, 2) node at
+T = 20, about 60,300 square micrometres for the 66 nodes of one CNP (30, 22
+and 14 nodes of each kind), against 15,237 for the CNP's own logic
+(implementation chapter, Results).
 
 Reset
 -----

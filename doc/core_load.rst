@@ -72,21 +72,13 @@ the sweep stops new groups and lets those already started drain. A DMA read
 error sets ``error`` in the answer, and the frame is not swept.
 ``load_ctrl_done`` can carry both ``error`` and ``aborted``.
 
-The table below gives the cycles from the accepted load command to the
-answer, measured in the loader testbench with random DMA latency and
-backpressure (the DMA returned a beat on about 80 percent of cycles).
-
-==========================================  =========  =========
-Frame                                       Large      Small
-==========================================  =========  =========
-N = 1,536, dc = 24, hard decode             435        908
-N = 1,536, dc = 24, soft decode, 7 reads    697        1,177
-==========================================  =========  =========
-
-A hard load stays below the frame decode time of about 500 cycles (large)
-and 1,550 cycles (small). In the large build the sweep takes about 216
-cycles for 96 groups, because eight slots serve 24 banks. In the small build
-it is one group a cycle, limited by the twelve slots.
+No target measures the load time on its own. The lone-frame figure of the
+subsystem test ``iteration_time`` includes the load of its frame (README,
+Measured results). The budget is that a hard load stays below the frame
+decode time of about 500 cycles (large) and 1,550 cycles (small). In the
+large build the sweep takes about 216 cycles for 96 groups, because eight
+slots serve 24 banks. In the small build it is one group a cycle, limited by
+the twelve slots.
 
 Writing the output
 ------------------
