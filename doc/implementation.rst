@@ -1082,11 +1082,12 @@ A check node processor holds 66 elementary check nodes: 14 of two bubble
 rows and two columns, 22 of one row and two columns, and 30 of one row and
 one column, in both builds. Its own logic is the presorter, the switches,
 the delay lines of the forward-backward network, the compaction and the
-context store. With its elementary nodes it comes to 494,619 cells, 67,124.3 um2 and 69,303 flip-flops in the
-small build and 564,083 cells, 75,525.0 um2 and 77,709 flip-flops in the large build. The worst path of every
-elementary check node starts at ``in_start`` with its 30 % input budget,
-and the processor's own worst path runs from its start pipeline into the
-compaction queue (small build) or the context head (large build).
+context store. With its elementary nodes it comes to 494,619 cells, 67,124.3
+um2 and 69,303 flip-flops in the small build and 564,083 cells, 75,525.0 um2
+and 77,709 flip-flops in the large build. The worst path of every elementary
+check node starts at ``in_start`` with its 30 % input budget, and the
+processor's own worst path runs from its start pipeline into the compaction
+queue (small build) or the context head (large build).
 
 Recovery sequencer
 ~~~~~~~~~~~~~~~~~~
@@ -1157,11 +1158,12 @@ bal_core        ``u_iter_ctrl`` register    ``u_addr_gen`` ``offset_s1``   +1,25
 bal_top         reset synchronizer          ``m_axi_arvalid``              +1,746 ps
 ==============  ==========================  =============================  =========
 
-Every RAM wrapper and rotator shape of the core has at least +924 ps. The
-RAM wrappers were checked in simulation with their macro models by the DMA,
-host, encoder and core testbenches, and by a directed random comparison
-against a flop array for the depth-tiled and width-tiled shapes used by the
-cores, including same-address collisions and idle cycles.
+Every RAM wrapper and rotator shape of the core has at least +924 ps in the
+small build and +828 ps in the large build. The RAM wrappers were checked in
+simulation with their macro models by the DMA, host, encoder and core
+testbenches, and by a directed random comparison against a flop array for
+the depth-tiled and width-tiled shapes used by the cores, including
+same-address collisions and idle cycles.
 
 Simulation speed
 ----------------

@@ -1483,17 +1483,17 @@ unpacker half:
 Mutant results
 ~~~~~~~~~~~~~~
 
-The rows below are from the mutant step of the CI run that the README
-measures (known issue 8): ``make mutants`` with two jobs on two cores
-pinned with ``taskset``, on a clean clone with an empty compiler cache,
-after the test step had run the small build's tests instrumented. Every
-test's unmutated verdict came from that test step, except the nominal core
-test with the watchdog argument, which ran unmutated and passed. The CPU
-time is the user and system time of the row's build and test, and for row
-13 also of its two eqy runs. The step took 1,010 s and 1,724 CPU-seconds:
-1,394 in the rows, 136 in the eqy proofs of row 13 and 195 in the unmutated
-run and the baselines. The test of row 17 ran and passed, and its waiver
-sets the verdict.
+The rows below are from the mutant step of the two-core CI run before the
+one that the README measures (known issue 8 gives that later step's time):
+``make mutants`` with two jobs on two cores pinned with ``taskset``, on a
+clean clone with an empty compiler cache, after the test step had run the
+small build's tests instrumented. Every test's unmutated verdict came from
+that test step, except the nominal core test with the watchdog argument,
+which ran unmutated and passed. The CPU time is the user and system time of
+the row's build and test, and for row 13 also of its two eqy runs. The step
+took 1,010 s and 1,724 CPU-seconds: 1,394 in the rows, 136 in the eqy proofs
+of row 13 and 195 in the unmutated run and the baselines. The test of row 17
+ran and passed, and its waiver sets the verdict.
 
 ===  ========  =======  ==============================  ========  ================================================  =====
 Row  Unit      Kind     Line                            Verdict   Caught by, or reason                              CPU-s
@@ -1591,17 +1591,15 @@ its 125 seconds on the LLR table partition, which is the same in both
 versions. A run at depth 1 instead of 2 took 118 CPU-seconds, so the depth
 stays at 2.
 
-The runner starts one run of each bench first, the core bench's baseline
-or a row, and the bench's other rows only after it has ended. The first run
+The runner starts one run of each bench first, the core bench's baseline or
+a row, and the bench's other rows only after it has ended. The first run
 fills the compiler cache, so the others compile little more than their
 mutated module. Rows of one bench that start together miss the cache
 together (rows 10 and 11 each spent about 300 CPU-seconds compiling the host
 bench in a run before this order). The test step's own objects are not
 reused, because a row's copy of the tree misses every object of the test
-step's build, a cause that was not found. In CI's run on two cores that
-is measured in the README (known issue 8) the step took 1,010 s and 1,724
-CPU-seconds: 195 in the baselines, 1,394 in the rows and 136 in the eqy
-proofs of row 13.
+step's build, a cause that was not found. The split of the step's time is
+given with the rows (section Mutant results).
 
 Rows that needed a new check or a proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1708,4 +1706,5 @@ Not covered yet
 * STAT_CLEAR while jobs run. dual_core checks STAT_CORE_BUSY only after a
   clear with no job in flight.
 * A register read and write meeting on one register.
-* The large build's subsystem tests with any seed other than 7.
+* The large build's subsystem tests under the ladder bound, other than the
+  four that CI runs (section Ladder bound).
