@@ -319,8 +319,8 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    requirements aim at 30 minutes, which this does not meet. The commits
    after the measured one change documents only.
 9. Target 3 on the hardware rests on the model beyond the 100 RTL frames
-   of each point. `make fer` takes 23 to 27 minutes on three cores, so CI
-   runs `fer_rtl` with one frame a point.
+   of each point. `make fer` takes 23 to 27 minutes per build (Runs of
+   this revision), so CI runs `fer_rtl` with one frame a point.
 10. Verilator 5.052 can convert a hierarchical block twice at once in a
     parallel build and break its compile, so the core and subsystem bench
     scripts build a second time after a failure, each time in an emptied
