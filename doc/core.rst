@@ -254,14 +254,10 @@ and output handshakes.
 Results
 ~~~~~~~
 
-The small build was run with seeds 1 and 7, all tests in one simulation
-(``CORE_NO_BUILD=1 dv/unit/core/run.sh small SEED all BUILD_DIR``), and
-passed 122 of 122 checks with either seed.
-The large build was run the same way with seeds 1 and 7 and passed 122 of
-122 checks with either seed, the same counts per test as below. These runs
-came before ``abort_waiting`` was added. With it, all 12 tests in one
-simulation passed 134 of 134 checks with seed 7 on both builds, and
-``abort_waiting`` passed its 12 checks on its own on both builds (seed 7).
+With seed 7, all 12 tests passed 134 of 134 checks on both builds, in one
+simulation per build (``dv/unit/core/run.sh BUILD 7 all``). ``make test
+TEST=core`` runs the same tests one simulation each. Before ``abort_waiting`` was added, the other 11 tests
+passed with seeds 1 and 7 on both builds, with the counts below.
 
 ==============  ============  ============  ==================================
 Test            Seed 1        Seed 7        Notes
@@ -276,61 +272,28 @@ mixed           8 of 8        8 of 8
 limit           3 of 3        3 of 3
 abort           4 of 4        4 of 4        both aborted jobs ABORTED, partner
                                             jobs match the model
-abort_waiting   not run       12 of 12      added after the seed 1 runs
+abort_waiting   not run       12 of 12
 soft            8 of 8        8 of 8        two to seven reads
 throughput      15 of 15      15 of 15
 ==============  ============  ============  ==================================
 
-The throughput test measured the figures below (seed 1, seed 7 in
-parentheses). Every one of the 13,929 (14,057) slots of the run matched the
-latency budget. The throughput test alone with seed 7 gave 517.2 cycles per
-iteration back to back with 22.1 idle slots.
-
-===============================================  ==================  =========
-Figure                                           Small               Target
-===============================================  ==================  =========
-VNP and CNP latency, from their strobes          15 and 58
-Request to last write                            94 (budget 94)
-Slot start to release of the next row            102 (budget 78)
-Back to back, cycles per iteration               520.1 (529.8)       560
-Idle slots, back to back                         38.6 (73.4)
-Lone frame, cycles per iteration                 648.0 (648.0)
-===============================================  ==================  =========
-
-The large build's runs of all tests (``dv/unit/core/run.sh large SEED
-all``) measured the figures below (seed 1, seed 7 in parentheses). Every one
-of the 3,276 (3,216) slots of the runs matched the latency budget. The
-throughput test alone with seed 7 gave 163.9 cycles per iteration back to
-back with 14.4 idle slots, and its 688 slots matched the budget too.
-
-===============================================  ======================  =========
-Figure                                           Large                   Target
-===============================================  ======================  =========
-VNP and CNP latency, from their strobes          19 and 58
-Request to last write                            102 (budget 102)
-Slot start to release of the next row            114 (114), budget 82
-Back to back, cycles per iteration               166.2 (167.4)           180
-Idle slots, back to back                         19.6 (24.9)
-Lone frame, cycles per iteration                 296.0 (296.0)
-===============================================  ======================  =========
-
-The tables above were measured before the read stage registered its bank
-addresses. With that change, all 11 tests of each build passed with seed 1,
-each in its own simulation (``make test BUILD=small TEST=core`` and
-``BUILD=large``), every slot matched the new budget, and the throughput test
-gave:
+The throughput test measured the figures below with seed 1 (``make test
+BUILD=small TEST=core`` and ``BUILD=large``), every slot matching the latency
+budget. They were taken after the read stage registered its bank addresses
+and before the write and align stages took their own time counts and the
+core's abort changes for ``abort_waiting``. The implementation chapter
+states that no cycle of the slot timing changed with the first, and the
+figures were not taken again.
 
 =====================================  ============  ============  =========
 Figure                                 Small         Large         Target
 =====================================  ============  ============  =========
-Request to last write                  95 (95)       103 (103)
+Request to last write (budget)         95 (95)       103 (103)
 Slot start to release of the next row  79 (79)       83 (83)
 Back to back, cycles per iteration     519.8         168.6         560 / 180
 Idle slots, back to back               30.8          26.6
 Lone frame, cycles per iteration       650.0         298.0
 =====================================  ============  ============  =========
-
-The budget is given in parentheses.
 
 The back-to-back window runs from the first slot request to the last
 verdict, so it includes the start, when one frame decodes while the second
