@@ -200,7 +200,8 @@ The throughput tests stream 4,096-byte buffers at random byte offsets with a
 memory latency of 20 to 40 cycles and no backpressure. A rate is the beats on
 the AXI channel divided by the cycles from its first beat to its last, and
 the test requires at least 0.9 beats per cycle when two or more clients
-stream. One beat per cycle is 11.5 GB/s at 360 MHz.
+stream. One beat per cycle is 11.5 GB/s at 360 MHz. The rates below were
+measured by ``make test TEST=dma`` (seed 1).
 
 =======================================  ==========  ==========
 Streams (4-client build, seed 1)         R channel   W channel

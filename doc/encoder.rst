@@ -180,7 +180,7 @@ Throughput
 The encoder is limited by whichever DMA stream is longer, so the frame period
 is the number of output beats when every beat moves in one cycle. The table
 gives the unit testbench figures with a DMA that never stalls, over ten
-back-to-back frames of each shape.
+back-to-back frames of each shape (``make test TEST=encoder``).
 
 =====  =====  =====  ===========  ============  ================  =====================
 dc     Z      S      input beats  output beats  cycles per frame  input beats per cycle
