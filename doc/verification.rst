@@ -1182,7 +1182,9 @@ remains at one revision is not known. The check node and variable node RTL
 was changed for simulation speed at the same time, which may explain part
 of the drop. The instrumented bench built in
 1,038 s of wall time with two jobs. The CPU time of the plain suite was not
-measured, and that of the instrumented suite only in part (see Results). Builds with ``--coverage-line`` alone and
+measured. An earlier instrumented run of the full form, on a machine loaded
+to 24 to 30, took 4,517 CPU-seconds with its builds and did not end within
+the time available. Builds with ``--coverage-line`` alone and
 ``--coverage-user`` alone were not run, and the instrumented bench was not
 profiled.
 
@@ -1203,59 +1205,34 @@ testbench cover points                     every one in the list hit
 files below 90 % in lines or branches      ``bal_loader_sweep.sv`` (88.7 % of branches)
 =========================================  ==========================
 
-An earlier run of the full form, described next, gave nearly the same
-figures. ``make coverage BUILD=small SEED=7 JOBS=2`` ran every test of the small
-build instrumented, with the split described above: the check node,
-variable node lane, symbol LLR generator, DMA, host and encoder suites, the
-11 core bench tests and the 36 subsystem tests. On a machine that other work
-kept at a load average of 24 to 30 the run would not have ended in the time
-available, so the last nine subsystem tests were also started in reverse
-order by ``dv/tb/run.sh`` on the same instrumented binary, and both runs were
-stopped once each test had been run to its end by one of them. Every test
-passed in the run that finished it. The first run's own report failed for
-want of the data of ``recover_many``, which the second run finished. The
-host suite was run again after ``test_register_readback`` was added (it
-passed on both builds), and its data replaced the first run's. The
-testbench cover point counts of the first run's subsystem tests were taken
-from their logs with the same command that ``dv/tb/run.sh`` now uses, and
-the figures below come from ``make coverage-report BUILD=small`` on the
-collected data of all 53 data files. The first run took 4,517 CPU-seconds
-(user and system, builds included) and 1 hour 52 minutes of wall time, and
-the second run's CPU time was not measured.
+These points were not hit in that run and are not excluded:
 
-===============================================  ==========================
-Figure, small build, seed 7                      Result
-===============================================  ==========================
-line points                                      2,399 of 2,426, 98.9 %
-branch points                                    1,766 of 1,793, 98.5 %
-cover properties of the bound checkers           43 of 44 hit (the 44th is now an assertion)
-testbench cover points                           22 of 22 hit
-files below 90 % in lines or branches            one, ``bal_loader_sweep.sv`` (88.7 % of branches)
-===============================================  ==========================
+==================================  ==========================================================
+Where                               Why
+==================================  ==========================================================
+``bal_loader_sweep.sv``, the arms   the function's block is hit in every run, but none of its
+of ``bank_slot``                    three returns is, and why Verilator counts no arm was not
+                                    found
+``bal_job_dispatch.sv``, the pick   the condition needs a second core, so only the large build
+of the second core                  reaches it, and the large build's coverage has not been
+                                    run
+``bal_iter_ctrl.sv``, the empty     not analysed
+``default`` of the frame state
+the bodies of ``bal_cnp``'s         constant functions, which run only at elaboration
+inverse table function and of the
+LLR generator's index mask
+function
+==================================  ==========================================================
 
 A checker cover property for a valid descriptor held by a full job table
-was never hit in this run, and a host bench test that placed 72 jobs behind
-a full completion ring did not reach it either. It cannot be reached: the
-fetcher starts a burst only while the table has a free entry and clips the
-burst to the free entries at its start, and only the fetcher adds jobs, so
-the table cannot fill while one of the burst's descriptors waits. It is now
-an assertion of ``bal_job_table_chk`` instead, which every host bench and
-subsystem test runs. These points were not hit and are not excluded:
-
-=================================  ==========================================================
-Where                              Why
-=================================  ==========================================================
-``bal_loader_sweep.sv``, feeding   the branch is taken only when ``HALVES`` is above 1, and it
-the generator a second half        is 1 in the small build, so these lines can run only in the
-group                              large build, whose coverage has not been run
-``bal_loader_sweep.sv``, the arms  the function's block is hit in every run, but none of its
-of ``bank_slot``                   three returns is. Why Verilator counts no arm was not
-                                   found
-``bal_job_dispatch.sv``, the pick  the condition needs a second core, so only the large
-of the second core                 build reaches it
-``bal_iter_ctrl.sv``, the empty    not analysed
-``default`` of the frame state
-=================================  ==========================================================
+was never hit in an earlier instrumented run of the full form, and a host
+bench test that placed 72 jobs behind a full completion ring did not reach
+it either. It cannot be reached. The fetcher starts a burst only while the
+table has a free entry and clips the burst to the free entries at its
+start, and only the fetcher adds jobs, so the table cannot fill while one
+of the burst's descriptors waits. It is now an assertion of
+``bal_job_table_chk`` instead, which every host bench and subsystem test
+runs.
 
 The merged figures are counted over instances, so a point counts as hit
 when any instance of its module took it in any bench. A module that is

@@ -283,16 +283,10 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    RECOVER flow. The statistics proofs are bounded (20 cycles, 17 for the
    histograms), without STAT_CLEAR, from any starting value of the
    counters.
-6. Coverage is in CI and passes: over CI's small build runs (seed 7,
-   short form) `make coverage-report BUILD=small` counted 2,477 of 2,509
-   line points (98.7 %), 1,835 of 1,862 branch points (98.5 %), 45 of 45
-   checker cover properties and every testbench cover point. Still unhit
-   (verification chapter, Coverage): an empty default arm of
-   `bal_iter_ctrl`, the arms of `bank_slot` in `bal_loader_sweep`, a
-   dispatch arm of `bal_job_dispatch` that only the large build reaches,
-   and the bodies of two constant functions (`bal_cnp`'s inverse table and
-   the LLR generator's index masks), which run only at elaboration. The
-   large build's coverage has not been run.
+6. Coverage is in CI and passes over CI's small build runs (seed 7, short
+   form). A few line and branch points are still unhit, and the
+   verification chapter (Coverage, Results) lists them with their reasons.
+   The large build's coverage has not been run.
 7. Mutants: of the 30 rows, 28 are killed, row 13 is proved equivalent by
    eqy in both builds (run by `make mutants`), and row 17 (encoder) is
    waived as equivalent with a written reason. That waiver is not backed by
