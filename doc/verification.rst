@@ -1179,14 +1179,13 @@ when line coverage was on in every file. The split figure was measured on
 the bench that ``make coverage BUILD=small`` built at this revision. The
 uninstrumented bench of that revision was not built, so the overhead that
 remains at one revision is not known. The check node and variable node RTL
-was changed for simulation speed at the same time, which may explain part
-of the drop. The instrumented bench built in
-1,038 s of wall time with two jobs. The CPU time of the plain suite was not
-measured. An earlier instrumented run of the full form, on a machine loaded
-to 24 to 30, took 4,517 CPU-seconds with its builds and did not end within
-the time available. Builds with ``--coverage-line`` alone and
-``--coverage-user`` alone were not run, and the instrumented bench was not
-profiled.
+was changed for simulation speed at the same time, which may explain part of
+the drop. The instrumented bench built in 1,038 s of wall time with two
+jobs. The CPU time of the plain suite was not measured. An earlier
+instrumented run of the full form, on a machine loaded to 24 to 30, took
+4,517 CPU-seconds with its builds and did not end within the time available.
+Builds with ``--coverage-line`` alone and ``--coverage-user`` alone were not
+run, and the instrumented bench was not profiled.
 
 Results
 ~~~~~~~

@@ -81,14 +81,14 @@ testbench.
 
 | Unit | State |
 |------|-------|
-| Check node processor (`bal_cnp`): weighting, pre-sort by second LLR, switch module, 3 x 22 two-selection S-bubble elementary nodes, compaction that reads each result while its stream arrives, division | unit bench against the model passes, both builds; pre-sort and switch round trip proved by k-induction |
+| Check node processor (`bal_cnp`): weighting, pre-sort by second LLR, switch module, 3 x 22 two-selection S-bubble elementary nodes, compaction that reads each result while its stream arrives, division | unit bench against the model passes, both builds, and the pre-sort and switch round trip are proved by k-induction |
 | Variable node lane (`bal_vnp`), merging while the messages arrive; symbol LLR generator (`bal_llr_gen`) | unit benches against the model pass, both builds |
 | DMA (`bal_dma`): 16 outstanding bursts each way, realignment, per-client buffers, halt and idle | unit bench passes, 3 and 4 clients |
-| Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes (seeds 1 to 5 and 7 small, 1 and 7 large); job table proved by k-induction at four entries with its recovery ports free, and 8 cycles deep with the recovery sequencer; the job table's share of the ladder bound asserted in its checker; statistics counter bounded proofs (20 cycles, histograms 17) |
+| Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes (seeds 1 to 5 and 7 small, 1 and 7 large). The job table is proved by k-induction at four entries with its recovery ports free, and 8 cycles deep with the recovery sequencer, and its share of the ladder bound is asserted in its checker. The statistics counters have bounded proofs (20 cycles, histograms 17) |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
-| Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 12 tests with seed 7 on both builds; the 11 earlier tests also with seed 1) |
+| Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 12 tests with seed 7, and the 11 earlier tests also with seed 1) |
 | DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | every subsystem test passes on both builds with seed 7 (`make test BUILD=large SEED=7` and `BUILD=small`, whole), and the large build's also with seed 1, among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic`, `throughput_hard` over 500 jobs and every SLVERR and abort test |
-| RECOVER through the re-read port | every RECOVER test passes on both builds with seed 7 in its full form (and in its short form in CI's small build run), and on the large build also with seed 1, among them `recover_many` with 32 jobs waiting and a 33rd behind them and `recover_timeouts`, whose ladder meets every timeout; the scoreboard checks every tag of every subsystem test against a bound built from the interface specification's limits |
+| RECOVER through the re-read port | every RECOVER test passes on both builds with seed 7 in its full form (and in its short form in CI's small build run), and on the large build also with seed 1, among them `recover_many` with 32 jobs waiting and a 33rd behind them and `recover_timeouts`, whose ladder meets every timeout. The scoreboard checks every tag of every subsystem test against a bound built from the interface specification's limits |
 | Statistics: record counts per status, correction sums, busy counts and per-core iteration histograms | host unit bench passes, both builds; the subsystem `stats` test passes on both builds (seed 7) |
 
 ## Measured results
