@@ -142,8 +142,10 @@ bal_llr_gen_tb     small   10                         6,148 beats, all pass
 bal_gf_check.py    both    not applicable             141 checks, all pass
 =================  ======  =========================  ==========================
 
-These figures come from seeds 7, 5 and 4 in the large build and 2, 3 and 3
-in the small build. Each testbench counts only the results it compared, so
+These figures come from the ``run.sh`` of each testbench with seeds 7, 5
+and 4 in the large build and 2, 3 and 3 in the small build. ``make test
+TEST=cnp``, ``vnp``, ``llr_gen`` and ``gf_check`` run the same scripts with
+the seed of ``SEED``. Each testbench counts only the results it compared, so
 inputs lost to a reset in mid-traffic are not in the totals.
 
 The check node sustains one check every T cycles in both builds.
@@ -331,8 +333,11 @@ large  1     223,326  107,494        15                      11.3 s
 large  7     223,802  105,514        24                      10.0 s
 =====  ====  =======  =============  ======================  ===========
 
-Every run passed with no assertion failure, with the next rung assertion
-and the queue model of ``bal_job_table_chk`` built in. In each, all 40
+These runs came before the ``recover halt`` test was added, so their check
+counts are below those of the current bench. With that test, ``make test
+TEST=host SEED=7`` passed on both builds (README, Runs of this revision).
+Every run of the table passed with no assertion failure, with the next rung
+assertion and the queue model of ``bal_job_table_chk`` built in. In each, all 40
 rounds of the abort test held a request, and every attempt of the whole run
 joined the dispatch queue within 3 cycles of its last answer. Run CPU is the
 simulator's own figure. Seed 1 ran through ``run.sh``, and the other seeds
