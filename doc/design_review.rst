@@ -249,9 +249,10 @@ ladder commit checks and the buffer release paths were found sound.
        not answered in it) move to the reserved set at an error, a timeout
        or the end of the job.
      - host bench test ``recover abort while issuing`` (aborts timed into
-       re-read issue, reached 18 to 25 times in 40 rounds with every seed
-       run, 1 to 5 and 7 small, 1 and 7 large) and the ``bal_recovery_chk``
-       assertion that every accepted id of the epoch stays outstanding or reserved until answered
+       re-read issue, met in every seed run, unit verification chapter,
+       Running the host testbench) and the ``bal_recovery_chk`` assertion
+       that every accepted id of the epoch stays outstanding or reserved
+       until answered
    * - An answer arriving after a ladder's error or timeout but before its
        record is queued is dropped while its id stays outstanding, and is then
        reserved for good, so entries leak until every RECOVER waits forever.

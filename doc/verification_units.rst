@@ -337,16 +337,17 @@ These runs came before the ``recover halt`` test was added, so their check
 counts are below those of the current bench. With that test, ``make test
 TEST=host SEED=7`` passed on both builds (README, Runs of this revision).
 Every run of the table passed with no assertion failure, with the next rung
-assertion and the queue model of ``bal_job_table_chk`` built in. In each, all 40
-rounds of the abort test held a request, and every attempt of the whole run
-joined the dispatch queue within 3 cycles of its last answer. Run CPU is the
-simulator's own figure. Seed 1 ran through ``run.sh``, and the other seeds
-ran the same binaries with ``+seed``. Building the bench in an empty build folder and
-running it took 218 CPU-seconds (small, seed 2) and 226 CPU-seconds (large,
-seed 1), with a peak of 420 MB for the build, on a machine loaded by other
-work. Two rebuilds and runs after changes to comments only took 35 and 136
-CPU-seconds (small, seed 1), as the compiler cache (``OBJCACHE``, which
-``make`` sets) supplied more or fewer of the objects.
+assertion and the queue model of ``bal_job_table_chk`` built in. In each,
+all 40 rounds of the abort test held a request, and every attempt of the
+whole run joined the dispatch queue within 3 cycles of its last answer. Run
+CPU is the simulator's own figure. Seed 1 ran through ``run.sh``, and the
+other seeds ran the same binaries with ``+seed``. Building the bench in an
+empty build folder and running it took 218 CPU-seconds (small, seed 2) and
+226 CPU-seconds (large, seed 1), with a peak of 420 MB for the build, on a
+machine loaded by other work. Two rebuilds and runs after changes to
+comments only took 35 and 136 CPU-seconds (small, seed 1), as the compiler
+cache (``OBJCACHE``, which ``make`` sets) supplied more or fewer of the
+objects.
 
 
 Mutants

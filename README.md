@@ -84,7 +84,7 @@ testbench.
 | Check node processor (`bal_cnp`): weighting, pre-sort by second LLR, switch module, 3 x 22 two-selection S-bubble elementary nodes, compaction that reads each result while its stream arrives, division | unit bench against the model passes, both builds, and the pre-sort and switch round trip are proved by k-induction |
 | Variable node lane (`bal_vnp`), merging while the messages arrive; symbol LLR generator (`bal_llr_gen`) | unit benches against the model pass, both builds |
 | DMA (`bal_dma`): 16 outstanding bursts each way, realignment, per-client buffers, halt and idle | unit bench passes, 3 and 4 clients |
-| Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes (seeds 1 to 5 and 7 small, 1 and 7 large). The job table is proved by k-induction at four entries with its recovery ports free, and 8 cycles deep with the recovery sequencer, and its share of the ladder bound is asserted in its checker. The statistics counters have bounded proofs (20 cycles, histograms 17) |
+| Registers, rings, job table, completion writer, recovery sequencer, ladder table and statistics (`bal_regs`, `bal_ring_fetch`, `bal_job_table`, `bal_cpl_writer`, `bal_recovery`, `bal_ladder_table`, `bal_stats`) | host unit bench passes on both builds (seed 7, and earlier also seeds 1 to 5 small and 1 large). The job table is proved by k-induction at four entries with its recovery ports free, and 8 cycles deep with the recovery sequencer, and its share of the ladder bound is asserted in its checker. The statistics counters have bounded proofs (20 cycles, histograms 17) |
 | Encoder (`bal_encoder`) | unit bench against the model passes, both builds |
 | Decoder core (`bal_core`): loader, soft-read combiner, two-frame layered schedule with early row release, output writer | core bench against the model passes on both builds (all 12 tests with seed 7, and the 11 earlier tests also with seed 1) |
 | DECODE_HARD, DECODE_SOFT and ENCODE through rings, DMA and completions | every subsystem test passes on both builds with seed 7 (`make test BUILD=large SEED=7` and `BUILD=small`, whole), and the large build's also with seed 1, among them `decode_soft` with 1 to 7 reads, `dual_core`, `mixed_dc`, `reset_traffic`, `throughput_hard` over 500 jobs and every SLVERR and abort test |
