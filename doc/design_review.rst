@@ -205,10 +205,11 @@ Protocol model
        next job on the entry. Subsystem test
        ``recover_stale``: a read times out, 33 held ladders then take every
        entry, the timed-out one's under its next generation, and the late
-       answer must be dropped as stale. Host bench test ``recover reserved
-       generation``: with 31 entries held, the free entry's read times out, the entry serves 15 more jobs, and the 16th must wait
-       until the late answer has been dropped as stale before it reissues
-       the timed-out id
+       answer must be dropped as stale. Host bench test
+       ``recover reserved generation``: with 31 entries held, the free
+       entry's read times out, the entry serves 15 more jobs, and the 16th
+       must wait until the late answer has been dropped as stale before it
+       reissues the timed-out id
    * - Firmware reuses an epoch value while the flash sequencer still holds
        a request of that epoch.
      - major
