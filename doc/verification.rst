@@ -101,8 +101,10 @@ reset                                   no ready, valid or irq while ``rst_n`` i
                                         The first edge of a reset is skipped, because flops that start
                                         from random values see the reset only on that edge in
                                         simulation
-re-read port                            ``rr_req_valid`` and ``rr_rel_valid`` stay low and
-                                        ``rr_rsp_ready`` stays high, since no RECOVER job is issued
+re-read port                            request and release valid held with a stable payload until
+                                        ready, no request or release in a test without RECOVER
+                                        jobs, and every release names a buffer that the subsystem
+                                        holds
 statistics                              STAT_OK to STAT_ABORTED and both bit sums match the records
 end state                               STATUS shows no job and SLOT_BUSY is 0 after the last record
 watchdog                                a test fails after 400,000 cycles without a completion
