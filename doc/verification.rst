@@ -637,6 +637,9 @@ recover_mid_soft        an abort, another ladder's re-read error and a stale err
                         timed into a running rung 1 soft decode
 table_busy              writes to an LLR table and a ladder named by jobs in flight are refused
                         and change nothing
+recover_timeouts        one RECOVER through every rung of the ladder with RR_TIMEOUT 1,500 and
+                        every read answered 16 cycles before its timeout. The record must match
+                        the model, come after the seven waits and within the ladder bound
 ======================  =========================================================================
 
 Corner cases
@@ -649,6 +652,9 @@ a single error at every parity position             parity_errors
 shortened slots with errors next to the shortened   shortened_errors
 range
 one core alternating between dc 12 and dc 24        mixed_dc
+ties between second LLRs during pre-sorting         ``cnp`` unit suite, cover point
+                                                    ``bal_cnp_presort_chk.second_llr_tie``
+a re-read error or abort arriving mid soft decode   recover_mid_soft
 a frame that is already a codeword                  codeword
 an AXI error on the completion write after the      slverr_cpl
 data has landed
