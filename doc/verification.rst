@@ -846,14 +846,14 @@ busy to the end. The core bench of the large build took 11 minutes with
 four jobs on a machine under a load of 25 to 60.
 
 A later build of the large bench with two jobs took 1,239 s of CPU time
-(user and system) and 33 minutes, on a machine loaded to 15 to 25. The
-bench simulates about 100 cycles of the large build per second of CPU
-time, and a profile of throughput_hard puts 81 % of it in the check node
-and variable node blocks. Compiling those blocks at ``-O2`` instead of
-``-O1`` left the CPU time of codeword (seed 7) unchanged at 44 s, so the
-script keeps ``-O1``. The five large build tests that CI runs took the
-following CPU time each, as the simulator reports it
-(``dv/tb/run.sh BUILD=large TEST=<test> SEED=7``).
+(user and system) and 33 minutes, on a machine loaded to 15 to 25. The bench
+simulates about 100 cycles of the large build per second of CPU time, and a
+profile of throughput_hard puts 81 % of it in the check node and variable
+node blocks. Compiling those blocks at ``-O2`` instead of ``-O1`` left the
+CPU time of codeword (seed 7) unchanged at 44 s, so the script keeps
+``-O1``. Five large build tests, which CI ran at the time, took the
+following CPU time each, as the simulator reports it (``dv/tb/run.sh
+BUILD=large TEST=<test> SEED=7``).
 
 =============================  ==========  ==========
 Test                           Cycles      CPU time
