@@ -227,7 +227,7 @@ ERR_STATUS   1      CPL         a completion write had an error response
 ===========  =====  ==========  =======================================================
 
 Clearing ENABLE stops new descriptor fetches. Jobs already fetched still run
-and complete. Setting HALT freezes the AXI master at a burst boundary: bursts
+and complete. Setting HALT freezes the AXI master at a burst boundary. Bursts
 already started finish, and no unit starts another until you clear HALT. A
 re-read request already offered stays offered until it is accepted, and no
 new one is offered while HALT is set.
@@ -300,8 +300,8 @@ with weight 0 is never fetched.
 The job table holds up to 64 accepted jobs. Decode jobs are handed to the
 cores oldest first, and ENCODE jobs to the encoder oldest first.
 
-Doorbell against fetch: a tail write in the same cycle as a fetch decision
-on that ring is seen by the next decision. No descriptor is skipped or
+A tail write in the same cycle as a fetch decision on that ring is seen by
+the next decision. No descriptor is skipped or
 fetched twice.
 
 Descriptor
@@ -629,10 +629,10 @@ acceptance, using the value when the request was accepted. RR_TIMEOUT = 0
 turns timeouts off. A write of 2\ :sup:`31` or more is refused with SLVERR
 and leaves RR_TIMEOUT unchanged. A response accepted less than RR_TIMEOUT
 cycles after its request is taken. A request that has had no response for
-RR_TIMEOUT + 8 cycles after its acceptance has timed out. In between either can happen,
-exactly one of them. Timeouts are detected in acceptance order, so after you
-shorten RR_TIMEOUT a request can time out as late as the requests accepted
-before it.
+RR_TIMEOUT + 8 cycles after its acceptance has timed out. In between either
+can happen, exactly one of them. Timeouts are detected in acceptance order,
+so after you shorten RR_TIMEOUT a request can time out as late as the
+requests accepted before it.
 
 Ladder bound
 ~~~~~~~~~~~~
@@ -789,12 +789,13 @@ RR_STALE                 0x0030  32     1 for each stale re-read response
 
 A record is counted when CQ_TAIL moves past it, so a record held by a
 stopped completion writer is not yet counted. A decode result is what a core
-returns for one decode: every DECODE_HARD and DECODE_SOFT job and every
-attempt of a RECOVER job, including attempts below the last rung that write
-no record. Decode results with status AXI_ERROR or ABORTED, ENCODE jobs and
-invalid descriptors are not in the histogram. Bins 1 to 63 cover every
-iteration limit that a code slot can hold, and the sum over all 64 bins of
-core c is the number of decodes that core c has finished.
+returns for one decode, which is every DECODE_HARD and DECODE_SOFT job and
+every attempt of a RECOVER job, including attempts below the last rung that
+write no record. Decode results with status AXI_ERROR or ABORTED, ENCODE
+jobs and invalid descriptors are not in the histogram. Bins 1 to 63 cover
+every iteration limit that a code slot can hold, and the sum over all 64
+bins of core c is the number of its decode results with status OK or
+UNCORRECTABLE.
 
 A 48-bit counter is read as two words. The LO word holds bits 31:0 and the
 HI word holds bits 47:32 in its bits 15:0. A read of a LO word latches bits
