@@ -186,21 +186,17 @@ yet built or a known weakness of the checks. The failing tests are listed by
 name in `dv/tests/known_issues.txt`, which lists none at present.
 
 1. CI runs `throughput_hard` with 16 jobs, not the 500 of target 2. The
-   500-job runs took 807 s (large) and 353 s (small) of simulation on a
-   loaded six-core machine.
-2. Verilator converts every instance anew, and `bal_core` alone at the
-   large build's parameters needed 4.4 GB and nine minutes to lint. So
-   `make lint` lints each top with port-only stand-ins for its check node
-   and variable node column wrappers (`dv/verilator/lint/`), and each
-   wrapper as a top of its own. A port change of a wrapper must be copied
-   to its stand-in, or the top's lint fails. `make elab` reads both tops
-   whole in Yosys (39 CPU-seconds and 364 MB small, 127 CPU-seconds and
-   1.33 GB large). The large and small pairs of wrappers stay, because
+   500-job runs (`make test TEST=throughput_hard THROUGHPUT_JOBS=500
+   SEED=7`) took 807 s (large) and 353 s (small) of simulation on a loaded
+   six-core machine.
+2. `make lint` lints each top with port-only stand-ins for its check node
+   and variable node column wrappers (`dv/verilator/lint/`) and each
+   wrapper as a top of its own, because Verilator converts every instance
+   anew and `bal_core` alone at the large build's parameters needed 4.4 GB
+   and nine minutes. The wrappers come in large and small pairs, because
    Verilator 5.052 does not reuse a parameterized hierarchical block. A
-   single wrapper per unit with a `BUILD` parameter was built as a block
-   but converted again in the bench's own model, which made the small core
-   bench build take 469 CPU-seconds and 1.2 GB instead of 168 s and 419 MB
-   (implementation chapter, Simulation speed).
+   port change of a wrapper must be made in both wrappers and both
+   stand-ins (implementation chapter, Simulation speed).
 3. `make synth` passed as one command for both builds in 1 hour 17
    minutes (62 CPU-minutes, 3.3 GB) on the commit before the recovery
    sequencer's timeout queue fix, and `make synth SYNTH_ONLY=bal_recovery`
@@ -265,38 +261,26 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    could not be flattened within the memory left beside the layout runs, so
    the whole netlist and the core never ran at gate level.
 
-5. The pre-sort proof is split into a count lemma (k-induction, depth 1),
-   an order lemma (depth 3) and the rank and round-trip proof (depth 4),
-   which takes both lemmas as assumptions. The step that combines them is
-   argued in the formal chapter and not checked by the tool. The
-   standalone switch proof (depth 1) assumes that the ranks form a
-   permutation, which the rank proof shows for one freely chosen input at a
-   time, and that link is argued on paper too. The job table proof closes
-   by k-induction at four entries with its recovery ports free. It assumes
-   the recovery sequencer's side of the protocol as the interface
-   specification states it, and that a valid descriptor has a known
-   opcode. `bal_job_table_chk` checks those sequencer rules against
-   `bal_recovery` in the host and subsystem benches only. Tables of more
-   than four entries and a reset in mid-traffic are not proved. With
-   `bal_recovery` attached the job table is proved 8 cycles deep, with the
-   re-read port free and its timeout queue cut, which holds no whole
-   RECOVER flow. The statistics proofs are bounded (20 cycles, 17 for the
-   histograms), without STAT_CLEAR, from any starting value of the
-   counters.
+5. The proofs are partial (formal chapter, Not covered). The pre-sort
+   proof is split into a count lemma, an order lemma and the rank and
+   round-trip proof, and the step that combines them is argued in the
+   formal chapter, not checked by the tool. The standalone switch proof
+   assumes that the ranks form a permutation, which the rank proof shows
+   for one input at a time, and that link is argued on paper too. The job
+   table is proved by k-induction at four entries with its recovery ports
+   free, and only 8 cycles deep with `bal_recovery` attached. The
+   statistics proofs are bounded (20 cycles, 17 for the histograms) and
+   never write STAT_CLEAR.
 6. Coverage is in CI and passes over CI's small build runs (seed 7, short
    form). A few line and branch points are still unhit, and the
    verification chapter (Coverage, Results) lists them with their reasons.
    The large build's coverage has not been run.
-7. Mutants: of the 30 rows, 28 are killed, row 13 is proved equivalent by
-   eqy in both builds (run by `make mutants`), and row 17 (encoder) is
-   waived as equivalent with a written reason. That waiver is not backed by
-   a tool: the unpacker half of its argument is proved by k-induction and no
-   engine decided the accumulator half. Row 22 left the table when the
-   symbol LLR generator was recoded and its line was gone, and row 36 was
-   drawn in its place. Each row runs the test step's command for its test
-   with seed 7, always without coverage instrumentation and in its own
-   copy's build folder, so `make mutants` ignores `COVERAGE` and `OUT` for
-   the rows.
+7. Row 17 of the 30 mutants (encoder) is waived as equivalent with a
+   written reason, which no tool backs in full. The unpacker half of its
+   argument is proved by k-induction and no engine decided the
+   accumulator half (verification chapter, Rows that needed a new check or
+   a proof). Of the other rows, 28 are killed and row 13 is proved
+   equivalent by eqy in both builds (`make mutants`).
 8. CI fits on two cores with little room. `.ci/run` on a clean clone with
    an empty HOME under `taskset -c 0,1` passed on the last commit that
    changes code, tests or CI scripts in 55 minutes 4 seconds of wall time
@@ -320,33 +304,24 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
     scripts build a second time after a failure, each time in an emptied
     folder. A rebuild in a used folder made Verilator convert the design
     without end, because it keeps an unchanged makefile with its old time.
-11. The subsystem scoreboard checks the ladder bound for every tag of
-    every test and every opcode (verification chapter, Ladder bound). It
-    counts from the doorbell's write response to the record's, checks in
-    every cycle, and uses only the interface specification's limits, the
-    bench's memory and flash model settings and the jobs the bench
-    submitted. The interface specification gives no iteration, load or
-    output time, so the bench allows eight times the requirements'
-    iteration target per iteration and 1,024 cycles per attempt, and
-    counts the jobs ahead of a job one after another. The bound is loose:
-    the largest ratio of counted cycles to bound was 0.168 (`make test
-    BUILD=small FORM=short SEED=7 TEST=top`). Cycles that a test stops on
-    purpose are not counted, so no job is bounded while they last: HALT, a
-    ring stopped by an injected error until its restart, records not
-    acknowledged, and held re-read answers. The job table's and the
-    sequencer's own shares, including the step from a core's failing result
-    to the next rung request, are asserted in `bal_job_table_chk` and
-    `bal_recovery_chk`. The full forms and the large build's other 33
-    subsystem tests have not run with the scoreboard's bound.
-12. The check node speed changes stored the variable node lane's lists as
-    unpacked arrays, which made the lane slower to simulate, and that part
-    was not taken back. The symbol LLR generator's merge networks
-    (`bal_llr_merge`) are continuous assignments, which the simulator
-    evaluates in every cycle. The `llr_gen` unit suite's simulation in the
-    small build (seed 7, 10,105 cycles) took 1.25 to 1.38 CPU-seconds with
-    the merge module against 1.34 to 1.45 with the previous code, run
-    alternately on the same loaded machine. The generator's share of the
-    core bench's time was not measured.
+11. The subsystem scoreboard's ladder bound allows eight times the
+    requirements' iteration target per iteration and 1,024 cycles per
+    attempt, because the interface specification gives no iteration, load
+    or output time, and it counts the jobs ahead of a job one after
+    another. So the bound is loose, with a largest ratio of counted cycles
+    to bound of 0.168 (`make test BUILD=small FORM=short SEED=7 TEST=top`),
+    and it does not count the cycles that a test stops on purpose
+    (verification chapter, Ladder bound). The full forms and the large
+    build's other 33 subsystem tests have not run with it.
+12. The variable node lane's lists stayed unpacked after the check node
+    speed changes, which made the lane slower to simulate, and the symbol
+    LLR generator's merge networks are continuous assignments, which the
+    simulator evaluates in every cycle (implementation chapter, Simulation
+    speed). The `llr_gen` suite in the small build (`make test BUILD=small
+    TEST=llr_gen SEED=7`, 10,105 cycles) simulated in 1.25 to 1.38
+    CPU-seconds with the merge module against 1.34 to 1.45 with the
+    previous code, run alternately on the same loaded machine. The
+    generator's share of the core bench's time was not measured.
 13. The Murphi model of the re-read protocol (`make model`, 72 to 81 s on
     two threads) has one waiting entry, two jobs, two generations and two
     resets. It leaves out the reads of a rung, later rungs, the dispatch,
