@@ -184,6 +184,9 @@ Second review
 Protocol model
 --------------
 
+These findings came from the Murphi model of the re-read protocol (``make
+model``), and each counterexample has a directed test.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 8 30 28
