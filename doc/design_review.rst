@@ -184,8 +184,8 @@ Second review
 Protocol model
 --------------
 
-These findings came from the Murphi model of the re-read protocol (``make
-model``), and each counterexample has a directed test.
+These findings came from the Murphi model of the re-read protocol
+(``make model``), and each counterexample has a directed test.
 
 .. list-table::
    :header-rows: 1
