@@ -2,7 +2,7 @@ Implementation
 ==============
 
 The design is implemented with OpenROAD-flow-scripts on the ASAP7 PDK at
-360 MHz (2.78 ns), one clock for the whole subsystem. Two make targets
+360 MHz (2.78 ns), one clock for the whole subsystem. Three make targets
 cover it. ``make synth`` synthesizes the full ``bal_top`` of both builds
 hierarchically with Yosys and lists cells and area per unit. ``make pnr``
 takes the units one at a time through the stock flow, from one shared
