@@ -826,11 +826,11 @@ Reset
 -----
 
 ``rst_n`` resets the whole subsystem. There is one clock domain and one
-reset, so no part of the subsystem can be reset alone. Every register returns to its reset
-value, every code slot is emptied, every LLR table is zeroed and every job
-in flight is discarded without a record. No port accepts a transfer while
-``rst_n`` is low and for the first three cycles after it rises, and no
-output is valid during that time.
+reset, so no part of the subsystem can be reset alone. Every register
+returns to its reset value, every code slot is emptied, every LLR table is
+zeroed and every job in flight is discarded without a record. No port
+accepts a transfer while ``rst_n`` is low and for the first three cycles
+after it rises, and no output is valid during that time.
 
 A response to an AXI transfer issued before a reset must never arrive after
 it. Reset the subsystem only through this sequence:
