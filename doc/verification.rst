@@ -1687,8 +1687,9 @@ Not covered yet
   compares that model with the floating-point decoder.
 * Weighted round-robin order between rings. Weights are set and every ring
   is used, but the fetch order is not compared with the rule.
-* STAT_CLEAR while jobs run. dual_core checks STAT_CORE_BUSY only after a
-  clear with no job in flight.
+* STAT_CLEAR while jobs run, in the subsystem testbench. dual_core checks
+  STAT_CORE_BUSY only after a clear with no job in flight. The host bench's
+  ``statistics`` test clears the counters in mid-traffic.
 * A register read and write meeting on one register.
 * The large build's subsystem tests under the ladder bound, other than the
   four that CI runs (section Ladder bound).
