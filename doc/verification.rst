@@ -1685,8 +1685,10 @@ Not covered yet
 * The frame error rate of the design against the floating-point decoder.
   fer_rtl holds the design to the fixed-point model, and ``make fer``
   compares that model with the floating-point decoder.
-* Weighted round-robin order between rings. Weights are set and every ring
-  is used, but the fetch order is not compared with the rule.
+* Weighted round-robin order between rings, in the subsystem testbench.
+  Weights are set and every ring is used, but the fetch order is not
+  compared with the rule there. The host bench's ``weights`` test checks
+  the visits and burst sizes.
 * STAT_CLEAR while jobs run, in the subsystem testbench. dual_core checks
   STAT_CORE_BUSY only after a clear with no job in flight. The host bench's
   ``statistics`` test clears the counters in mid-traffic.
