@@ -23,7 +23,11 @@ bal_tb_axi_mem.sv      AXI4 slave memory with latency, backpressure and SLVERR
 bal_tb_flash.sv        flash sequencer model on the re-read port
 bal_tb_env.sv          firmware model and scoreboard
 bal_tb_tests.sv        the tests
+bal_tb_recover.sv      the DECODE_SOFT and RECOVER tests
 bal_tb_dpi.c           memory contents, register map, descriptor packing, model calls
+bal_tb_recover_dpi.c   soft reads through the NAND channel model, LLR tables, ladder and pages
+bal_tb_coverage.cpp    writes a test's coverage data (section Instrumented runs)
+tests.txt              the tests of ``TEST=all``
 run.sh                 build and run script
 =====================  ===================================================================
 
