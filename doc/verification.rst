@@ -23,7 +23,11 @@ bal_tb_axi_mem.sv      AXI4 slave memory with latency, backpressure and SLVERR
 bal_tb_flash.sv        flash sequencer model on the re-read port
 bal_tb_env.sv          firmware model and scoreboard
 bal_tb_tests.sv        the tests
+bal_tb_recover.sv      the DECODE_SOFT and RECOVER tests
 bal_tb_dpi.c           memory contents, register map, descriptor packing, model calls
+bal_tb_recover_dpi.c   soft reads through the NAND channel model, LLR tables, ladder and pages
+bal_tb_coverage.cpp    writes a test's coverage data (section Instrumented runs)
+tests.txt              the tests of ``TEST=all``
 run.sh                 build and run script
 =====================  ===================================================================
 
@@ -101,8 +105,10 @@ reset                                   no ready, valid or irq while ``rst_n`` i
                                         The first edge of a reset is skipped, because flops that start
                                         from random values see the reset only on that edge in
                                         simulation
-re-read port                            ``rr_req_valid`` and ``rr_rel_valid`` stay low and
-                                        ``rr_rsp_ready`` stays high, since no RECOVER job is issued
+re-read port                            request and release valid held with a stable payload until
+                                        ready, no request or release in a test without RECOVER
+                                        jobs, and every release names a buffer that the subsystem
+                                        holds
 statistics                              STAT_OK to STAT_ABORTED and both bit sums match the records
 end state                               STATUS shows no job and SLOT_BUSY is 0 after the last record
 watchdog                                a test fails after 400,000 cycles without a completion
@@ -673,6 +679,9 @@ recover_mid_soft        an abort, another ladder's re-read error and a stale err
                         timed into a running rung 1 soft decode
 table_busy              writes to an LLR table and a ladder named by jobs in flight are refused
                         and change nothing
+recover_timeouts        one RECOVER through every rung of the ladder with RR_TIMEOUT 1,500 and
+                        every read answered 16 cycles before its timeout. The record must match
+                        the model, come after the seven waits and within the ladder bound
 ======================  =========================================================================
 
 Corner cases
@@ -685,6 +694,9 @@ a single error at every parity position             parity_errors
 shortened slots with errors next to the shortened   shortened_errors
 range
 one core alternating between dc 12 and dc 24        mixed_dc
+ties between second LLRs during pre-sorting         ``cnp`` unit suite, cover point
+                                                    ``bal_cnp_presort_chk.second_llr_tie``
+a re-read error or abort arriving mid soft decode   recover_mid_soft
 a frame that is already a codeword                  codeword
 an AXI error on the completion write after the      slverr_cpl
 data has landed
@@ -876,14 +888,14 @@ busy to the end. The core bench of the large build took 11 minutes with
 four jobs on a machine under a load of 25 to 60.
 
 A later build of the large bench with two jobs took 1,239 s of CPU time
-(user and system) and 33 minutes, on a machine loaded to 15 to 25. The
-bench simulates about 100 cycles of the large build per second of CPU
-time, and a profile of throughput_hard puts 81 % of it in the check node
-and variable node blocks. Compiling those blocks at ``-O2`` instead of
-``-O1`` left the CPU time of codeword (seed 7) unchanged at 44 s, so the
-script keeps ``-O1``. The five large build tests that CI runs took the
-following CPU time each, as the simulator reports it
-(``dv/tb/run.sh BUILD=large TEST=<test> SEED=7``).
+(user and system) and 33 minutes, on a machine loaded to 15 to 25. The bench
+simulates about 100 cycles of the large build per second of CPU time, and a
+profile of throughput_hard puts 81 % of it in the check node and variable
+node blocks. Compiling those blocks at ``-O2`` instead of ``-O1`` left the
+CPU time of codeword (seed 7) unchanged at 44 s, so the script keeps
+``-O1``. Five large build tests, which CI ran at the time, took the
+following CPU time each, as the simulator reports it (``dv/tb/run.sh
+BUILD=large TEST=<test> SEED=7``).
 
 =============================  ==========  ==========
 Test                           Cycles      CPU time
@@ -1217,12 +1229,13 @@ when line coverage was on in every file. The split figure was measured on
 the bench that ``make coverage BUILD=small`` built at this revision. The
 uninstrumented bench of that revision was not built, so the overhead that
 remains at one revision is not known. The check node and variable node RTL
-was changed for simulation speed at the same time, which may explain part
-of the drop. The instrumented bench built in
-1,038 s of wall time with two jobs. The CPU time of the plain suite was not
-measured, and that of the instrumented suite only in part (see Results). Builds with ``--coverage-line`` alone and
-``--coverage-user`` alone were not run, and the instrumented bench was not
-profiled.
+was changed for simulation speed at the same time, which may explain part of
+the drop. The instrumented bench built in 1,038 s of wall time with two
+jobs. The CPU time of the plain suite was not measured. An earlier
+instrumented run of the full form, on a machine loaded to 24 to 30, took
+4,517 CPU-seconds with its builds and did not end within the time available.
+Builds with ``--coverage-line`` alone and ``--coverage-user`` alone were not
+run, and the instrumented bench was not profiled.
 
 Results
 ~~~~~~~
@@ -1241,59 +1254,34 @@ testbench cover points                     every one in the list hit
 files below 90 % in lines or branches      ``bal_loader_sweep.sv`` (88.7 % of branches)
 =========================================  ==========================
 
-An earlier run of the full form, described next, gave nearly the same
-figures. ``make coverage BUILD=small SEED=7 JOBS=2`` ran every test of the small
-build instrumented, with the split described above: the check node,
-variable node lane, symbol LLR generator, DMA, host and encoder suites, the
-11 core bench tests and the 36 subsystem tests. On a machine that other work
-kept at a load average of 24 to 30 the run would not have ended in the time
-available, so the last nine subsystem tests were also started in reverse
-order by ``dv/tb/run.sh`` on the same instrumented binary, and both runs were
-stopped once each test had been run to its end by one of them. Every test
-passed in the run that finished it. The first run's own report failed for
-want of the data of ``recover_many``, which the second run finished. The
-host suite was run again after ``test_register_readback`` was added (it
-passed on both builds), and its data replaced the first run's. The
-testbench cover point counts of the first run's subsystem tests were taken
-from their logs with the same command that ``dv/tb/run.sh`` now uses, and
-the figures below come from ``make coverage-report BUILD=small`` on the
-collected data of all 53 data files. The first run took 4,517 CPU-seconds
-(user and system, builds included) and 1 hour 52 minutes of wall time, and
-the second run's CPU time was not measured.
+These points were not hit in that run and are not excluded:
 
-===============================================  ==========================
-Figure, small build, seed 7                      Result
-===============================================  ==========================
-line points                                      2,399 of 2,426, 98.9 %
-branch points                                    1,766 of 1,793, 98.5 %
-cover properties of the bound checkers           43 of 44 hit (the 44th is now an assertion)
-testbench cover points                           22 of 22 hit
-files below 90 % in lines or branches            one, ``bal_loader_sweep.sv`` (88.7 % of branches)
-===============================================  ==========================
+==================================  ==========================================================
+Where                               Why
+==================================  ==========================================================
+``bal_loader_sweep.sv``, the arms   the function's block is hit in every run, but none of its
+of ``bank_slot``                    three returns is, and why Verilator counts no arm was not
+                                    found
+``bal_job_dispatch.sv``, the pick   the condition needs a second core, so only the large build
+of the second core                  reaches it, and the large build's coverage has not been
+                                    run
+``bal_iter_ctrl.sv``, the empty     not analysed
+``default`` of the frame state
+the bodies of ``bal_cnp``'s         constant functions, which run only at elaboration
+inverse table function and of the
+LLR generator's index mask
+function
+==================================  ==========================================================
 
 A checker cover property for a valid descriptor held by a full job table
-was never hit in this run, and a host bench test that placed 72 jobs behind
-a full completion ring did not reach it either. It cannot be reached: the
-fetcher starts a burst only while the table has a free entry and clips the
-burst to the free entries at its start, and only the fetcher adds jobs, so
-the table cannot fill while one of the burst's descriptors waits. It is now
-an assertion of ``bal_job_table_chk`` instead, which every host bench and
-subsystem test runs. These points were not hit and are not excluded:
-
-=================================  ==========================================================
-Where                              Why
-=================================  ==========================================================
-``bal_loader_sweep.sv``, feeding   the branch is taken only when ``HALVES`` is above 1, and it
-the generator a second half        is 1 in the small build, so these lines can run only in the
-group                              large build, whose coverage has not been run
-``bal_loader_sweep.sv``, the arms  the function's block is hit in every run, but none of its
-of ``bank_slot``                   three returns is. Why Verilator counts no arm was not
-                                   found
-``bal_job_dispatch.sv``, the pick  the condition needs a second core, so only the large
-of the second core                 build reaches it
-``bal_iter_ctrl.sv``, the empty    not analysed
-``default`` of the frame state
-=================================  ==========================================================
+was never hit in an earlier instrumented run of the full form, and a host
+bench test that placed 72 jobs behind a full completion ring did not reach
+it either. It cannot be reached. The fetcher starts a burst only while the
+table has a free entry and clips the burst to the free entries at its
+start, and only the fetcher adds jobs, so the table cannot fill while one
+of the burst's descriptors waits. It is now an assertion of
+``bal_job_table_chk`` instead, which every host bench and subsystem test
+runs.
 
 The merged figures are counted over instances, so a point counts as hit
 when any instance of its module took it in any bench. A module that is
@@ -1521,17 +1509,17 @@ unpacker half:
 Mutant results
 ~~~~~~~~~~~~~~
 
-The rows below are from the mutant step of the CI run that the README
-measures (known issue 8): ``make mutants`` with two jobs on two cores
-pinned with ``taskset``, on a clean clone with an empty compiler cache,
-after the test step had run the small build's tests instrumented. Every
-test's unmutated verdict came from that test step, except the nominal core
-test with the watchdog argument, which ran unmutated and passed. The CPU
-time is the user and system time of the row's build and test, and for row
-13 also of its two eqy runs. The step took 1,010 s and 1,724 CPU-seconds:
-1,394 in the rows, 136 in the eqy proofs of row 13 and 195 in the unmutated
-run and the baselines. The test of row 17 ran and passed, and its waiver
-sets the verdict.
+The rows below are from the mutant step of the two-core CI run before the
+one that the README measures (known issue 8 gives that later step's time):
+``make mutants`` with two jobs on two cores pinned with ``taskset``, on a
+clean clone with an empty compiler cache, after the test step had run the
+small build's tests instrumented. Every test's unmutated verdict came from
+that test step, except the nominal core test with the watchdog argument,
+which ran unmutated and passed. The CPU time is the user and system time of
+the row's build and test, and for row 13 also of its two eqy runs. The step
+took 1,010 s and 1,724 CPU-seconds: 1,394 in the rows, 136 in the eqy proofs
+of row 13 and 195 in the unmutated run and the baselines. The test of row 17
+ran and passed, and its waiver sets the verdict.
 
 ===  ========  =======  ==============================  ========  ================================================  =====
 Row  Unit      Kind     Line                            Verdict   Caught by, or reason                              CPU-s
@@ -1629,17 +1617,15 @@ its 125 seconds on the LLR table partition, which is the same in both
 versions. A run at depth 1 instead of 2 took 118 CPU-seconds, so the depth
 stays at 2.
 
-The runner starts one run of each bench first, the core bench's baseline
-or a row, and the bench's other rows only after it has ended. The first run
+The runner starts one run of each bench first, the core bench's baseline or
+a row, and the bench's other rows only after it has ended. The first run
 fills the compiler cache, so the others compile little more than their
 mutated module. Rows of one bench that start together miss the cache
 together (rows 10 and 11 each spent about 300 CPU-seconds compiling the host
 bench in a run before this order). The test step's own objects are not
 reused, because a row's copy of the tree misses every object of the test
-step's build, a cause that was not found. In CI's run on two cores that
-is measured in the README (known issue 8) the step took 1,010 s and 1,724
-CPU-seconds: 195 in the baselines, 1,394 in the rows and 136 in the eqy
-proofs of row 13.
+step's build, a cause that was not found. The split of the step's time is
+given with the rows (section Mutant results).
 
 Rows that needed a new check or a proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1741,9 +1727,13 @@ Not covered yet
 * The frame error rate of the design against the floating-point decoder.
   fer_rtl holds the design to the fixed-point model, and ``make fer``
   compares that model with the floating-point decoder.
-* Weighted round-robin order between rings. Weights are set and every ring
-  is used, but the fetch order is not compared with the rule.
-* STAT_CLEAR while jobs run. dual_core checks STAT_CORE_BUSY only after a
-  clear with no job in flight.
+* Weighted round-robin order between rings, in the subsystem testbench.
+  Weights are set and every ring is used, but the fetch order is not
+  compared with the rule there. The host bench's ``weights`` test checks
+  the visits and burst sizes.
+* STAT_CLEAR while jobs run, in the subsystem testbench. dual_core checks
+  STAT_CORE_BUSY only after a clear with no job in flight. The host bench's
+  ``statistics`` test clears the counters in mid-traffic.
 * A register read and write meeting on one register.
-* The large build's subsystem tests with any seed other than 7.
+* The large build's subsystem tests under the ladder bound, other than the
+  four that CI runs (section Ladder bound).
