@@ -266,15 +266,15 @@ module bal_job_table_chk
       record.status == STATUS_UNCORRECTABLE && record.iterations == '0 && record.corrected == '0 &&
       record.zero_to_one == '0 && record.one_to_zero == '0);
 
-  // Ladder bound. The interface specification bounds a job's life by its
-  // environment terms (the wait for an entry, the dispatch queue, the time a
-  // unit holds each attempt, the record path) plus a fixed share per rung. The
-  // checker classifies every cycle of a job as environment, seen at the ports,
-  // or as the table's own, and bounds the own cycles by n_k + 8 + S per rung.
-  // RR_TIMEOUT and the offered re-read requests are not at the job table's
-  // ports, so the cycles from an entry's take, or from a failed attempt, to the
-  // attempt joining the dispatch queue or the ladder failing count as the
-  // sequencer's and are not bounded here.
+  // Ladder bound
+  // A job's life is bounded by its environment terms (the wait for an entry,
+  // the dispatch queue, the time a unit holds each attempt, the record path)
+  // plus a fixed share per rung. The checker classifies every cycle of a job
+  // as environment, seen at the ports, or as the table's own, and bounds the
+  // own cycles by n_k + 8 + S per rung. RR_TIMEOUT and the offered re-read
+  // requests are not at the job table's ports, so the cycles from an entry's
+  // take, or from a failed attempt, to the attempt joining the dispatch queue
+  // or the ladder failing count as the sequencer's and are not bounded here.
   localparam int unsigned BOUND_BITS = 16;
   localparam int unsigned SEQUENCER_SHARE = 32;
   localparam int unsigned TIMEOUT_GRACE = 8;
@@ -642,13 +642,14 @@ module bal_job_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) jt_cpl_valid == (shadow_count_q != '0));
   assert property (@(posedge clk) disable iff (!rst_n) record_fire |-> jt_cpl_rec == shadow_rec_q[shadow_head_q]);
 
-  // Next rung. A core result that sends a RECOVER on to its next rung is
-  // taken through the record arbiter, which grants one of CORES + 4 sources
-  // in rotating order whenever the record queue has room, and the request
-  // for the next rung leaves with the take. The sequencer has no ready on
-  // that request. Such a result may therefore wait at most CORES + 3 cycles
-  // with room in the record queue (5 large, 4 small), one for each other
-  // source. Cycles with the record queue full are the record path's.
+  // Next rung
+  // A core result that sends a RECOVER on to its next rung is taken through
+  // the record arbiter, which grants one of CORES + 4 sources in rotating
+  // order whenever the record queue has room, and the request for the next
+  // rung leaves with the take. The sequencer has no ready on that request.
+  // Such a result may therefore wait at most CORES + 3 cycles with room in the
+  // record queue (5 large, 4 small), one for each other source. Cycles with
+  // the record queue full are the record path's.
   localparam int unsigned NEXT_RUNG_WAIT = CORES + 3;
 
   logic                            record_room;

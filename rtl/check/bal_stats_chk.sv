@@ -61,8 +61,9 @@ module bal_stats_chk
     )));
   end
 
-  // Port model of every counter: the events up to each cycle and up to four cycles
-  // earlier, saturated, bound what a read may return
+  // Port model of every counter
+  // The saturated event counts up to each cycle and up to four cycles earlier
+  // bound what a read may return.
   localparam int unsigned COUNTERS = 4 + 2 + STAT_CORES + STAT_CORES * STAT_BINS + 1;
   localparam int unsigned STALE_INDEX = COUNTERS - 1;
   localparam int unsigned SETTLE = 4;

@@ -21,8 +21,8 @@ module bal_cnp
   localparam int unsigned KEY_BITS = LLR_BITS + 1;
   localparam logic [KEY_BITS-1:0] KEY_CERTAIN_ZERO = KEY_BITS'(LLR_MAX + 1);
 
-  // Set by the bubble table, which is the same in both builds; the network
-  // checks this value at elaboration.
+  // Fixed by the bubble table, which both builds share. The network checks
+  // this value at elaboration.
   localparam int unsigned NETWORK_LATENCY = 49;
 
   // Entry pipeline: weighting (1), key compare (2), rank count (3), switch (4)

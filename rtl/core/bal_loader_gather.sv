@@ -36,7 +36,7 @@ module bal_loader_gather
   localparam int unsigned CHUNK_INDEX_BITS = 7;
   localparam int unsigned LEFT_BITS = SYM_IDX_BITS + 1;
 
-  // Column entry: known-zero flag above the counts of its six bits
+  // Column entry, known-zero flag above six bit counts
   typedef logic [LANE_BITS-1:0] entry_t;
 
   typedef enum logic [2:0] {

@@ -38,7 +38,7 @@ module bal_vnp
     logic [GF_BITS-1:0]   sym;
   } pair_t;
 
-  // Shared entry: intrinsic-only couples fill from the bottom, sums from the top
+  // Shared entry, intrinsic-only couples from the bottom and sums from the top
   typedef enum logic [1:0] {
     KIND_EMPTY,
     KIND_INTR,
@@ -51,7 +51,7 @@ module bal_vnp
     logic [GF_BITS-1:0]   sym;
   } shared_t;
 
-  // Merge key: invalid heads sort last
+  // Merge key, invalid heads last
   typedef struct packed {
     logic                invalid;
     logic [KEY_BITS-1:0] sum;
@@ -389,7 +389,7 @@ module bal_vnp
     else {pick_sum, pick_sym} = {key_both.sum, key_both.sym};
   end
 
-  // Pop one head: intrinsic-only entries move down, sums move up
+  // Pop one head, intrinsic-only entries down and sums up
   always_comb begin
     merge_shared_pop = merge_shared_q;
     if (pick_intr) begin

@@ -4,7 +4,7 @@ module bal_encoder
   import bal_pkg::*;
   import bal_encoder_pkg::*;
 #(
-    // Both builds share one encoder, the parameter keeps the unit contract
+    // Unused, because both builds share one encoder
     /* verilator lint_off UNUSEDPARAM */
     parameter build_e BUILD = BUILD_LARGE
     /* verilator lint_on UNUSEDPARAM */

@@ -535,7 +535,7 @@ module bal_job_table
     end
   end
 
-  // Abort by tag: snapshot the matches, then visit one entry a cycle
+  // Snapshot the tag matches, then visit one entry a cycle
   assign abort_pick = first_set(match_q);
 
   // Compare each core's result with the picked job

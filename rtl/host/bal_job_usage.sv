@@ -39,7 +39,9 @@ module bal_job_usage
   logic [           RUNGS-1:0][TABLE_COUNT_BITS-1:0] rung_count_q;
   logic [TABLE_COUNT_BITS-1:0]                       recover_count_q;
 
-  // LLR table use: decode tables by count, ladder tables by the rungs live RECOVER jobs can reach
+  // Count LLR table use
+  // Every decode job counts on its own table. Ladder tables count for the rungs
+  // that live RECOVER jobs can still reach.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_count_q   <= '0;

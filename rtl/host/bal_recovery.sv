@@ -299,7 +299,8 @@ module bal_recovery
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // Retire answered heads, time out expired ones; a response to the entry this cycle goes first
+  // Retire answered heads and time out expired ones. A response to the same
+  // entry in this cycle goes first.
   assign tq_live = (state_q[tq_head.entry] == ENTRY_ISSUE) && (gen_q[tq_head.entry] == tq_head.gen) &&
                    outstanding_q[tq_head.entry][tq_head.read] &&
                    (tq_last_q[tq_head.entry][tq_head.read] == tq_head.seq);

@@ -115,7 +115,8 @@ module bal_stats
     end
   end
 
-  // Record, sum, busy and stale counters; an event in the clear cycle counts after it
+  // Record, sum, busy and stale counters
+  // An event in the clear cycle counts after the clear.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_count_q <= '0;
@@ -170,7 +171,8 @@ module bal_stats
     end
   end
 
-  // Write the bin back; a clear drops the result before it
+  // Write the bin back
+  // A clear drops the result that came before it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bin_q <= '0;
