@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""GF(64) checker for the reference model: field tables, encoder and syndrome per code slot."""
+"""GF(64) checker for the reference model."""
 
 import argparse
 import ctypes

@@ -110,7 +110,7 @@ if [ "${COVERAGE:-}" = 1 ]; then
   echo "test: coverage on, data in $COVERAGE_DIR"
 fi
 
-# Start one unit suite; its verdict is its exit status
+# Start one unit suite, judged by its exit status
 unit_command() {
   case $1 in
     gf_check) echo "python3 dv/scripts/bal_gf_check.py" ;;

@@ -13,23 +13,6 @@
 #include "bal_model_recover.h"
 #include "bal_regs.h"
 
-/* Recovery registers, for a header that does not carry them yet */
-#ifndef BAL_REG_RR_STALE
-#define BAL_REG_RR_STALE 0x0030u
-#define BAL_REG_LLR_BUSY 0x0034u
-#define BAL_REG_LADDER_STG_RUNG(k) (0x0400u + 4u * (k))
-#define BAL_REG_LADDER_STG_TH(w) (0x0420u + 4u * (w))
-#define BAL_REG_LADDER_COMMIT 0x0428u
-#define BAL_REG_LADDER_STATUS 0x042Cu
-#define BAL_REG_LADDER_RUNG(k) (0x0440u + 4u * (k))
-#define BAL_REG_LADDER_TH(w) (0x0460u + 4u * (w))
-#define BAL_RR_ID_EPOCH_SHIFT 12
-#define BAL_RR_ID_ENTRY_SHIFT 7
-#define BAL_RR_ID_READ_SHIFT 4
-#define BAL_CPL_RR_ERROR 0x00080000u
-#define BAL_CPL_RR_TIMEOUT 0x00100000u
-#endif
-
 #define MAX_PAGES 512
 #define MAX_BUFFERS 256
 #define MAX_REQUESTS 8192

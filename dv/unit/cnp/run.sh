@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
 # Check node processor unit test
-# Usage: run.sh [BUILD=large|small] [SEED=n] [build directory]
-# Exit status 3 means the testbench did not build
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -25,7 +23,7 @@ out=${out:-$root/build/unit/cnp_$build}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# Collect sources; a missing unit fails the test
+# Collect sources, failing the test when a unit is missing
 shopt -s nullglob
 cnp_files=("$root"/rtl/cnp/*.sv)
 if [ ${#cnp_files[@]} -eq 0 ]; then
@@ -69,6 +67,7 @@ verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial un
   tail -40 "$out/verilator.log"
   echo "BUILD FAILED: cnp testbench, see $out/verilator.log"
   echo "0 passed, 1 failed"
+  # Exit status 3 tells a bench that did not build from a failing one
   exit 3
 }
 

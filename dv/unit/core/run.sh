@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Build and run the decoder core testbench
-# Exit status 3 means the testbench did not build
 set -u
 
 build_name=${1:-large}
@@ -111,6 +110,7 @@ if [ -z "${CORE_NO_BUILD:-}" ] || [ ! -x "$dir/sim" ]; then
     grep -m 20 '%Error' "$dir.build.log" || tail -20 "$dir.build.log"
     echo "BUILD FAILED: core testbench for the $build_name build, see $dir.build.log"
     echo "0 passed, 1 failed"
+    # Exit status 3 tells a bench that did not build from a failing one
     exit 3
   fi
   bash "$root/dv/scripts/bal_tidy.sh" "$dir"

@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Build and run the DMA unit testbench
-# Exit status 3 means a testbench did not build
 set -u
 
 build=${1:?usage: run.sh BUILD_DIR [SEED]}
@@ -42,7 +41,8 @@ for clients in ${CLIENTS:-4 3}; do
   # Name the sources relative to the project root and keep one C++ file per
   # model part, so ccache (OBJCACHE=ccache) reuses every object that a change
   # elsewhere leaves alone.
-  # The RTL is linted on its own; the bench drives with blocking assignments on the falling edge
+  # Lint warnings are off because the RTL is linted on its own and the bench
+  # drives with blocking assignments on the falling edge.
   if ! (cd "$root" && verilator --binary --timing --timescale 1ns/1ps --assert "${cover[@]}" -Wno-lint -Wno-style -j 4 --output-groups 0 \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       --top-module bal_dma_tb -GCLIENTS="$clients" -Mdir "$dir" -o sim \
@@ -73,5 +73,6 @@ for clients in ${CLIENTS:-4 3}; do
 done
 
 echo "$passed passed, $failed failed"
+# Exit status 3 tells a bench that did not build from a failing one
 [ "$build_failed" -eq 0 ] || exit 3
 [ "$failed" -eq 0 ]

@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Build and run the encoder unit testbench
-# Exit status 3 means the testbench did not build
 set -u
 
 build_name=${1:-large}
@@ -73,6 +72,7 @@ if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -W
   grep -m 20 '%Error' "$dir.build.log" || tail -20 "$dir.build.log"
   echo "BUILD FAILED: encoder testbench for the $build_name build, see $dir.build.log"
   echo "0 passed, 1 failed"
+  # Exit status 3 tells a bench that did not build from a failing one
   exit 3
 fi
 

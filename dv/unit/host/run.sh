@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Build and run the host interface unit testbench
-# Exit status 3 means a testbench did not build
 set -u
 
 build=${1:?usage: run.sh BUILD_DIR [SEED]}
@@ -85,5 +84,6 @@ for build_param in ${BUILDS:-1 0}; do
 done
 
 echo "$passed passed, $failed failed"
+# Exit status 3 tells a bench that did not build from a failing one
 [ "$build_failed" -eq 0 ] || exit 3
 [ "$failed" -eq 0 ]
