@@ -97,7 +97,8 @@ module bal_job_recovery_formal
   logic                                          rr_rel_valid;
   logic        [ AXI_ADDR_BITS-1:0]              rr_rel_addr;
 
-  // Registers hold still: a three-rung ladder of one, two and four reads, a short timeout and a fixed epoch.
+  // Fixed register values
+  // The ladder has three rungs of one, two and four reads, with a short timeout and a fixed epoch.
   // Constants let synthesis fold the ladder and deadline logic, which keeps each step of the proof small.
   ladder_t                    regs_ladder;
   logic [RR_EPOCH_BITS-1:0]   regs_rec_epoch;

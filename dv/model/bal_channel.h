@@ -9,7 +9,7 @@
 extern "C" {
 #endif
 
-/* Cell voltages: a 1 bit is erased at -1, a 0 bit programmed at +1 - drift, each with its own spread */
+/* Cell voltages, a 1 bit erased at -1 and a 0 bit programmed at +1 - drift, each with its own spread */
 typedef struct {
     double sigma_erased;
     double sigma_programmed;
@@ -22,7 +22,7 @@ typedef struct {
 uint64_t bal_rand_next(uint64_t *state);
 double bal_rand_gauss(uint64_t *state);
 
-/* Read a packed frame of nbits through the channel: frames[r] receives read r */
+/* Read a packed frame of nbits through the channel, read r into frames[r] */
 void bal_channel_read(const bal_channel_t *channel, const uint8_t *frame, int nbits, uint8_t **frames,
                       uint64_t *state);
 
@@ -30,7 +30,7 @@ void bal_channel_read(const bal_channel_t *channel, const uint8_t *frame, int nb
 void bal_channel_draw(const bal_channel_t *channel, const uint8_t *frame, int nbits, double *voltage,
                       uint64_t *state);
 
-/* Sense a drawn page at one threshold: a cell below it reads 1 */
+/* Sense a drawn page at one threshold, where a cell below it reads 1 */
 void bal_channel_sense(const double *voltage, int nbits, double threshold, uint8_t *frame);
 
 /* Exact LLR of each region index (count of reads returning 1) */

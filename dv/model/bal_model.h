@@ -56,19 +56,19 @@ int bal_frame_bytes(const bal_code_t *code);
 int bal_user_bytes(const bal_code_t *code);
 int bal_code_singular(const bal_code_t *code);
 
-/* Check node: in[k][n] is couple n of input k, out likewise; cz[k] flags
-   certain-zero inputs (all k >= dc are flagged by the caller) */
+/* Check node. in[k][n] is couple n of input k, and out likewise. cz[k] flags
+   certain-zero inputs, and the caller flags every k >= dc. */
 void bal_cnp(int nm, const bal_couple_t in[BAL_DC_MAX][BAL_NM_MAX], const uint8_t coef[BAL_DC_MAX],
              const uint8_t cz[BAL_DC_MAX], bal_couple_t out[BAL_DC_MAX][BAL_NM_MAX], uint8_t *parity);
 
-/* Variable node: c2v NULL means "no message" */
+/* Variable node, c2v NULL for "no message" */
 void bal_vnp(int nm, const bal_couple_t *intrinsic, const bal_couple_t *c2v, int offset, int known_zero,
              bal_couple_t *v2c, uint8_t *decision);
 
 /* Intrinsic message of one symbol from its six bit LLRs (bit i = alpha^i) */
 void bal_symbol_llr(int nm, const int8_t bit_llr[6], bal_couple_t *intrinsic);
 
-/* Bit LLRs of a frame: reads[r] are R packed frames, table the eight entries */
+/* Bit LLRs of a frame from R packed reads and the table's eight entries */
 void bal_combine(const bal_code_t *code, int reads, const uint8_t *const *frames, const int8_t table[8],
                  int8_t *bit_llr);
 
@@ -77,10 +77,10 @@ void bal_combine(const bal_code_t *code, int reads, const uint8_t *const *frames
 void bal_decode(int nm, const bal_code_t *code, int reads, const uint8_t *const *frames, const int8_t table[8],
                 uint8_t *user_out, bal_decode_result_t *result);
 
-/* Systematic encoder: returns 0, or -1 for a singular slot (frame untouched) */
+/* Systematic encoder, returning 0, or -1 for a singular slot (frame untouched) */
 int bal_encode(const bal_code_t *code, const uint8_t *user, uint8_t *frame);
 
-/* Syndrome of a packed frame: returns the number of unsatisfied checks */
+/* Number of unsatisfied checks of a packed frame */
 int bal_syndrome_weight(const bal_code_t *code, const uint8_t *frame);
 
 /* Floating-point layered EMS decoder on real bit LLRs (stored symbols x 6) */
@@ -115,7 +115,7 @@ uint8_t bal_gf_pow(uint8_t a, int e);
 void bal_certain_zero(int nm, bal_couple_t *msg);
 int bal_message_valid(int nm, const bal_couple_t *msg);
 
-/* Check node parts: bubble parameters of ECN kind (0 fwd, 1 bwd, 2 mrg) at position p */
+/* Check node parts, with the bubble parameters of ECN kind (0 fwd, 1 bwd, 2 mrg) at position p */
 void bal_ecn_bubbles(int kind, int p, int *rows, int *cols);
 void bal_ecn(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_t *b, bal_stream_t *out);
 void bal_cnp_presort(int nm, const bal_couple_t in[BAL_DC_MAX][BAL_NM_MAX], const uint8_t cz[BAL_DC_MAX],
@@ -133,8 +133,8 @@ int bal_code_valid(const bal_code_t *code);
 void bal_pack_symbols(const uint8_t *sym, int count, uint8_t *bytes);
 void bal_unpack_symbols(const uint8_t *bytes, int count, uint8_t *sym);
 
-/* Decoder on bit LLRs (stored symbols x 6); frame_out receives the packed
-   stored decisions (bal_frame_bytes bytes) and may be NULL */
+/* Decoder on bit LLRs (stored symbols x 6). frame_out receives the packed
+   stored decisions (bal_frame_bytes bytes) and may be NULL. */
 void bal_decode_bits(int nm, const bal_code_t *code, const int8_t *bit_llr, uint8_t *frame_out,
                      bal_decode_result_t *result);
 

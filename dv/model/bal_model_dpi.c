@@ -156,8 +156,8 @@ int bal_dpi_syndrome_weight(const int *code_words, const int *frame)
     return bal_syndrome_weight(&code, frame_bytes);
 }
 
-/* frames holds read r at offset r * BAL_N_MAX; result is status, iterations,
-   corrected symbols, 0-to-1 and 1-to-0 counts */
+/* frames holds read r at offset r * BAL_N_MAX, and result receives the
+   status, iterations, corrected symbols, 0-to-1 and 1-to-0 counts */
 void bal_dpi_decode(int nm, const int *code_words, int reads, const int *frames, const int *llr_table, int *user_out,
                     int *result)
 {

@@ -13,7 +13,7 @@ package bal_model_dpi_pkg;
   import "DPI-C" function int bal_dpi_gf_mul(input int a, input int b);
   import "DPI-C" function int bal_dpi_gf_inv(input int a);
 
-  // Nodes; couple n of input k sits at k * DPI_STRIDE + n
+  // Nodes, couple n of input k at k * DPI_STRIDE + n
   import "DPI-C" function void bal_dpi_cnp(
     input int nm,
     input int in_llr[DPI_MESSAGES],
@@ -46,8 +46,10 @@ package bal_model_dpi_pkg;
     output int sym[DPI_STRIDE]
   );
 
-  // Frames; code words are valid, z, dc, shortening, iter_limit, vnp_offset,
-  // hard_table, shift[2][22], coef[2][24], and bytes travel one per int
+  // Frames
+  // A code travels as the words valid, z, dc, shortening, iter_limit,
+  // vnp_offset, hard_table, shift[2][22] and coef[2][24], and bytes travel one
+  // per int.
   import "DPI-C" function int bal_dpi_code_words();
   import "DPI-C" function int bal_dpi_frame_bytes(input int code[DPI_CODE_WORDS]);
   import "DPI-C" function int bal_dpi_user_bytes(input int code[DPI_CODE_WORDS]);

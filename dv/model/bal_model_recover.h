@@ -13,7 +13,7 @@ extern "C" {
 
 #define BAL_RUNGS_MAX 8
 
-/* Ladder table: cumulative reads and LLR table per rung, threshold set per read */
+/* Ladder table, cumulative reads and LLR table per rung and threshold set per read */
 typedef struct {
     int reads[BAL_RUNGS_MAX];
     int table[BAL_RUNGS_MAX];

@@ -244,7 +244,7 @@ static void test_vnp(void)
     }
 }
 
-/* Second ECN implementation: one stable sort over every examined cell */
+/* Second ECN implementation, one stable sort over every examined cell */
 typedef struct {
     int sum, line, index, i, j;
 } cell_t;
@@ -259,7 +259,7 @@ static int cell_order(const void *x, const void *y)
     return a->index - b->index;
 }
 
-/* Kept cells in selection order: every examined cell sorted by (sum, line, index), valid and new symbols only */
+/* Kept cells in selection order, every examined cell sorted by (sum, line, index), valid and new symbols only */
 static int ecn_kept_by_sort(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_t *b, int *kept_llr,
                             int *kept_sym)
 {
@@ -601,7 +601,7 @@ static void test_encoder(void)
         }
     }
 
-    /* singular staircase: rho = 1 */
+    /* singular staircase (rho = 1) */
     make_code(&code, 24, 64, 0, 10);
     code.coef[0][22] = 5;
     code.coef[1][22] = 7;

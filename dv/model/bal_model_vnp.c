@@ -74,7 +74,7 @@ void bal_vnp(int nm, const bal_couple_t *intrinsic, const bal_couple_t *c2v, int
         int lc = from_c2v[x] >= 0 ? from_c2v[x] : c2v[nm - 1].llr + offset;
         sum[x] = li + lc;
 
-        /* insert by (sum, symbol); symbols arrive ascending */
+        /* insert by (sum, symbol), symbols arriving in ascending order */
         int q = count;
         while (q > 0 && sum[order[q - 1]] > sum[x]) {
             order[q] = order[q - 1];

@@ -708,8 +708,8 @@ const char *tb_code_name(int code)
     return codes[code].name;
 }
 
-/* Register writes that stage a code and commit it to a slot: word w of the
-   sequence, returning 0 past the end */
+/* Word w of the register writes that stage a code and commit it to a slot,
+   returning 0 past the end */
 int tb_slot_word(int code, int slot, int word, int *addr, int *data)
 {
     const bal_code_t *c = &codes[code].code;
@@ -938,7 +938,7 @@ void tb_desc_write(long long addr, int opcode, int slot, int reads, int tag, int
 /* RECOVER reason flags, RR_ERROR (19) and RR_TIMEOUT (20) */
 #define CPL_RR_FLAGS 0x00180000u
 
-/* Fields of the record at addr; returns 1 when its reserved bits are clear */
+/* Fields of the record at addr, returning 1 when its reserved bits are clear */
 int tb_cpl_read(long long addr, int *tag, int *status, int *invalid, int *phase, int *iterations, int *rung,
                 int *corrected, int *zero_to_one, int *one_to_zero, int *ring)
 {
@@ -1272,7 +1272,7 @@ int tb_job_encode(int code_index, int slot, int src_align, int dst_align)
     return (int)(job - jobs);
 }
 
-/* A job whose descriptor is malformed: it must read and write nothing */
+/* A job with a malformed descriptor, which must read and write nothing */
 int tb_job_invalid(int code_index, int slot)
 {
     const bal_code_t *code = &codes[code_index].code;

@@ -478,7 +478,7 @@ package bal_tb_env_pkg;
       progress();
     endfunction
 
-    // Read every new record at the head; returns how many were read
+    // Read every new record at the head and return the count
     function automatic int read_records();
       int count;
       count = 0;

@@ -91,7 +91,7 @@ package bal_tb_recover_tests_pkg;
   localparam int unsigned POOL_BUFFERS = 96;
   localparam int unsigned BUFFER_BYTES = 1152;
 
-  // Ladder of moving thresholds: read r at -r/8 V, table r fitted to a drift of 0.13 r V
+  // Ladder of moving thresholds, read r at -r/8 V and table r fitted to a drift of 0.13 r V
   localparam int unsigned LADDER_RUNGS = 7;
   localparam int unsigned SHORT_ITER_LIMIT = 8;
   localparam int unsigned PAGE_TRIES = 64;
@@ -130,7 +130,7 @@ package bal_tb_recover_tests_pkg;
       if (!$value$plusargs("SEED=%d", seed)) seed = 1;
       tb_recover_seed(seed);
 
-      // Fail ladders sooner in the short form: every rung that fails decodes to the limit
+      // Fail ladders sooner in the short form, because every failing rung decodes to the limit
       if (short_form) nominal = tb_code_derive(nominal, 0, SHORT_ITER_LIMIT, -1, -1);
 
       known = 1;
@@ -303,7 +303,7 @@ package bal_tb_recover_tests_pkg;
       ring_doorbell(ring);
     endtask
 
-    // Submit a RECOVER job on a page; returns its handle and tag
+    // Submit a RECOVER job on a page and return its handle and tag
     task automatic submit_recover(int page, int code, int last_rung, int ring, output int handle, output int tag,
                                   input int accept = 0, input bit exact_reads = 1, input int flags = 0,
                                   input int end_rung = -1);
@@ -526,7 +526,7 @@ package bal_tb_recover_tests_pkg;
       recover_codes(codes);
       recover_start(default_setup(), codes);
 
-      // Waiting on rung 0's read, then on rung 1's; the answers come back stale
+      // Waiting on rung 0's read, then on rung 1's, with stale answers
       for (int round = 0; round < 2; round++) begin
         rreg_read("RR_STALE", stale);
         page = draw_page(nominal, LADDER_RUNGS - 1, 1, 1);
@@ -590,8 +590,9 @@ package bal_tb_recover_tests_pkg;
     endtask
 
     // ------------------------------------------------------------------
-    // Stale responses: a timed-out read answered while its entry serves a
-    // new job, and reads answered after a reset with a new epoch
+    // Stale responses
+    // A timed-out read is answered while its entry serves a new job, and reads
+    // are answered after a reset with a new epoch.
 
     task automatic test_recover_stale();
       int codes[$];
@@ -644,7 +645,7 @@ package bal_tb_recover_tests_pkg;
       $display("[%0d] reset with a ladder waiting, %0d buffers taken back", cycle, tb_rr_reclaim());
       $fflush();
 
-      // New epoch; the old answers arrive after it and are dropped
+      // New epoch, after which the old answers arrive and are dropped
       recover_start(default_setup(), codes, 3000);
       set_epoch(old_epoch + 1);
       tb_page_hold(waiting, 0);
@@ -728,7 +729,7 @@ package bal_tb_recover_tests_pkg;
     // An abort, a re-read error and a stale error response, each timed into
     // a running soft decode
 
-    // Wait for the job's attempt on the given reads to reach a core; returns
+    // Wait for the job's attempt on the given reads to reach a core, and return
     // the core and its finished frame count at that point
     task automatic wait_soft_dispatch(int page, int handle, int reads, output int core, output int frames);
       longint answered;

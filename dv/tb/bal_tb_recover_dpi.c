@@ -346,7 +346,7 @@ static void page_reads(const page_t *p, const bal_code_t *code, uint8_t *frames[
     }
 }
 
-/* Run the ladder model on a page; returns the rung reached, status in *status */
+/* Run the ladder model on a page and return the rung reached */
 static int page_model(page_t *p, int last_rung, uint8_t *decoded, bal_decode_result_t *result)
 {
     const bal_code_t *code = tb_code_get(p->code);
@@ -406,7 +406,7 @@ int tb_page_search(int code_index, int last_rung, int want_rung, int want_ok, in
     return -1;
 }
 
-/* Bind a RECOVER job to a page; expected result from the ladder model */
+/* Bind a RECOVER job to a page, expecting the ladder model's result */
 int tb_recover_job(int page, int slot, int last_rung, int dst_align)
 {
     if (page < 0 || page >= page_count) {
@@ -452,7 +452,7 @@ static void poison(int b)
         tb_mem_fill((long long)(buffers[b].addr + (uint64_t)i), 1, (int)(bal_rand_next(&rng_state) & 255));
 }
 
-/* A request arrives; returns its handle, and whether it is to fail or be delayed */
+/* Take a request and return its handle, and whether it is to fail or be delayed */
 int tb_rr_request(int id, int die, int block, int page_number, int thresh, int force_error, int *error, int *delay)
 {
     int page = -1;
@@ -509,7 +509,7 @@ int tb_rr_request_held(int request)
     return request >= 0 && pages[requests[request].page].hold;
 }
 
-/* Take a free buffer and read the page into it; returns 0 when the pool is
+/* Take a free buffer and read the page into it, returning 0 when the pool is
    empty. An error response carries no buffer, only a noise address. */
 int tb_rr_answer(int request, long long *addr)
 {
@@ -562,7 +562,7 @@ void tb_rr_delivered(long long addr)
         buffers[b].state = BUFFER_HELD;
 }
 
-/* Release from the subsystem; returns 0 for an unknown or free buffer */
+/* Release from the subsystem, returning 0 for an unknown or free buffer */
 int tb_rr_release(long long addr)
 {
     int b = buffer_find((uint64_t)addr);

@@ -17,12 +17,12 @@ package bal_tb_tests_pkg;
       short_form = $test$plusargs("SHORT");
     endfunction
 
-    // Pick a count by form: +SHORT gives the short form of continuous integration
+    // Pick a count by form (+SHORT for the short form that continuous integration runs)
     function automatic int count_of(int full, int short_count);
       return short_form ? short_count : full;
     endfunction
 
-    // Run one test by name; returns 0 when the name is unknown
+    // Run one test by name, clearing known for an unknown name
     task automatic run(string name, output bit known);
       known = 1;
       load_codes();
@@ -826,7 +826,7 @@ package bal_tb_tests_pkg;
       start(cfg, codes);
       poll_enable = 0;
 
-      // Count: three records keep irq low, the fourth raises it
+      // Three records keep irq low and the fourth raises it
       for (int i = 0; i < 3; i++) submit_decode(nominal, 0, 4, 32, 32, handle);
       poll("CQ_TAIL", 16'hFFFF, 3, 4000);
       expect_irq_stays(0, 300, "three records under a count of four");
@@ -851,7 +851,7 @@ package bal_tb_tests_pkg;
       reg_write("CQ_HEAD", cq_head);
       wait_irq(0, 4, "acknowledged");
 
-      // Time: irq follows the record by COAL_TIME cycles
+      // Interrupt COAL_TIME cycles after the record
       reg_write("COAL_COUNT", 100);
       reg_write("COAL_TIME", 300);
       last_cq_b_cycle = 0;

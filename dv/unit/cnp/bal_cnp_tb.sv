@@ -165,7 +165,7 @@ module bal_cnp_tb;
       if (shared_llr[n] > 63) shared_llr[n] = 63;
     end
     if (style == STYLE_IDENTICAL) begin
-      // keep symbols distinct after the wrap
+      // Keep symbols distinct after the wrap
       used = '0;
       for (int n = 0; n < NM; n++) shared_sym[n] = (shared_sym[0] + 3 * n) % 64;
     end
@@ -217,7 +217,8 @@ module bal_cnp_tb;
     end
   endtask
 
-  // Drive one check; the model result is queued when in_start is presented
+  // Drive one check
+  // The model result is queued when in_start is presented.
   task automatic drive_check(bal_cnp_check c, int gap);
     predict(c);
     for (int n = 0; n < NM; n++) begin
@@ -446,7 +447,8 @@ module bal_cnp_tb;
     in_couple = '0;
     $display("bal_cnp unit test: NM %0d, T %0d, seed %0d", NM, T, seed);
 
-    // Reset from power-up; the edge at time 1 makes sure every asynchronous reset sees it
+    // Reset from power-up
+    // The edge at time 1 makes sure every asynchronous reset sees it.
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (4) drive_idle();

@@ -35,8 +35,8 @@ int bal_core_tb_encode(const svOpenArrayHandle param, const svOpenArrayHandle co
     return bal_encode(&code, (const uint8_t *)svGetArrayPtr(user), (uint8_t *)svGetArrayPtr(frame));
 }
 
-/* Decode R reads, each frame_stride bytes apart in frames, with an LLR table;
-   result is status, iterations, corrected, 0-to-1, 1-to-0 */
+/* Decode R reads, each frame_stride bytes apart in frames, with an LLR table.
+   result receives status, iterations, corrected, 0-to-1 and 1-to-0. */
 void bal_core_tb_decode(int nm, const svOpenArrayHandle param, const svOpenArrayHandle coef,
                         const svOpenArrayHandle shift, int reads, int frame_stride,
                         const svOpenArrayHandle frames, const svOpenArrayHandle table,

@@ -234,7 +234,7 @@ module bal_encoder_tb;
   longint result_cycle[$];
   int todo_slots[$];
 
-  // Scheduler: offer jobs from the to-do list on free job indices
+  // Offer jobs from the to-do list on free job indices
   always @(posedge clk) begin
     begin
       if (sched_enc_job_valid && sched_enc_job_ready) begin

@@ -69,7 +69,7 @@ module bal_llr_gen_tb;
     return negative ? -magnitude : magnitude;
   endfunction
 
-  // Symbol s of a beat; pattern gives the signs for hard and tie kinds
+  // Symbol s of a beat, with pattern giving the signs of hard and tie kinds
   function automatic void fill_symbol(bal_llr_beat b, int s, int kind, int pattern);
     int level;
     level = $urandom_range(1, 31);
@@ -216,7 +216,8 @@ module bal_llr_gen_tb;
     in_bit_llr = '0;
     $display("bal_llr_gen unit test: NM %0d, seed %0d", NM, seed);
 
-    // Reset from power-up; the edge at time 1 makes sure every asynchronous reset sees it
+    // Reset from power-up
+    // The edge at time 1 makes sure every asynchronous reset sees it.
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (4) drive_idle();

@@ -123,7 +123,7 @@ module bal_vnp_tb;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, text);
   endfunction
 
-  // Valid message; step bounds the LLR increments
+  // Valid message, with step bounding the LLR increments
   function automatic void fill(ref int llr[DPI_STRIDE], ref int sym[DPI_STRIDE], input int step, input int low_symbols);
     logic [63:0] used;
     int value;
@@ -461,7 +461,8 @@ module bal_vnp_tb;
     in_offset = '0;
     $display("bal_vnp unit test: NM %0d, T %0d, seed %0d", NM, T, seed);
 
-    // Reset from power-up; the edge at time 1 makes sure every asynchronous reset sees it
+    // Reset from power-up
+    // The edge at time 1 makes sure every asynchronous reset sees it.
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (4) drive_idle();
