@@ -44,7 +44,7 @@ module bal_cnp_chk
   logic    [                 DC_MAX-1:0]              repeat_bad;
   logic                                               rank_permutation;
 
-  // Checks start at least T cycles apart
+  // Minimum check spacing of T
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) since_start_q <= '1;
     else if (in_start) since_start_q <= '0;
@@ -54,7 +54,7 @@ module bal_cnp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     in_start |-> (since_start_q >= SINCE_BITS'(T - 1)));
 
-  // A result starts exactly LATENCY cycles after its check
+  // Fixed result latency
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) start_line_q <= '0;
     else start_line_q <= {start_line_q[LATENCY-2:0], in_start};
@@ -90,7 +90,7 @@ module bal_cnp_chk
     end
   end
 
-  // Follow the couples of each result
+  // Follow each result's couples
   assign out_active   = out_start || out_active_q;
   assign out_position = out_start ? '0 : out_position_q;
 
@@ -132,7 +132,7 @@ module bal_cnp_chk
   assert property (@(posedge clk) disable iff (!rst_n) order_bad == '0);
   assert property (@(posedge clk) disable iff (!rst_n) repeat_bad == '0);
 
-  // The context queue never overflows or runs dry
+  // Context queue bounds
   assert property (@(posedge clk) disable iff (!rst_n) context_push_valid |-> context_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) context_pop_ready |-> context_pop_valid);
 

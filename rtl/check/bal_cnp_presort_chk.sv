@@ -41,7 +41,7 @@ module bal_cnp_presort_chk
     return ahead;
   endfunction
 
-  // Ranks are distinct positions below DC_MAX
+  // Distinct ranks below DC_MAX
   function automatic logic is_permutation(ranks_t check_rank);
     logic ok;
     ok = 1'b1;

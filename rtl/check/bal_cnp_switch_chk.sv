@@ -29,7 +29,7 @@ module bal_cnp_switch_chk
       .out_data(returned_data)
   );
 
-  // Input i lands at sorted position rank(i)
+  // Input i at rank(i)
   function automatic logic is_placed(logic [DC_MAX-1:0][RANK_BITS-1:0] check_rank,
                                      logic [DC_MAX-1:0][WIDTH-1:0] check_in,
                                      logic [DC_MAX-1:0][WIDTH-1:0] check_sorted);
@@ -57,7 +57,7 @@ module bal_cnp_switch_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) in_active |-> placed_ok);
 
-  // Every stream returns to its own input index
+  // Streams return to their inputs
   assert property (@(posedge clk) disable iff (!rst_n) in_active |-> round_trip_ok);
 
 endmodule

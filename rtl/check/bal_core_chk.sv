@@ -85,7 +85,7 @@ module bal_core_chk
   // A slot starts only when the previous one has finished reading
   assert property (@(posedge clk) disable iff (!rst_n) addr_slot_valid |-> !read_busy);
 
-  // Each bank serves at most one column per cycle
+  // One column per bank
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [DC_MAX-1:0] columns;
     for (genvar c = 0; c < DC_MAX; c++) begin : g_column
@@ -105,7 +105,7 @@ module bal_core_chk
   end
   assert property (@(posedge clk) disable iff (!rst_n) cnp_out_start == '0 || cnp_out_start == '1);
 
-  // Check nodes start at least one slot length apart
+  // Check node start spacing
   assert property (@(posedge clk) disable iff (!rst_n)
     align_cnp_start |=> !align_cnp_start [* (NM + SLOT_EXTRA - 1)]);
 
@@ -115,7 +115,7 @@ module bal_core_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(out_dec_rd_valid && (|eng_dec_wr_bank_en) && out_dec_rd_buf == eng_dec_wr_buf));
 
-  // Delay each slot request to the address generator's output
+  // Delay requests to generator output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       addr_tag_q <= '0;
@@ -133,7 +133,7 @@ module bal_core_chk
 
   assign slot_tag = addr_tag_q[ADDR_LATENCY-1];
 
-  // Count the known-zero lanes of each frame's row
+  // Count known-zero lanes per row
   always_comb begin
     slot_known_zero = '0;
     for (int c = 0; c < DC_MAX; c++) begin
@@ -155,7 +155,7 @@ module bal_core_chk
       addr_slot_valid |-> ((c < int'(addr_slot_dc)) ? addr_slot_col[c].used : (addr_slot_col[c] == SLOT_COL_UNUSED)));
   end
 
-  // The address generator takes a fixed number of cycles
+  // Fixed address generator latency
   assert property (@(posedge clk) disable iff (!rst_n) addr_slot_valid == slot_tag.valid);
 
   // A row reads every symbol once, so its slots flag exactly the S shortened symbols

@@ -87,7 +87,7 @@ module bal_dma_chk
   assign w_fire  = m_axi_wvalid && m_axi_wready;
   assign b_fire  = m_axi_bvalid && m_axi_bready;
 
-  // Address and data channels hold until taken
+  // Address and data hold
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache, m_axi_arprot}
@@ -127,7 +127,7 @@ module bal_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(rd_outstanding_q) <= AXI_OUTSTANDING);
   assert property (@(posedge clk) disable iff (!rst_n) 32'(wr_outstanding_q) <= AXI_OUTSTANDING);
 
-  // Responses name an ID with a burst outstanding
+  // Responses match outstanding IDs
   for (genvar id = 0; id < CLIENTS; id++) begin : gen_id
     logic [COUNT_BITS-1:0] rd_id_outstanding_q;
     logic [COUNT_BITS-1:0] wr_id_outstanding_q;
@@ -155,7 +155,7 @@ module bal_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> (32'(m_axi_rid) < CLIENTS));
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> (32'(m_axi_bid) < CLIENTS));
 
-  // Remember burst lengths in address order
+  // Burst lengths in address order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_count_q <= '0;
@@ -259,7 +259,7 @@ module bal_dma_chk
     assert property (@(posedge clk) disable iff (!rst_n) rd_error[client] |-> rd_last[client]);
   end
 
-  // Idle means no burst on the bus or outstanding
+  // Idle means nothing outstanding
   assert property (@(posedge clk) disable iff (!rst_n)
     idle == ((rd_outstanding_q == '0) && (wr_outstanding_q == '0) && !m_axi_arvalid
              && !m_axi_awvalid));

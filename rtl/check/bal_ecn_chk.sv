@@ -63,7 +63,7 @@ module bal_ecn_chk
     end
   end
 
-  // Position 0 is valid with LLR 0
+  // Position 0 valid at LLR 0
   assert property (@(posedge clk) disable iff (!rst_n)
     out_first |-> (out_couple.valid && out_couple.llr == '0));
 
@@ -121,7 +121,7 @@ module bal_ecn_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     step_valid_q |-> (step_total <= (INDEX_BITS + 2)'(2)));
 
-  // Streams start at least T cycles apart
+  // Minimum stream spacing of T
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) since_start_q <= '1;
     else if (in_start) since_start_q <= '0;

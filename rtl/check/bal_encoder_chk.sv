@@ -54,7 +54,7 @@ module bal_encoder_chk
   assert property (@(posedge clk) disable iff (!rst_n) sched_enc_job_ready |-> alive);
   assert property (@(posedge clk) disable iff (!rst_n) dma_enc_rd_ready |-> alive);
 
-  // Output channels hold valid and payload until taken
+  // Output channels hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
     enc_sched_result_valid && !enc_sched_result_ready |=> enc_sched_result_valid && $stable(
       enc_sched_result
@@ -74,7 +74,7 @@ module bal_encoder_chk
       enc_dma_wr_last
   ));
 
-  // Input framing agrees with the DMA
+  // Input framing matches the DMA
   assert property (@(posedge clk) disable iff (!rst_n)
     dma_enc_rd_valid && dma_enc_rd_ready |-> dma_enc_rd_last == beat_last);
 
@@ -102,7 +102,7 @@ module bal_encoder_chk
   // Result queues never overflow
   assert property (@(posedge clk) disable iff (!rst_n) 32'(done_count) + 32'(result_count) <= 4);
 
-  // One frame in the input stage at a time
+  // One frame in input stage
   assert property (@(posedge clk) disable iff (!rst_n) setup_move |-> !input_valid || input_done);
   assert property (@(posedge clk) disable iff (!rst_n) input_done |-> !wait_valid);
 

@@ -29,7 +29,7 @@ module bal_fifo_chk #(
   // Occupancy stays in range
   assert property (@(posedge clk) disable iff (!rst_n) count <= FULL);
 
-  // Full and empty match the handshakes
+  // Full and empty flags
   assert property (@(posedge clk) disable iff (!rst_n) push_ready == (count != FULL));
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (count != '0));
 

@@ -50,7 +50,7 @@ module bal_iter_ctrl_chk
   logic       last_issue_frame_q;
   logic [5:0] last_issue_slot_q;
 
-  // At most one job loads at a time
+  // One load at a time
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_loading));
 
   // An intrinsic buffer is busy exactly while one job holds it
@@ -75,7 +75,7 @@ module bal_iter_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_now && issue_slot == '0 |-> frame_outstanding[issue_frame] == '0);
 
-  // One row issues at a time
+  // One row issue at a time
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(frame_issuing));
 
   // Slots of a row issue in order, with no other frame between them
@@ -92,7 +92,7 @@ module bal_iter_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_now && issue_slot != '0 |-> issue_frame == last_issue_frame_q && issue_slot == last_issue_slot_q + 1'b1);
 
-  // Slots in flight never exceed the ring
+  // Slots in flight bounded
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= (SLOT_TAG_BITS + 1)'(SLOT_TAGS));
 
   // Handshakes hold their payload
@@ -103,7 +103,7 @@ module bal_iter_ctrl_chk
   // A load never names a decision buffer that is still held
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> !entry_free[load.dec_buf]);
 
-  // Every accepted job gives exactly one result
+  // One result per job
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jobs_held_q <= '0;
@@ -120,7 +120,7 @@ module bal_iter_ctrl_chk
   logic [4:0] last_start_dc_q;
   logic       started_q;
 
-  // Keep the dc of the last frame started
+  // Last started frame's dc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_start_dc_q <= '0;

@@ -43,7 +43,7 @@ module bal_job_queue_model
     end
   end
 
-  // The head is the oldest job pushed
+  // Head is oldest job
   assert property (@(posedge clk) disable iff (!rst_n) head_valid == (count_q != '0));
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head == job_q[read_q]);
   assert property (@(posedge clk) disable iff (!rst_n) !(pop && !head_valid));

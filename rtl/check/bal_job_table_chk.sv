@@ -104,7 +104,7 @@ module bal_job_table_chk
   localparam logic [1:0] RUNNING = 2'd2;
   localparam logic [1:0] ABORTED = 2'd3;
 
-  // Shadow of jobs whose record is still owed
+  // Shadow of owed records
   logic [JOBS-1:0] owed_q;
   logic [JOB_COUNT_BITS-1:0] live_count;
 
@@ -118,7 +118,7 @@ module bal_job_table_chk
     end
   end
 
-  // Shadow of jobs whose terminal status is set
+  // Shadow of terminal statuses
   logic [JOBS-1:0] terminal_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,7 +174,7 @@ module bal_job_table_chk
     ) == ABORTED) |-> (state_q[i] inside {ABORTED, FREE}));
   end
 
-  // A terminal status is set once per accepted job
+  // One terminal status per job
   assert property (@(posedge clk) disable iff (!rst_n) !(result_fire && terminal_q[result_job]));
   assert property (@(posedge clk) disable iff (!rst_n) !(abort_hit_queued && terminal_q[abort_pick]));
   assert property (@(posedge clk) disable iff (!rst_n) !(result_fire && abort_hit_queued && result_job == abort_pick));
@@ -182,7 +182,7 @@ module bal_job_table_chk
   // Launches take queued entries only
   assert property (@(posedge clk) disable iff (!rst_n) !(launch && state_q[launch_job] != QUEUED));
 
-  // Results name a job running on the same unit
+  // Results match running jobs
   for (genvar c = 0; c < CORES; c++) begin : g_core
     assert property (@(posedge clk) disable iff (!rst_n)
       core_sched_result_valid[c] |-> (state_q[core_sched_result[c].job] == RUNNING) &&
@@ -221,7 +221,7 @@ module bal_job_table_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(fetch_jt_desc_valid && !fetch_jt_desc_invalid && jobs_q == JOB_COUNT_BITS'(JOBS)));
 
-  // Shadow of each entry's descriptor fields, captured at acceptance
+  // Shadow descriptor fields per entry
   logic [JOBS-1:0]                recover_q;
   logic [JOBS-1:0]                encode_q;
   logic [JOBS-1:0]                invalid_q;
@@ -260,7 +260,7 @@ module bal_job_table_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     record_push && (record.rung != '0 || record.rr_error || record.rr_timeout) |-> record_recover_owner);
 
-  // A re-read failure ends UNCORRECTABLE with every count 0
+  // Re-read failures report zero counts
   assert property (@(posedge clk) disable iff (!rst_n)
     record_push && (record.rr_error || record.rr_timeout) |->
       record.status == STATUS_UNCORRECTABLE && record.iterations == '0 && record.corrected == '0 &&
@@ -325,7 +325,7 @@ module bal_job_table_chk
     end
   end
 
-  // Classify each job's cycle as environment or own
+  // Classify each job's cycle
   always_comb begin
     for (int i = 0; i < JOBS; i++) begin
       logic result_waiting;
@@ -386,7 +386,7 @@ module bal_job_table_chk
       if (ready_fire) phase_q[rec_jt_ready_job] <= PHASE_DISPATCH;
       if (fail_fire) phase_q[rec_jt_fail_job] <= PHASE_DECIDED;
 
-      // Hand jobs to units and take their results
+      // Hand out jobs, take results
       for (int c = 0; c < CORES; c++) begin
         if (sched_core_job_valid[c] && sched_core_job_ready[c]) phase_q[sched_core_job[c].job] <= PHASE_UNIT;
         if (core_sched_result_valid[c] && core_sched_result_ready[c]) begin
@@ -488,7 +488,7 @@ module bal_job_table_chk
       pending_q[p] |-> pending_wait_q[p] <= BOUND_BITS'(RECORD_SLACK));
   end
 
-  // Every record completes exactly one accepted job
+  // One job per record
   assert property (@(posedge clk) disable iff (!rst_n)
     record_fire && !jt_cpl_invalid |-> pending_match != '0 || release_match);
   assert property (@(posedge clk) disable iff (!rst_n) !(release_fire && pending_q == '1));
@@ -573,7 +573,7 @@ module bal_job_table_chk
     take_fire |-> rec_jt_entry_avail && !seq_held[jt_rec_take_job] && state_q[jt_rec_take_job] == QUEUED &&
                   recover_q[jt_rec_take_job]);
 
-  // The site follows the take by one cycle
+  // Site one cycle after take
   assert property (@(posedge clk) disable iff (!rst_n)
     take_fire |=> jt_rec_start_valid && jt_rec_start_entry == $past(
       rec_jt_entry
@@ -615,7 +615,7 @@ module bal_job_table_chk
                     (result_fire && !fail_record && encode_q[result_job])) |->
       record.iterations == '0 && record.corrected == '0 && record.zero_to_one == '0 && record.one_to_zero == '0);
 
-  // Records leave the queue unchanged and in order
+  // Records leave unchanged and ordered
   localparam int unsigned RECORD_PTR_BITS = $clog2(CPL_QUEUE_DEPTH);
   localparam int unsigned RECORD_COUNT_BITS = $clog2(CPL_QUEUE_DEPTH + 1);
 
@@ -747,7 +747,7 @@ module bal_job_table_chk
       .member    (in_rec_q)
   );
 
-  // Follow the dispatch stage and the units
+  // Follow dispatch stage and units
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
@@ -777,7 +777,7 @@ module bal_job_table_chk
     end
   end
 
-  // Count the jobs that hold each waiting entry
+  // Count holders per waiting entry
   always_comb begin
     entry_holders = '0;
     for (int j = 0; j < JOBS; j++) begin
@@ -835,13 +835,13 @@ module bal_job_table_chk
                       (!recover_q[stage_job_q] || seq_q[stage_job_q] == SEQ_DECODE));
   assert property (@(posedge clk) disable iff (!rst_n) offer_fire |-> stage_valid_q);
 
-  // Units answer only jobs they hold
+  // Units answer held jobs only
   for (genvar u = 0; u < UNITS; u++) begin : g_hold
     assert property (@(posedge clk) disable iff (!rst_n)
       unit_result[u] |-> held_valid_q[unit_result_job[u]] && held_unit_q[unit_result_job[u]] == 2'(u));
   end
 
-  // No two jobs hold one waiting entry
+  // One holder per waiting entry
   for (genvar e = 0; e < RR_ENTRIES; e++) begin : g_holders
     assert property (@(posedge clk) disable iff (!rst_n) entry_holders[e] <= 2'd1);
   end

@@ -33,7 +33,7 @@ module bal_loader_chk
   assign req_fire  = core_dma_rd_req_valid && core_dma_rd_req_ready;
   assign last_fire = dma_core_rd_valid && dma_core_rd_ready && dma_core_rd_last;
 
-  // Count reads issued and answered per load
+  // Count reads per load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;

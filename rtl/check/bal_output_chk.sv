@@ -34,7 +34,7 @@ module bal_output_chk
   assign req_fire  = core_dma_wr_req_valid && core_dma_wr_req_ready;
   assign beat_fire = core_dma_wr_valid && core_dma_wr_ready;
 
-  // Follow one command, its request and its beats
+  // Follow one command
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q           <= 1'b0;
@@ -78,14 +78,14 @@ module bal_output_chk
     core_dma_wr_valid && !core_dma_wr_ready |=> core_dma_wr_valid && $stable(core_dma_wr_data)
                                                && $stable(core_dma_wr_last));
 
-  // One request per command, never a beat beyond it
+  // One request per command
   assert property (@(posedge clk) disable iff (!rst_n) core_dma_wr_req_valid |-> busy_q && !requested_q);
   assert property (@(posedge clk) disable iff (!rst_n) core_dma_wr_req_valid |-> core_dma_wr_req.bytes != '0);
   assert property (@(posedge clk) disable iff (!rst_n) core_dma_wr_valid |-> requested_q && (beats_q < beats_expected_q));
   assert property (@(posedge clk) disable iff (!rst_n)
     core_dma_wr_valid |-> core_dma_wr_last == (beats_q == beats_expected_q - 1'b1));
 
-  // The answer follows every beat and the done pulse
+  // Answer after every beat
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_out_ready |-> !busy_q);
   assert property (@(posedge clk) disable iff (!rst_n)
     out_ctrl_done_valid |-> !requested_q || (written_q && (beats_q == beats_expected_q)));

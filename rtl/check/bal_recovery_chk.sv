@@ -75,7 +75,7 @@ module bal_recovery_chk
     end
   end
 
-  // Buffers in and out of the sequencer's hands
+  // Buffers held by the sequencer
   logic [31:0] taken_q;
   logic [31:0] released_q;
   logic [31:0] holding;
@@ -228,7 +228,7 @@ module bal_recovery_chk
     end
   end
 
-  // An entry is taken only when offered
+  // Entries taken only when offered
   assert property (@(posedge clk) disable iff (!rst_n) jt_rec_take_valid |-> rec_jt_entry_avail);
 
   for (genvar e = 0; e < RR_ENTRIES; e++) begin : g_phase

@@ -33,11 +33,11 @@ module bal_regs_chk
     input logic                      irq
 );
 
-  // Nothing is accepted before the port is live
+  // Nothing accepted before live
   assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> !s_axil_awready && !s_axil_wready &&
                                                                    !s_axil_arready);
 
-  // Address and data are taken together
+  // Address and data together
   assert property (@(posedge clk) disable iff (!rst_n) (s_axil_awvalid && s_axil_awready) ==
                                                        (s_axil_wvalid && s_axil_wready));
 
@@ -55,17 +55,17 @@ module bal_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10});
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10});
 
-  // One transaction at a time in each direction
+  // One transaction per direction
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_awready);
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
 
-  // The abort request holds its tag until taken
+  // Abort tag holds until taken
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_jt_abort_valid && !jt_regs_abort_ready |=> regs_jt_abort_valid && $stable(
       regs_jt_abort_tag
   ));
 
-  // Slot writes happen only while job acceptance is held
+  // Slot writes under held acceptance
   assert property (@(posedge clk) disable iff (!rst_n) regs_code_wr_valid |-> regs_jt_hold);
 
   // Cover points

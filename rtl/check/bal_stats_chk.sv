@@ -37,7 +37,7 @@ module bal_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n) regs_stats_rd_valid |=> !regs_stats_rd_valid ##1
                                                         !regs_stats_rd_valid);
 
-  // A converged decode reports at least one iteration
+  // Nonzero iterations on convergence
   for (genvar c = 0; c < CORES; c++) begin : g_result
     assert property (@(posedge clk) disable iff (!rst_n)
       core_stats_result_valid[c] && (core_stats_result[c].status == STATUS_OK) |->
@@ -153,7 +153,7 @@ module bal_stats_chk
     return (value > limit_of(counter)) ? limit_of(counter) : value;
   endfunction
 
-  // Check the answer against the bounds, saturated
+  // Check answers against bounds
   logic            answer_checked;
   logic            answer_in_bounds;
   longint unsigned answer;

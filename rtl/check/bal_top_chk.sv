@@ -134,7 +134,7 @@ module bal_top_chk
       m_axi_rlast
   ));
 
-  // Bursts stay within the interface limits
+  // Bursts within interface limits
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen < 8'(AXI_BURST_BEATS_MAX));
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen < 8'(AXI_BURST_BEATS_MAX));
 

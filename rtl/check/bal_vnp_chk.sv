@@ -37,7 +37,7 @@ module bal_vnp_chk
   logic    [   GF_SIZE-1:0] in_c2v_seen_q;
   logic                     in_busy;
 
-  // Track message starts and output positions
+  // Track starts and output positions
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_start_q   <= GAP_BITS'(SLOT);
@@ -106,7 +106,7 @@ module bal_vnp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       in_busy && !in_known_zero_q && !in_no_message_q |-> !in_c2v_seen_q[in_c2v.sym]);
 
-  // Messages start at least T cycles apart
+  // Minimum message spacing of T
   assert property (@(posedge clk) disable iff (!rst_n) in_start |-> since_start_q == GAP_BITS'(SLOT));
 
   // Fixed latency in both directions

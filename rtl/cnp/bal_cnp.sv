@@ -50,7 +50,7 @@ module bal_cnp
   // the gf_inv chain of every input in every cycle. Both give the same function.
   localparam logic [GF_SIZE-1:0][GF_BITS-1:0] GF_INVERSE = inverse_lookup();
 
-  // Input lane through the input switch
+  // Input switch lane
   typedef struct packed {
     logic    cz;
     couple_t couple;
@@ -109,7 +109,7 @@ module bal_cnp
   couple_t     [                 DC_MAX-1:0]                out_couple_q;
   logic        [                GF_BITS-1:0]                out_parity_q;
 
-  // Delay the start through the whole pipeline
+  // Delay the start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) start_q <= '0;
     else start_q <= {start_q[LATENCY-2:0], in_start};
@@ -142,7 +142,7 @@ module bal_cnp
       .out_last  (entry_last)
   );
 
-  // Weight the couples and substitute the certain-zero message
+  // Weight couples, substitute certain zeros
   always_comb begin
     for (int k = 0; k < DC_MAX; k++) begin
       if (cz_now[k]) begin
@@ -155,7 +155,7 @@ module bal_cnp
     end
   end
 
-  // Form the parity from couple 0
+  // Parity from couple 0
   always_comb begin
     parity = '0;
     for (int k = 0; k < DC_MAX; k++) begin
@@ -167,7 +167,7 @@ module bal_cnp
     if (in_start) parity_q <= parity;
   end
 
-  // Hold the couples while the ranks form
+  // Hold couples for the ranks
   always_ff @(posedge clk) begin
     if (entry_active) weighted_q <= weighted;
     weighted_d1_q <= weighted_q;
@@ -202,7 +202,7 @@ module bal_cnp
       .out_last  (switch_last)
   );
 
-  // Switch input pi(p) to sorted position p
+  // Switch pi(p) to position p
   always_comb begin
     for (int k = 0; k < DC_MAX; k++) begin
       entry_lane[k] = '{cz: cz_q[k], couple: weighted_d2_q[k]};
@@ -275,7 +275,7 @@ module bal_cnp
       .out_last  (read_last)
   );
 
-  // Compact and pad every sorted output
+  // Compact and pad outputs
   for (genvar p = 0; p < DC_MAX; p++) begin : g_compact
     bal_cnp_compact #(
         .NM(NM)

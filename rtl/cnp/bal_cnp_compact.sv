@@ -60,7 +60,7 @@ module bal_cnp_compact
   assign store       = take && !(rd_active && !head_valid);
   assign store_index = pop ? fill - 1'b1 : fill;
 
-  // Find the smallest symbol not yet present
+  // Find smallest absent symbol
   always_comb begin
     pad_sym = '0;
     for (int s = NM - 1; s >= 0; s--) begin
@@ -74,7 +74,7 @@ module bal_cnp_compact
     else out_couple = '{llr: LLR_BITS'(LLR_MAX), sym: GF_BITS'(pad_sym)};
   end
 
-  // Count kept couples and invalid positions
+  // Count kept and invalid positions
   assign fill_next   = fill + FILL_BITS'(store) - FILL_BITS'(pop);
   assign misses_next = misses + MISS_BITS'(!in_couple.valid && !cut);
 

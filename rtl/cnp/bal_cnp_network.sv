@@ -22,7 +22,7 @@ module bal_cnp_network
     ECN_MRG = 2'd2
   } ecn_kind_e;
 
-  // Stream position with its certain-zero flag
+  // Position with certain-zero flag
   typedef struct packed {
     logic        cz;
     ecn_couple_t couple;
@@ -88,7 +88,7 @@ module bal_cnp_network
     return mrg_time(p) + ecn_delay(ECN_MRG, p);
   endfunction
 
-  // Time at which every V_p is aligned
+  // Common alignment time
   function automatic int unsigned latest_out_time();
     int unsigned latest;
     latest = 0;
@@ -108,7 +108,7 @@ module bal_cnp_network
   stream_t               fwd_stream[  LAST];
   stream_t               bwd_stream[1:LAST];
 
-  // Delay the start to every ECN
+  // Delay the start per ECN
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) start_q <= '0;
     else start_q <= {start_q[LATENCY-2:0], in_start};

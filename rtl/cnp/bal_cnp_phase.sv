@@ -20,7 +20,7 @@ module bal_cnp_phase #(
   assign out_index  = in_start ? '0 : index_q;
   assign out_last   = out_active && (out_index == INDEX_BITS'(LENGTH - 1));
 
-  // Run LENGTH cycles from the start
+  // Run LENGTH cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;

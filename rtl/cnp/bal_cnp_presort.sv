@@ -37,7 +37,7 @@ module bal_cnp_presort
     else count_valid_q <= in_valid;
   end
 
-  // Count the inputs placed ahead of each one
+  // Count inputs ranked ahead
   for (genvar k = 0; k < DC_MAX; k++) begin : g_count
     bal_cnp_count u_count (
         .in_ahead (first_q[k]),

@@ -25,7 +25,7 @@ module bal_cnp_switch
       end
     end
   end else begin : g_to_input
-    // Select position rank(k) for input k
+    // Select position rank(k)
     always_comb begin
       for (int k = 0; k < DC_MAX; k++) out_data[k] = in_data[in_rank[k]];
     end

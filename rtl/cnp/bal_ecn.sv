@@ -116,7 +116,7 @@ module bal_ecn
     return '{valid: 1'b1, llr: llr, sym: sym};
   endfunction
 
-  // First smallest key, earlier line on a tie
+  // Smallest key, earlier line first
   function automatic logic [LINES-1:0] first_smallest(key_t [LINES-1:0] keys);
     logic [LINES-1:0] pick;
     for (int l = 0; l < LINES; l++) begin
@@ -167,7 +167,7 @@ module bal_ecn
   // Column 0 has no arrived head before cycle BUBBLE_ROWS, so nothing is selected earlier
   assign select_active = arrive_active && (arrive_index >= index_t'(BUBBLE_ROWS));
 
-  // Read head and next cell of every line
+  // Read line heads and successors
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
       if (l < BUBBLE_ROWS) begin
@@ -233,7 +233,7 @@ module bal_ecn
     end
   end
 
-  // Keep valid cells with a new symbol
+  // Keep cells with new symbols
   assign first_kept = select_first && first_cell.valid && !used_q[first_cell.sym];
   assign second_kept = select_second && second_cell.valid && !used_q[second_cell.sym] &&
       !(first_kept && (second_cell.sym == first_cell.sym));
@@ -302,7 +302,7 @@ module bal_ecn
       .out_data(pass_delayed)
   );
 
-  // Queue kept cells behind the ones waiting
+  // Queue kept cells
   assign queue_count = emit_start ? '0 : queue_count_q;
   assign new_couple[0] = first_kept ? kept_couple(
       first_cell.sum, first_cell.sym

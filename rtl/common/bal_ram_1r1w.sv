@@ -35,7 +35,7 @@ module bal_ram_1r1w #(
     return tile_rows(kind) * tile_columns(kind) * MACRO_AREAS[kind];
   endfunction
 
-  // Pick the register file giving the smallest tiled area
+  // Pick the smallest tiling
   function automatic logic [KIND_BITS-1:0] best_kind();
     logic [KIND_BITS-1:0] best = '0;
     for (int unsigned index = 1; index < MACRO_KINDS; index++) begin
@@ -79,14 +79,14 @@ module bal_ram_1r1w #(
     logic [          ROWS-1:0][PADDED_WIDTH-1:0] tile_read_data;
     // verilator lint_on UNUSEDSIGNAL
 
-    // Split addresses into tile row and tile address
+    // Split addresses
     assign write_tile_addr = TILE_ADDR_BITS'(write_addr);
     assign write_row = ROW_BITS'({1'b0, write_addr} >> TILE_ADDR_BITS);
     assign write_data_padded = PADDED_WIDTH'(write_data);
     assign read_tile_addr = TILE_ADDR_BITS'(read_addr);
     assign read_row = ROW_BITS'({1'b0, read_addr} >> TILE_ADDR_BITS);
 
-    // Remember which row answers the read
+    // Remember the answering row
     always_ff @(posedge clk) begin
       if (read_enable) read_row_q <= read_row;
     end

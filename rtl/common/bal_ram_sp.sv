@@ -43,7 +43,7 @@ module bal_ram_sp #(
     return tile_rows(kind) * tile_columns(kind) * MACRO_AREAS[kind];
   endfunction
 
-  // Pick the RAM giving the smallest tiled area
+  // Pick the smallest tiling
   function automatic logic [KIND_BITS-1:0] best_kind();
     logic [KIND_BITS-1:0] best = '0;
     for (int unsigned index = 1; index < MACRO_KINDS; index++) begin
@@ -83,17 +83,17 @@ module bal_ram_sp #(
     logic [          ROWS-1:0][PADDED_WIDTH-1:0] tile_read_data;
     // verilator lint_on UNUSEDSIGNAL
 
-    // Split the address into tile row and tile address
+    // Split the address
     assign tile_addr = TILE_ADDR_BITS'(addr);
     assign row_select = ROW_BITS'({1'b0, addr} >> TILE_ADDR_BITS);
     assign write_data_padded = PADDED_WIDTH'(write_data);
 
-    // Remember which row answers the read
+    // Remember the answering row
     always_ff @(posedge clk) begin
       if (enable && !write_enable) read_row_q <= row_select;
     end
 
-    // Tile the array over single-port RAMs
+    // Tile over single-port RAMs
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_enable;
 

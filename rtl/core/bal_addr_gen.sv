@@ -124,7 +124,7 @@ module bal_addr_gen
     end
   end
 
-  // Compare against every multiple of the group count
+  // Compare against group multiples
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       req_s2 <= req_s1;
@@ -139,7 +139,7 @@ module bal_addr_gen
     end
   end
 
-  // Split the offset into lane rotation and group
+  // Split rotation and group
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       logic [U_BITS-1:0] base;

@@ -25,7 +25,7 @@ module bal_c2v_mem
   logic                                      rd_row_q;
   logic [ROWS-1:0][BANKS-1:0][WORD_BITS-1:0] bank_rd_data;
 
-  // Select the row of the registered read
+  // Select the read row
   always_ff @(posedge clk) begin
     rd_row_q <= eng_c2v_rd_row;
   end

@@ -28,13 +28,13 @@ module bal_chd_mem
   logic [BANK_BITS-1:0]                        out_bank_q;
   logic [BANKS-1:0][P-1:0][GF_BITS-1:0]        out_bank_data;
 
-  // Remember the bank the output writer asked for
+  // Remember the requested bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_bank_q <= '0;
     else if (out_chd_rd_valid) out_bank_q <= out_chd_rd_bank;
   end
 
-  // Store each bank's symbols for the output writer
+  // Store symbols per bank
   for (genvar j = 0; j < BANKS; j++) begin : g_bank
 
     logic write;

@@ -270,7 +270,7 @@ module bal_core
       .ring_write_col       (ring_write_col)
   );
 
-  // Reads of intrinsic and check-to-variable words
+  // Intrinsic and message reads
   bal_slot_read #(
       .BUILD(BUILD)
   ) u_read (
@@ -409,7 +409,7 @@ module bal_core
       .dec_out_rd_data   (dec_out_rd_data)
   );
 
-  // Alignment and rotation into check order
+  // Alignment into check order
   bal_slot_align #(
       .BUILD(BUILD)
   ) u_align (

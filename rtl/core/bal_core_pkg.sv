@@ -23,7 +23,7 @@ package bal_core_pkg;
     return $clog2(build_groups_per_bank(build));
   endfunction
 
-  // Intrinsic words per bank and buffer
+  // Intrinsic words per bank
   function automatic int unsigned build_intr_depth(build_e build);
     return build_groups_per_bank(build) * build_nm(build);
   endfunction
@@ -64,7 +64,7 @@ package bal_core_pkg;
     logic [ITER_BITS-1:0]      iterations;
   } out_cmd_t;
 
-  // Output answer, result ready to return to the scheduler
+  // Output answer
   typedef struct packed {
     job_result_t               result;
     logic [DEC_BUF_BITS-1:0]   dec_buf;

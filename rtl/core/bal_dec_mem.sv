@@ -32,7 +32,7 @@ module bal_dec_mem
   logic [BANK_BITS-1:0]                             out_rd_bank_q;
   logic [DEC_BUFS-1:0][BANKS-1:0][WORD_BITS-1:0]    bank_rd_data;
 
-  // Remember which buffer each read port addressed
+  // Remember each port's buffer
   always_ff @(posedge clk) begin
     eng_rd_buf_q <= eng_dec_rd_buf;
     if (out_dec_rd_valid) begin

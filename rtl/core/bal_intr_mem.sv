@@ -27,13 +27,13 @@ module bal_intr_mem
   logic [INTR_BUF_BITS-1:0]                  read_buf_q;
   couple_t [INTR_BUFS-1:0][BANKS-1:0][P-1:0] bank_data;
 
-  // Remember which buffer the returning words come from
+  // Remember the returning buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) read_buf_q <= '0;
     else if (eng_intr_rd_valid) read_buf_q <= eng_intr_rd_buf;
   end
 
-  // One single-port bank per buffer and column bank
+  // Bank per buffer and column
   for (genvar b = 0; b < INTR_BUFS; b++) begin : g_buffer
     for (genvar j = 0; j < BANKS; j++) begin : g_bank
 

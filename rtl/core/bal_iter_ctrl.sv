@@ -132,7 +132,7 @@ module bal_iter_ctrl
   logic                        gap_wait_q;
   logic [FLIGHT_BITS-1:0]      in_flight_q;
 
-  // Handshake selections held while valid waits
+  // Held handshake selections
   logic                        out_pending_q;
   logic [DEC_BUF_BITS-1:0]     out_entry_q;
   logic                        result_pending_q;
@@ -175,7 +175,7 @@ module bal_iter_ctrl
   logic                        issue_frame;
   logic [SLOT_BITS-1:0]        issue_slot;
 
-  // Find free resources and pending work
+  // Find free resources and work
   always_comb begin
     free_entry_found = 1'b0;
     free_entry = '0;
@@ -230,7 +230,7 @@ module bal_iter_ctrl
     frame_free = (frame_q[0].state == FRAME_FREE) ? 1'b0 : 1'b1;
   end
 
-  // Accept a job while a load can start
+  // Accept a job
   assign sched_core_job_ready = free_entry_found && free_intr_found && !load_busy;
   assign accept = sched_core_job_valid && sched_core_job_ready;
   assign load_fire = ctrl_load_valid && ctrl_load_ready;
@@ -238,7 +238,7 @@ module bal_iter_ctrl
   assign result_fire = core_sched_result_valid && core_sched_result_ready;
   assign start_frame = ready_found && frame_free_found && !entry_q[ready_entry].abort_requested;
 
-  // Code slot read for the accepted job
+  // Code slot read
   always_comb begin
     core_code_rd_valid = 1'b0;
     core_code_rd_slot = '0;
@@ -373,7 +373,7 @@ module bal_iter_ctrl
     end
   end
 
-  // Row completion and the iteration verdict
+  // Row completion and verdict
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
       logic aborted;
@@ -531,7 +531,7 @@ module bal_iter_ctrl
         end
       end
 
-      // A loaded frame aborted before it decodes
+      // Loaded frame aborted early
       if (ready_found && entry_q[ready_entry].abort_requested) begin
         entry_q[ready_entry].state <= ENTRY_RESULT;
         entry_q[ready_entry].status <= STATUS_ABORTED;
@@ -539,7 +539,7 @@ module bal_iter_ctrl
         intr_busy_q[entry_q[ready_entry].intr_buf] <= 1'b0;
       end
 
-      // Abort a job that is loading or decoding
+      // Abort a running job
       if (sched_core_abort_valid) begin
         for (int e = 0; e < DEC_BUFS; e++) begin
           if (job_q[e].job == sched_core_abort_job && !frame_decided(DEC_BUF_BITS'(e))

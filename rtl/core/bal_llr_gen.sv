@@ -42,7 +42,7 @@ module bal_llr_gen
     return (first > second) ? {first, second} : {second, first};
   endfunction
 
-  // Element with one more bit flipped
+  // Element with one more flip
   function automatic elem_t add_flip(elem_t base, logic [MAG_BITS-1:0] mag,
                                      logic [GF_BITS-1:0] flip);
     return '{sum: base.sum + WIDE_BITS'(mag), sym: base.sym ^ flip};
@@ -326,7 +326,7 @@ module bal_llr_gen
       end
     end
 
-    // Mark saturated symbols in symbol order
+    // Mark saturated symbols
     always_ff @(posedge clk) begin
       logic [GF_BITS-1:0] flips;
       if (valid_q[1]) begin
@@ -337,7 +337,7 @@ module bal_llr_gen
       end
     end
 
-    // Pick the saturated symbols with the smallest index
+    // Pick lowest-index saturated symbols
     always_ff @(posedge clk) begin
       if (valid_q[2]) begin
         mask_pick[1] <= saturated_s3;
@@ -354,7 +354,7 @@ module bal_llr_gen
 
       assign remaining[0] = mask_pick[stage];
 
-      // Take the lowest remaining symbol and clear it
+      // Take and clear lowest symbol
       for (genvar k = 0; k < PICKS_PER_STAGE; k++) begin : g_take
         if (FIRST_SLOT + k < SAT_PICKS) begin : g_used
           logic [GF_SIZE-1:0] lowest;
@@ -389,7 +389,7 @@ module bal_llr_gen
       end
     end
 
-    // Find where the sorted list saturates
+    // Find the saturation point
     for (genvar i = 0; i < NM; i++) begin : g_saturated
       assign saturated_s9[i] = list_s9[i].sum >= WIDE_BITS'(LLR_MAX);
       if (i == 0) begin : g_head

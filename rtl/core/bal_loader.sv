@@ -230,7 +230,7 @@ module bal_loader
       .count_wr_data        (count_wr_data)
   );
 
-  // Share the count read port between the phases
+  // Share the count read port
   assign count_rd_enable = (state_q == LOAD_GATHER) ? gather_count_rd_enable : fetch_count_rd_enable;
   assign count_rd_addr   = (state_q == LOAD_GATHER) ? gather_count_rd_addr : fetch_count_rd_addr;
 

@@ -104,7 +104,7 @@ module bal_loader_fetch
   assign fetch_done  = finished;
   assign fetch_error = error_q;
 
-  // Read the running counts of this beat
+  // Read this beat's counts
   assign count_rd_enable = beat_fire && (completed_q != '0);
   assign count_rd_addr   = beat_index_q;
 
@@ -122,7 +122,7 @@ module bal_loader_fetch
     end
   end
 
-  // Add this read's bits to the counts
+  // Add this read's bits
   always_comb begin
     for (int j = 0; j < AXI_DATA_BITS; j++) begin
       count_wr_data[j] = (merge_first_q ? '0 : count_rd_data[j]) + REGION_BITS'(merge_bits_q[j]);

@@ -123,7 +123,7 @@ module bal_loader_gather
     column_span = (Z_BITS + 1)'(column_skip) + (Z_BITS + 1)'(column_stored) + (Z_BITS + 1)'(CHUNK - 1);
   end
 
-  // Locate the chunk in the two-word window
+  // Locate the chunk
   assign chunk_index       = chunk_base_q + CHUNK_INDEX_BITS'(chunk_q);
   assign chunk_times_three = (CHUNK_INDEX_BITS + 2)'(chunk_index) * 3;
   assign chunk_word        = WORD_BITS'(chunk_times_three >> 3);
@@ -232,7 +232,7 @@ module bal_loader_gather
     end
   end
 
-  // Hand full columns to the transpose
+  // Hand over full columns
   assign drain_start = !drain_active_q && full_q[drain_buffer_q];
   assign drain_write = drain_active_q && (drain_skip_q == '0);
   assign drain_last  = drain_write && (drain_group_q == groups_per_column - 1'b1);
@@ -285,7 +285,7 @@ module bal_loader_gather
 
   assign gather_done = drain_last && (drain_column_q == gather_dc - 1'b1);
 
-  // Fill chunks and shift the column under transpose
+  // Fill chunks and shift
   for (genvar b = 0; b < 2; b++) begin : g_buffer
 
     entry_t [ENTRIES-1:0] entry_q;

@@ -115,7 +115,7 @@ module bal_loader_sweep
   logic [SLOTS-1:0][ROW_BITS-1:0]     slot_row_q;
   logic [SLOTS-1:0][NM_BITS-1:0]      slot_word_q;
 
-  // Map a bank to its slot
+  // Map banks to slots
   function automatic logic [SLOT_BITS-1:0] bank_slot(logic [BANK_BITS-1:0] bank);
     if (bank >= BANK_BITS'(2 * SLOTS)) return SLOT_BITS'(bank - BANK_BITS'(2 * SLOTS));
     else if (bank >= BANK_BITS'(SLOTS)) return SLOT_BITS'(bank - BANK_BITS'(SLOTS));
@@ -157,7 +157,7 @@ module bal_loader_sweep
     end
   end
 
-  // Hold each slot until its previous group has drained
+  // Hold slots until drained
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q   <= '0;
@@ -172,7 +172,7 @@ module bal_loader_sweep
     end
   end
 
-  // Finish once every issued group has drained
+  // Finish when drained
   assign sweep_done = done_armed_q && !issue_active_q && (outstanding_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,7 +203,7 @@ module bal_loader_sweep
     end
   end
 
-  // Map region counts to bit LLRs
+  // Map counts to bit LLRs
   always_comb begin
     for (int l = 0; l < P; l++) begin
       for (int i = 0; i < GF_BITS; i++) begin

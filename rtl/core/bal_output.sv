@@ -91,7 +91,7 @@ module bal_output
   logic [SYM_IDX_BITS-1:0]     data_base_q;
   logic                        column_last;
 
-  // Column buffer of decisions in symbol order
+  // Column decision buffer
   logic [ENTRIES-1:0][GF_BITS-1:0] column_buffer_q;
 
   // Correction counts
@@ -215,7 +215,7 @@ module bal_output
     end
   end
 
-  // Read decisions and channel hard symbols together
+  // Read decisions and hard symbols
   assign out_dec_rd_valid = read_fire;
   assign out_dec_rd_buf   = cmd_q.dec_buf;
   assign out_dec_rd_bank  = BANK_BITS'(read_group >> ROW_BITS);
@@ -318,7 +318,7 @@ module bal_output
     end
   end
 
-  // Append a chunk to the bit stream
+  // Append a chunk
   always_comb begin
     logic [CHUNK_BITS-1:0] chunk_bits;
     if (column_user_q - Z_BITS'({chunk_q, 4'b0000}) >= Z_BITS'(CHUNK)) chunk_symbols = 5'(CHUNK);
@@ -368,7 +368,7 @@ module bal_output
     end
   end
 
-  // Hold beats back until the request has gone
+  // Hold beats for the request
   assign core_dma_wr_valid = beat_valid_q && req_sent_q;
   assign core_dma_wr_data  = beat_data_q;
   assign core_dma_wr_last  = beat_last_q;
@@ -376,7 +376,7 @@ module bal_output
   // Drop the data of a failed attempt that another ladder rung will retry
   assign write_skip = (cmd_q.status != STATUS_OK) && cmd_q.job.retry_follows;
 
-  // Request the user bytes once the shape is known
+  // Request the user bytes
   assign core_dma_wr_req_valid = !req_sent_q && (state_q > OUT_SIZE) && (state_q < OUT_DONE) && (user_q != '0) &&
                                  !write_skip;
   assign core_dma_wr_req.addr  = cmd_q.job.dst;

@@ -16,7 +16,7 @@ module bal_rotate #(
 
   assign level_lanes[0] = in_lanes;
 
-  // Rotate by each power of two in turn
+  // Rotate by powers of two
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       localparam int unsigned STEP = 1 << level;

@@ -60,7 +60,7 @@ module bal_slot_decide
     end
   end
 
-  // Read the stored decisions as each column's result starts
+  // Read stored decisions
   always_comb begin
     eng_dec_rd_buf = ring_decide_slot.dec_buf;
     for (int c = 0; c < DC_MAX; c++) begin

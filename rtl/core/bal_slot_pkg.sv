@@ -5,7 +5,7 @@ package bal_slot_pkg;
   import bal_pkg::*;
   import bal_core_pkg::*;
 
-  // Bank geometry beyond the shared core definitions
+  // Extra bank geometry
   localparam int unsigned GROUP_ROW_BITS = 4;
   localparam int unsigned PHASES_MAX = 4;
   localparam int unsigned PHASE_BITS = 2;
@@ -13,14 +13,14 @@ package bal_slot_pkg;
   localparam int unsigned GROUP_BITS = 7;
   localparam int unsigned COLUMN_BITS = 5;
 
-  // Slots in flight between issue and write-back
+  // Slots in flight
   localparam int unsigned SLOT_TAGS = 8;
   localparam int unsigned SLOT_TAG_BITS = 3;
 
   // Decoding frames per core
   localparam int unsigned FRAMES = 2;
 
-  // Where one column of a slot reads and writes
+  // Column placement in a slot
   typedef struct packed {
     logic                      used;
     logic [BANK_BITS-1:0]      bank;
@@ -38,7 +38,7 @@ package bal_slot_pkg;
       rot: '0
   };
 
-  // Per-slot context carried down the pipeline
+  // Per-slot context
   typedef struct packed {
     logic                     frame;
     logic [INTR_BUF_BITS-1:0] intr_buf;
@@ -50,7 +50,7 @@ package bal_slot_pkg;
     logic [LLR_BITS-1:0]      offset;
   } slot_t;
 
-  // Slot issue request from iteration control
+  // Slot issue request
   typedef struct packed {
     logic                                   frame;
     logic [INTR_BUF_BITS-1:0]               intr_buf;
@@ -99,7 +99,7 @@ package bal_slot_pkg;
 
   typedef logic [DC_MAX-1:0][BANKS-1:0] bank_map_t;
 
-  // Column-to-bank pairs that the crossbars must connect
+  // Crossbar column-to-bank pairs
   function automatic bank_map_t bank_reach_table(int unsigned lanes);
     bank_map_t table_bits;
     for (int unsigned c = 0; c < DC_MAX; c++) begin

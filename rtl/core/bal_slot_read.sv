@@ -160,7 +160,7 @@ module bal_slot_read
     end
   end
 
-  // Remember which bank answers for each column
+  // Remember each column's bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hit_s1 <= '0;

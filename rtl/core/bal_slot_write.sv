@@ -78,7 +78,7 @@ module bal_slot_write
   assign last = (phase == ring_write_slot.phases_m1) && word_last;
   assign next_phase = word_last ? phase + 1'b1 : phase;
 
-  // Count phases and words of the write-back
+  // Count write-back phases and words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_q <= '1;
@@ -130,7 +130,7 @@ module bal_slot_write
     end
   end
 
-  // Rotate lanes back into memory order
+  // Rotate back to memory order
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       for (int i = 0; i < P; i++) begin
@@ -223,7 +223,7 @@ module bal_slot_write
   assign write_ctrl_release = release_q;
   assign write_ctrl_release_frame = frame_q;
 
-  // Parity of every check of the slot
+  // Parity of every check
   assign write_ctrl_parity_valid = cnp_write_start;
   assign write_ctrl_parity_frame = ring_write_slot.frame;
   assign write_ctrl_parity_bad = |cnp_write_parity;

@@ -24,14 +24,14 @@ module bal_vnp
   localparam int unsigned KEY_BITS = LLR_BITS + 2;
   localparam logic [INDEX_BITS-1:0] LAST_INDEX = INDEX_BITS'(NM - 1);
 
-  // Couple held in the intrinsic-only or check-only list
+  // Single-list couple
   typedef struct packed {
     logic                valid;
     logic [LLR_BITS-1:0] llr;
     logic [GF_BITS-1:0]  sym;
   } single_t;
 
-  // Symbol present in both lists, with its exact sum
+  // Matched symbol with exact sum
   typedef struct packed {
     logic                 valid;
     logic [PAIR_BITS-1:0] sum;
@@ -113,11 +113,11 @@ module bal_vnp
   pair_t                    low;
   pair_t                    high;
 
-  // Intrinsic-only couples and sums in one array
+  // Joined intrinsic and sum array
   shared_t                  shared_list_q        [  NM];
   shared_t                  shared_list_next     [  NM];
 
-  // Merge of the three sorted lists
+  // Three-list merge
   logic                     merge_active_q;
   logic    [INDEX_BITS-1:0] merge_index_q;
   logic                     merge_first_q;
@@ -205,7 +205,7 @@ module bal_vnp
     c2v_new      = '{valid: 1'b1, llr: in_c2v.llr, sym: in_c2v.sym};
   end
 
-  // Form the exact sums of matched symbols
+  // Form matched sums
   always_comb begin
     intr_addend     = same_symbol ? in_c2v.llr : c2v_partner_llr;
     pair_intr.valid = gather_enable && intr_matched;
@@ -298,7 +298,7 @@ module bal_vnp
     end
   end
 
-  // Insert the lower and the higher sum
+  // Insert both sums
   always_comb begin
     both_list_next[0] = above_low[0] ? low : both_old[0];
     if (!above_high[0]) begin
@@ -451,7 +451,7 @@ module bal_vnp
     end
   end
 
-  // Normalize by the first sum, then saturate
+  // Normalize, then saturate
   always_comb begin
     if (merge_no_message_q) emit_base = '0;
     else if (emit_first_q) emit_base = emit_sum_q;

@@ -30,7 +30,7 @@ package bal_dma_pkg;
     logic [BEAT_INDEX_BITS-1:0]  last_beat;
   } dma_span_t;
 
-  // Realignment plan of one read request
+  // Read realignment plan
   typedef struct packed {
     logic [BYTE_OFFSET_BITS-1:0] offset;
     logic [BYTE_OFFSET_BITS-1:0] tail;
@@ -38,13 +38,13 @@ package bal_dma_pkg;
     logic                        flush;
   } dma_rd_plan_t;
 
-  // Write burst queued for the W channel
+  // Queued write burst
   typedef struct packed {
     logic [AXI_ID_BITS-1:0]    client;
     logic [BURST_LEN_BITS-1:0] len;
   } dma_wr_order_t;
 
-  // Decode a client request into its memory beats
+  // Decode a request into beats
   function automatic dma_span_t dma_span(dma_req_t req);
     dma_span_t                      span;
     logic      [DMA_BYTES_BITS-1:0] bytes_m1;

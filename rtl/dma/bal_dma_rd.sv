@@ -59,7 +59,7 @@ module bal_dma_rd
 
   logic         [         CLIENTS-1:0][PENDING_BITS-1:0] pending_q;
 
-  // Split, buffer and realign per client
+  // Per-client read paths
   for (genvar client = 0; client < CLIENTS; client++) begin : gen_client
     bal_dma_rd_split #(
         .BUFFER_BEATS(BUFFER_BEATS)
@@ -100,7 +100,7 @@ module bal_dma_rd
         .rd_error  (rd_error[client])
     );
 
-    // Track accepted requests until their last beat
+    // Track accepted requests
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_q[client] <= '0;
@@ -134,7 +134,7 @@ module bal_dma_rd
     end
   end
 
-  // Hold the address until the slave takes it
+  // Hold the address
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
@@ -156,7 +156,7 @@ module bal_dma_rd
   assign m_axi_araddr  = {ar_burst_q.beat_addr, {BYTE_OFFSET_BITS{1'b0}}};
   assign m_axi_arlen   = 8'(ar_burst_q.len);
 
-  // Count bursts from grant to last beat
+  // Count outstanding bursts
   assign burst_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -85,7 +85,7 @@ module bal_dma_rd_align
   logic         [ PLAN_COUNT_BITS-1:0] plan_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Store beats from the R channel
+  // Store R beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q <= '0;
@@ -152,7 +152,7 @@ module bal_dma_rd_align
     end
   end
 
-  // Count beats between the step and the output FIFO
+  // Count beats in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
@@ -182,7 +182,7 @@ module bal_dma_rd_align
     end
   end
 
-  // Pair each beat with the one before it
+  // Pair adjacent beats
   always_ff @(posedge clk) begin
     if (valid_p1_q && take_p1_q) prev_q <= buffer_word.data;
   end

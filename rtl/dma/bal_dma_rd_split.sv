@@ -50,7 +50,7 @@ module bal_dma_rd_split
   logic       [    CREDIT_BITS-1:0] free_q;
   logic       [    CREDIT_BITS-1:0] free_spent;
 
-  // Accept requests once out of reset
+  // Accept after reset
   assign req_ready = live && fifo_push_ready;
 
   bal_fifo #(
@@ -68,7 +68,7 @@ module bal_dma_rd_split
       .count     (fifo_count)
   );
 
-  // Decode the next request into beats
+  // Decode the next request
   assign fifo_pop_ready = !span_valid_q || span_take;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -122,7 +122,7 @@ module bal_dma_wr
 
     assign read_enable[client] = w_read && (order_head.client == AXI_ID_BITS'(client));
 
-    // Track accepted requests until their done pulse
+    // Track accepted requests
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_q[client] <= '0;
@@ -161,7 +161,7 @@ module bal_dma_wr
     order_push.len = granted.len;
   end
 
-  // Hold the address until the slave takes it
+  // Hold the address
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
@@ -250,7 +250,7 @@ module bal_dma_wr
   assign m_axi_wstrb = m_axi_wvalid ? w_pop.strobe : '0;
   assign m_axi_wlast = m_axi_wvalid && w_pop.last;
 
-  // Count bursts from grant to response
+  // Count outstanding bursts
   assign burst_done  = m_axi_bvalid && m_axi_bready;
 
   always_ff @(posedge clk or negedge rst_n) begin

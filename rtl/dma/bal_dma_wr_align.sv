@@ -99,7 +99,7 @@ module bal_dma_wr_align
   logic                              resp_error_q;
   logic                              resp_final;
 
-  // Accept requests once out of reset
+  // Accept after reset
   assign req_ready = live && fifo_push_ready;
 
   bal_fifo #(
@@ -117,7 +117,7 @@ module bal_dma_wr_align
       .count     (fifo_count)
   );
 
-  // Decode the next request into beats
+  // Decode the next request
   assign fifo_pop_ready = !span_valid_q || span_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,7 +147,7 @@ module bal_dma_wr_align
   assign beat_last = (beats_left_q == '0);
   assign burst_end = beat_last || (burst_pos_q == '1);
 
-  // Place client bytes at their memory lanes
+  // Place bytes in lanes
   assign strobe = (first_q ? ({AXI_STRB_BITS{1'b1}} << offset_q) : '1)
                 & (beat_last ? ({AXI_STRB_BITS{1'b1}} >> ~end_byte_q) : '1);
   assign low = (offset_q == '0) ? data : (first_q ? '0 : prev_q);
@@ -232,7 +232,7 @@ module bal_dma_wr_align
     end
   end
 
-  // Buffer realigned beats with their strobes
+  // Buffer realigned beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q <= '0;
@@ -256,7 +256,7 @@ module bal_dma_wr_align
       .read_data   (read_word)
   );
 
-  // Offer a burst once its final beat is buffered
+  // Offer complete bursts
   bal_fifo #(
       .WIDTH($bits(dma_burst_t)),
       .DEPTH(READY_DEPTH)

@@ -44,7 +44,7 @@ module bal_encoder
   localparam int unsigned RESULT_DEPTH = 4;
   localparam int unsigned RESULT_COUNT_BITS = $clog2(RESULT_DEPTH + 1);
 
-  // Job context, carried from setup to output
+  // Job context
   typedef struct packed {
     logic [JOB_BITS-1:0]      job;
     logic [AXI_ADDR_BITS-1:0] src;
@@ -212,7 +212,7 @@ module bal_encoder
   assign enc_dma_rd_req_valid = rd_req_valid_q;
   assign enc_dma_rd_req       = '{addr: setup_ctx_q.src, bytes: setup_ctx_q.geom.in_bytes};
 
-  // Receive, store and accumulate the user data
+  // Receive and accumulate user data
   logic                                         beat_ready;
   logic                                         beat_last;
   logic      [BEAT_INDEX_BITS-1:0]              beat_index;
@@ -397,7 +397,7 @@ module bal_encoder
     end
   end
 
-  // Solve the chain and write the frame
+  // Solve the chain, write the frame
   logic                                    parity_ready;
   logic [PARITY_CHUNKS-1:0][WORD_BITS-1:0] parity;
 

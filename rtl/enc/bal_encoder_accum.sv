@@ -22,7 +22,7 @@ module bal_encoder_accum
     output logic      [       ROWS-1:0][WORD_SYMBOLS-1:0][GF_BITS-1:0] read_data
 );
 
-  // Placement of one word in one row
+  // Word placement in a row
   typedef struct packed {
     logic                   valid;
     logic [GF_BITS-1:0]     coef;
@@ -31,7 +31,7 @@ module bal_encoder_accum
     logic [ROTATE_BITS-1:0] rotate;
   } placement_t;
 
-  // Scale the coefficient and find the target blocks
+  // Scale and find target blocks
   logic                                                        valid_s2;
   logic                                                        end_s2;
   logic                                                        buffer_s2;
@@ -138,7 +138,7 @@ module bal_encoder_accum
   assign update_buffer = buffer_s3;
   assign end_done      = valid_s3 && end_s3;
 
-  // Clear a buffer when its frame starts
+  // Clear on frame start
   always_ff @(posedge clk) begin
     for (int f = 0; f < BUFFERS; f++) begin
       if (clear_valid && (clear_buffer == 1'(f))) sum_q[f] <= '0;

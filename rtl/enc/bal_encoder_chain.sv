@@ -72,7 +72,7 @@ module bal_encoder_chain
     end
   end
 
-  // Read 16 pairs of check sums
+  // Read 16 sum pairs
   logic     valid_s1;
   step_t    step_s1;
   symbols_t even_s1;
@@ -117,7 +117,7 @@ module bal_encoder_chain
     end
   end
 
-  // Sum prefix spans of 2 and 4 pairs
+  // Prefix spans of 2 and 4
   logic     valid_s3;
   step_t    step_s3;
   symbols_t even_s3;
@@ -149,7 +149,7 @@ module bal_encoder_chain
     end
   end
 
-  // Sum prefix spans of 8 and 16 pairs
+  // Prefix spans of 8 and 16
   logic     valid_s4;
   step_t    step_s4;
   symbols_t even_s4;

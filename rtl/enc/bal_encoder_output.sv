@@ -115,7 +115,7 @@ module bal_encoder_output
     end
   end
 
-  // Pick the two parity words around this beat
+  // Pick adjacent parity words
   parity_beats_t                        parity_beats;
   beat_kind_e                           kind_s1;
   logic                                 last_s1;

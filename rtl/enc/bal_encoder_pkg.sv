@@ -32,7 +32,7 @@ package bal_encoder_pkg;
   // GF(64) logarithms
   localparam int unsigned LOG_BITS = 6;
 
-  // Per-job constants of the staircase chain
+  // Staircase chain constants
   typedef struct packed {
     logic [GF_BITS-1:0]                  even_gain;
     logic [GF_BITS-1:0]                  odd_gain;
@@ -216,7 +216,7 @@ package bal_encoder_pkg;
   // Exponents modulo 63 are kept in one's complement, so 63 is a second code for 0.
   // Negation is then a bitwise inversion and doubling a rotation, because 64 = 1 mod 63.
 
-  // Add two exponents with an end-around carry
+  // End-around carry addition
   function automatic logic [LOG_BITS-1:0] exp_add(logic [LOG_BITS-1:0] a, logic [LOG_BITS-1:0] b);
     logic [LOG_BITS:0] sum;
     sum = {1'b0, a} + {1'b0, b};
@@ -235,7 +235,7 @@ package bal_encoder_pkg;
     return (a << amount) | (a >> (LOG_BITS - amount));
   endfunction
 
-  // Check an exponent for zero in either code
+  // Zero test in either code
   function automatic logic exp_zero(logic [LOG_BITS-1:0] a);
     return (a == '0) || (a == '1);
   endfunction

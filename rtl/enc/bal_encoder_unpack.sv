@@ -66,7 +66,7 @@ module bal_encoder_unpack
   assign beat_fire  = beat_valid && beat_ready;
   assign beat_index = beat_index_q;
 
-  // Join the residue below the new beat
+  // Join residue and beat
   always_comb begin
     combined          = '0;
     available         = GROUP_COUNT_BITS'(2);
@@ -91,7 +91,7 @@ module bal_encoder_unpack
     endcase
   end
 
-  // Count the words that belong to this frame
+  // Count this frame's words
   always_comb begin
     emit_count = '0;
     if (flush_q) emit_count = GROUP_COUNT_BITS'(1);
@@ -106,7 +106,7 @@ module bal_encoder_unpack
                     || (active_q && !flush_q && (beats_left_q == '0));
   assign frame_done = active_q && finishing && !hold;
 
-  // Place consecutive words in their block columns
+  // Place words in columns
   logic      [COLUMN_BITS-1:0] word_column[GROUP_WORDS+1];
   logic      [ BLOCK_BITS-1:0] word_block [GROUP_WORDS+1];
   enc_word_t [GROUP_WORDS-1:0] word;

@@ -45,7 +45,7 @@ module bal_cpl_writer
     WRITE_STALL
   } write_state_e;
 
-  // Clip a ring distance to one batch
+  // Clip to one batch
   function automatic logic [COUNT_BITS-1:0] clip(logic [RING_INDEX_BITS:0] value);
     return (value >= (RING_INDEX_BITS + 1)'(CPL_BATCH)) ? BATCH_MAX : COUNT_BITS'(value);
   endfunction
@@ -79,7 +79,7 @@ module bal_cpl_writer
 
   assign mask         = ring_mask(regs_cpl_size);
 
-  // Take records while the batch buffer has room
+  // Take records with room
   assign cpl_jt_ready = (count_q != BATCH_MAX);
   assign take         = jt_cpl_valid && cpl_jt_ready;
   assign commit       = (state_q == WRITE_COMMIT);
@@ -99,7 +99,7 @@ module bal_cpl_writer
     end
   end
 
-  // Write request and data, two records a beat
+  // Write request and data
   assign cpl_dma_wr_req_valid = (state_q == WRITE_REQ);
   assign cpl_dma_wr_req.addr = addr_q;
   assign cpl_dma_wr_req.bytes = DMA_BYTES_BITS'({batch_q, CPL_BYTE_BITS'(0)});
@@ -159,7 +159,7 @@ module bal_cpl_writer
     end
   end
 
-  // Retire one written record a cycle
+  // Retire written records
   assign tail_next = (tail_q + 1'b1) & mask;
 
   always_ff @(posedge clk or negedge rst_n) begin

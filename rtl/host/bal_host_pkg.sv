@@ -67,7 +67,7 @@ package bal_host_pkg;
     logic [STAT_BIN_BITS-1:0] index;
   } stat_sel_t;
 
-  // Ladder causes of a refused commit
+  // Ladder commit refusal causes
   typedef enum logic [2:0] {
     LADDER_OK    = 3'd0,
     LADDER_FIRST = 3'd1,
@@ -92,7 +92,7 @@ package bal_host_pkg;
     logic [RR_GEN_BITS-1:0]   gen;
   } rr_id_t;
 
-  // Fields of the code slot staging registers
+  // Code slot staging fields
   typedef enum logic [1:0] {
     STAGE_GEOMETRY,
     STAGE_DECODE,
@@ -100,7 +100,7 @@ package bal_host_pkg;
     STAGE_COEF
   } stage_field_e;
 
-  // Descriptor fields needed after the fetch
+  // Fetched descriptor fields
   typedef struct packed {
     logic [2:0]                opcode;
     logic [CODE_SLOT_BITS-1:0] code_slot;
@@ -117,7 +117,7 @@ package bal_host_pkg;
     logic [RING_BITS-1:0]      ring;
   } desc_t;
 
-  // Job payload kept in the job RAM until dispatch
+  // Job payload until dispatch
   typedef struct packed {
     logic [CODE_SLOT_BITS-1:0]  code_slot;
     logic [READ_COUNT_BITS-1:0] read_count;
@@ -127,7 +127,7 @@ package bal_host_pkg;
     logic [AXI_ADDR_BITS-1:0]   dst;
   } job_payload_t;
 
-  // Completion record before it is placed in memory
+  // Completion record fields
   typedef struct packed {
     logic [TAG_BITS-1:0]     tag;
     status_e                 status;
@@ -142,7 +142,7 @@ package bal_host_pkg;
     logic [RING_BITS-1:0]    ring;
   } cpl_rec_t;
 
-  // Memory image of a completion record
+  // Completion record image
   function automatic logic [CPL_RECORD_BITS-1:0] cpl_image(cpl_rec_t rec, logic phase);
     logic [CPL_RECORD_BITS-1:0] image;
     image = '0;
@@ -161,7 +161,7 @@ package bal_host_pkg;
     return image;
   endfunction
 
-  // Ring index mask for a log2 size
+  // Ring index mask
   function automatic logic [RING_INDEX_BITS-1:0] ring_mask(logic [RING_SIZE_BITS-1:0] size_log2);
     return RING_INDEX_BITS'((32'd1 << size_log2) - 32'd1);
   endfunction

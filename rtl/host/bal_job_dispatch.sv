@@ -90,7 +90,7 @@ module bal_job_dispatch
       .read_data   (ram_payload)
   );
 
-  // Launch the next job when its unit has room
+  // Launch when the unit has room
   assign dispatch_open = (dispatch_q == DISPATCH_IDLE) && !jt_dispatch_hold;
   assign dec_can_go = jt_dispatch_dec_valid && (sched_core_job_ready != '0);
   assign enc_can_go = jt_dispatch_enc_valid && sched_enc_job_ready;
@@ -150,7 +150,7 @@ module bal_job_dispatch
     end
   end
 
-  // Offer the job to its unit
+  // Offer the job
   for (genvar c = 0; c < CORES; c++) begin : g_core_offer
     assign sched_core_job_valid[c]         = (dispatch_q == DISPATCH_OFFER) && (dispatch_unit_q == UNIT_BITS'(c));
     assign sched_core_job[c].job = dispatch_job_q;

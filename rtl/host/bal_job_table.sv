@@ -99,7 +99,7 @@ module bal_job_table
     ABORT_SCAN
   } abort_state_e;
 
-  // Lowest set bit of an entry vector
+  // Lowest set bit
   function automatic logic [JOB_BITS-1:0] first_set(logic [ENTRIES-1:0] vector);
     logic [JOB_BITS-1:0] index;
     index = '0;
@@ -211,7 +211,7 @@ module bal_job_table
   logic                                                  release_b;
   logic         [      JOB_BITS-1:0]                     release_b_job;
 
-  // Waiting entry releases, one candidate per record source
+  // Waiting entry releases
   logic         [         CORES-1:0]                     core_continue;
   logic         [         CORES-1:0]                     core_grant;
   logic         [         CORES-1:0][    RR_ENTRIES-1:0] core_end;
@@ -347,7 +347,7 @@ module bal_job_table
   assign dec_stale_pop = dec_stale && !(emit_fire && emit_job_q == dec_head);
   assign enc_stale_pop = enc_stale && !(emit_fire && emit_job_q == enc_head);
 
-  // Hand the oldest job to a free unit
+  // Hand out the oldest job
   bal_job_dispatch #(
       .BUILD  (BUILD),
       .ENTRIES(ENTRIES)
@@ -393,11 +393,11 @@ module bal_job_table
   assign sched_enc_abort_valid = abort_pulse_q[ENCODER];
   assign sched_enc_abort_job = abort_job_q;
 
-  // Read a RECOVER attempt's buffers with its payload
+  // Read attempt buffers
   assign jt_rec_src_valid = launch && recover_q[launch_job];
   assign jt_rec_src_entry = entry_q[launch_job];
 
-  // Collect records, one source a cycle in rotating order
+  // Collect records in rotation
   always_comb begin
     source_request                 = '0;
     source_request[SOURCE_ABORT]   = emit_valid_q;
@@ -538,7 +538,7 @@ module bal_job_table
   // Snapshot the tag matches, then visit one entry a cycle
   assign abort_pick = first_set(match_q);
 
-  // Compare each core's result with the picked job
+  // Match core results to the pick
   always_comb begin
     for (int c = 0; c < CORES; c++) core_on_pick[c] = (core_sched_result[c].job == abort_pick);
   end
@@ -674,7 +674,7 @@ module bal_job_table
     end
   end
 
-  // Release the waiting entries of RECOVER jobs that end
+  // Release waiting entries
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
       core_end[c] = '0;

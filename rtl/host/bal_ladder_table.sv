@@ -90,7 +90,7 @@ module bal_ladder_table
     end
   end
 
-  // Active ladder and the verdict of the last commit
+  // Active ladder and verdict
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_reads_q  <= '0;

@@ -81,7 +81,7 @@ module bal_recovery
     logic [TQ_SEQ_BITS-1:0]     seq;
   } tq_item_t;
 
-  // Lowest set bit of an entry vector
+  // Lowest set bit
   function automatic logic [RR_ENTRY_BITS-1:0] first_set(logic [RR_ENTRIES-1:0] vector);
     logic [RR_ENTRY_BITS-1:0] index;
     index = '0;
@@ -173,7 +173,7 @@ module bal_recovery
   logic                                                                     fail_fire;
   logic                                                                     ready_fire;
 
-  // Ladders that stop waiting this cycle
+  // Ladders stopping this cycle
   logic         [     RR_ENTRIES-1:0]                                       failing_entries;
   logic         [     RR_ENTRIES-1:0]                                       retire_entries;
   logic         [     RR_ENTRIES-1:0][      READS_MAX-1:0]                  retire_ids;
@@ -209,12 +209,12 @@ module bal_recovery
   assign rec_jt_entry_avail = awake_q && (avail_entries != '0);
   assign rec_jt_entry = first_set(avail_entries);
 
-  // Offer attempts whose reads have all arrived
+  // Offer complete attempts
   assign rec_jt_ready_valid = (ready_entries != '0);
   assign rec_jt_ready_job = job_q[ready_pick];
   assign ready_fire = rec_jt_ready_valid && jt_rec_ready_ready;
 
-  // Offer ladders ended by an error or a timeout
+  // Offer failed ladders
   assign rec_jt_fail_valid = (fail_entries != '0);
   assign rec_jt_fail_entry = fail_pick;
   assign rec_jt_fail_job = job_q[fail_pick];
@@ -261,7 +261,7 @@ module bal_recovery
   assign rr_req_thresh         = req_thresh_q;
   assign rec_regs_req_offered  = req_valid_q;
 
-  // Queue accepted requests in deadline order
+  // Queue requests by deadline
   assign tq_push               = req_fire && timeout_on;
   assign tq_push_item.deadline = now_q + regs_rec_timeout;
   assign tq_push_item.entry    = req_id_q.entry;
@@ -315,7 +315,7 @@ module bal_recovery
     return difference[RR_TIMEOUT_BITS-1];
   endfunction
 
-  // Register each response, then match it
+  // Register and match responses
   assign rr_rsp_ready = awake_q && (rel_count < REL_COUNT_BITS'(RR_RELEASE_QUEUE - 2));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,7 +339,7 @@ module bal_recovery
                       zombie_q[rsp_id_q.entry][rsp_id_q.gen][rsp_id_q.read];
   assign rec_stats_stale = rsp_stale;
 
-  // Buffer addresses, one bank per read
+  // Buffer address banks
   assign bank_read = jt_rec_src_valid || release_start;
   assign bank_read_entry = jt_rec_src_valid ? jt_rec_src_entry : end_pick;
 
@@ -458,14 +458,14 @@ module bal_recovery
         outstanding_q[issue_pick][issue_read] <= 1'b1;
       end
 
-      // Every read of the rung has arrived
+      // Every read arrived
       for (int e = 0; e < RR_ENTRIES; e++) begin
         if ((state_q[e] == ENTRY_ISSUE) && (next_read_q[e] == target_q[e]) && (outstanding_q[e] == '0)) begin
           state_q[e] <= ENTRY_READY;
         end
       end
 
-      // Take a response, or retire a reserved id
+      // Take responses, retire ids
       if (rsp_take) begin
         outstanding_q[rsp_id_q.entry][rsp_id_q.read] <= 1'b0;
         if (rsp_error_q) begin
@@ -497,7 +497,7 @@ module bal_recovery
         end
       end
 
-      // Reserve the ids a ladder stops waiting on
+      // Reserve abandoned ids
       for (int e = 0; e < RR_ENTRIES; e++) begin
         if (retire_entries[e]) begin
           zombie_q[e][gen_q[e]] <= zombie_q[e][gen_q[e]] | retire_ids[e];

@@ -185,7 +185,7 @@ module bal_regs
     end
   end
 
-  // Decide refusal of the write in execution
+  // Decide write refusal
   always_comb begin
     wr_refused = 1'b0;
     unique case (wr_sel.id)
@@ -388,7 +388,7 @@ module bal_regs
       .tables_core_table         (regs_core_table)
   );
 
-  // Coalesce completions by count and by time
+  // Completion coalescing
   assign coal_count_eff = (coal_count_q == '0) ? 16'd1 : coal_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -63,7 +63,7 @@ package bal_regs_pkg;
     stat_sel_t  stat;
   } reg_sel_t;
 
-  // Map an address to a register
+  // Address decode
   function automatic reg_sel_t reg_decode(logic [AXIL_ADDR_BITS-1:0] addr);
     reg_sel_t sel;
     sel = '{

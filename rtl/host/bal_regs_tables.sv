@@ -108,7 +108,7 @@ module bal_regs_tables
   assign tables_regs_stage_ok       = stg_ok;
   assign tables_regs_ladder_refused = ladder_refused;
 
-  // Read back the staging, ladder and LLR table registers
+  // Table read-back
   always_comb begin
     read_value = '0;
     unique case (regs_tables_rd_sel.id)

@@ -52,7 +52,7 @@ module bal_ring_fetch
     FETCH_DRAIN
   } fetch_state_e;
 
-  // Clip a count to one burst
+  // Clip to one burst
   function automatic logic [FETCH_COUNT_BITS-1:0] clip(logic [RING_INDEX_BITS:0] value);
     return (value >= (RING_INDEX_BITS + 1)'(FETCH_BURST_DESCS)) ? BURST_MAX : FETCH_COUNT_BITS'(value);
   endfunction
@@ -108,7 +108,7 @@ module bal_ring_fetch
     end
   end
 
-  // Pick the ring for the next burst
+  // Pick the next ring
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       eligible[r] = (regs_fetch_sq_size[r] != '0) && !stopped_q[r] && (regs_fetch_sq_weight[r] != '0) &&
@@ -127,7 +127,7 @@ module bal_ring_fetch
             (stay || next_found);
   end
 
-  // Burst limits for the chosen ring
+  // Chosen ring's burst limits
   assign head = head_q[ring_q];
   assign mask = ring_mask(regs_fetch_sq_size[ring_q]);
   assign page_index = regs_fetch_sq_base[ring_q][PAGE_BYTE_BITS-1:DESC_BYTE_BITS] + head[PAGE_DESCS_BITS-1:0];
@@ -184,7 +184,7 @@ module bal_ring_fetch
     if (beat_fire && !beat_q[0]) buf_q[beat_q[BEAT_BITS-1:1]] <= parsed;
   end
 
-  // Hand descriptors to the job table with their verdict
+  // Hand over descriptors
   assign current = buf_q[drain_q];
   assign fetch_jt_desc_valid = (state_q == FETCH_DRAIN);
   assign fetch_jt_desc = current;

@@ -33,7 +33,7 @@ module bal_stats
   localparam int unsigned ONE_TO_ZERO = 1;
   localparam int unsigned CORE_BUSY = 2;
 
-  // Add to a wide counter, holding at all ones
+  // Saturating wide add
   function automatic logic [STAT_WIDE_BITS-1:0] wide_add(logic [STAT_WIDE_BITS-1:0] value,
                                                          logic [AMOUNT_BITS-1:0] amount);
     logic [STAT_WIDE_BITS:0] sum;
@@ -41,7 +41,7 @@ module bal_stats
     return sum[STAT_WIDE_BITS] ? '1 : sum[STAT_WIDE_BITS-1:0];
   endfunction
 
-  // Count one, holding at all ones
+  // Saturating increment
   function automatic logic [STAT_BITS-1:0] count_up(logic [STAT_BITS-1:0] value);
     return (value == '1) ? value : value + 1'b1;
   endfunction
@@ -84,7 +84,7 @@ module bal_stats
   logic                                                            data_valid_q;
   logic    [AXIL_DATA_BITS-1:0]                                    data_q;
 
-  // Register every event and the clear together
+  // Register events and clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_q         <= 1'b0;
@@ -212,7 +212,7 @@ module bal_stats
     endcase
   end
 
-  // Sample the counters in the first read stage
+  // First read stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
@@ -238,7 +238,7 @@ module bal_stats
     end
   end
 
-  // Choose between histogram and scalar in the second stage
+  // Second read stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) data_valid_q <= 1'b0;
     else data_valid_q <= read_valid_q;

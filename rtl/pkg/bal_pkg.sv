@@ -90,13 +90,13 @@ package bal_pkg;
     return 2 + build_cores(build);
   endfunction
 
-  // Message couple, as stored and as carried between nodes
+  // Message couple
   typedef struct packed {
     logic [LLR_BITS-1:0] llr;
     logic [GF_BITS-1:0]  sym;
   } couple_t;
 
-  // Position of an elementary check node stream
+  // ECN stream position
   typedef struct packed {
     logic                valid;
     logic [LLR_BITS-1:0] llr;
@@ -145,7 +145,7 @@ package bal_pkg;
     logic [READS_MAX-1:0][AXI_ADDR_BITS-1:0]   src;
   } core_job_t;
 
-  // Encode job handed to the encoder
+  // Encode job
   typedef struct packed {
     logic [JOB_BITS-1:0]       job;
     logic [CODE_SLOT_BITS-1:0] code_slot;
@@ -153,7 +153,7 @@ package bal_pkg;
     logic [AXI_ADDR_BITS-1:0]  dst;
   } enc_job_t;
 
-  // Result of a decode or encode job
+  // Job result
   typedef struct packed {
     logic [JOB_BITS-1:0]     job;
     status_e                 status;

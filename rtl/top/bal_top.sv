@@ -220,7 +220,7 @@ module bal_top
   logic        [        CLIENTS-1:0]                       wr_done;
   logic        [        CLIENTS-1:0]                       wr_error;
 
-  // AXI master between the DMA and the port gates
+  // AXI master before port gates
   logic                                                    dma_awvalid;
   logic                                                    dma_wvalid;
   logic                                                    dma_bready;
