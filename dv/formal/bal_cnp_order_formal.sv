@@ -41,7 +41,7 @@ module bal_cnp_order_formal
       .out_rank()
   );
 
-  // Reset in the first cycle only
+  // Reset in cycle 0 only
   logic started_q = 1'b0;
   logic valid_d1_q = 1'b0;
 
@@ -52,7 +52,7 @@ module bal_cnp_order_formal
 
   assign rst_n = started_q;
 
-  // Keep the keys of the loaded comparisons
+  // Keep the compared keys
   logic [DC_MAX-1:0][KEY_WIDTH-1:0] key_d1_q;
 
   always_ff @(posedge clk) key_d1_q <= key;

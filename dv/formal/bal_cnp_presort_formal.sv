@@ -34,7 +34,7 @@ module bal_cnp_presort_formal
   assign first = u_presort.first_q;
   assign count = u_presort.rank;
 
-  // Reset in the first cycle only
+  // Reset in cycle 0 only
   logic started_q = 1'b0;
 
   always_ff @(posedge clk) started_q <= 1'b1;
@@ -88,7 +88,7 @@ module bal_cnp_presort_formal
 
   always_ff @(posedge clk) ahead_pick_q <= first_pick;
 
-  // Relate the picked input to every other input j
+  // Relate the picked input
   logic [DC_MAX-1:0] order_fact;
   logic [DC_MAX-1:0] count_fact;
   logic [DC_MAX-1:0] rank_ok;
@@ -111,7 +111,7 @@ module bal_cnp_presort_formal
         !first[j][j] && (ahead != behind) && (!ahead || (first[j] & ~first_pick) == '0) &&
         (!behind || (first_pick & ~first[j]) == '0);
 
-    // The count lemma for the pair
+    // Pair count lemma
     assign count_fact[j] = (!subset_ahead || count[j] < count_pick) &&
                            (!subset_behind || count_pick < count[j]);
 

@@ -62,7 +62,7 @@ module bal_job_recovery_formal
   logic                                          jt_cpl_valid;
   cpl_rec_t                                      jt_cpl_rec;
 
-  // Job table and recovery sequencer links
+  // Table and sequencer links
   logic                                          rec_jt_entry_avail;
   logic        [ RR_ENTRY_BITS-1:0]              rec_jt_entry;
   logic                                          jt_rec_take_valid;
@@ -249,7 +249,7 @@ module bal_job_recovery_formal
     end
   end
 
-  // The sequencer holds an answer until it is taken
+  // Sequencer answers hold until taken
   logic                     rsp_wait_q = 1'b0;
   logic [RR_ID_BITS-1:0]    rsp_id_q;
   logic                     rsp_error_q;
@@ -271,7 +271,7 @@ module bal_job_recovery_formal
     end
   end
 
-  // Registered re-read channel state for the hold checks
+  // Registered re-read channel state
   logic                      rr_req_hold_q = 1'b0;
   logic [RR_ID_BITS-1:0]     rr_req_id_q;
   logic [RR_THRESH_BITS-1:0] rr_req_thresh_q;

@@ -18,14 +18,14 @@
       .rec_jt_fail_timeout    (rec_jt_fail_timeout), \
       .rec_jt_failed          (rec_jt_failed)
 
-  // Reset in the first cycle only
+  // Reset in cycle 0 only
   logic started_q = 1'b0;
 
   always_ff @(posedge clk) started_q <= 1'b1;
 
   always_comb assume (rst_n == started_q);
 
-  // Hold requests until they are taken
+  // Hold requests until taken
   logic      desc_wait_q = 1'b0;
   desc_t     desc_q;
   logic      desc_invalid_q;
@@ -52,7 +52,7 @@
     end
   end
 
-  // Units return results only for jobs they were given
+  // Units answer given jobs only
   logic [UNITS-1:0][ENTRIES-1:0] held_q = '0;
   logic [UNITS-1:0]              result_wait_q = '0;
   job_result_t [UNITS-1:0]       result_q;

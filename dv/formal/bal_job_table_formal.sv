@@ -342,7 +342,7 @@ module bal_job_table_formal
         assert (!watch_record);
       end
 
-      // The record carries the job's fields into the queue
+      // Record fields into the queue
       if (watch_q == WATCH_PENDING && watch_record) begin
         assert (u_table.record.tag == watch_desc_q.tag);
         assert (u_table.record.ring == watch_desc_q.ring);
@@ -365,7 +365,7 @@ module bal_job_table_formal
         end
       end
 
-      // The record leaves the queue unchanged at its turn
+      // Record leaves the queue unchanged
       if (watch_q == WATCH_QUEUED) assert (watch_ahead_q < queue_count_q);
       if (watch_q == WATCH_QUEUED && record_pop && watch_ahead_q == '0) assert (jt_cpl_rec == watch_rec_q);
 
@@ -378,7 +378,7 @@ module bal_job_table_formal
         assert (u_table.recover_q[jt_rec_take_job[INDEX_BITS-1:0]]);
       end
 
-      // The site follows the take by one cycle
+      // Site one cycle after take
       assert (jt_rec_start_valid == take_q);
       if (take_q) assert (jt_rec_start_entry == take_entry_q);
 
@@ -426,7 +426,7 @@ module bal_job_table_formal
   assign dispatch_busy  = (u_table.u_dispatch.dispatch_q != 2'd0);
   assign dispatch_index = u_table.u_dispatch.dispatch_job_q[INDEX_BITS-1:0];
 
-  // Count each entry's places in the job queues
+  // Count queue places per entry
   always_comb begin
     occurs = '0;
     in_dec = '0;
@@ -480,7 +480,7 @@ module bal_job_table_formal
           assert (u_table.u_rec_queue.storage_q[PTR_BITS'(u_table.u_rec_queue.read_ptr_q + PTR_BITS'(i))] < JOB_BITS'(ENTRIES));
       end
 
-      // Entry states, queues and the dispatch stage
+      // Entries, queues and dispatch stage
       for (int j = 0; j < ENTRIES; j++) begin
         assert (occurs[j] == OCCURS_BITS'(u_table.in_queue_q[j]));
         if (in_enc[j]) assert (!u_table.recover_q[j] && !u_table.uses_table_q[j]);

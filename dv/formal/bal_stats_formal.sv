@@ -67,7 +67,7 @@ module bal_stats_formal
     return sel.group inside {STAT_GROUP_ZERO_TO_ONE, STAT_GROUP_ONE_TO_ZERO, STAT_GROUP_CORE_BUSY};
   endfunction
 
-  // Name the counter a select reads, ignoring the word
+  // Name the selected counter
   function automatic logic same_counter(stat_sel_t a, stat_sel_t b);
     logic same;
     same = a.group == b.group;
@@ -77,7 +77,7 @@ module bal_stats_formal
     return same;
   endfunction
 
-  // Hold the watched counter for the whole trace
+  // Hold the watched counter
   logic      started_q = 1'b0;
   stat_sel_t watch_q;
   logic      wide;
@@ -246,7 +246,7 @@ module bal_stats_formal
 
   always_comb begin
     if (cycle_q >= 8'(SETTLE)) begin
-      // Every read is answered two cycles after its request
+      // Answers two cycles after requests
       assert (stats_regs_rd_valid == read_2_q);
 
       // A sample equals the first plus the events between, held at the largest value

@@ -217,7 +217,7 @@ module bal_emit_accum_formal
   logic                                                      mutant_update_buffer;
   logic      [       ROWS-1:0][WORD_SYMBOLS-1:0][GF_BITS-1:0] mutant_read_data;
 
-  // Insert empty groups between the real ones
+  // Insert empty groups
   always_comb begin
     mutant_valid     = group_valid || empty_valid;
     mutant_word      = group_word;
@@ -290,7 +290,7 @@ module bal_emit_accum_formal
     else if (clear_valid) cleared_q[clear_buffer] <= 1'b1;
   end
 
-  // Compare the placements that carry data
+  // Compare data-carrying placements
   always_comb begin
     s2_empty = 1'b1;
     s3_empty = 1'b1;
@@ -312,7 +312,7 @@ module bal_emit_accum_formal
     end
   end
 
-  // Check the outputs, the sums and both pipeline stages
+  // Check outputs, sums and stages
   always_comb begin
     if (rst_n) begin
       assert (gold_end_done == mutant_end_done);

@@ -259,7 +259,7 @@ module bal_tb;
     end
   end
 
-  // Register port handshakes hold their payload
+  // Register handshakes hold payload
   a_axil_b_held :
   assert property (@(posedge clk) disable iff (!axil.rst_n) axil.bvalid && !axil.bready |=> axil.bvalid &&
                    $stable(axil.bresp))
@@ -296,7 +296,7 @@ module bal_tb;
     $fflush();
     foreach (cover_count[name]) $display("cover %-40s %0d", name, cover_count[name]);
 
-    // Save coverage before the final blocks
+    // Save coverage before final blocks
     if ($value$plusargs("COVERAGE_FILE=%s", coverage_file)) tb_coverage_save(coverage_file);
     if (errors == 0) begin
       $display("TEST %s PASSED (%s build, %0d cycles)", test_name, BUILD == BUILD_LARGE ? "large" : "small", cycle);
@@ -350,7 +350,7 @@ module bal_tb;
 
 endmodule
 
-// Decoder core probe on the documented bal_core ports
+// Decoder core probe
 
 module bal_tb_core_probe
   import bal_pkg::*;
@@ -368,7 +368,7 @@ module bal_tb_core_probe
 );
   import bal_tb_pkg::*;
 
-  // Count held cycles, dispatches and finished frames
+  // Count holds, dispatches and frames
   always @(posedge clk) begin
     core_busy_now[CORE_ID] = rst_n && busy;
     if (rst_n) begin

@@ -90,7 +90,7 @@ module bal_tb_axi_mem
     return ({1'b0, addr[11:5], 5'd0} + 13'(32 * (int'(len) + 1))) > 13'd4096;
   endfunction
 
-  // Pick the head burst of a random ready ID
+  // Pick a random ready ID
   function automatic int pick_read();
     int heads[$];
     bit [15:0] seen;
@@ -285,7 +285,7 @@ module bal_tb_axi_mem
         end
       end
 
-      // Ready signals for the next cycle
+      // Next cycle's ready signals
       m_axi_arready <= chance(mem_cfg.ar_ready_pct);
       m_axi_awready <= chance(mem_cfg.aw_ready_pct);
       m_axi_wready <= chance(mem_cfg.w_ready_pct) && (write_beats.size() < W_BUFFER_BEATS);

@@ -76,7 +76,7 @@ package bal_tb_axil_pkg;
       while (chance(delay_pct)) @(vif.cb);
     endtask
 
-    // Write with the address and data channels driven independently
+    // Write with independent channels
     task automatic write_raw(logic [15:0] addr, logic [31:0] data, logic [3:0] strb, output logic [1:0] resp);
       write_lock.get(1);
       @(vif.cb);
@@ -141,7 +141,7 @@ package bal_tb_axil_pkg;
       if (resp != RESP_OKAY) fail($sformatf("register read 0x%04h answered %0d", addr, resp));
     endtask
 
-    // Register access with an expected response
+    // Access with an expected response
     task automatic write_expect(int addr, int data, logic [1:0] expected);
       logic [1:0] resp;
       write_raw(16'(addr), data, 4'hF, resp);

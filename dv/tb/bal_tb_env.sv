@@ -38,7 +38,7 @@ package bal_tb_env_pkg;
     longint rungs;
   } bound_work_t;
 
-  // Largest environment limits seen in a job's life
+  // Largest environment limits seen
   typedef struct {
     longint burst;
     longint answer;
@@ -518,7 +518,7 @@ package bal_tb_env_pkg;
       while (outstanding > target) @(vif.cb);
     endtask
 
-    // Print the jobs still outstanding and the ring state
+    // Print outstanding jobs and rings
     task automatic show_outstanding(string label);
       int value;
       $display("[%0d] %s: %0d jobs outstanding, %0d records read", cycle, label, outstanding, records_seen);
@@ -566,7 +566,7 @@ package bal_tb_env_pkg;
       end
     endtask
 
-    // Compare the statistics registers with the records read
+    // Check statistics against records
     task automatic check_stats();
       int value;
       longint sum;
@@ -594,7 +594,7 @@ package bal_tb_env_pkg;
       value = {16'h0, high[15:0], low};
     endtask
 
-    // Quiet state at the end of a test
+    // Quiet state at test end
     task automatic check_quiet();
       int value;
       wait_cycles(64);
@@ -631,7 +631,7 @@ package bal_tb_env_pkg;
       return BOUND_ITERATION_FACTOR * (is_large ? ITERATION_TARGET_LARGE : ITERATION_TARGET_SMALL);
     endfunction
 
-    // Bursts of a buffer at any byte alignment
+    // Bursts of a buffer
     function automatic longint buffer_bursts(longint bytes);
       return bytes / BURST_BYTES + 2;
     endfunction
@@ -843,7 +843,7 @@ package bal_tb_env_pkg;
                nominal >= 0 ? tb_code_name(nominal) : "missing");
     endtask
 
-    // Up to 16 codes for slots, nominal first
+    // Slot codes, nominal first
     function automatic void slot_set(output int codes[$], input int limit = SLOTS);
       codes.delete();
       if (nominal >= 0) codes.push_back(nominal);

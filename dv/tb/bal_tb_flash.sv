@@ -86,7 +86,7 @@ module bal_tb_flash
       if (requests.size() > flash_queue_peak) flash_queue_peak = requests.size();
     end
 
-    // Hand over one response at a time
+    // One response at a time
     if (rst_n && rr_rsp_valid && rr_rsp_ready) begin
       if (rr_rsp_error) flash_errors++;
       else tb_rr_delivered(longint'(rr_rsp_addr));
@@ -113,7 +113,7 @@ module bal_tb_flash
       end
     end
 
-    // Releases return buffers to the pool
+    // Return released buffers
     if (rst_n && rr_rel_valid && rr_rel_ready) begin
       if (tb_rr_release(longint'(rr_rel_addr)) == 0)
         fail($sformatf("release of 0x%0h, which is not a buffer the subsystem holds", rr_rel_addr));
@@ -123,7 +123,7 @@ module bal_tb_flash
     rr_rel_ready <= chance(flash_rel_ready_pct);
   end
 
-  // Idle port while no RECOVER job runs
+  // Idle port without RECOVER jobs
   always @(posedge clk) begin
     if (rst_n && flash_enabled == 0 && rr_req_valid) fail("rr_req_valid asserted although no RECOVER job exists");
     if (rst_n && flash_enabled == 0 && rr_rel_valid) fail("rr_rel_valid asserted although no buffer was handed out");

@@ -112,7 +112,7 @@ package bal_tb_pkg;
 
   localparam int unsigned RANGES = 4;
 
-  // Memory model settings, changed by tests between phases
+  // Memory model settings
   typedef struct {
     int unsigned ar_ready_pct;
     int unsigned aw_ready_pct;
@@ -136,7 +136,7 @@ package bal_tb_pkg;
   int unsigned read_errors_given;
   int unsigned write_errors_given;
 
-  // Run state shared by the bench modules
+  // Shared run state
   longint unsigned cycle;
   longint unsigned progress_cycle;
   longint unsigned last_cq_b_cycle;
@@ -153,7 +153,7 @@ package bal_tb_pkg;
   int unsigned flash_port_limit;
   bit          flash_stalled;
 
-  // Decoder core statistics seen at the documented bal_core ports
+  // Decoder core statistics
   localparam int unsigned CORES_MAX = 2;
   localparam int unsigned FRAME_LOG = 4096;
 

@@ -63,7 +63,7 @@ package bal_tb_recover_pkg;
   import "DPI-C" function int tb_rreg(input string name, input int index);
   import "DPI-C" function int tb_cpl_rr_flags(input longint addr);
 
-  // Flash model settings, changed by tests between phases
+  // Flash model settings
   int unsigned flash_latency_min = 20;
   int unsigned flash_latency_max = 400;
   int unsigned flash_error_pct = 0;
@@ -422,7 +422,7 @@ package bal_tb_recover_tests_pkg;
       end
       finish_phase("ladder");
 
-      // Late answers, far apart and out of order
+      // Late, far apart and reordered answers
       flash_latency_min = 2000;
       flash_latency_max = 6000;
       for (int rung = 0; rung < count_of(4, 2); rung++)
@@ -503,7 +503,7 @@ package bal_tb_recover_tests_pkg;
       wait_responses(page, 2);
       expect_stale(stale, 1);
 
-      // Ladders after the errors run to the model's end
+      // Later ladders run normally
       for (int rung = 0; rung < 3; rung++) begin
         page = draw_page(nominal, LADDER_RUNGS - 1, rung, 1);
         submit_recover(page, nominal, LADDER_RUNGS - 1, rung % RINGS, handle, tag);
@@ -550,7 +550,7 @@ package bal_tb_recover_tests_pkg;
       reg_write("ABORT", tag);
       finish_phase("abort mid soft decode");
 
-      // While output is written the abort is ignored
+      // Abort ignored during output
       mem_cfg.aw_ready_pct = 20;
       mem_cfg.w_ready_pct = 20;
       mem_cfg.write_latency_min = 400;
@@ -782,7 +782,7 @@ package bal_tb_recover_tests_pkg;
       if (tb_page_requests(decoding) != 2)
         fail($sformatf("the aborted ladder requested %0d reads, its rung 1 needs 2", tb_page_requests(decoding)));
 
-      // Another ladder's read fails while rung 1 decodes
+      // Another ladder's read fails
       decoding = draw_page(nominal, LADDER_RUNGS - 1, 2, 1);
       other = draw_page(nominal, LADDER_RUNGS - 1, 0, 1);
       tb_page_error_on(other, 0);
@@ -817,7 +817,7 @@ package bal_tb_recover_tests_pkg;
       expect_stale(stale, 1);
       finish_phase("stale error mid soft decode");
 
-      // The core serves the next ladders as before
+      // Later ladders run normally
       for (int rung = 0; rung < 3; rung++)
         submit_recover(draw_page(nominal, LADDER_RUNGS - 1, rung, 1), nominal, LADDER_RUNGS - 1, rung, handle, tag);
       finish_phase("after the mid-decode events");
@@ -842,7 +842,7 @@ package bal_tb_recover_tests_pkg;
       tb_soft_table(13, 4, pack_sets(sets), 420, 0, LLR_SCALE_TENTHS);
       recover_start(default_setup(), codes);
 
-      // An LLR table named by a loading DECODE_SOFT job
+      // Table of a loading DECODE_SOFT
       mem_cfg.read_latency_min = 1500;
       mem_cfg.read_latency_max = 2000;
       handle = tb_soft_job(nominal, slot_of(nominal), 4, pack_sets(sets), 13, 420, 0, 32, 0, 32);

@@ -70,7 +70,7 @@ package bal_tb_tests_pkg;
                        record.one_to_zero));
       super.process_record(record);
 
-      // Count each decode result in its core's histogram bin
+      // Count results per histogram bin
       if (stat_counting && record.status <= STATUS_UNCORRECTABLE) begin
         int core;
         core = tb_job_core(last_handle);
@@ -84,7 +84,7 @@ package bal_tb_tests_pkg;
       setup(cfg, codes);
     endtask
 
-    // Wait for a job's output and write responses, bounded
+    // Wait for output, bounded
     task automatic wait_data(int handle, int limit = 200000);
       for (int i = 0; i < limit; i++) begin
         if (tb_job_data_ready(handle) != 0 && tb_job_pending(handle) == 0) return;
@@ -110,7 +110,7 @@ package bal_tb_tests_pkg;
              doorbell);
     endtask
 
-    // A frame that the slot's iteration limit cannot correct
+    // Frame beyond the iteration limit
     function automatic int make_hopeless(int code, int dst_align);
       int handle;
       for (int attempt = 0; attempt < 8; attempt++) begin
@@ -276,7 +276,7 @@ package bal_tb_tests_pkg;
       if (status_count[STATUS_AXI_ERROR] != 3)
         fail($sformatf("%0d AXI_ERROR records, expected 3", status_count[STATUS_AXI_ERROR]));
 
-      // Jobs after the errors run normally
+      // Later jobs run normally
       clear_errors();
       for (int i = 0; i < 12; i++) begin
         int code;
@@ -316,7 +316,7 @@ package bal_tb_tests_pkg;
       wait_cycles(500);
       if (outstanding != 5) fail($sformatf("%0d jobs outstanding while the ring is stopped, expected 5", outstanding));
 
-      // Clearing the cause leaves the ring stopped
+      // Cleared cause, ring still stopped
       clear_errors();
       reg_write("ERR_STATUS", tb_const("ERR_FETCH"));
       expect_reg("ERR_STATUS", tb_const("ERR_FETCH"), 0);
@@ -348,7 +348,7 @@ package bal_tb_tests_pkg;
         int entry;
         int tail;
 
-        // Fail the write of the next record only
+        // Fail the next record write
         entry = cq_head;
         set_write_error(0, cq_base + 16 * entry, 16);
         write_errors_given = 0;
@@ -361,7 +361,7 @@ package bal_tb_tests_pkg;
         wait_irq(1, 8, "completion write error");
         if (write_errors_given == 0) fail("no completion write error was given");
 
-        // Records wait while the writer is stopped
+        // Records wait for the writer
         for (int i = 0; i < 3; i++) submit_decode(codes[i%codes.size()], i % RINGS, 3, 32, 32, handle);
         wait_cycles(3000);
         if (outstanding != 4) fail($sformatf("%0d jobs outstanding during the stall, expected 4", outstanding));
@@ -410,7 +410,7 @@ package bal_tb_tests_pkg;
         submit_job(0, handles[i], nominal, 0, i >= total - queued ? (1 << STATUS_ABORTED) : 0, i == total - 1);
       poll("SQ_HEAD", 16'hFFFF, total, 8000, 0);
 
-      // Abort the waiting jobs and a tag nobody uses
+      // Abort waiting jobs and a free tag
       for (int i = total - queued; i < total; i++) begin
         reg_write("ABORT", next_tag - (total - 1 - i));
         abort_done.push_back(longint'(cycle));
@@ -575,7 +575,7 @@ package bal_tb_tests_pkg;
       end
       finish_phase("sequential reuse");
 
-      // Several jobs in flight with one tag
+      // Several jobs with one tag
       for (int i = 0; i < count_of(12, 6); i++) begin
         int code;
         code = codes[$urandom%codes.size()];
@@ -584,7 +584,7 @@ package bal_tb_tests_pkg;
       end
       finish_phase("shared tags in flight");
 
-      // Abort hits every job with the tag
+      // Abort every job with the tag
       mem_slow();
       for (int i = 0; i < RINGS; i++) begin
         handle = make_decode(nominal, 5, 32, 32);
@@ -628,14 +628,14 @@ package bal_tb_tests_pkg;
       finish_phase("busy slot");
       expect_reg("SLOT_BUSY", 1 << slot, 0);
 
-      // Once free, the slot takes the new code
+      // Free slot takes the code
       reg_write_expect("SLOT_COMMIT", slot, RESP_OKAY);
       slot_code[slot] = other;
       handle = tb_job_decode(other, slot, random_errors(other, 1), 32, 32);
       submit(0, handle, tb_const("OP_DECODE_HARD"), slot, new_tag(), 0);
       finish_phase("rewritten slot");
 
-      // A cleared slot makes its descriptors invalid
+      // Cleared slot invalidates descriptors
       reg_write_expect("SLOT_COMMIT", slot | tb_const("SLOT_COMMIT_CLEAR"), RESP_OKAY);
       slot_code[slot] = -1;
       expect_reg("SLOT_VALID", 1 << slot, 0);
@@ -660,7 +660,7 @@ package bal_tb_tests_pkg;
         expect_reg("SLOT_VALID", 1 << 9, 0);
       end
 
-      // Strobes other than 1111 are refused
+      // Refuse strobes other than 1111
       begin
         logic [ 1:0] resp;
         logic [31:0] data;
@@ -695,7 +695,7 @@ package bal_tb_tests_pkg;
         $fflush();
         safe_reset();
 
-        // Access in the first cycle after reset ends
+        // First-cycle access after reset
         fork
           begin
             reg_read("ID", value);
@@ -835,7 +835,7 @@ package bal_tb_tests_pkg;
       wait_irq(1, 4, "fourth record");
       expect_reg("IRQ_STATUS", tb_const("IRQ_CPL"), tb_const("IRQ_CPL"));
 
-      // Acknowledging below the count drops it
+      // Acknowledge below the count
       reg_write("CQ_HEAD", 2);
       wait_irq(0, 4, "two records acknowledged");
       void'(read_records());
@@ -851,7 +851,7 @@ package bal_tb_tests_pkg;
       reg_write("CQ_HEAD", cq_head);
       wait_irq(0, 4, "acknowledged");
 
-      // Interrupt COAL_TIME cycles after the record
+      // Coalescing by time
       reg_write("COAL_COUNT", 100);
       reg_write("COAL_TIME", 300);
       last_cq_b_cycle = 0;
@@ -866,7 +866,7 @@ package bal_tb_tests_pkg;
       reg_write("CQ_HEAD", cq_head);
       wait_irq(0, 4, "time acknowledged");
 
-      // A CQ_HEAD write restarts the timer
+      // CQ_HEAD write restarts the timer
       last_cq_b_cycle = 0;
       submit_decode(nominal, 0, 4, 32, 32, handle);
       while (last_cq_b_cycle == 0) @(vif.cb);
@@ -878,7 +878,7 @@ package bal_tb_tests_pkg;
       void'(read_records());
       reg_write("CQ_HEAD", cq_head);
 
-      // A disabled cause sets IRQ_STATUS only
+      // Disabled cause, IRQ_STATUS only
       reg_write("IRQ_ENABLE", 0);
       reg_write("COAL_COUNT", 1);
       submit_decode(nominal, 0, 4, 32, 32, handle);
@@ -1043,7 +1043,7 @@ package bal_tb_tests_pkg;
         fail($sformatf("the cores took %0d jobs, %0d were submitted", core_jobs_taken[0] + core_jobs_taken[1], count));
       check_quiet();
 
-      // The busy counters match the cores' own busy outputs
+      // Busy counters against core outputs
       for (int c = 0; c < 2; c++) begin
         reg_read("STAT_CORE_BUSY_LO", value, c);
         if (longint'(unsigned'(value)) != core_busy_cycles[c])
@@ -1270,7 +1270,7 @@ package bal_tb_tests_pkg;
       if (value != expected) fail($sformatf("%s(%0d) reads %0d, expected %0d", name, index, value, expected));
     endtask
 
-    // Compare every statistics register with the test's own counts
+    // Compare registers with own counts
     task automatic compare_stats(string label);
       string names[4] = '{"STAT_OK", "STAT_UNCORR", "STAT_AXI_ERROR", "STAT_ABORTED"};
       for (int s = 0; s < 4; s++) expect_counter(names[s], status_count[s]);
@@ -1325,7 +1325,7 @@ package bal_tb_tests_pkg;
       end
       finish_phase("OK and UNCORRECTABLE decodes");
 
-      // ABORTED records from aborts in mid-decode
+      // Aborts in mid-decode
       for (int round = 0; round < 3; round++) begin
         int handle;
         int tag;
@@ -1348,12 +1348,12 @@ package bal_tb_tests_pkg;
         if (results == 0) fail($sformatf("core %0d returned no decode result", c));
       end
 
-      // A write with bit 0 clear changes nothing
+      // Write with bit 0 clear
       wait_cycles(64);
       reg_write("STAT_CLEAR", ~tb_const("STAT_CLEAR_ALL"));
       compare_stats("after a write with bit 0 clear");
 
-      // Clear, then every counter reads 0
+      // Clear, then read zeros
       clear_stats();
       compare_stats("after the clear");
 

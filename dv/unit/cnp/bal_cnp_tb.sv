@@ -125,7 +125,7 @@ module bal_cnp_tb;
     end
   endfunction
 
-  // Arbitrary couples, as allowed on certain-zero inputs
+  // Arbitrary certain-zero couples
   function automatic void fill_junk(bal_cnp_check c, int k);
     for (int n = 0; n < NM; n++) begin
       c.in_llr[k*DPI_STRIDE+n] = $urandom_range(63);
@@ -165,7 +165,7 @@ module bal_cnp_tb;
       if (shared_llr[n] > 63) shared_llr[n] = 63;
     end
     if (style == STYLE_IDENTICAL) begin
-      // Keep symbols distinct after the wrap
+      // Keep symbols distinct
       used = '0;
       for (int n = 0; n < NM; n++) shared_sym[n] = (shared_sym[0] + 3 * n) % 64;
     end
@@ -263,7 +263,7 @@ module bal_cnp_tb;
     end
   end
 
-  // Result collection and comparison at every rising edge
+  // Collect and compare results
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -456,7 +456,7 @@ module bal_cnp_tb;
     rst_n = 1'b1;
     repeat (2) drive_idle();
 
-    // Directed styles at every dc, back to back
+    // Directed styles at every dc
     for (int dc = 12; dc <= 24; dc += 4) begin
       for (int style = 0; style < STYLES; style++) begin
         for (int repeat_count = 0; repeat_count < 4; repeat_count++) begin
@@ -495,7 +495,7 @@ module bal_cnp_tb;
     end
     report("back to back");
 
-    // Reset in mid-check at many points
+    // Reset at many points
     for (int i = 0; i < 12; i++) reset_during_check($urandom_range(STYLES - 1), 1 + $urandom_range(NM + 80));
     report("reset in mid-check");
 

@@ -196,7 +196,7 @@ module bal_core_tb;
     return code;
   endfunction
 
-  // Code read port, one cycle after the request
+  // Code read port
   always @(posedge clk) begin
     if (core_code_rd_valid) code_core_rd_data <= slot_contents(int'(core_code_rd_slot));
   end
@@ -308,7 +308,7 @@ module bal_core_tb;
     return job;
   endfunction
 
-  // Pick distinct stored positions for errors
+  // Pick distinct error positions
   function automatic void random_errors(int slot, int count, ref int errors[$]);
     errors.delete();
     while (errors.size() < count) begin
@@ -339,7 +339,7 @@ module bal_core_tb;
     if (trace) $display("[%0d] submitted job %0d", cycle, job);
   endtask
 
-  // DMA reads with random latency and backpressure
+  // Random-latency DMA reads
   typedef struct {
     longint unsigned addr;
     int              bytes;
@@ -396,7 +396,7 @@ module bal_core_tb;
     end
   end
 
-  // DMA writes with random backpressure and response delay
+  // Randomly stalled DMA writes
   request_t write_queue[$];
   int       write_beat = 0;
   longint   done_cycle[$];
@@ -533,7 +533,7 @@ module bal_core_tb;
     return READ_CYCLES + vnp_latency + ALIGN_CYCLES + cnp_latency + 1 + 2 * phases_m1 * NM;
   endfunction
 
-  // Per-slot latency, checked against the budget
+  // Per-slot latency against budget
   longint slot_request[$];
   longint slot_start[$];
   longint slot_release_start[$];
@@ -590,7 +590,7 @@ module bal_core_tb;
     end
   end
 
-  // Iteration and slot counters for the throughput figures
+  // Throughput counters
   longint window_slots = 0;
   longint window_iterations = 0;
   longint window_first = -1;
@@ -623,7 +623,7 @@ module bal_core_tb;
     window_open = 1'b1;
   endtask
 
-  // Print the engine state when a run stalls
+  // Print state on a stall
   task automatic dump_state();
     for (int e = 0; e < 4; e++) begin
       $display("  entry %0d state %0d intr %0d", e, u_dut.u_iter_ctrl.entry_q[e].state,
@@ -799,7 +799,7 @@ module bal_core_tb;
     run_jobs("soft", job_list, 1'b0);
   endtask
 
-  // Abort a job by its index for one cycle
+  // Abort a job by index
   task automatic abort_job(int job);
     @(negedge clk);
     sched_core_abort_job = JOB_BITS'(job);
@@ -809,7 +809,7 @@ module bal_core_tb;
     if (trace) $display("[%0d] abort job %0d", cycle, job);
   endtask
 
-  // Expect ABORTED with no counts and nothing written
+  // Expect an empty ABORTED result
   function automatic void expect_aborted(int job);
     jobs[job].status = int'(STATUS_ABORTED);
     jobs[job].iterations = 0;
@@ -1049,7 +1049,7 @@ module bal_core_tb;
     if (!$value$plusargs("test=%s", test)) test = "all";
     trace = $test$plusargs("trace");
 `ifdef BAL_CORE_DUMP
-    // Dump the waveform when built with tracing
+    // Dump the waveform
     $dumpfile("core.fst");
     $dumpvars(0, bal_core_tb);
 `endif
@@ -1093,7 +1093,7 @@ module bal_core_tb;
     if (passed == 0 && failed == 0) fail($sformatf("no test named %s", test));
     $display("%0d passed, %0d failed", passed, failed);
 
-    // Save coverage before the final blocks
+    // Save coverage before final blocks
     if ($value$plusargs("COVERAGE_FILE=%s", coverage_file)) tb_coverage_save(coverage_file);
     if (failed != 0) $fatal(1, "core: failures");
     $finish;

@@ -223,7 +223,7 @@ module bal_dma_tb;
   int unsigned                         stream_clients;
   int                                  stalled_client;
 
-  // Transfers seen at the coming clock edge
+  // Transfers at the coming edge
   bit                                  hs_rd_req            [CLIENTS];
   bit                                  hs_wr_req            [CLIENTS];
   bit                                  hs_wr                [CLIENTS];
@@ -279,7 +279,7 @@ module bal_dma_tb;
     return $urandom_range(99, 0) < percent;
   endfunction
 
-  // Initial memory contents, a hash of the address
+  // Initial memory contents
   function automatic byte unsigned pattern(longint unsigned addr);
     longint unsigned mixed;
     mixed = addr * 64'h9E37_79B9_7F4A_7C15;
@@ -368,7 +368,7 @@ module bal_dma_tb;
     end
   endfunction
 
-  // Drop every transaction when reset starts
+  // Drop transactions on reset
   function automatic void enter_reset();
     for (int unsigned client = 0; client < CLIENTS; client++) begin
       foreach (wr_expect[client][i]) forgive_write(wr_expect[client][i]);
@@ -392,7 +392,7 @@ module bal_dma_tb;
     slave_wr_outstanding = 0;
   endfunction
 
-  // Check one read beat against the memory model
+  // Check one read beat
   function automatic void check_read_beat(int unsigned client);
     rd_expect_t  expected;
     int unsigned beats;
@@ -473,7 +473,7 @@ module bal_dma_tb;
     check(burst.id < CLIENTS, $sformatf("%s ID %0d", kind, burst.id));
   endfunction
 
-  // Act on transfers at the clock edge just past
+  // Act on the last edge's transfers
   function automatic void take_transfers();
     for (int unsigned client = 0; client < CLIENTS; client++) begin
       if (hs_rd_req[client]) begin
@@ -574,7 +574,7 @@ module bal_dma_tb;
     slave_apply_writes();
   endfunction
 
-  // Drive clients and slave for the next clock edge
+  // Drive clients and slave
   function automatic void drive_inputs();
     for (int unsigned client = 0; client < CLIENTS; client++) begin
       bit active;
@@ -641,7 +641,7 @@ module bal_dma_tb;
     m_axi_awready = chance(aw_ready_pct);
     m_axi_wready  = chance(w_ready_pct);
 
-    // Return read beats, interleaving IDs at random
+    // Return read beats
     if (!r_hold) begin
       int unsigned candidates[$];
       m_axi_rvalid = 1'b0;
@@ -666,7 +666,7 @@ module bal_dma_tb;
       end
     end
 
-    // Return write responses, picking IDs at random
+    // Return write responses
     if (!b_hold) begin
       int unsigned candidates[$];
       m_axi_bvalid = 1'b0;
@@ -683,7 +683,7 @@ module bal_dma_tb;
     end
   endfunction
 
-  // Capture what transfers at the coming edge
+  // Capture the coming transfers
   function automatic void sample_transfers();
     bit open;
     open = rst_n;
@@ -719,7 +719,7 @@ module bal_dma_tb;
     end
   endfunction
 
-  // One bench step per falling edge
+  // Step on falling edges
   always @(negedge clk) begin
     cycle++;
     if (rst_n) take_transfers();
@@ -763,7 +763,7 @@ module bal_dma_tb;
     check(aw_queue.size() == 0 && w_queue.size() == 0, "slave holds write data at idle");
   endtask
 
-  // Compare the written image with the expected one
+  // Compare the written image
   task automatic compare_image(string name);
     longint unsigned bad;
     bad = 0;
@@ -829,7 +829,7 @@ module bal_dma_tb;
   int unsigned corner_sizes  [11] = '{31, 32, 33, 63, 64, 65, 511, 512, 513, 4096, 4097};
   int unsigned corner_offsets[ 5] = '{0, 1, 17, 31, 32 * 15 + 5};
 
-  // Directed corner buffers for every client
+  // Directed corner buffers
   task automatic test_directed();
     longint unsigned errors_before;
     errors_before = errors;
@@ -909,7 +909,7 @@ module bal_dma_tb;
     finish_test("halt pulses", errors_before);
   endtask
 
-  // Halt holds new bursts back while issued ones finish
+  // Halt holds new bursts
   task automatic test_halt_hold();
     longint unsigned errors_before;
     longint unsigned ar_at_halt;
@@ -1020,7 +1020,7 @@ module bal_dma_tb;
     finish_test("reset under traffic", errors_before);
   endtask
 
-  // Stream long buffers and measure bus use
+  // Streaming bus use
   task automatic test_throughput(bit reads, bit writes, int unsigned clients,
                                  int unsigned requests);
     longint unsigned errors_before;
@@ -1072,7 +1072,7 @@ module bal_dma_tb;
     void'($urandom(seed));
     $display("[0] DMA unit test, %0d clients, seed %0d", CLIENTS, seed);
 
-    // Error ranges, two per client region and direction
+    // Error ranges
     for (int unsigned pass = 0; pass < 2; pass++) begin
       for (int unsigned client = 0; client < CLIENTS; client++) begin
         for (int unsigned index = 0; index < RANGES_PER_REGION; index++) begin

@@ -206,7 +206,7 @@ module bal_encoder_tb;
     return mem.exists(addr) ? mem[addr] : 8'h00;
   endfunction
 
-  // Jobs in flight, by job index
+  // Jobs in flight
   typedef struct {
     bit              active;
     int              serial;
@@ -379,7 +379,7 @@ module bal_encoder_tb;
         end
       end
 
-      // Present the next beat, or hold the current one
+      // Present or hold a beat
       if (!dma_enc_rd_valid || dma_enc_rd_ready) begin
         dma_enc_rd_valid <= 1'b0;
         if ((rd_queue.size() != 0) && (rd_queue[0].ready_cycle <= cycle) && chance(
@@ -510,7 +510,7 @@ module bal_encoder_tb;
     end
   end
 
-  // Result check against the reference model
+  // Check results against the model
   task automatic check_result(job_result_t result);
     job_info_t info;
     int slot;
@@ -735,7 +735,7 @@ module bal_encoder_tb;
     make_code(15, 16, 48, 0, 1'b1);
   endfunction
 
-  // Throughput with a DMA that never stalls
+  // Throughput without stalls
   task automatic measure_rate(int slot);
     int  first;
     int  in_beats;
@@ -768,7 +768,7 @@ module bal_encoder_tb;
     end
   endtask
 
-  // Count read beats held back while results wait
+  // Count held read beats
   bit     hold_watch = 1'b0;
   longint held_beats = 0;
   longint held_last_beats = 0;
@@ -819,7 +819,7 @@ module bal_encoder_tb;
     sched_enc_abort_job = '0;
     make_codes();
 
-    // Offer the first job while still in reset
+    // Offer a job in reset
     set_ideal();
     $display("encoder: directed frames on every slot");
     for (int slot = 0; slot < CODE_SLOTS; slot++) todo_slots.push_back(slot);

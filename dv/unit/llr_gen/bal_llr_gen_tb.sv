@@ -230,7 +230,7 @@ module bal_llr_gen_tb;
     wait_drained();
     report("hard patterns by kind");
 
-    // Random kinds with random idle cycles
+    // Random kinds and gaps
     for (int i = 0; i < RANDOM_BEATS; i++) begin
       drive_beat(make_beat($urandom_range(KINDS - 1), $urandom_range(63)));
       if ($urandom_range(3) == 0) repeat ($urandom_range(1, 4)) drive_idle();

@@ -77,7 +77,7 @@ module bal_vnp_tb;
   int measured_latency;
   bal_vnp_message expected[$];
 
-  // Case counts, each must be reached
+  // Case counts
   localparam int CASE_INTRINSIC_TIES = 0;
   localparam int CASE_C2V_TIES_BY_SELECTION = 1;
   localparam int CASE_RESULT_TIES = 2;
@@ -252,7 +252,7 @@ module bal_vnp_tb;
     m.expect_decision = decision;
   endfunction
 
-  // Count the cases that a message reaches
+  // Count reached cases
   function automatic void tally(bal_vnp_message m);
     bit merged;
     merged = !m.no_message && !m.known_zero;
@@ -483,7 +483,7 @@ module bal_vnp_tb;
     wait_drained();
     report("random gaps");
 
-    // Reset in mid-message at many points
+    // Reset at many points
     for (int i = 0; i < 24; i++) reset_during_message(1 + $urandom_range(2 * NM + 4));
     report("reset in mid-message");
 
