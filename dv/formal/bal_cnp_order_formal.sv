@@ -58,30 +58,30 @@ module bal_cnp_order_formal
   always_ff @(posedge clk) key_d1_q <= key;
 
   // Input j is ahead of input k by ascending (key, index)
-  function automatic logic spec_ahead(logic [DC_MAX-1:0][KEY_WIDTH-1:0] order_key, int unsigned j,
-                                      int unsigned k);
+  function automatic logic reference_ahead(logic [DC_MAX-1:0][KEY_WIDTH-1:0] order_key, int unsigned j,
+                                           int unsigned k);
     return (order_key[j] < order_key[k]) || (order_key[j] == order_key[k] && j < k);
   endfunction
 
   always_comb begin
     for (int k = 0; k < DC_MAX; k++) begin
-      for (int j = 0; j < DC_MAX; j++) order[k][j] = spec_ahead(key_d1_q, j, k);
+      for (int j = 0; j < DC_MAX; j++) order[k][j] = reference_ahead(key_d1_q, j, k);
     end
   end
 
   // Pick three inputs freely, so the order proof covers every triple
   assign indices_valid = first_index < DC_MAX && middle_index < DC_MAX && last_index < DC_MAX;
-  assign middle_after_first = spec_ahead(key_d1_q, first_index, middle_index);
-  assign first_after_middle = spec_ahead(key_d1_q, middle_index, first_index);
-  assign last_after_middle = spec_ahead(key_d1_q, middle_index, last_index);
-  assign last_after_first = spec_ahead(key_d1_q, first_index, last_index);
+  assign middle_after_first = reference_ahead(key_d1_q, first_index, middle_index);
+  assign first_after_middle = reference_ahead(key_d1_q, middle_index, first_index);
+  assign last_after_middle = reference_ahead(key_d1_q, middle_index, last_index);
+  assign last_after_first = reference_ahead(key_d1_q, first_index, last_index);
 
   // The comparisons hold the (key, index) order, a strict total order
   always_comb begin
     if (valid_d1_q) begin
       assert (u_presort.first_q == order);
       if (indices_valid) begin
-        assert (!spec_ahead(key_d1_q, first_index, first_index));
+        assert (!reference_ahead(key_d1_q, first_index, first_index));
         if (first_index != middle_index) assert (middle_after_first != first_after_middle);
         if (middle_after_first && last_after_middle) assert (last_after_first);
       end

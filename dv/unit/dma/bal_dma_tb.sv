@@ -224,18 +224,18 @@ module bal_dma_tb;
   int                                  stalled_client;
 
   // Transfers at the coming edge
-  bit                                  hs_rd_req            [CLIENTS];
-  bit                                  hs_wr_req            [CLIENTS];
-  bit                                  hs_wr                [CLIENTS];
-  bit                                  hs_rd                [CLIENTS];
+  bit                                  fire_rd_req          [CLIENTS];
+  bit                                  fire_wr_req          [CLIENTS];
+  bit                                  fire_wr              [CLIENTS];
+  bit                                  fire_rd              [CLIENTS];
   logic            [AXI_DATA_BITS-1:0] cap_rd_data          [CLIENTS];
   logic                                cap_rd_last          [CLIENTS];
   logic                                cap_rd_error         [CLIENTS];
-  bit                                  hs_ar;
-  bit                                  hs_r;
-  bit                                  hs_aw;
-  bit                                  hs_w;
-  bit                                  hs_b;
+  bit                                  fire_ar;
+  bit                                  fire_r;
+  bit                                  fire_aw;
+  bit                                  fire_w;
+  bit                                  fire_b;
   slave_aw_t                           cap_ar;
   slave_aw_t                           cap_aw;
   slave_w_t                            cap_w;
@@ -476,7 +476,7 @@ module bal_dma_tb;
   // Act on the last edge's transfers
   function automatic void take_transfers();
     for (int unsigned client = 0; client < CLIENTS; client++) begin
-      if (hs_rd_req[client]) begin
+      if (fire_rd_req[client]) begin
         rd_expect_t expected;
         expected.addr = rd_req[client].addr;
         expected.bytes = int'(rd_req[client].bytes);
@@ -491,7 +491,7 @@ module bal_dma_tb;
         rd_expect[client].push_back(expected);
         rd_req_valid[client] = 1'b0;
       end
-      if (hs_wr_req[client]) begin
+      if (fire_wr_req[client]) begin
         wr_item_t item;
         item = wr_offered[client];
         for (int unsigned index = 0; index < item.bytes; index++) begin
@@ -501,7 +501,7 @@ module bal_dma_tb;
         wr_send[client].push_back(item);
         wr_req_valid[client] = 1'b0;
       end
-      if (hs_wr[client]) begin
+      if (fire_wr[client]) begin
         wr_valid[client] = 1'b0;
         if (wr_beat[client] == client_beats(wr_send[client][0].bytes) - 1) begin
           wr_beat[client] = 0;
@@ -510,7 +510,7 @@ module bal_dma_tb;
           wr_beat[client]++;
         end
       end
-      if (hs_rd[client]) check_read_beat(client);
+      if (fire_rd[client]) check_read_beat(client);
       if (wr_done[client]) begin
         check(wr_expect[client].size() > 0, $sformatf("client %0d done with no open write", client
               ));
@@ -529,7 +529,7 @@ module bal_dma_tb;
       end
     end
 
-    if (hs_ar) begin
+    if (fire_ar) begin
       slave_read_t burst;
       check_burst("read", cap_ar);
       burst.addr        = cap_ar.addr;
@@ -541,7 +541,7 @@ module bal_dma_tb;
       check(slave_rd_outstanding <= AXI_OUTSTANDING, "more than 16 reads outstanding");
       ar_bursts++;
     end
-    if (hs_r) begin
+    if (fire_r) begin
       r_hold = 1'b0;
       r_beats++;
       if (first_r_cycle == 0) first_r_cycle = cycle;
@@ -553,20 +553,20 @@ module bal_dma_tb;
         ar_queue[r_hold_id][0].beat++;
       end
     end
-    if (hs_aw) begin
+    if (fire_aw) begin
       check_burst("write", cap_aw);
       aw_queue.push_back(cap_aw);
       slave_wr_outstanding++;
       check(slave_wr_outstanding <= AXI_OUTSTANDING, "more than 16 writes outstanding");
       aw_bursts++;
     end
-    if (hs_w) begin
+    if (fire_w) begin
       w_queue.push_back(cap_w);
       w_beats++;
       if (first_w_cycle == 0) first_w_cycle = cycle;
       last_w_cycle = cycle;
     end
-    if (hs_b) begin
+    if (fire_b) begin
       b_hold = 1'b0;
       void'(b_queue[b_hold_id].pop_front());
       slave_wr_outstanding--;
@@ -688,32 +688,32 @@ module bal_dma_tb;
     bit open;
     open = rst_n;
     for (int unsigned client = 0; client < CLIENTS; client++) begin
-      hs_rd_req[client]    = open && rd_req_valid[client] && rd_req_ready[client];
-      hs_wr_req[client]    = open && wr_req_valid[client] && wr_req_ready[client];
-      hs_wr[client]        = open && wr_valid[client] && wr_ready[client];
-      hs_rd[client]        = open && rd_valid[client] && rd_ready[client];
+      fire_rd_req[client]  = open && rd_req_valid[client] && rd_req_ready[client];
+      fire_wr_req[client]  = open && wr_req_valid[client] && wr_req_ready[client];
+      fire_wr[client]      = open && wr_valid[client] && wr_ready[client];
+      fire_rd[client]      = open && rd_valid[client] && rd_ready[client];
       cap_rd_data[client]  = rd_data[client];
       cap_rd_last[client]  = rd_last[client];
       cap_rd_error[client] = rd_error[client];
       if (since_reset <= 1) begin
-        check(!hs_rd_req[client] && !hs_wr_req[client] && !hs_wr[client], $sformatf(
+        check(!fire_rd_req[client] && !fire_wr_req[client] && !fire_wr[client], $sformatf(
               "client %0d transfer in the first cycle after reset", client));
       end
     end
-    hs_ar        = open && m_axi_arvalid && m_axi_arready;
+    fire_ar      = open && m_axi_arvalid && m_axi_arready;
     cap_ar.addr  = m_axi_araddr;
     cap_ar.len   = int'(m_axi_arlen);
     cap_ar.id    = int'(m_axi_arid);
-    hs_r         = open && m_axi_rvalid && m_axi_rready;
-    hs_aw        = open && m_axi_awvalid && m_axi_awready;
+    fire_r       = open && m_axi_rvalid && m_axi_rready;
+    fire_aw      = open && m_axi_awvalid && m_axi_awready;
     cap_aw.addr  = m_axi_awaddr;
     cap_aw.len   = int'(m_axi_awlen);
     cap_aw.id    = int'(m_axi_awid);
-    hs_w         = open && m_axi_wvalid && m_axi_wready;
+    fire_w       = open && m_axi_wvalid && m_axi_wready;
     cap_w.data   = m_axi_wdata;
     cap_w.strobe = m_axi_wstrb;
     cap_w.last   = m_axi_wlast;
-    hs_b         = open && m_axi_bvalid && m_axi_bready;
+    fire_b       = open && m_axi_bvalid && m_axi_bready;
     if (rst_n && since_reset >= 2) begin
       check(m_axi_rready && m_axi_bready, "rready or bready dropped");
     end
