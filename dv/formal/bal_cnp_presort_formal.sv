@@ -30,7 +30,7 @@ module bal_cnp_presort_formal
       .out_rank(out_rank)
   );
 
-  // The script cuts both, so they are free apart from the lemmas below
+  // The script cuts both, so they are free apart from the lemmas below.
   assign first = u_presort.first_q;
   assign count = u_presort.rank;
 

@@ -36,7 +36,7 @@ module bal_stats_formal
   logic                      stats_regs_rd_valid;
   logic [AXIL_DATA_BITS-1:0] stats_regs_rd_data;
 
-  // No reset, so every counter, latch and pipeline register starts at any value
+  // No reset, so every counter, latch and pipeline register starts at any value.
   bal_stats #(
       .BUILD(BUILD_LARGE)
   ) u_stats (

@@ -203,7 +203,7 @@ def main(args):
             unread.append(f"cover point {label}")
         elif count == 0:
             failures.append(f"cover point {label} not hit")
-    # Report the plan's counts that the subsystem testbench prints
+    # Report the test plan cover points that the subsystem testbench counts
     say("\nTestbench cover points")
     counts = {name.strip(): 0 for name in open(os.path.join(ROOT, "dv", "coverage", "testbench_covers.txt"))
               if name.strip() and not name.startswith("#")}

@@ -186,7 +186,7 @@ package bal_tb_recover_tests_pkg;
         fail($sformatf("tag 0x%04h: %0d re-reads requested, rung %0d needs %0d", record.tag,
                        tb_page_requests(job.page), record.rung, tb_ladder_reads(record.rung)));
 
-      // Only the final attempt writes, so every destination byte is written once, or never after a re-read fault
+      // Only the final attempt writes, so every destination byte is written once, or never after a re-read fault.
       if (record.status <= STATUS_UNCORRECTABLE &&
           tb_job_dst_written(job.handle) != (job.flags != 0 ? 0 : tb_job_user_bytes(job.handle)))
         fail($sformatf("tag 0x%04h: %0d destination bytes written for %0d user bytes", record.tag,
@@ -744,7 +744,7 @@ package bal_tb_recover_tests_pkg;
       $fflush();
     endtask
 
-    // The core has finished no frame since the dispatch, so the event landed mid decode
+    // The core has finished no frame since the dispatch, so the event landed mid decode.
     function automatic void expect_mid_decode(int core, int frames, string what);
       if (core_frames[core] != frames || !core_busy_now[core])
         fail($sformatf("%s landed after the soft decode had ended", what));

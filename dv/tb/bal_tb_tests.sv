@@ -402,7 +402,7 @@ package bal_tb_tests_pkg;
       cfg.sq_weight[0] = 8;
       start(cfg, codes);
 
-      // Cores hold at most four jobs each, so the last ones must wait
+      // Cores hold at most four jobs each, so the last ones must wait.
       total = is_large ? 14 : 10;
       queued = 4;
       for (int i = 0; i < total; i++) handles.push_back(make_decode(nominal, 6, 32, 32));
@@ -614,7 +614,7 @@ package bal_tb_tests_pkg;
       first_code = codes[slot];
       other = codes[3];
 
-      // A job holds its slot, so a rewrite is refused and changes nothing
+      // A job holds its slot, so a rewrite is refused and changes nothing.
       mem_cfg.read_latency_min = 1500;
       mem_cfg.read_latency_max = 2000;
       handle = make_decode(first_code, random_errors(first_code, 1), 32, 32);
@@ -711,7 +711,7 @@ package bal_tb_tests_pkg;
         expect_reg("STAT_OK", -1, 0);
         if (vif.cb.irq) fail("irq high after reset");
 
-        // Old rings and buffers are retired, so any write there is flagged
+        // Old rings and buffers are retired, so any write there is flagged.
         start(default_setup(), codes);
         for (int i = 0; i < count_of(12, 4); i++) begin
           int code;

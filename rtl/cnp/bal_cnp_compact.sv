@@ -78,7 +78,7 @@ module bal_cnp_compact
   assign fill_next   = fill + FILL_BITS'(store) - FILL_BITS'(pop);
   assign misses_next = misses + MISS_BITS'(!in_couple.valid && !cut);
 
-  // Only symbols below NM can be padding, because fewer than NM are kept then
+  // Only symbols below NM can be padding, because fewer than NM are kept then.
   always_comb begin
     present_next = present;
     if (take && in_couple.sym < GF_BITS'(NM)) present_next[in_couple.sym[INDEX_BITS-1:0]] = 1'b1;

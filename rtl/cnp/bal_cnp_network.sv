@@ -98,7 +98,7 @@ module bal_cnp_network
     return latest;
   endfunction
 
-  // The parent sizes its pipeline with LATENCY, so it must match the bubble table
+  // The parent sizes its pipeline with LATENCY, so it must match the bubble table.
   if (LATENCY != latest_out_time()) begin : g_latency_mismatch
     $error("bal_cnp_network: LATENCY %0d, bubble table gives %0d", LATENCY, latest_out_time());
   end

@@ -164,7 +164,7 @@ module bal_ecn
     end
   end
 
-  // Column 0 has no arrived head before cycle BUBBLE_ROWS, so nothing is selected earlier
+  // Column 0 has no arrived head before cycle BUBBLE_ROWS, so nothing is selected earlier.
   assign select_active = arrive_active && (arrive_index >= index_t'(BUBBLE_ROWS));
 
   // Read line heads and successors
@@ -321,7 +321,7 @@ module bal_ecn
     end
   end
 
-  // Cells beyond the depth are never emitted, because no more positions remain
+  // Cells beyond the depth are never emitted, because no more positions remain.
   always_ff @(posedge clk) begin
     if (emit_active) begin
       for (int n = 0; n < QUEUE_DEPTH; n++) begin

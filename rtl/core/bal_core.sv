@@ -135,7 +135,7 @@ module bal_core
   logic                                  read_vnp_no_message;
   logic [DC_MAX-1:0][P-1:0]              read_vnp_known_zero;
   logic [LLR_BITS-1:0]                   read_vnp_offset;
-  // Every lane of a column starts together, so lane 0 stands for the column
+  // Every lane of a column starts together, so lane 0 stands for the column.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DC_MAX-1:0][P-1:0]              vnp_out_start;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -161,7 +161,7 @@ module bal_core
   logic [DC_MAX-1:0][GF_BITS-1:0]        align_cnp_coef;
   logic [P-1:0][DC_MAX-1:0]              align_cnp_cz;
   couple_t [P-1:0][DC_MAX-1:0]           align_cnp_couple;
-  // Every check node runs in step, so check node 0 marks the slot
+  // Every check node runs in step, so check node 0 marks the slot.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [P-1:0]                          cnp_out_start;
   /* verilator lint_on UNUSEDSIGNAL */

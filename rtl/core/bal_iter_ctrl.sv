@@ -32,7 +32,7 @@ module bal_iter_ctrl
     output logic                       ctrl_load_abort,
     input  logic                       load_ctrl_done_valid,
     output logic                       load_ctrl_done_ready,
-    // Only one load is in flight, so the answer needs no index
+    // Only one load is in flight, so the answer needs no index.
     /* verilator lint_off UNUSEDSIGNAL */
     input  load_done_t                 load_ctrl_done,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -43,7 +43,7 @@ module bal_iter_ctrl
     output out_cmd_t                   ctrl_out,
     input  logic                       out_ctrl_done_valid,
     output logic                       out_ctrl_done_ready,
-    // Only one output is in flight, so the answer needs no index
+    // Only one output is in flight, so the answer needs no index.
     /* verilator lint_off UNUSEDSIGNAL */
     input  out_done_t                  out_ctrl_done,
     /* verilator lint_on UNUSEDSIGNAL */

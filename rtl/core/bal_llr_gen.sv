@@ -22,7 +22,7 @@ module bal_llr_gen
   localparam int unsigned WIDE_BITS = 8;
   localparam int unsigned ELEM_BITS = WIDE_BITS + GF_BITS;
   localparam int unsigned MAG_BITS = BIT_LLR_BITS;
-  // The empty flip and the six single flips never saturate
+  // The empty flip and the six single flips never saturate.
   localparam int unsigned SAT_PICKS = NM - GF_BITS - 1;
   localparam int unsigned PICK_STAGES = 5;
   localparam int unsigned PICKS_PER_STAGE = 2;

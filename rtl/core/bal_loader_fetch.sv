@@ -61,7 +61,7 @@ module bal_loader_fetch
   assign core_dma_rd_req.bytes = fetch_bytes;
   assign req_fire              = core_dma_rd_req_valid && core_dma_rd_req_ready;
 
-  // One-beat frames wait a cycle so a read never meets its own write
+  // One-beat frames wait a cycle so a read never meets its own write.
   assign dma_core_rd_ready = active_q && !(fetch_single_beat && merge_valid_q);
   assign beat_fire         = dma_core_rd_valid && dma_core_rd_ready;
 

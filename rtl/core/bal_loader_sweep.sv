@@ -101,7 +101,7 @@ module bal_loader_sweep
   tag_t                          feed_tag;
   tag_t [GEN_LATENCY-1:0]        tag_q;
   tag_t                          gen_tag;
-  // Only lane 0's valid is read, because every lane has the same latency
+  // Only lane 0's valid is read, because every lane has the same latency.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HALF_LANES-1:0]         lane_valid;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -49,7 +49,7 @@ module bal_slot_align
   couple_t [DC_MAX-1:0][P-1:0]        rotated;
   logic [DC_MAX-1:0][P-1:0]           zero_rotated;
 
-  // Column 0 is never delayed in a slot, so its first VNP result marks the slot
+  // Column 0 is never delayed in a slot, so its first VNP result marks the slot.
   assign align_ring_tag = vnp_align_start ? tag_q + 1'b1 : tag_q;
   assign count = vnp_align_start ? '0 : count_q;
   assign window_first = COUNT_BITS'(ring_align_slot.phases_m1) * COUNT_BITS'(NM);

@@ -47,7 +47,7 @@ module bal_slot_decide
   logic [DC_MAX-1:0][BANKS-1:0]           write_hit;
   logic [DC_MAX-1:0]                      column_changed;
 
-  // Column 0 always reads first, so its result opens the next slot
+  // Column 0 always reads first, so its result opens the next slot.
   assign decide_ring_tag = vnp_decide_start[0] ? tag_q + 1'b1 : tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,7 +121,7 @@ module bal_slot_decide
     end
   end
 
-  // The first read of a frame decides the channel symbol, which needs no compare
+  // The first read of a frame decides the channel symbol, which needs no compare.
   assign decide_ctrl_valid = |pending_q;
   assign decide_ctrl_frame = frame_q;
   assign decide_ctrl_changed = (|column_changed) && !no_message_q;

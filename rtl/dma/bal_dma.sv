@@ -25,7 +25,7 @@ module bal_dma
     input  logic     [      CLIENTS-1:0]                    wr_valid,
     output logic     [      CLIENTS-1:0]                    wr_ready,
     input  logic     [      CLIENTS-1:0][AXI_DATA_BITS-1:0] wr_data,
-    // Beats are counted from the request, so wr_last is not needed
+    // Beats are counted from the request, so wr_last is not needed.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [      CLIENTS-1:0]                    wr_last,
     /* verilator lint_on UNUSEDSIGNAL */

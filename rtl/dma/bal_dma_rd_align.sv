@@ -79,7 +79,7 @@ module bal_dma_rd_align
   out_word_t                           out_push;
   out_word_t                           out_pop;
 
-  // The output credit guarantees room, so the full flag goes unused
+  // The output credit guarantees room, so the full flag goes unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                out_push_ready;
   logic         [ PLAN_COUNT_BITS-1:0] plan_count;

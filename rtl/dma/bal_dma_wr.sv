@@ -79,7 +79,7 @@ module bal_dma_wr
   w_word_t                                                w_push;
   w_word_t                                                w_pop;
 
-  // Outstanding and output credits guarantee room, so these flags go unused
+  // Outstanding and output credits guarantee room, so these flags go unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                   w_push_ready;
   logic          [ORDER_COUNT_BITS-1:0]                   order_count;

@@ -193,7 +193,7 @@ module bal_encoder_chain
   logic     [   GF_BITS-1:0] carry_in;
   symbols_t                  odd_parity;
 
-  // The first closed block restarts from lambda = p'(2Z-1) / (1 + rho^Z), which is p(2Z-1)
+  // The first closed block restarts from lambda = p'(2Z-1) / (1 + rho^Z), which is p(2Z-1).
   always_comb begin
     carry_in = carry_q;
     if (step_s4.first) carry_in = step_s4.closing ? gf_mul(carry_q, const_q.close_gain) : '0;

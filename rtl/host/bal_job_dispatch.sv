@@ -27,7 +27,7 @@ module bal_job_dispatch
     output logic                                            dispatch_jt_launch_enc,
     output logic         [ JOB_BITS-1:0]                    dispatch_jt_launch_job,
     output logic         [UNIT_BITS-1:0]                    dispatch_jt_launch_unit,
-    // Each reader takes only its own fields of the shared ladder
+    // Each reader takes only its own fields of the shared ladder.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ladder_t                                         regs_ladder,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -41,7 +41,7 @@ module bal_job_table
     output logic                                                 jt_cpl_valid,
     input  logic                                                 cpl_jt_ready,
     output cpl_rec_t                                             jt_cpl_rec,
-    // Each reader takes only its own fields of the shared ladder
+    // Each reader takes only its own fields of the shared ladder.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ladder_t                                              regs_ladder,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -23,7 +23,7 @@ module bal_job_usage
     input  logic    [LLR_TABLE_BITS-1:0] jt_usage_release_b_table,
     input  logic                         jt_usage_release_b_recover,
     input  logic    [     RUNG_BITS-1:0] jt_usage_release_b_last,
-    // Each reader takes only its own fields of the shared ladder
+    // Each reader takes only its own fields of the shared ladder.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ladder_t                      regs_ladder,
     /* verilator lint_on UNUSEDSIGNAL */

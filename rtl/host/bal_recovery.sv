@@ -10,7 +10,7 @@ module bal_recovery
     input  logic    [  RR_EPOCH_BITS-1:0]                    regs_rec_epoch,
     input  logic                                             regs_rec_epoch_write,
     input  logic    [RR_TIMEOUT_BITS-1:0]                    regs_rec_timeout,
-    // Each reader takes only its own fields of the shared ladder
+    // Each reader takes only its own fields of the shared ladder.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ladder_t                                          regs_ladder,
     /* verilator lint_on UNUSEDSIGNAL */
