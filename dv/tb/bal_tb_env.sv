@@ -327,6 +327,7 @@ package bal_tb_env_pkg;
       load_llr_tables();
       foreach (codes[i]) load_slot(i, codes[i]);
       setup_rings(cfg);
+
       // Move to another epoch, since a write of the current one is refused
       reg_read("RR_EPOCH", epoch);
       reg_write("RR_EPOCH", (epoch + 1 + int'($urandom % 15)) % 16);

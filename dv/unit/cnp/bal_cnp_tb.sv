@@ -336,6 +336,7 @@ module bal_cnp_tb;
                      c.name, k, n, observed_llr[index], observed_sym[index], c.expect_llr[index],
                      c.expect_sym[index]);
         end
+
         // Padding symbols are the only ones outside the multiples of 4 in this style
         if (c.style == STYLE_PADDING && c.cz[k] == 0 && gf_mul(6'(observed_sym[index]), 6'(c.coef[k])) % 4 != 0)
           padded_couples++;

@@ -170,6 +170,7 @@ module bal_encoder_tb;
         code.shift[r][b] = 7'(code_shift[slot][r*22+b]);
       end
     end
+
     // Draw staircase coefficients until the model agrees on singularity
     do begin
       k = 1 + ($urandom % 63);
