@@ -353,7 +353,8 @@ ruleset j: job_id_t do
   end;
 endruleset;
 
--- DMA read ends and the decode decides; a stale page may still look like a codeword
+-- DMA read ends and the decode decides
+-- A stale page may still look like a codeword.
 ruleset j: job_id_t; ok: boolean do
   rule "decode"
     jobs[j].state = LOADING
@@ -373,7 +374,8 @@ ruleset j: job_id_t; ok: boolean do
   end;
 endruleset;
 
--- Abort by tag; a job in a core ends once its DMA read has drained
+-- Abort by tag
+-- A job in a core ends once its DMA read has drained.
 ruleset t: tag_t do
   rule "abort"
     !calm
