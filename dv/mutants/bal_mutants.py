@@ -136,7 +136,7 @@ def execute(command, folder, log_path, timeout, env=None):
 
 
 def test_log(test, results, runner_log):
-    """Return the log of the test: the test step's log of a make test command, else the command's own."""
+    """Return the test step's log for a make test command, else the command's own log."""
     match = STEP_TEST.search(test)
     path = os.path.join(results, match[1], match[3] + ".log") if match else runner_log
     if not os.path.exists(path):

@@ -11,7 +11,7 @@ import time
 
 MODEL = os.path.join(os.path.dirname(os.path.abspath(__file__)), "bal_reread.m")
 
-# Each fault: name, text of the model, its replacement, and the error the checker must report
+# Each fault has a name, the text of the model, its replacement and the error the checker must report
 FAULTS = [
     ("stale answer keeps its buffer",
      "      if !responses[r].failed then\n        release_buffer(responses[r].buffer);\n      endif;\n    endif;\n",

@@ -101,7 +101,7 @@ def to_struct(spec):
 
 
 def parity_check_matrix(spec):
-    """H from the code definition: check (r, k) meets symbol (b, (k + s(r, b)) mod Z) with h(r, b)."""
+    """H from the code definition, where check (r, k) meets symbol (b, (k + s(r, b)) mod Z) with h(r, b)."""
     z, dc = spec["z"], spec["dc"]
     matrix = np.zeros((2 * z, dc * z), dtype=int)
     for r in range(2):
