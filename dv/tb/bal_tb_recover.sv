@@ -773,8 +773,9 @@ package bal_tb_recover_tests_pkg;
       recover_jobs[tag].abort_rung = 1;
       wait_soft_dispatch(decoding, handle, 2, core, frames);
 
-      // Abort sooner in the short form. The large build's rung of eight iterations
-      // had ended 3,576 cycles after its dispatch, before an abort drawn from 2,500 to 4,000.
+      // Abort sooner in the short form, because its rung of eight iterations ends
+      // 3,576 cycles after dispatch in the large build, inside the full
+      // form's window of 2,500 to 4,000 cycles.
       wait_cycles(short_form ? between(1000, 2000) : between(2500, 4000));
       expect_mid_decode(core, frames, "abort");
       reg_write("ABORT", tag);
