@@ -317,7 +317,7 @@ module bal_tb;
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     $display("TEST %s starting, seed %0d, %s build", test_name, seed, BUILD == BUILD_LARGE ? "large" : "small");
 
-    // Diagnosis only: run past failing design checkers to see the end-to-end result
+    // Run past failing design checkers to see the end-to-end result, for diagnosis only
     if ($test$plusargs("NO_DESIGN_ASSERT")) begin
       $assertoff(0, dut);
       $display("note: design assertions are off, this run cannot pass");

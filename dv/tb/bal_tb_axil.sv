@@ -27,7 +27,7 @@ interface bal_tb_axil_if (
   logic        irq;
 
   // Inputs are sampled here. Outputs are driven with nonblocking assignments right
-  // after the edge, because clocking block outputs were lost in Verilator when the
+  // after the edge, because Verilator loses clocking block outputs when the
   // simulation starts from random initial values.
   clocking cb @(posedge clk);
     default input #1step;
