@@ -290,7 +290,7 @@ module bal_cnp
     );
   end
 
-  // Queue the permutation, inverse coefficients and parity of every check
+  // Queue each check's context
   always_comb begin
     context_push.rank   = rank;
     context_push.parity = parity_q;
@@ -312,7 +312,7 @@ module bal_cnp
       .count     (context_count)
   );
 
-  // Switch back to input order and divide by the coefficient
+  // Switch back and divide
   bal_cnp_switch #(
       .WIDTH    ($bits(couple_t)),
       .TO_SORTED(1'b0)

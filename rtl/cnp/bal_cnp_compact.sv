@@ -97,7 +97,7 @@ module bal_cnp_compact
     end
   end
 
-  // Shift the queue on a read and append the arriving couple
+  // Shift and append the queue
   always_ff @(posedge clk) begin
     if (in_active) begin
       for (int i = 0; i < DEPTH; i++) begin

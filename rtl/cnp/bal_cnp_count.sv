@@ -13,7 +13,7 @@ module bal_cnp_count
   logic [DC_MAX/4-1:0][2:0] quad_sum;
   logic [DC_MAX/8-1:0][3:0] octet_sum;
 
-  // Add the flags with a tree of pairs, quads and octets
+  // Add the flags in a tree
   always_comb begin
     for (int i = 0; i < DC_MAX / 2; i++) begin
       pair_sum[i] = {1'b0, in_ahead[2*i]} + {1'b0, in_ahead[2*i+1]};

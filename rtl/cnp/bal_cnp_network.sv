@@ -72,7 +72,7 @@ module bal_cnp_network
     return time_sum;
   endfunction
 
-  // Time at which the merge ECN at p takes both inputs
+  // Merge input time at p
   function automatic int unsigned mrg_time(int unsigned p);
     int unsigned fwd_in;
     int unsigned bwd_in;

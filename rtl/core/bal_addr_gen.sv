@@ -164,7 +164,7 @@ module bal_addr_gen
     end
   end
 
-  // Place the group in its bank and flag shortened lanes
+  // Place groups, flag shortened lanes
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       logic [GROUP_BITS+1:0] group_index;

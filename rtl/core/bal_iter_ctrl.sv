@@ -521,7 +521,7 @@ module bal_iter_ctrl
         endcase
       end
 
-      // Finished frames release their intrinsic buffer and go to output
+      // Finish frames, freeing their intrinsic buffers
       for (int f = 0; f < FRAMES; f++) begin
         if (frame_finish[f]) begin
           entry_q[frame_q[f].entry].state <= (frame_status[f] == STATUS_ABORTED) ? ENTRY_RESULT : ENTRY_OUT_CMD;

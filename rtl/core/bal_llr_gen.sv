@@ -312,7 +312,7 @@ module bal_llr_gen
       if (valid_q[7]) list_s9 <= merged_s8;
     end
 
-    // Form the subset sums of the low and high bits
+    // Form low and high subset sums
     always_ff @(posedge clk) begin
       if (valid_q[0]) begin
         for (int d = 0; d < 16; d++) begin

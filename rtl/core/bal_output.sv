@@ -153,7 +153,7 @@ module bal_output
     end
   end
 
-  // Read each group of the column, then pack its user symbols
+  // Read groups, then pack symbols
   assign read_group  = 9'(column_q) * 9'(width_q) + 9'(group_q);
   assign read_fire   = (state_q == OUT_READ);
   assign read_last   = read_fire && (group_q == width_q - 1'b1);

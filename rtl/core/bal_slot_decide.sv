@@ -95,7 +95,7 @@ module bal_slot_decide
     end
   end
 
-  // Compare with the stored decision and write the new one
+  // Compare and store decisions
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       logic [P*GF_BITS-1:0] stored;

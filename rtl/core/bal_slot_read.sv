@@ -99,7 +99,7 @@ module bal_slot_read
   assign read_busy = busy_q;
   assign read_ring_tag = tag_q;
 
-  // Match every active column of this phase to its bank
+  // Match active columns to banks
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       for (int b = 0; b < BANKS; b++) begin

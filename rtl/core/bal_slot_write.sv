@@ -165,7 +165,7 @@ module bal_slot_write
     );
   end
 
-  // Pick the bank each active column of this phase writes
+  // Pick each column's write bank
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       for (int b = 0; b < BANKS; b++) begin
@@ -175,7 +175,7 @@ module bal_slot_write
     end
   end
 
-  // Steer the columns of this phase to their banks and register the write
+  // Steer columns to banks, register writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_c2v_wr_bank_en <= '0;

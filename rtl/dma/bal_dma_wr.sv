@@ -261,7 +261,7 @@ module bal_dma_wr
     end
   end
 
-  // Register the B channel and route it to its client
+  // Register and route B responses
   assign m_axi_bready = live;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -74,7 +74,7 @@ module bal_encoder_accum
     end
   end
 
-  // Weight every symbol and rotate the word into check order
+  // Weight and rotate into check order
   logic                                                                  valid_s3;
   logic                                                                  end_s3;
   logic                                                                  buffer_s3;

@@ -172,7 +172,8 @@ module bal_encoder_output
     merged = ((ram_read_data & info_mask) | parity_part) & end_mask;
   end
 
-  // Queue the beats, the issue credit keeps every push accepted
+  // Queue the beats
+  // The issue credit keeps every push accepted.
   logic [BEAT_BITS:0] fifo_pop_data;
 
   bal_fifo #(

@@ -718,7 +718,7 @@ module bal_job_table
   assign release_b     = abort_hit_queued || abort_hit_waiting;
   assign release_b_job = abort_pick;
 
-  // Slot, table and ladder use of the jobs in the table
+  // Slot, table and ladder use
   bal_job_usage u_usage (
       .clk                       (clk),
       .rst_n                     (rst_n),

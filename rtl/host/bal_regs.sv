@@ -424,7 +424,8 @@ module bal_regs
   assign s_axil_rresp        = rd_resp_q;
   assign rd_sel              = reg_decode(rd_addr_q);
 
-  // Select read data, the tables answer for their own registers
+  // Select read data
+  // The tables answer for their own registers.
   always_comb begin
     rd_value  = '0;
     rd_mapped = 1'b1;
