@@ -49,7 +49,7 @@ module bal_cnp_presort_formal
     valid_d2_q <= rst_n && valid_d1_q;
   end
 
-  // Pick one input freely and hold it for the whole trace
+  // Pick and hold one input
   logic [RANK_BITS-1:0] pick_q;
 
   always_ff @(posedge clk) pick_q <= pick;
@@ -58,7 +58,7 @@ module bal_cnp_presort_formal
     if (started_q) assume (pick == pick_q);
   end
 
-  // Select the row, column, count and rank of the picked input
+  // Select the picked input's signals
   logic [   DC_MAX-1:0] pick_onehot;
   logic [   DC_MAX-1:0] first_pick;
   logic [   DC_MAX-1:0] column_pick;

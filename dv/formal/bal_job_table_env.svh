@@ -1,6 +1,6 @@
 // Job table inputs of the job table proofs
 
-// Recovery ports of the job table instance in both harnesses
+// Shared job table recovery ports
 `define BAL_JOB_TABLE_RECOVERY_PORTS \
       .rec_jt_ready_valid     (rec_jt_ready_valid),  \
       .jt_rec_ready_ready     (jt_rec_ready_ready),  \

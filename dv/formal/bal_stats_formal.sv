@@ -129,7 +129,7 @@ module bal_stats_formal
     endcase
   end
 
-  // Track the harness's own reads, one in flight at a time
+  // Track the harness reads
   logic [7:0]      cycle_q = '0;
   logic            read_1_q = 1'b0;
   logic            read_2_q = 1'b0;
@@ -255,7 +255,7 @@ module bal_stats_formal
     end
   end
 
-  // Reach a saturated counter and a carry into the high word
+  // Reach saturation and a carry
   always_comb begin
     if (cycle_q >= 8'(SETTLE)) begin
       cover (phase_q == PHASE_SECOND_HI && watch_response_hi && first_value + added_q > limit);

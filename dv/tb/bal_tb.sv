@@ -224,7 +224,7 @@ module bal_tb;
 
   always @(negedge clk) cycle++;
 
-  // Cycles in which both cores hold a job, from the probes' last samples
+  // Cycles with both cores busy
   always @(negedge clk) begin
     if (axil.rst_n && core_busy_now[0] && core_busy_now[1]) both_busy_cycles++;
   end

@@ -30,7 +30,7 @@ package bal_tb_env_pkg;
   localparam longint BURST_BYTES = 512;
   localparam longint TIMEOUT_SLACK = 8;
 
-  // Work of one job in the terms of the ladder bound
+  // Ladder bound work of one job
   typedef struct {
     longint bursts;
     longint cycles;
@@ -479,7 +479,7 @@ package bal_tb_env_pkg;
       progress();
     endfunction
 
-    // Read every new record at the head and return the count
+    // Read new records, return the count
     function automatic int read_records();
       int count;
       count = 0;
@@ -637,7 +637,7 @@ package bal_tb_env_pkg;
       return bytes / BURST_BYTES + 2;
     endfunction
 
-    // Work of one job from its descriptor and the slot's iteration limit
+    // Work of one job
     function automatic bound_work_t job_work(int handle, int opcode, int reads, int last_rung);
       bound_work_t work;
       int code;
@@ -672,7 +672,7 @@ package bal_tb_env_pkg;
       return '{a.bursts + b.bursts, a.cycles + b.cycles, a.reads + b.reads, a.rungs + b.rungs};
     endfunction
 
-    // Cycles of the work under the largest limits of the job's life
+    // Worst-case cycles of the work
     function automatic longint work_cycles(bound_work_t work, bound_limits_t limits);
       longint answer;
       longint queue_wait;
@@ -705,7 +705,7 @@ package bal_tb_env_pkg;
       return latency + ((AXI_OUTSTANDING + 1) * BURST_BEATS + 4) * 100 / least_pct;
     endfunction
 
-    // Registers that the bench writes and the bound depends on
+    // Register writes the bound reads
     function automatic void bound_register(string name, int data);
       case (name)
         "RR_TIMEOUT": bound_rr_timeout = data;

@@ -176,7 +176,7 @@ package bal_tb_pkg;
     both_busy_cycles = 0;
   endfunction
 
-  // Cover point counts, printed at the end of a test
+  // Cover point counts
   int unsigned cover_count[string];
 
   function automatic void cover_hit(string name);

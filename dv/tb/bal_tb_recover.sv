@@ -238,7 +238,7 @@ package bal_tb_recover_tests_pkg;
       end
     endfunction
 
-    // Write the ladder table registers from the model's ladder and commit it
+    // Load and commit the model's ladder
     task automatic load_ladder(int rungs = LADDER_RUNGS);
       int value;
       for (int k = 0; k < 7; k++)
@@ -303,7 +303,7 @@ package bal_tb_recover_tests_pkg;
       ring_doorbell(ring);
     endtask
 
-    // Submit a RECOVER job on a page and return its handle and tag
+    // Submit a RECOVER job on a page
     task automatic submit_recover(int page, int code, int last_rung, int ring, output int handle, output int tag,
                                   input int accept = 0, input bit exact_reads = 1, input int flags = 0,
                                   input int end_rung = -1);

@@ -239,7 +239,7 @@ package bal_tb_tests_pkg;
     // ------------------------------------------------------------------
     // Error tests
 
-    // SLVERR on the data reads or writes of chosen jobs
+    // SLVERR on chosen jobs' data
     task automatic test_slverr_data(bit on_write);
       int codes[$];
       int handles[$];
@@ -1074,7 +1074,7 @@ package bal_tb_tests_pkg;
         end
         finish_phase($sformatf("dc 24 alternating with %s", partners[p]));
 
-        // Count changes of dc between consecutive jobs of each core
+        // Count dc changes per core
         switches = 0;
         for (int c = 0; c < CORES_MAX; c++) begin
           int previous;

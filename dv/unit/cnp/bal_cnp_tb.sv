@@ -99,7 +99,7 @@ module bal_cnp_tb;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, text);
   endfunction
 
-  // Random valid message for input k in the given style
+  // Random valid message
   function automatic void fill_message(bal_cnp_check c, int k, int style, int second);
     logic [63:0] used;
     int llr;

@@ -318,7 +318,7 @@ module bal_core_tb;
     end
   endfunction
 
-  // Offer one job and wait for it to be taken
+  // Offer one job
   task automatic submit(int job);
     core_job_t payload;
     payload = '0;
@@ -447,7 +447,7 @@ module bal_core_tb;
     end
   end
 
-  // Compare every result and the written user data with the model
+  // Check results against the model
   int results_seen = 0;
   longint last_progress = 0;
 
@@ -676,7 +676,7 @@ module bal_core_tb;
     end while (busy);
   endtask
 
-  // Run a list of jobs back to back, or one at a time
+  // Run a job list
   task automatic run_jobs(string name, int job_list[$], bit lone);
     $display("[%0d] %s: %0d frames%s", cycle, name, job_list.size(), lone ? ", one at a time" : "");
     foreach (job_list[i]) begin

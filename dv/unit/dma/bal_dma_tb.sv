@@ -316,7 +316,7 @@ module bal_dma_tb;
     return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
   endfunction
 
-  // Pick a buffer of a random kind inside the client's region
+  // Pick a random buffer
   function automatic buffer_t choose_buffer(int unsigned client, bit is_write);
     buffer_t         buffer;
     longint unsigned base;
@@ -442,7 +442,7 @@ module bal_dma_tb;
     end
   endfunction
 
-  // Apply write bursts whose address and data have both arrived
+  // Apply complete write bursts
   function automatic void slave_apply_writes();
     while (aw_queue.size() > 0 && w_queue.size() > aw_queue[0].len) begin
       slave_aw_t burst;

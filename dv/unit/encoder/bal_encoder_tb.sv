@@ -235,7 +235,7 @@ module bal_encoder_tb;
   longint result_cycle[$];
   int todo_slots[$];
 
-  // Offer jobs from the to-do list on free job indices
+  // Offer to-do jobs
   always @(posedge clk) begin
     begin
       if (sched_enc_job_valid && sched_enc_job_ready) begin
@@ -541,7 +541,7 @@ module bal_encoder_tb;
         frame
     );
 
-    // Compare the written frame and the guard bytes behind it
+    // Compare frame and guard bytes
     frame_ok = 1'b1;
     untouched = 1'b1;
     for (int b = 0; b < frame_bytes(slot) + GUARD_BYTES; b++) begin
