@@ -629,7 +629,8 @@ int tb_code_find(const char *name)
     return -1;
 }
 
-/* Index of a code of exactly N symbols and the given dc, or -1 */
+/* Index of a solvable code of exactly N symbols with the given dc and
+   shortening, the nominal code first, or -1 */
 int tb_code_find_shape(int n, int dc, int shortening)
 {
     int named = tb_code_find("nominal");
