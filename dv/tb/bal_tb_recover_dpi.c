@@ -675,7 +675,7 @@ int tb_pages_requesting(int first, int count)
     return n;
 }
 
-/* Recovery register addresses and fields */
+/* Recovery register addresses by name */
 int tb_rreg(const char *name, int index)
 {
     if (!strcmp(name, "RR_STALE"))
