@@ -62,7 +62,7 @@ module bal_job_recovery_formal
   logic                                          jt_cpl_valid;
   cpl_rec_t                                      jt_cpl_rec;
 
-  // Job table and recovery sequencer links
+  // Table and sequencer links
   logic                                          rec_jt_entry_avail;
   logic        [ RR_ENTRY_BITS-1:0]              rec_jt_entry;
   logic                                          jt_rec_take_valid;
@@ -97,7 +97,8 @@ module bal_job_recovery_formal
   logic                                          rr_rel_valid;
   logic        [ AXI_ADDR_BITS-1:0]              rr_rel_addr;
 
-  // Registers hold still: a three-rung ladder of one, two and four reads, a short timeout and a fixed epoch.
+  // Fixed register values
+  // The ladder has three rungs of one, two and four reads, with a short timeout and a fixed epoch.
   // Constants let synthesis fold the ladder and deadline logic, which keeps each step of the proof small.
   ladder_t                    regs_ladder;
   logic [RR_EPOCH_BITS-1:0]   regs_rec_epoch;
@@ -248,7 +249,7 @@ module bal_job_recovery_formal
     end
   end
 
-  // The sequencer holds an answer until it is taken
+  // Sequencer answers hold until taken
   logic                     rsp_wait_q = 1'b0;
   logic [RR_ID_BITS-1:0]    rsp_id_q;
   logic                     rsp_error_q;
@@ -270,7 +271,7 @@ module bal_job_recovery_formal
     end
   end
 
-  // Registered re-read channel state for the hold checks
+  // Registered re-read channel state
   logic                      rr_req_hold_q = 1'b0;
   logic [RR_ID_BITS-1:0]     rr_req_id_q;
   logic [RR_THRESH_BITS-1:0] rr_req_thresh_q;

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""GF(64) checker for the reference model: field tables, encoder and syndrome per code slot."""
+"""GF(64) checker for the reference model."""
 
 import argparse
 import ctypes
@@ -101,7 +101,7 @@ def to_struct(spec):
 
 
 def parity_check_matrix(spec):
-    """H from the code definition: check (r, k) meets symbol (b, (k + s(r, b)) mod Z) with h(r, b)."""
+    """H from the code definition, where check (r, k) meets symbol (b, (k + s(r, b)) mod Z) with h(r, b)."""
     z, dc = spec["z"], spec["dc"]
     matrix = np.zeros((2 * z, dc * z), dtype=int)
     for r in range(2):

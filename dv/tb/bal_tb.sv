@@ -224,7 +224,7 @@ module bal_tb;
 
   always @(negedge clk) cycle++;
 
-  // Cycles in which both cores hold a job, from the probes' last samples
+  // Cycles with both cores busy
   always @(negedge clk) begin
     if (axil.rst_n && core_busy_now[0] && core_busy_now[1]) both_busy_cycles++;
   end
@@ -259,7 +259,7 @@ module bal_tb;
     end
   end
 
-  // Register port handshakes hold their payload
+  // Register handshakes hold payload
   a_axil_b_held :
   assert property (@(posedge clk) disable iff (!axil.rst_n) axil.bvalid && !axil.bready |=> axil.bvalid &&
                    $stable(axil.bresp))
@@ -296,7 +296,7 @@ module bal_tb;
     $fflush();
     foreach (cover_count[name]) $display("cover %-40s %0d", name, cover_count[name]);
 
-    // Save coverage before the final blocks
+    // Save coverage before final blocks
     if ($value$plusargs("COVERAGE_FILE=%s", coverage_file)) tb_coverage_save(coverage_file);
     if (errors == 0) begin
       $display("TEST %s PASSED (%s build, %0d cycles)", test_name, BUILD == BUILD_LARGE ? "large" : "small", cycle);
@@ -317,7 +317,7 @@ module bal_tb;
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
     $display("TEST %s starting, seed %0d, %s build", test_name, seed, BUILD == BUILD_LARGE ? "large" : "small");
 
-    // Diagnosis only: run past failing design checkers to see the end-to-end result
+    // Run past failing design checkers to see the end-to-end result, for diagnosis only
     if ($test$plusargs("NO_DESIGN_ASSERT")) begin
       $assertoff(0, dut);
       $display("note: design assertions are off, this run cannot pass");
@@ -350,7 +350,7 @@ module bal_tb;
 
 endmodule
 
-// Decoder core probe on the documented bal_core ports
+// Decoder core probe
 
 module bal_tb_core_probe
   import bal_pkg::*;
@@ -368,7 +368,7 @@ module bal_tb_core_probe
 );
   import bal_tb_pkg::*;
 
-  // Count held cycles, dispatches and finished frames
+  // Count holds, dispatches and frames
   always @(posedge clk) begin
     core_busy_now[CORE_ID] = rst_n && busy;
     if (rst_n) begin

@@ -30,7 +30,7 @@ package bal_tb_env_pkg;
   localparam longint BURST_BYTES = 512;
   localparam longint TIMEOUT_SLACK = 8;
 
-  // Work of one job in the terms of the ladder bound
+  // Ladder bound work of one job
   typedef struct {
     longint bursts;
     longint cycles;
@@ -38,7 +38,7 @@ package bal_tb_env_pkg;
     longint rungs;
   } bound_work_t;
 
-  // Largest environment limits seen in a job's life
+  // Largest environment limits seen
   typedef struct {
     longint burst;
     longint answer;
@@ -327,6 +327,7 @@ package bal_tb_env_pkg;
       load_llr_tables();
       foreach (codes[i]) load_slot(i, codes[i]);
       setup_rings(cfg);
+
       // Move to another epoch, since a write of the current one is refused
       reg_read("RR_EPOCH", epoch);
       reg_write("RR_EPOCH", (epoch + 1 + int'($urandom % 15)) % 16);
@@ -478,7 +479,7 @@ package bal_tb_env_pkg;
       progress();
     endfunction
 
-    // Read every new record at the head; returns how many were read
+    // Read new records, return the count
     function automatic int read_records();
       int count;
       count = 0;
@@ -518,7 +519,7 @@ package bal_tb_env_pkg;
       while (outstanding > target) @(vif.cb);
     endtask
 
-    // Print the jobs still outstanding and the ring state
+    // Print outstanding jobs and rings
     task automatic show_outstanding(string label);
       int value;
       $display("[%0d] %s: %0d jobs outstanding, %0d records read", cycle, label, outstanding, records_seen);
@@ -566,7 +567,7 @@ package bal_tb_env_pkg;
       end
     endtask
 
-    // Compare the statistics registers with the records read
+    // Check statistics against records
     task automatic check_stats();
       int value;
       longint sum;
@@ -594,7 +595,7 @@ package bal_tb_env_pkg;
       value = {16'h0, high[15:0], low};
     endtask
 
-    // Quiet state at the end of a test
+    // Quiet state at test end
     task automatic check_quiet();
       int value;
       wait_cycles(64);
@@ -631,12 +632,12 @@ package bal_tb_env_pkg;
       return BOUND_ITERATION_FACTOR * (is_large ? ITERATION_TARGET_LARGE : ITERATION_TARGET_SMALL);
     endfunction
 
-    // Bursts of a buffer at any byte alignment
+    // Bursts of a buffer
     function automatic longint buffer_bursts(longint bytes);
       return bytes / BURST_BYTES + 2;
     endfunction
 
-    // Work of one job from its descriptor and the slot's iteration limit
+    // Work of one job
     function automatic bound_work_t job_work(int handle, int opcode, int reads, int last_rung);
       bound_work_t work;
       int code;
@@ -671,7 +672,7 @@ package bal_tb_env_pkg;
       return '{a.bursts + b.bursts, a.cycles + b.cycles, a.reads + b.reads, a.rungs + b.rungs};
     endfunction
 
-    // Cycles of the work under the largest limits of the job's life
+    // Worst-case cycles of the work
     function automatic longint work_cycles(bound_work_t work, bound_limits_t limits);
       longint answer;
       longint queue_wait;
@@ -704,7 +705,7 @@ package bal_tb_env_pkg;
       return latency + ((AXI_OUTSTANDING + 1) * BURST_BEATS + 4) * 100 / least_pct;
     endfunction
 
-    // Registers that the bench writes and the bound depends on
+    // Register writes the bound reads
     function automatic void bound_register(string name, int data);
       case (name)
         "RR_TIMEOUT": bound_rr_timeout = data;
@@ -843,7 +844,7 @@ package bal_tb_env_pkg;
                nominal >= 0 ? tb_code_name(nominal) : "missing");
     endtask
 
-    // Up to 16 codes for slots, nominal first
+    // Slot codes, nominal first
     function automatic void slot_set(output int codes[$], input int limit = SLOTS);
       codes.delete();
       if (nominal >= 0) codes.push_back(nominal);

@@ -63,7 +63,7 @@ package bal_tb_recover_pkg;
   import "DPI-C" function int tb_rreg(input string name, input int index);
   import "DPI-C" function int tb_cpl_rr_flags(input longint addr);
 
-  // Flash model settings, changed by tests between phases
+  // Flash model settings
   int unsigned flash_latency_min = 20;
   int unsigned flash_latency_max = 400;
   int unsigned flash_error_pct = 0;
@@ -91,7 +91,7 @@ package bal_tb_recover_tests_pkg;
   localparam int unsigned POOL_BUFFERS = 96;
   localparam int unsigned BUFFER_BYTES = 1152;
 
-  // Ladder of moving thresholds: read r at -r/8 V, table r fitted to a drift of 0.13 r V
+  // Ladder of moving thresholds, read r at -r/8 V and table r fitted to a drift of 0.13 r V
   localparam int unsigned LADDER_RUNGS = 7;
   localparam int unsigned SHORT_ITER_LIMIT = 8;
   localparam int unsigned PAGE_TRIES = 64;
@@ -130,7 +130,7 @@ package bal_tb_recover_tests_pkg;
       if (!$value$plusargs("SEED=%d", seed)) seed = 1;
       tb_recover_seed(seed);
 
-      // Fail ladders sooner in the short form: every rung that fails decodes to the limit
+      // Fail ladders sooner in the short form, because every failing rung decodes to the limit
       if (short_form) nominal = tb_code_derive(nominal, 0, SHORT_ITER_LIMIT, -1, -1);
 
       known = 1;
@@ -186,7 +186,7 @@ package bal_tb_recover_tests_pkg;
         fail($sformatf("tag 0x%04h: %0d re-reads requested, rung %0d needs %0d", record.tag,
                        tb_page_requests(job.page), record.rung, tb_ladder_reads(record.rung)));
 
-      // Only the final attempt writes, so every destination byte is written once, or never after a re-read fault
+      // Only the final attempt writes, so every destination byte is written once, or never after a re-read fault.
       if (record.status <= STATUS_UNCORRECTABLE &&
           tb_job_dst_written(job.handle) != (job.flags != 0 ? 0 : tb_job_user_bytes(job.handle)))
         fail($sformatf("tag 0x%04h: %0d destination bytes written for %0d user bytes", record.tag,
@@ -238,7 +238,7 @@ package bal_tb_recover_tests_pkg;
       end
     endfunction
 
-    // Write the ladder table registers from the model's ladder and commit it
+    // Load and commit the model's ladder
     task automatic load_ladder(int rungs = LADDER_RUNGS);
       int value;
       for (int k = 0; k < 7; k++)
@@ -303,7 +303,7 @@ package bal_tb_recover_tests_pkg;
       ring_doorbell(ring);
     endtask
 
-    // Submit a RECOVER job on a page; returns its handle and tag
+    // Submit a RECOVER job on a page
     task automatic submit_recover(int page, int code, int last_rung, int ring, output int handle, output int tag,
                                   input int accept = 0, input bit exact_reads = 1, input int flags = 0,
                                   input int end_rung = -1);
@@ -422,7 +422,7 @@ package bal_tb_recover_tests_pkg;
       end
       finish_phase("ladder");
 
-      // Late answers, far apart and out of order
+      // Late, far apart and reordered answers
       flash_latency_min = 2000;
       flash_latency_max = 6000;
       for (int rung = 0; rung < count_of(4, 2); rung++)
@@ -503,7 +503,7 @@ package bal_tb_recover_tests_pkg;
       wait_responses(page, 2);
       expect_stale(stale, 1);
 
-      // Ladders after the errors run to the model's end
+      // Later ladders run normally
       for (int rung = 0; rung < 3; rung++) begin
         page = draw_page(nominal, LADDER_RUNGS - 1, rung, 1);
         submit_recover(page, nominal, LADDER_RUNGS - 1, rung % RINGS, handle, tag);
@@ -526,7 +526,7 @@ package bal_tb_recover_tests_pkg;
       recover_codes(codes);
       recover_start(default_setup(), codes);
 
-      // Waiting on rung 0's read, then on rung 1's; the answers come back stale
+      // Waiting on rung 0's read, then on rung 1's, with stale answers
       for (int round = 0; round < 2; round++) begin
         rreg_read("RR_STALE", stale);
         page = draw_page(nominal, LADDER_RUNGS - 1, 1, 1);
@@ -550,7 +550,7 @@ package bal_tb_recover_tests_pkg;
       reg_write("ABORT", tag);
       finish_phase("abort mid soft decode");
 
-      // While output is written the abort is ignored
+      // Abort ignored during output
       mem_cfg.aw_ready_pct = 20;
       mem_cfg.w_ready_pct = 20;
       mem_cfg.write_latency_min = 400;
@@ -590,8 +590,9 @@ package bal_tb_recover_tests_pkg;
     endtask
 
     // ------------------------------------------------------------------
-    // Stale responses: a timed-out read answered while its entry serves a
-    // new job, and reads answered after a reset with a new epoch
+    // Stale responses
+    // A timed-out read is answered while its entry serves a new job, and reads
+    // are answered after a reset with a new epoch.
 
     task automatic test_recover_stale();
       int codes[$];
@@ -644,7 +645,7 @@ package bal_tb_recover_tests_pkg;
       $display("[%0d] reset with a ladder waiting, %0d buffers taken back", cycle, tb_rr_reclaim());
       $fflush();
 
-      // New epoch; the old answers arrive after it and are dropped
+      // New epoch, after which the old answers arrive and are dropped
       recover_start(default_setup(), codes, 3000);
       set_epoch(old_epoch + 1);
       tb_page_hold(waiting, 0);
@@ -728,7 +729,7 @@ package bal_tb_recover_tests_pkg;
     // An abort, a re-read error and a stale error response, each timed into
     // a running soft decode
 
-    // Wait for the job's attempt on the given reads to reach a core; returns
+    // Wait for the job's attempt on the given reads to reach a core, and return
     // the core and its finished frame count at that point
     task automatic wait_soft_dispatch(int page, int handle, int reads, output int core, output int frames);
       longint answered;
@@ -743,7 +744,7 @@ package bal_tb_recover_tests_pkg;
       $fflush();
     endtask
 
-    // The core has finished no frame since the dispatch, so the event landed mid decode
+    // The core has finished no frame since the dispatch, so the event landed mid decode.
     function automatic void expect_mid_decode(int core, int frames, string what);
       if (core_frames[core] != frames || !core_busy_now[core])
         fail($sformatf("%s landed after the soft decode had ended", what));
@@ -772,8 +773,9 @@ package bal_tb_recover_tests_pkg;
       recover_jobs[tag].abort_rung = 1;
       wait_soft_dispatch(decoding, handle, 2, core, frames);
 
-      // Abort sooner in the short form. The large build's rung of eight iterations
-      // had ended 3,576 cycles after its dispatch, before an abort drawn from 2,500 to 4,000.
+      // Abort sooner in the short form, because its rung of eight iterations ends
+      // 3,576 cycles after dispatch in the large build, inside the full
+      // form's window of 2,500 to 4,000 cycles.
       wait_cycles(short_form ? between(1000, 2000) : between(2500, 4000));
       expect_mid_decode(core, frames, "abort");
       reg_write("ABORT", tag);
@@ -781,7 +783,7 @@ package bal_tb_recover_tests_pkg;
       if (tb_page_requests(decoding) != 2)
         fail($sformatf("the aborted ladder requested %0d reads, its rung 1 needs 2", tb_page_requests(decoding)));
 
-      // Another ladder's read fails while rung 1 decodes
+      // Another ladder's read fails
       decoding = draw_page(nominal, LADDER_RUNGS - 1, 2, 1);
       other = draw_page(nominal, LADDER_RUNGS - 1, 0, 1);
       tb_page_error_on(other, 0);
@@ -816,7 +818,7 @@ package bal_tb_recover_tests_pkg;
       expect_stale(stale, 1);
       finish_phase("stale error mid soft decode");
 
-      // The core serves the next ladders as before
+      // Later ladders run normally
       for (int rung = 0; rung < 3; rung++)
         submit_recover(draw_page(nominal, LADDER_RUNGS - 1, rung, 1), nominal, LADDER_RUNGS - 1, rung, handle, tag);
       finish_phase("after the mid-decode events");
@@ -841,7 +843,7 @@ package bal_tb_recover_tests_pkg;
       tb_soft_table(13, 4, pack_sets(sets), 420, 0, LLR_SCALE_TENTHS);
       recover_start(default_setup(), codes);
 
-      // An LLR table named by a loading DECODE_SOFT job
+      // Table of a loading DECODE_SOFT
       mem_cfg.read_latency_min = 1500;
       mem_cfg.read_latency_max = 2000;
       handle = tb_soft_job(nominal, slot_of(nominal), 4, pack_sets(sets), 13, 420, 0, 32, 0, 32);

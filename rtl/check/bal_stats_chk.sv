@@ -37,7 +37,7 @@ module bal_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n) regs_stats_rd_valid |=> !regs_stats_rd_valid ##1
                                                         !regs_stats_rd_valid);
 
-  // A converged decode reports at least one iteration
+  // Nonzero iterations on convergence
   for (genvar c = 0; c < CORES; c++) begin : g_result
     assert property (@(posedge clk) disable iff (!rst_n)
       core_stats_result_valid[c] && (core_stats_result[c].status == STATUS_OK) |->
@@ -61,8 +61,9 @@ module bal_stats_chk
     )));
   end
 
-  // Port model of every counter: the events up to each cycle and up to four cycles
-  // earlier, saturated, bound what a read may return
+  // Port model of every counter
+  // The saturated event counts up to each cycle and up to four cycles earlier
+  // bound what a read may return.
   localparam int unsigned COUNTERS = 4 + 2 + STAT_CORES + STAT_CORES * STAT_BINS + 1;
   localparam int unsigned STALE_INDEX = COUNTERS - 1;
   localparam int unsigned SETTLE = 4;
@@ -152,7 +153,7 @@ module bal_stats_chk
     return (value > limit_of(counter)) ? limit_of(counter) : value;
   endfunction
 
-  // Check the answer against the bounds, saturated
+  // Check answers against bounds
   logic            answer_checked;
   logic            answer_in_bounds;
   longint unsigned answer;

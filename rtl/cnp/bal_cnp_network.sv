@@ -22,7 +22,7 @@ module bal_cnp_network
     ECN_MRG = 2'd2
   } ecn_kind_e;
 
-  // Stream position with its certain-zero flag
+  // Position with certain-zero flag
   typedef struct packed {
     logic        cz;
     ecn_couple_t couple;
@@ -72,7 +72,7 @@ module bal_cnp_network
     return time_sum;
   endfunction
 
-  // Time at which the merge ECN at p takes both inputs
+  // Merge input time at p
   function automatic int unsigned mrg_time(int unsigned p);
     int unsigned fwd_in;
     int unsigned bwd_in;
@@ -88,7 +88,7 @@ module bal_cnp_network
     return mrg_time(p) + ecn_delay(ECN_MRG, p);
   endfunction
 
-  // Time at which every V_p is aligned
+  // Common alignment time
   function automatic int unsigned latest_out_time();
     int unsigned latest;
     latest = 0;
@@ -98,7 +98,7 @@ module bal_cnp_network
     return latest;
   endfunction
 
-  // The parent sizes its pipeline with LATENCY, so it must match the bubble table
+  // The parent sizes its pipeline with LATENCY, so it must match the bubble table.
   if (LATENCY != latest_out_time()) begin : g_latency_mismatch
     $error("bal_cnp_network: LATENCY %0d, bubble table gives %0d", LATENCY, latest_out_time());
   end
@@ -108,7 +108,7 @@ module bal_cnp_network
   stream_t               fwd_stream[  LAST];
   stream_t               bwd_stream[1:LAST];
 
-  // Delay the start to every ECN
+  // Delay the start per ECN
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) start_q <= '0;
     else start_q <= {start_q[LATENCY-2:0], in_start};

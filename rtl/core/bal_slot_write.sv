@@ -78,7 +78,7 @@ module bal_slot_write
   assign last = (phase == ring_write_slot.phases_m1) && word_last;
   assign next_phase = word_last ? phase + 1'b1 : phase;
 
-  // Count phases and words of the write-back
+  // Count write-back phases and words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_q <= '1;
@@ -130,7 +130,7 @@ module bal_slot_write
     end
   end
 
-  // Rotate lanes back into memory order
+  // Rotate back to memory order
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       for (int i = 0; i < P; i++) begin
@@ -165,7 +165,7 @@ module bal_slot_write
     );
   end
 
-  // Pick the bank each active column of this phase writes
+  // Pick each column's write bank
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       for (int b = 0; b < BANKS; b++) begin
@@ -175,7 +175,7 @@ module bal_slot_write
     end
   end
 
-  // Steer the columns of this phase to their banks and register the write
+  // Steer columns to banks, register writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_c2v_wr_bank_en <= '0;
@@ -223,7 +223,7 @@ module bal_slot_write
   assign write_ctrl_release = release_q;
   assign write_ctrl_release_frame = frame_q;
 
-  // Parity of every check of the slot
+  // Parity of every check
   assign write_ctrl_parity_valid = cnp_write_start;
   assign write_ctrl_parity_frame = ring_write_slot.frame;
   assign write_ctrl_parity_bad = |cnp_write_parity;

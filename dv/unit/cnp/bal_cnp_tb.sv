@@ -99,7 +99,7 @@ module bal_cnp_tb;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, text);
   endfunction
 
-  // Random valid message for input k in the given style
+  // Random valid message
   function automatic void fill_message(bal_cnp_check c, int k, int style, int second);
     logic [63:0] used;
     int llr;
@@ -125,7 +125,7 @@ module bal_cnp_tb;
     end
   endfunction
 
-  // Arbitrary couples, as allowed on certain-zero inputs
+  // Arbitrary certain-zero couples
   function automatic void fill_junk(bal_cnp_check c, int k);
     for (int n = 0; n < NM; n++) begin
       c.in_llr[k*DPI_STRIDE+n] = $urandom_range(63);
@@ -165,7 +165,7 @@ module bal_cnp_tb;
       if (shared_llr[n] > 63) shared_llr[n] = 63;
     end
     if (style == STYLE_IDENTICAL) begin
-      // keep symbols distinct after the wrap
+      // Keep symbols distinct
       used = '0;
       for (int n = 0; n < NM; n++) shared_sym[n] = (shared_sym[0] + 3 * n) % 64;
     end
@@ -217,7 +217,8 @@ module bal_cnp_tb;
     end
   endtask
 
-  // Drive one check; the model result is queued when in_start is presented
+  // Drive one check
+  // The model result is queued when in_start is presented.
   task automatic drive_check(bal_cnp_check c, int gap);
     predict(c);
     for (int n = 0; n < NM; n++) begin
@@ -262,7 +263,7 @@ module bal_cnp_tb;
     end
   end
 
-  // Result collection and comparison at every rising edge
+  // Collect and compare results
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -335,6 +336,7 @@ module bal_cnp_tb;
                      c.name, k, n, observed_llr[index], observed_sym[index], c.expect_llr[index],
                      c.expect_sym[index]);
         end
+
         // Padding symbols are the only ones outside the multiples of 4 in this style
         if (c.style == STYLE_PADDING && c.cz[k] == 0 && gf_mul(6'(observed_sym[index]), 6'(c.coef[k])) % 4 != 0)
           padded_couples++;
@@ -446,7 +448,8 @@ module bal_cnp_tb;
     in_couple = '0;
     $display("bal_cnp unit test: NM %0d, T %0d, seed %0d", NM, T, seed);
 
-    // Reset from power-up; the edge at time 1 makes sure every asynchronous reset sees it
+    // Reset from power-up
+    // The edge at time 1 makes sure every asynchronous reset sees it.
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (4) drive_idle();
@@ -454,7 +457,7 @@ module bal_cnp_tb;
     rst_n = 1'b1;
     repeat (2) drive_idle();
 
-    // Directed styles at every dc, back to back
+    // Directed styles at every dc
     for (int dc = 12; dc <= 24; dc += 4) begin
       for (int style = 0; style < STYLES; style++) begin
         for (int repeat_count = 0; repeat_count < 4; repeat_count++) begin
@@ -493,7 +496,7 @@ module bal_cnp_tb;
     end
     report("back to back");
 
-    // Reset in mid-check at many points
+    // Reset at many points
     for (int i = 0; i < 12; i++) reset_during_check($urandom_range(STYLES - 1), 1 + $urandom_range(NM + 80));
     report("reset in mid-check");
 

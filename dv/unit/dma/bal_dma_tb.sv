@@ -223,19 +223,19 @@ module bal_dma_tb;
   int unsigned                         stream_clients;
   int                                  stalled_client;
 
-  // Transfers seen at the coming clock edge
-  bit                                  hs_rd_req            [CLIENTS];
-  bit                                  hs_wr_req            [CLIENTS];
-  bit                                  hs_wr                [CLIENTS];
-  bit                                  hs_rd                [CLIENTS];
+  // Transfers at the coming edge
+  bit                                  fire_rd_req          [CLIENTS];
+  bit                                  fire_wr_req          [CLIENTS];
+  bit                                  fire_wr              [CLIENTS];
+  bit                                  fire_rd              [CLIENTS];
   logic            [AXI_DATA_BITS-1:0] cap_rd_data          [CLIENTS];
   logic                                cap_rd_last          [CLIENTS];
   logic                                cap_rd_error         [CLIENTS];
-  bit                                  hs_ar;
-  bit                                  hs_r;
-  bit                                  hs_aw;
-  bit                                  hs_w;
-  bit                                  hs_b;
+  bit                                  fire_ar;
+  bit                                  fire_r;
+  bit                                  fire_aw;
+  bit                                  fire_w;
+  bit                                  fire_b;
   slave_aw_t                           cap_ar;
   slave_aw_t                           cap_aw;
   slave_w_t                            cap_w;
@@ -279,7 +279,7 @@ module bal_dma_tb;
     return $urandom_range(99, 0) < percent;
   endfunction
 
-  // Initial memory contents, a hash of the address
+  // Initial memory contents
   function automatic byte unsigned pattern(longint unsigned addr);
     longint unsigned mixed;
     mixed = addr * 64'h9E37_79B9_7F4A_7C15;
@@ -316,7 +316,7 @@ module bal_dma_tb;
     return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
   endfunction
 
-  // Pick a buffer of a random kind inside the client's region
+  // Pick a random buffer
   function automatic buffer_t choose_buffer(int unsigned client, bit is_write);
     buffer_t         buffer;
     longint unsigned base;
@@ -368,7 +368,7 @@ module bal_dma_tb;
     end
   endfunction
 
-  // Drop every transaction when reset starts
+  // Drop transactions on reset
   function automatic void enter_reset();
     for (int unsigned client = 0; client < CLIENTS; client++) begin
       foreach (wr_expect[client][i]) forgive_write(wr_expect[client][i]);
@@ -392,7 +392,7 @@ module bal_dma_tb;
     slave_wr_outstanding = 0;
   endfunction
 
-  // Check one read beat against the memory model
+  // Check one read beat
   function automatic void check_read_beat(int unsigned client);
     rd_expect_t  expected;
     int unsigned beats;
@@ -442,7 +442,7 @@ module bal_dma_tb;
     end
   endfunction
 
-  // Apply write bursts whose address and data have both arrived
+  // Apply complete write bursts
   function automatic void slave_apply_writes();
     while (aw_queue.size() > 0 && w_queue.size() > aw_queue[0].len) begin
       slave_aw_t burst;
@@ -473,10 +473,10 @@ module bal_dma_tb;
     check(burst.id < CLIENTS, $sformatf("%s ID %0d", kind, burst.id));
   endfunction
 
-  // Act on transfers at the clock edge just past
+  // Act on the last edge's transfers
   function automatic void take_transfers();
     for (int unsigned client = 0; client < CLIENTS; client++) begin
-      if (hs_rd_req[client]) begin
+      if (fire_rd_req[client]) begin
         rd_expect_t expected;
         expected.addr = rd_req[client].addr;
         expected.bytes = int'(rd_req[client].bytes);
@@ -491,7 +491,7 @@ module bal_dma_tb;
         rd_expect[client].push_back(expected);
         rd_req_valid[client] = 1'b0;
       end
-      if (hs_wr_req[client]) begin
+      if (fire_wr_req[client]) begin
         wr_item_t item;
         item = wr_offered[client];
         for (int unsigned index = 0; index < item.bytes; index++) begin
@@ -501,7 +501,7 @@ module bal_dma_tb;
         wr_send[client].push_back(item);
         wr_req_valid[client] = 1'b0;
       end
-      if (hs_wr[client]) begin
+      if (fire_wr[client]) begin
         wr_valid[client] = 1'b0;
         if (wr_beat[client] == client_beats(wr_send[client][0].bytes) - 1) begin
           wr_beat[client] = 0;
@@ -510,7 +510,7 @@ module bal_dma_tb;
           wr_beat[client]++;
         end
       end
-      if (hs_rd[client]) check_read_beat(client);
+      if (fire_rd[client]) check_read_beat(client);
       if (wr_done[client]) begin
         check(wr_expect[client].size() > 0, $sformatf("client %0d done with no open write", client
               ));
@@ -529,7 +529,7 @@ module bal_dma_tb;
       end
     end
 
-    if (hs_ar) begin
+    if (fire_ar) begin
       slave_read_t burst;
       check_burst("read", cap_ar);
       burst.addr        = cap_ar.addr;
@@ -541,7 +541,7 @@ module bal_dma_tb;
       check(slave_rd_outstanding <= AXI_OUTSTANDING, "more than 16 reads outstanding");
       ar_bursts++;
     end
-    if (hs_r) begin
+    if (fire_r) begin
       r_hold = 1'b0;
       r_beats++;
       if (first_r_cycle == 0) first_r_cycle = cycle;
@@ -553,20 +553,20 @@ module bal_dma_tb;
         ar_queue[r_hold_id][0].beat++;
       end
     end
-    if (hs_aw) begin
+    if (fire_aw) begin
       check_burst("write", cap_aw);
       aw_queue.push_back(cap_aw);
       slave_wr_outstanding++;
       check(slave_wr_outstanding <= AXI_OUTSTANDING, "more than 16 writes outstanding");
       aw_bursts++;
     end
-    if (hs_w) begin
+    if (fire_w) begin
       w_queue.push_back(cap_w);
       w_beats++;
       if (first_w_cycle == 0) first_w_cycle = cycle;
       last_w_cycle = cycle;
     end
-    if (hs_b) begin
+    if (fire_b) begin
       b_hold = 1'b0;
       void'(b_queue[b_hold_id].pop_front());
       slave_wr_outstanding--;
@@ -574,7 +574,7 @@ module bal_dma_tb;
     slave_apply_writes();
   endfunction
 
-  // Drive clients and slave for the next clock edge
+  // Drive clients and slave
   function automatic void drive_inputs();
     for (int unsigned client = 0; client < CLIENTS; client++) begin
       bit active;
@@ -641,7 +641,7 @@ module bal_dma_tb;
     m_axi_awready = chance(aw_ready_pct);
     m_axi_wready  = chance(w_ready_pct);
 
-    // Return read beats, interleaving IDs at random
+    // Return read beats
     if (!r_hold) begin
       int unsigned candidates[$];
       m_axi_rvalid = 1'b0;
@@ -666,7 +666,7 @@ module bal_dma_tb;
       end
     end
 
-    // Return write responses, picking IDs at random
+    // Return write responses
     if (!b_hold) begin
       int unsigned candidates[$];
       m_axi_bvalid = 1'b0;
@@ -683,43 +683,43 @@ module bal_dma_tb;
     end
   endfunction
 
-  // Capture what transfers at the coming edge
+  // Capture the coming transfers
   function automatic void sample_transfers();
     bit open;
     open = rst_n;
     for (int unsigned client = 0; client < CLIENTS; client++) begin
-      hs_rd_req[client]    = open && rd_req_valid[client] && rd_req_ready[client];
-      hs_wr_req[client]    = open && wr_req_valid[client] && wr_req_ready[client];
-      hs_wr[client]        = open && wr_valid[client] && wr_ready[client];
-      hs_rd[client]        = open && rd_valid[client] && rd_ready[client];
+      fire_rd_req[client]  = open && rd_req_valid[client] && rd_req_ready[client];
+      fire_wr_req[client]  = open && wr_req_valid[client] && wr_req_ready[client];
+      fire_wr[client]      = open && wr_valid[client] && wr_ready[client];
+      fire_rd[client]      = open && rd_valid[client] && rd_ready[client];
       cap_rd_data[client]  = rd_data[client];
       cap_rd_last[client]  = rd_last[client];
       cap_rd_error[client] = rd_error[client];
       if (since_reset <= 1) begin
-        check(!hs_rd_req[client] && !hs_wr_req[client] && !hs_wr[client], $sformatf(
+        check(!fire_rd_req[client] && !fire_wr_req[client] && !fire_wr[client], $sformatf(
               "client %0d transfer in the first cycle after reset", client));
       end
     end
-    hs_ar        = open && m_axi_arvalid && m_axi_arready;
+    fire_ar      = open && m_axi_arvalid && m_axi_arready;
     cap_ar.addr  = m_axi_araddr;
     cap_ar.len   = int'(m_axi_arlen);
     cap_ar.id    = int'(m_axi_arid);
-    hs_r         = open && m_axi_rvalid && m_axi_rready;
-    hs_aw        = open && m_axi_awvalid && m_axi_awready;
+    fire_r       = open && m_axi_rvalid && m_axi_rready;
+    fire_aw      = open && m_axi_awvalid && m_axi_awready;
     cap_aw.addr  = m_axi_awaddr;
     cap_aw.len   = int'(m_axi_awlen);
     cap_aw.id    = int'(m_axi_awid);
-    hs_w         = open && m_axi_wvalid && m_axi_wready;
+    fire_w       = open && m_axi_wvalid && m_axi_wready;
     cap_w.data   = m_axi_wdata;
     cap_w.strobe = m_axi_wstrb;
     cap_w.last   = m_axi_wlast;
-    hs_b         = open && m_axi_bvalid && m_axi_bready;
+    fire_b       = open && m_axi_bvalid && m_axi_bready;
     if (rst_n && since_reset >= 2) begin
       check(m_axi_rready && m_axi_bready, "rready or bready dropped");
     end
   endfunction
 
-  // One bench step per falling edge
+  // Step on falling edges
   always @(negedge clk) begin
     cycle++;
     if (rst_n) take_transfers();
@@ -763,7 +763,7 @@ module bal_dma_tb;
     check(aw_queue.size() == 0 && w_queue.size() == 0, "slave holds write data at idle");
   endtask
 
-  // Compare the written image with the expected one
+  // Compare the written image
   task automatic compare_image(string name);
     longint unsigned bad;
     bad = 0;
@@ -829,7 +829,7 @@ module bal_dma_tb;
   int unsigned corner_sizes  [11] = '{31, 32, 33, 63, 64, 65, 511, 512, 513, 4096, 4097};
   int unsigned corner_offsets[ 5] = '{0, 1, 17, 31, 32 * 15 + 5};
 
-  // Directed corner buffers for every client
+  // Directed corner buffers
   task automatic test_directed();
     longint unsigned errors_before;
     errors_before = errors;
@@ -909,7 +909,7 @@ module bal_dma_tb;
     finish_test("halt pulses", errors_before);
   endtask
 
-  // Halt holds new bursts back while issued ones finish
+  // Halt holds new bursts
   task automatic test_halt_hold();
     longint unsigned errors_before;
     longint unsigned ar_at_halt;
@@ -1020,7 +1020,7 @@ module bal_dma_tb;
     finish_test("reset under traffic", errors_before);
   endtask
 
-  // Stream long buffers and measure bus use
+  // Streaming bus use
   task automatic test_throughput(bit reads, bit writes, int unsigned clients,
                                  int unsigned requests);
     longint unsigned errors_before;
@@ -1072,7 +1072,7 @@ module bal_dma_tb;
     void'($urandom(seed));
     $display("[0] DMA unit test, %0d clients, seed %0d", CLIENTS, seed);
 
-    // Error ranges, two per client region and direction
+    // Error ranges
     for (int unsigned pass = 0; pass < 2; pass++) begin
       for (int unsigned client = 0; client < CLIENTS; client++) begin
         for (int unsigned index = 0; index < RANGES_PER_REGION; index++) begin

@@ -77,7 +77,7 @@ module bal_vnp_tb;
   int measured_latency;
   bal_vnp_message expected[$];
 
-  // Case counts, each must be reached
+  // Case counts
   localparam int CASE_INTRINSIC_TIES = 0;
   localparam int CASE_C2V_TIES_BY_SELECTION = 1;
   localparam int CASE_RESULT_TIES = 2;
@@ -123,7 +123,7 @@ module bal_vnp_tb;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, text);
   endfunction
 
-  // Valid message; step bounds the LLR increments
+  // Valid message, with step bounding the LLR increments
   function automatic void fill(ref int llr[DPI_STRIDE], ref int sym[DPI_STRIDE], input int step, input int low_symbols);
     logic [63:0] used;
     int value;
@@ -252,7 +252,7 @@ module bal_vnp_tb;
     m.expect_decision = decision;
   endfunction
 
-  // Count the cases that a message reaches
+  // Count reached cases
   function automatic void tally(bal_vnp_message m);
     bit merged;
     merged = !m.no_message && !m.known_zero;
@@ -461,7 +461,8 @@ module bal_vnp_tb;
     in_offset = '0;
     $display("bal_vnp unit test: NM %0d, T %0d, seed %0d", NM, T, seed);
 
-    // Reset from power-up; the edge at time 1 makes sure every asynchronous reset sees it
+    // Reset from power-up
+    // The edge at time 1 makes sure every asynchronous reset sees it.
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (4) drive_idle();
@@ -482,7 +483,7 @@ module bal_vnp_tb;
     wait_drained();
     report("random gaps");
 
-    // Reset in mid-message at many points
+    // Reset at many points
     for (int i = 0; i < 24; i++) reset_during_message(1 + $urandom_range(2 * NM + 4));
     report("reset in mid-message");
 
