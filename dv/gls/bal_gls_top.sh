@@ -84,7 +84,9 @@ shapes_of() {
 
 # Expand the units, every shape of a shaped unit at once
 # A netlist holds its shaped units by shape name, and no RTL module has
-# that name, so the shapes that a netlist holds come along with it.
+# that name, so the shapes that a netlist holds come along with it. Only a
+# named unit loses its RTL, because RTL units outside the netlist can hold
+# other shapes of a held RAM wrapper or rotator.
 declare -A selected=()
 select_unit() {
   local dir top
@@ -111,8 +113,11 @@ select_unit() {
     selected[$1]=$top
   fi
 }
+declare -A replaced=()
 for unit in "$@"; do
   select_unit "$unit"
+  dir=$(unit_dir "$unit")
+  replaced[$(if [ -n "$dir" ]; then unit_top "$dir"; else echo "$unit"; fi)]=1
 done
 for unit in "${!selected[@]}"; do
   netlist=$(unit_dir "$unit")/${selected[$unit]}.v
@@ -129,9 +134,51 @@ for unit in "${!selected[@]}"; do
   fi
 done
 units=$(printf '%s\n' "${!selected[@]}" | sort | tr '\n' ' ')
-modules=$(printf '%s\n' "${selected[@]}" | sort -u | tr '\n' ' ')
+modules=$(printf '%s\n' "${!replaced[@]}" | sort | tr '\n' ' ')
 echo "== $test_name on netlists, BUILD=$build, seed $seed"
 echo "== netlists: ${units:-none}"
+
+# Flatten one netlist file over the cells' Liberty functions
+flatten_whole() {
+  local unit=$1 netlist=$2 top=$3 name=$4 output=$5 base=$6
+  local rename=()
+  [ "$top" != "$name" ] && rename=(-p "rename $top $name")
+  local script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog $netlist" -p "hierarchy -top $top"
+                -p "rename -hide w:* c:*" -p "flatten" -p "rename -hide w:* c:*" -p "opt_clean -purge"
+                "${rename[@]}" -p "write_verilog -noattr $output")
+  if ! heavy /usr/bin/time -v -o "$base.time" yosys -q -l "$base.yosys.log" "${script[@]}" > /dev/null; then
+    echo "bal_gls_top: $unit did not flatten, see $base.yosys.log"
+    exit 3
+  fi
+}
+
+# Flatten a netlist one module at a time
+# The units in SPLIT are flattened this way, because reading the core's
+# 160 MB netlist whole took more than 5 GB in the Verilog frontend, while
+# its largest module flattens in 0.5 GB.
+flatten_split() {
+  local unit=$1 netlist=$2 top=$3 name=$4
+  local parts=$flat/$name.parts part peak=0 size
+  local begin
+  begin=$(date +%s)
+  rm -rf "$parts"
+  mkdir -p "$parts"
+
+  # Split the netlist, naming every module after the unit
+  python3 "$root/dv/gls/top/bal_gls_split.py" "$netlist" "$top" "$name" "$parts" > "$parts/modules.txt"
+  echo "== $unit: $(wc -l < "$parts/modules.txt") modules"
+
+  # Flatten each module over the cells, keeping its instances of the others
+  : > "$flat/$name.v.part"
+  while read -r part; do
+    flatten_whole "$unit" "$parts/$part.v" "$part" "$part" "$parts/$part.flat.v" "$parts/$part"
+    cat "$parts/$part.flat.v" >> "$flat/$name.v.part"
+    size=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$parts/$part.time")
+    [ "$size" -gt "$peak" ] && peak=$size
+  done < "$parts/modules.txt"
+  echo "== flattened $unit in $(($(date +%s) - begin)) s, peak $((peak / 1024)) MB in one module"
+}
+split=${SPLIT:-bal_core}
 
 # Flatten each netlist over the cells' Liberty functions
 # Held units stay instances, so each netlist is compiled once as a
@@ -158,16 +205,14 @@ for unit in $units; do
   echo "hier_block -module \"$name\"" >> "$config"
   [ "$flat/$name.v" -nt "$dir/$top.v" ] && continue
   echo "== flattening $unit"
-  script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog $dir/$top.v" -p "hierarchy -top $top"
-          -p "rename -hide w:* c:*" -p "flatten" -p "rename -hide w:* c:*" -p "opt_clean -purge"
-          -p "rename $top $name" -p "write_verilog -noattr $flat/$name.v.part")
-  if ! heavy /usr/bin/time -v -o "$flat/$name.time" yosys -q -l "$flat/$name.yosys.log" "${script[@]}" > /dev/null; then
-    echo "bal_gls_top: $unit did not flatten, see $flat/$name.yosys.log"
-    exit 3
+  if [[ " $split " == *" $unit "* ]]; then
+    flatten_split "$unit" "$dir/$top.v" "$top" "$name"
+  else
+    flatten_whole "$unit" "$dir/$top.v" "$top" "$name" "$flat/$name.v.part" "$flat/$name"
+    echo "== flattened $unit in $(measure "$flat/$name.time")"
   fi
   (cd "$root" && python3 dv/gls/top/bal_gls_params.py "$flat/$name.v.part" rtl/bal.f)
   mv "$flat/$name.v.part" "$flat/$name.v"
-  echo "== flattened $unit in $(measure "$flat/$name.time")"
 done
 echo "== netlists ready after $(($(date +%s) - start)) s"
 
@@ -188,8 +233,9 @@ rtl_file() {
 # Check each port's width against the netlist's, which covers the
 # parameters that shape the ports
 width_checks() {
-  awk -v indent="$2" '
-    /^ *(input|output|inout) / {
+  awk -v indent="$2" -v module="$3" '
+    /^module / { inside = ($0 ~ "^module " module "[ (]") }
+    inside && /^ *(input|output|inout) / {
       sub(/;$/, "")
       width = 1
       if ($2 ~ /^\[/) {
@@ -226,7 +272,7 @@ for module in $modules; do
         condition+="${condition:+ && }${keys[$index]} == ${values[$index]}"
       done
       printf '\n  %s (%s) begin : g_%s\n' "$keyword" "$condition" "$unit" >> "$shell"
-      width_checks "$flat/$unit.v" "    " >> "$shell"
+      width_checks "$flat/$unit.v" "    " "$unit" >> "$shell"
       printf '    %s netlist (.*);\n  end' "$unit" >> "$shell"
       keyword="else if"
     done
@@ -234,7 +280,7 @@ for module in $modules; do
       "$module" >> "$shell"
   else
     echo >> "$shell"
-    width_checks "$flat/${module}_netlist.v" "  " >> "$shell"
+    width_checks "$flat/${module}_netlist.v" "  " "${module}_netlist" >> "$shell"
     printf '  %s_netlist netlist (.*);\n\nendmodule\n' "$module" >> "$shell"
   fi
 done
