@@ -835,20 +835,29 @@ A unit mapped once per shape (``bal_ecn``, ``bal_ram_1r1w``, ``bal_ram_sp``
 and ``bal_rotate``) is taken in all of its shapes at once, and the shapes
 that a netlist holds come with it, so ``bal_cnp`` brings the three
 elementary check node shapes and ``bal_core`` its RAM and rotator shapes.
+A shape brought in this way does not replace the RTL module of its unit,
+because the host units, the DMA and the encoder hold RAM wrappers and
+rotators of other shapes in RTL. Only a unit named on the command line
+loses its RTL.
 
 Each netlist is flattened by Yosys over the functions of the cells'
 Liberty files, as for the unit benches, with its held units left as
 instances, and is compiled once as a Verilator hierarchical block. The
 internal names are dropped in that step, because the wire names that
 synthesis derives from its cell names made the flattened ``bal_dma``
-201 MB, nearly five times its 42 MB netlist. The held units' parameter
-overrides that name local or package parameters are removed
+201 MB, nearly five times its 42 MB netlist. The netlists of the units in
+``SPLIT`` are split into their modules (``dv/gls/top/bal_gls_split.py``)
+and flattened one module at a time, with the instances of the other
+modules kept. The core's netlist is 160 MB in 45 modules, and Yosys ran
+out of memory at a 5.5 GB cap while still reading it whole. Split, its
+largest module flattened in 0.5 GB and all 45 in 76 s. The held units'
+parameter overrides that name local or package parameters are removed
 (``dv/gls/top/bal_gls_params.py``), because Verilator refuses them. A
 shell made from the RTL module's own header stands in for the unit, so the
 parent's parameters and the testbench probe's ``CORE_ID`` still apply, and
-it stops the build if a port's width differs from the netlist's. Checkers
-bound to a unit at gate level are left out, because they read its internal
-signals, and the script names them.
+it stops the build if a port's width differs from that of the netlist's
+top module. Checkers bound to a unit at gate level are left out, because
+they read its internal signals, and the script names them.
 
 ====================  ========================================================
 Variable              Use
@@ -859,6 +868,8 @@ Variable              Use
 ``SYNTH``             synthesis results (``build/synth``)
 ``TEST``, ``SEED``    test and seed (``smoke_decode_hard``, 7)
 ``JOBS``              Verilator and compiler jobs (2)
+``SPLIT``             units whose netlists are flattened one module at a
+                      time (``bal_core``)
 ``BAL_GLS_CAP_KB``    virtual memory cap for flattening and for the build,
                       retried without it past the cap
 ``BAL_GLS_LOCK``      lock file taken by a retry past the cap
@@ -925,17 +936,64 @@ level, which was not traced further.
      - pass, built with ``JOBS=2`` and without the cap (flattening 51 s
        at 2.4 GB)
 
-This unit never ran at gate level:
+The core's own netlist has not passed the test, because its bench could
+not be built in the memory and time left beside the layout run. You can
+see how far it got in the table below. The netlists came from ``make
+synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core``, which took 7 min 53 s at
+1.6 GB and gave the same 277,603 cells. The whole-netlist flattening ran
+under ``BAL_GLS_CAP_KB=5500000``, and the later steps ran
+``dv/gls/bal_gls_top.sh small bal_core`` with ``BAL_GLS_CAP_KB=7000000``
+and ``JOBS=1`` under a 7 GB limit for every process. The peaks marked as
+sampled were read from the process list every 5 to 10 seconds.
 
-* ``bal_core`` with its RAM wrapper and rotator shapes (277,603 cells of
-  its own). Its flattening ran out of memory within the 2 GB cap, and the
-  flattening without the cap was not run, for lack of time.
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Memory
+     - Outcome
+   * - Flattening the whole netlist
+     - 80 s
+     - 5.0 GB sampled
+     - out of memory at the 5.5 GB cap, still reading the netlist
+   * - Flattening 45 modules one at a time
+     - 76 s
+     - 0.5 GB in the largest module
+     - done, 35 MB of flattened netlist
+   * - Verilator, whole bench, first pass
+     - not measured, held through the later steps
+     - 3.7 GB sampled
+     - done, with every width check and shell accepted
+   * - Verilator, core block
+     - about 5 min
+     - 4.4 GB sampled
+     - done, 364 C++ files with a 6.5 MB root header
+   * - C++ of the core block at ``-O1``, all files in one compile
+     - stopped after 4 and 5 min
+     - 3.3 GB sampled
+     - stopped twice by the memory guard
+   * - C++ of the core block at ``-O0``, one file per compile, two jobs
+     - 2 of 364 objects in 3 min
+     - 3.3 and 2.1 GB sampled
+     - stopped, too slow to end within the time left
+
+After the first stop, the core block's C++ was compiled again with ``make
+-f Vbal_tb_hier.mk hier_build`` in the script's build folder, which reused
+the converted block. The memory guard stopped every step that it ran in
+when less than 1.5 GB of the machine was free, to leave the layout run its
+memory. With ``JOBS=2`` Verilator 5.052 converted the core
+block twice at once (known issue 10 of the README), and the first pass
+with both conversions held 12 GB, so that build was stopped too. The test
+itself never ran, so there is no verdict and no gate-level finding for the
+core. The other rows above ran with the previous form of the script, which
+flattened every netlist whole and replaced the RTL of held shapes too. They
+have not been run again with this form.
 
 The whole netlist was not built. The core holds 4.3 million of the
-build's 4.9 million cells and could not be flattened within 2 GB, and the
-check node processor with its nodes and the two lanes alone took 3.7 GB to
-build. So the whole netlist was judged not to fit on this machine beside
-the layout run. No run failed the test, so there is no gate-level finding.
+build's 4.9 million cells, and the core's own 277,603 cells alone did not
+build beside the layout run. No run failed the test.
+
 Results
 -------
 
@@ -1308,5 +1366,6 @@ What was not run
 * ``smoke_decode_hard`` on the whole synthesized netlist of the small
   build, about 4.9 million cells, of which the core holds 4.3 million. The
   units ran at gate level in groups instead (Subsystem test on netlists),
-  and ``bal_core``'s own netlist could not be flattened within the memory
-  left beside the layout runs.
+  and the bench with ``bal_core``'s own netlist was flattened and converted
+  but its C++ was not compiled within the memory and time left beside the
+  layout run.

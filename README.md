@@ -261,9 +261,15 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    `bal_job_table`, `bal_encoder`, `bal_code_table`, `bal_dma`, `bal_top`'s
    own logic, `bal_cnp` with its elementary check nodes, `bal_vnp` and
    `bal_llr_gen` in four groups and `bal_recovery` alone at gate level
-   (`dv/gls/bal_gls_top.sh`), but `bal_core`'s own netlist (277,603 cells)
-   could not be flattened within the memory left beside the layout runs, so
-   the whole netlist and the core never ran at gate level.
+   (`dv/gls/bal_gls_top.sh`). `bal_core`'s own netlist (277,603 cells) has
+   not run. Split into its 45 modules it flattened in 76 s at 0.5 GB, and
+   Verilator converted the core block in about 5 minutes at 4.4 GB, beside
+   3.7 GB held by its first pass over the bench. The block's 364 C++ files
+   then took up to 3.3 GB in one compile and were stopped twice for lack
+   of memory beside the layout run and once for lack of time (2 of 364
+   objects in 3 minutes at `-O0`). So the core has never run at gate
+   level, and the whole netlist (4.9 million cells) was not built
+   (implementation chapter, Subsystem test on netlists).
 
 5. The pre-sort proof is split into a count lemma (k-induction, depth 1),
    an order lemma (depth 3) and the rank and round-trip proof (depth 4),
