@@ -323,28 +323,31 @@ done
 # Compile the bench with the netlists in place of their units
 # Start from an empty folder, because Verilator 5.052 converts a hierarchical
 # design again and again in a used one. The netlists give enum parameters of
-# their held units as plain numbers, so ENUMVALUE is waived.
+# their held units as plain numbers, so ENUMVALUE is waived. Convert and
+# build in two steps, because with --build Verilator's first pass holds its
+# memory (3.7 GB with the core's netlist) while the blocks convert and compile.
 build_bench() {
   rm -rf "$out/obj"
   /usr/bin/time -v -o "$out/build.time" \
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ENUMVALUE \
+    verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ENUMVALUE \
     "$root/dv/verilator/bal_sim.vlt" "$config" --hierarchical \
-    --timescale 1ps/1ps --top-module bal_tb -j "$jobs" --build-jobs "$jobs" \
+    --timescale 1ps/1ps --top-module bal_tb -j "$jobs" \
     --x-assign unique --x-initial unique $defines \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     --Mdir "$out/obj" -o Vbal_tb "${sources[@]}" "${shells[@]}" "${netlists[@]}" "${bench[@]}" \
-    "$root/dv/tb/bal_tb_coverage.cpp" "$out"/c/*.o
+    "$root/dv/tb/bal_tb_coverage.cpp" "$out"/c/*.o &&
+  /usr/bin/time -v -o "$out/make.time" \
+    make -C "$out/obj" -f Vbal_tb_hier.mk hier_build -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 }
 echo "== verilator, $jobs jobs"
 cd "$root"
 start=$(date +%s)
 if ! heavy build_bench > "$out/build.log" 2>&1; then
   grep -m 20 '%Error' "$out/build.log" || tail -20 "$out/build.log"
-  echo "bal_gls_top: BUILD FAILED after $(measure "$out/build.time"), see $out/build.log"
+  echo "bal_gls_top: BUILD FAILED, see $out/build.log"
   exit 3
 fi
 grep '^== failed within' "$out/build.log" || true
-echo "== built in $(measure "$out/build.time"), $(($(date +%s) - start)) s with any wait for the lock"
+echo "== converted in $(measure "$out/build.time"), compiled in $(measure "$out/make.time"), $(($(date +%s) - start)) s with any wait for the lock"
 
 # Run the test from random initial state
 echo "== running $test_name"
