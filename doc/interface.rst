@@ -111,6 +111,12 @@ A read and a write can be in progress together. When they meet on one
 register, the read returns either the old or the new value. Writes take
 effect in the order their responses are sent.
 
+A write takes effect in the cycle after its address and data handshake, and
+its response is offered from the cycle after that. This chapter calls that
+cycle the write's effect cycle. A register holds the new value from the
+cycle after the effect cycle. An ABORT write is applied over several cycles
+(section Abort).
+
 Register map
 ------------
 
@@ -227,13 +233,23 @@ ERR_STATUS   1      CPL         a completion write had an error response
 ===========  =====  ==========  =======================================================
 
 Clearing ENABLE stops new descriptor fetches. Jobs already fetched still run
-and complete. Setting HALT freezes the AXI master at a burst boundary. Bursts
-already started finish, and no unit starts another until you clear HALT. A
-re-read request already offered stays offered until it is accepted, and no
-new one is offered while HALT is set.
-Jobs are not lost, and they continue when HALT is cleared. An ERR_STATUS bit
-is cleared by writing 1 to it. Clearing FETCH does not restart the ring, and
-clearing CPL does not retry the record.
+and complete. A burst that the fetcher started in or before the effect cycle
+of the write runs to its end, so one burst of up to 8 descriptors from one
+ring can still be read after the write response. Its descriptors are handed
+to the job table like any others and HEAD moves past them. No burst starts
+after the effect cycle while ENABLE is clear.
+
+Setting HALT freezes the AXI master at a burst boundary. Bursts already
+started finish, and no unit starts another until you clear HALT. A re-read
+request already offered stays offered until it is accepted, and no new one
+is offered while HALT is set. Jobs are not lost, and they continue when HALT
+is cleared.
+
+An ERR_STATUS bit is cleared by writing 1 to it. A new error of the same
+cause in the effect cycle of the clear is kept, so the bit reads 1 after the
+write and IRQ_STATUS.ERR stays set. An error in an earlier cycle is cleared
+with the bit. Clearing FETCH does not restart the ring, and clearing CPL
+does not retry the record.
 
 Interrupt
 ---------
@@ -857,6 +873,10 @@ Requests that meet                    Outcome                                   
 ====================================  ================================================  ==================
 register read and write               the read returns the old or the new value         Register access
 two register writes                   they take effect in the order of their responses  Register access
+ERR_STATUS clear and a new error of   the new error is kept, and the bit reads 1 after  CTRL, STATUS and ERR_STATUS
+that cause in the effect cycle        the write
+ENABLE cleared and a fetch burst      a burst started in or before the effect cycle     CTRL, STATUS and ERR_STATUS
+                                      finishes, and its descriptors become jobs
 doorbell and a fetch decision on one  the fetch uses the tail it saw and the next       Fetching
 ring                                  decision the new one, so no descriptor is
                                       skipped or fetched twice
