@@ -395,6 +395,17 @@ Refusals with SLVERR:
 
 A write to CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0 and the phase to 1.
 
+Move CQ_HEAD only forward, from its current value up to CQ_TAIL at most.
+The subsystem cannot tell such a value from another one below the ring
+size, so it accepts any of them and uses it as written. The writer then
+treats the entries from CQ_TAIL up to two before the new CQ_HEAD as free.
+These entries were already free before the write, so no record that you
+have not read is overwritten. P is CQ_TAIL minus CQ_HEAD modulo the ring
+size for every value (section Interrupt), so a value past CQ_TAIL counts
+entries that hold no new record and can set IRQ_STATUS.CPL. With CQ_HEAD
+equal to CQ_TAIL + 1 the ring is full, and the writer waits until you write
+CQ_HEAD again.
+
 Completion record
 ~~~~~~~~~~~~~~~~~
 
@@ -778,6 +789,15 @@ stopped, jobs keep finishing and their records wait, so the job table fills
 and fetching stops until you retry. A record is never lost or written twice
 to two entries.
 
+The restart or retry acts in the cycle after the effect cycle of the write.
+Writing 1 to SQ_ERROR while the ring is not stopped, or to CQ_ERROR while
+the writer is not stalled, is answered OKAY and changes nothing. An error
+that is seen in the effect cycle of such a write or before it is restarted
+or retried by the write, and an error seen later leaves the ring stopped or
+the writer stalled. In every case ERR_STATUS keeps the cause, a restarted
+ring fetches again from HEAD, and a retried record is written at the entry
+it was held for.
+
 Statistics
 ----------
 
@@ -881,6 +901,8 @@ doorbell and a fetch decision on one  the fetch uses the tail it saw and the nex
 ring                                  decision the new one, so no descriptor is
                                       skipped or fetched twice
 doorbell on a stopped ring            accepted, and fetched after the SQ_ERROR restart  Submission rings
+SQ_ERROR write while the ring is not  changes nothing, and a fetch error seen in the    Errors
+stopped                               effect cycle or before is restarted by the write
 SQ_BASE or SQ_SIZE and a fetch        refused while the ring is not empty or a fetch    Submission rings
                                       from it is in flight
 descriptors and a full job table      no burst starts until the table has an entry for  Fetching
@@ -918,6 +940,12 @@ record and its job's data             the record is written after the data write
                                       responses
 completion write error and later      the held record is written again at the same      Errors
 records                               entry by the retry, and later records wait
+CQ_ERROR write while the writer is    changes nothing, and a completion write error     Errors
+not stalled                           seen in the effect cycle or before is retried by
+                                      the write
+CQ_HEAD write past CQ_TAIL            used as written, the writer fills only entries    Completion ring
+                                      that were free before the write, and P counts
+                                      from the new value
 CQ_HEAD write and a record landing    CPL follows CQ_TAIL minus CQ_HEAD, so no record   Interrupt
                                       goes unannounced
 a job's data write and another job's  either order                                      Descriptor
