@@ -549,13 +549,16 @@ ERROR  Cause
 4      a RECOVER job is in the job table (ERROR_RUNG is 0)
 =====  ==========================================================================
 
-Cause 4 is checked first. A refused commit is answered with SLVERR and leaves
-the active ladder unchanged. An accepted commit copies the staging registers
-into the active ladder, sets LENGTH to the number of rungs before the first
-rung whose READS is 0 (7 when there is none), and clears ERROR and
-ERROR_RUNG. LADDER_RUNG(k) and LADDER_TH(w) read the active ladder back with
-the same fields. After reset the active ladder is empty (LENGTH 0), so every
-RECOVER descriptor is invalid until you commit one.
+Cause 4 is checked first. No descriptor is accepted in the effect cycle of a
+commit, so a RECOVER job accepted before that cycle and still in the table
+refuses the commit with cause 4, and a descriptor accepted after it is
+validated against the new ladder. A refused commit is answered with SLVERR
+and leaves the active ladder unchanged. An accepted commit copies the
+staging registers into the active ladder, sets LENGTH to the number of rungs
+before the first rung whose READS is 0 (7 when there is none), and clears
+ERROR and ERROR_RUNG. LADDER_RUNG(k) and LADDER_TH(w) read the active ladder
+back with the same fields. After reset the active ladder is empty (LENGTH
+0), so every RECOVER descriptor is invalid until you commit one.
 
 For example, rungs with READS 1, 3, 5, 7 and then 0 give LENGTH 4. Reads 1
 and 2 are added at rung 1, reads 3 and 4 at rung 2 and reads 5 and 6 at
@@ -726,14 +729,16 @@ the release queue.
 Epoch
 ~~~~~
 
-Write RR_EPOCH after every reset of the subsystem. Every value you write
-to RR_EPOCH must be one that the sequencer holds in no request or response,
+Write RR_EPOCH after every reset of the subsystem. Every value you write to
+RR_EPOCH must be one that the sequencer holds in no request or response,
 because an accepted write frees every reserved id and a late answer that
 carries the new value would be taken as current. A write to RR_EPOCH is
 refused with SLVERR while a RECOVER job is in the job table
 (LADDER_STATUS.BUSY), and a write of the current value is refused with
-SLVERR at any time. RR_STALE is cleared by STAT_CLEAR with the other
-statistics, and a response dropped in the cycle the clear
+SLVERR at any time. As with a ladder commit, no descriptor is accepted in
+the effect cycle of the write, so a RECOVER job accepted before that cycle
+and still in the table refuses the write. RR_STALE is cleared by STAT_CLEAR
+with the other statistics, and a response dropped in the cycle the clear
 takes effect is counted after it.
 
 Abort
@@ -743,6 +748,12 @@ Writing a tag to ABORT aborts every job in the job table with that tag. The
 write response is sent once the abort has been applied to every matching
 job, and no descriptor is accepted in between. A tag that matches no job is
 ignored.
+
+A descriptor accepted in the cycle of the write's address and data
+handshake, or earlier, is in the job table when the abort is applied, so it
+is aborted. From the effect cycle until the write response no descriptor is
+accepted. A descriptor that waits meanwhile is accepted after the response
+and runs normally, also when it carries the aborted tag.
 
 ===================================  ==================================================
 State of the job                     Effect
@@ -762,12 +773,25 @@ finished, record waiting             ignored, the record is written as it stands
 
 An aborted RECOVER record has RUNG set to the rung it had reached and all
 counts 0. The first event to reach the job decides its terminal status,
-which is set exactly once. An AXI error response of the job counts as such
-an event, so the job completes either ABORTED or AXI_ERROR. A job that
-returns its result in the same cycle as the abort reaches it keeps that
-result, and so does a RECOVER whose re-read error or timeout is seen in the
-same cycle. A response taken before the abort reaches the job is released
-with the job's other buffers, and one that arrives after it is stale.
+which is set exactly once. AXI error responses follow their own rule, which
+depends on the unit:
+
+* A decode job, or a RECOVER attempt in a core, completes AXI_ERROR when any
+  read of its frame load has an error response, also one that arrives after
+  the abort has reached the job. The reads issued before the abort still
+  drain, and their responses are checked. Without an error response it
+  completes ABORTED.
+* An ENCODE job completes AXI_ERROR when the error response of an input
+  read reaches the encoder before the abort, and ABORTED when the abort
+  reaches it first or in the same cycle.
+* A job writing its output ignores the abort, so an error response to one of
+  its writes gives AXI_ERROR.
+
+A job that returns its result in the same cycle as the abort reaches it
+keeps that result, and so does a RECOVER whose re-read error or timeout is
+seen in the same cycle. A response taken before the abort reaches the job is
+released with the job's other buffers, and one that arrives after it is
+stale.
 
 Errors
 ------
@@ -912,15 +936,20 @@ slot write and a job naming the slot  refused while the slot is busy, never in t
 LLR table write and a job naming it   refused while the table is in use, never in the   LLR tables
                                       cycle of an acceptance
 ladder commit and a RECOVER job       refused (cause 4) while a RECOVER job is in the   Ladder table
-                                      table
-RR_EPOCH write and a RECOVER job      refused while a RECOVER job is in the table       Epoch
-abort and a descriptor acceptance     no descriptor is accepted between the ABORT       Abort
-                                      write and its response
+                                      table, never in the cycle of an acceptance
+RR_EPOCH write and a RECOVER job      refused while a RECOVER job is in the table,      Epoch
+                                      never in the cycle of an acceptance
+abort and a descriptor acceptance     a descriptor accepted in the cycle of the ABORT   Abort
+                                      write's handshake or earlier is aborted, and
+                                      none is accepted from the effect cycle until
+                                      the response
 abort and a job finishing             the first event to reach the job decides its      Abort
                                       status, and a result in the same cycle wins
-abort and an AXI error of one job     the first event to reach the job decides between  Abort
-                                      ABORTED and AXI_ERROR, and for events close
-                                      together either can win
+abort and an AXI error of one job     a core's job completes AXI_ERROR after any error  Abort
+                                      response to its load reads, also one after the
+                                      abort, and an ENCODE job completes AXI_ERROR
+                                      only when its read error reaches the encoder
+                                      before the abort, ABORTED in the same cycle
 abort and a re-read response          a response taken before the abort reaches the     Abort
                                       job is released with its buffers, and a later
                                       one is stale
