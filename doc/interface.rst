@@ -664,6 +664,20 @@ can happen, exactly one of them. Timeouts are detected in acceptance order,
 so after you shorten RR_TIMEOUT a request can time out as late as the
 requests accepted before it.
 
+A request accepted on ``rr_req_*`` in the effect cycle of an RR_TIMEOUT write
+or before it uses the old value, and a request accepted later uses the new
+value. This also decides whether the request can time out at all when one
+of the two values is 0.
+
+When one read of a job times out in the cycle in which the job takes an
+answer to another of its reads, the answer goes first. It is taken, not
+counted in RR_STALE, and its buffer is held by the job and released with
+its other buffers. The timeout then applies in a later cycle, and the job
+completes UNCORRECTABLE with RR_TIMEOUT unless the answer of the timed-out
+read itself is taken first, within the window given above. An error answer
+in that cycle ends the ladder with RR_ERROR instead (section Running a
+ladder).
+
 Ladder bound
 ~~~~~~~~~~~~
 
@@ -959,6 +973,11 @@ re-read response and its timeout      taken below RR_TIMEOUT cycles, timed out f
                                       RR_TIMEOUT + 8, either in between, never both
 re-read error and timeout of one job  the record has RR_ERROR                           Running a ladder
 in one cycle
+good answer to one read and a         the answer is taken and its buffer held, and the  Timeout
+timeout of another read of one job    timeout applies in a later cycle
+in one cycle
+RR_TIMEOUT write and a re-read        a request accepted in the effect cycle or before  Timeout
+request                               uses the old value, a later one the new value
 RECOVER job and 32 held entries       the job waits without a timeout until an entry    Re-read port
                                       is free
 release and ``rr_rel_ready`` low      releases queue, then responses wait, and none is  Buffer release
