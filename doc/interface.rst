@@ -764,8 +764,8 @@ job, and no descriptor is accepted in between. A tag that matches no job is
 ignored.
 
 A descriptor accepted in the cycle of the write's address and data
-handshake, or earlier, is in the job table when the abort is applied, so it
-is aborted. From the effect cycle until the write response no descriptor is
+handshake is already in the job table when the abort is applied, so it is
+aborted. From the effect cycle until the write response no descriptor is
 accepted. A descriptor that waits meanwhile is accepted after the response
 and runs normally, also when it carries the aborted tag.
 
@@ -954,9 +954,9 @@ ladder commit and a RECOVER job       refused (cause 4) while a RECOVER job is i
 RR_EPOCH write and a RECOVER job      refused while a RECOVER job is in the table,      Epoch
                                       never in the cycle of an acceptance
 abort and a descriptor acceptance     a descriptor accepted in the cycle of the ABORT   Abort
-                                      write's handshake or earlier is aborted, and
-                                      none is accepted from the effect cycle until
-                                      the response
+                                      write's handshake is aborted, and none is
+                                      accepted from the effect cycle until the
+                                      response
 abort and a job finishing             the first event to reach the job decides its      Abort
                                       status, and a result in the same cycle wins
 abort and an AXI error of one job     a core's job completes AXI_ERROR after any error  Abort
