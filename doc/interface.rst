@@ -111,6 +111,12 @@ A read and a write can be in progress together. When they meet on one
 register, the read returns either the old or the new value. Writes take
 effect in the order their responses are sent.
 
+A write takes effect in the cycle after its address and data handshake, and
+its response is offered from the cycle after that. This chapter calls that
+cycle the write's effect cycle. A register holds the new value from the
+cycle after the effect cycle. An ABORT write is applied over several cycles
+(section Abort).
+
 Register map
 ------------
 
@@ -227,13 +233,23 @@ ERR_STATUS   1      CPL         a completion write had an error response
 ===========  =====  ==========  =======================================================
 
 Clearing ENABLE stops new descriptor fetches. Jobs already fetched still run
-and complete. Setting HALT freezes the AXI master at a burst boundary. Bursts
-already started finish, and no unit starts another until you clear HALT. A
-re-read request already offered stays offered until it is accepted, and no
-new one is offered while HALT is set.
-Jobs are not lost, and they continue when HALT is cleared. An ERR_STATUS bit
-is cleared by writing 1 to it. Clearing FETCH does not restart the ring, and
-clearing CPL does not retry the record.
+and complete. A burst that the fetcher started in or before the effect cycle
+of the write runs to its end, so one burst of up to 8 descriptors from one
+ring can still be read after the write response. Its descriptors are handed
+to the job table like any others and HEAD moves past them. No burst starts
+after the effect cycle while ENABLE is clear.
+
+Setting HALT freezes the AXI master at a burst boundary. Bursts already
+started finish, and no unit starts another until you clear HALT. A re-read
+request already offered stays offered until it is accepted, and no new one
+is offered while HALT is set. Jobs are not lost, and they continue when HALT
+is cleared.
+
+An ERR_STATUS bit is cleared by writing 1 to it. A new error of the same
+cause in the effect cycle of the clear is kept, so the bit reads 1 after the
+write and IRQ_STATUS.ERR stays set. An error in an earlier cycle is cleared
+with the bit. Clearing FETCH does not restart the ring, and clearing CPL
+does not retry the record.
 
 Interrupt
 ---------
@@ -379,6 +395,17 @@ Refusals with SLVERR:
 
 A write to CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0 and the phase to 1.
 
+Move CQ_HEAD only forward, from its current value up to CQ_TAIL at most.
+The subsystem cannot tell such a value from another one below the ring
+size, so it accepts any of them and uses it as written. The writer then
+treats the entries from CQ_TAIL up to two before the new CQ_HEAD as free.
+These entries were already free before the write, so no record that you
+have not read is overwritten. P is CQ_TAIL minus CQ_HEAD modulo the ring
+size for every value (section Interrupt), so a value past CQ_TAIL counts
+entries that hold no new record and can set IRQ_STATUS.CPL. With CQ_HEAD
+equal to CQ_TAIL + 1 the ring is full, and the writer waits until you write
+CQ_HEAD again.
+
 Completion record
 ~~~~~~~~~~~~~~~~~
 
@@ -522,13 +549,16 @@ ERROR  Cause
 4      a RECOVER job is in the job table (ERROR_RUNG is 0)
 =====  ==========================================================================
 
-Cause 4 is checked first. A refused commit is answered with SLVERR and leaves
-the active ladder unchanged. An accepted commit copies the staging registers
-into the active ladder, sets LENGTH to the number of rungs before the first
-rung whose READS is 0 (7 when there is none), and clears ERROR and
-ERROR_RUNG. LADDER_RUNG(k) and LADDER_TH(w) read the active ladder back with
-the same fields. After reset the active ladder is empty (LENGTH 0), so every
-RECOVER descriptor is invalid until you commit one.
+Cause 4 is checked first. No descriptor is accepted in the effect cycle of a
+commit, so a RECOVER job accepted before that cycle and still in the table
+refuses the commit with cause 4, and a descriptor accepted after it is
+validated against the new ladder. A refused commit is answered with SLVERR
+and leaves the active ladder unchanged. An accepted commit copies the
+staging registers into the active ladder, sets LENGTH to the number of rungs
+before the first rung whose READS is 0 (7 when there is none), and clears
+ERROR and ERROR_RUNG. LADDER_RUNG(k) and LADDER_TH(w) read the active ladder
+back with the same fields. After reset the active ladder is empty (LENGTH
+0), so every RECOVER descriptor is invalid until you commit one.
 
 For example, rungs with READS 1, 3, 5, 7 and then 0 give LENGTH 4. Reads 1
 and 2 are added at rung 1, reads 3 and 4 at rung 2 and reads 5 and 6 at
@@ -634,6 +664,20 @@ can happen, exactly one of them. Timeouts are detected in acceptance order,
 so after you shorten RR_TIMEOUT a request can time out as late as the
 requests accepted before it.
 
+A request accepted on ``rr_req_*`` in the effect cycle of an RR_TIMEOUT write
+or before it uses the old value, and a request accepted later uses the new
+value. This also decides whether the request can time out at all when one
+of the two values is 0.
+
+When one read of a job times out in the cycle in which the job takes an
+answer to another of its reads, the answer goes first. It is taken, not
+counted in RR_STALE, and its buffer is held by the job and released with
+its other buffers. The timeout then applies in a later cycle, and the job
+completes UNCORRECTABLE with RR_TIMEOUT unless the answer of the timed-out
+read itself is taken first, within the window given above. An error answer
+in that cycle ends the ladder with RR_ERROR instead (section Running a
+ladder).
+
 Ladder bound
 ~~~~~~~~~~~~
 
@@ -699,14 +743,16 @@ the release queue.
 Epoch
 ~~~~~
 
-Write RR_EPOCH after every reset of the subsystem. Every value you write
-to RR_EPOCH must be one that the sequencer holds in no request or response,
+Write RR_EPOCH after every reset of the subsystem. Every value you write to
+RR_EPOCH must be one that the sequencer holds in no request or response,
 because an accepted write frees every reserved id and a late answer that
 carries the new value would be taken as current. A write to RR_EPOCH is
 refused with SLVERR while a RECOVER job is in the job table
 (LADDER_STATUS.BUSY), and a write of the current value is refused with
-SLVERR at any time. RR_STALE is cleared by STAT_CLEAR with the other
-statistics, and a response dropped in the cycle the clear
+SLVERR at any time. As with a ladder commit, no descriptor is accepted in
+the effect cycle of the write, so a RECOVER job accepted before that cycle
+and still in the table refuses the write. RR_STALE is cleared by STAT_CLEAR
+with the other statistics, and a response dropped in the cycle the clear
 takes effect is counted after it.
 
 Abort
@@ -716,6 +762,12 @@ Writing a tag to ABORT aborts every job in the job table with that tag. The
 write response is sent once the abort has been applied to every matching
 job, and no descriptor is accepted in between. A tag that matches no job is
 ignored.
+
+A descriptor accepted in the cycle of the write's address and data
+handshake is already in the job table when the abort is applied, so it is
+aborted. From the effect cycle until the write response no descriptor is
+accepted. A descriptor that waits meanwhile is accepted after the response
+and runs normally, also when it carries the aborted tag.
 
 ===================================  ==================================================
 State of the job                     Effect
@@ -735,12 +787,25 @@ finished, record waiting             ignored, the record is written as it stands
 
 An aborted RECOVER record has RUNG set to the rung it had reached and all
 counts 0. The first event to reach the job decides its terminal status,
-which is set exactly once. An AXI error response of the job counts as such
-an event, so the job completes either ABORTED or AXI_ERROR. A job that
-returns its result in the same cycle as the abort reaches it keeps that
-result, and so does a RECOVER whose re-read error or timeout is seen in the
-same cycle. A response taken before the abort reaches the job is released
-with the job's other buffers, and one that arrives after it is stale.
+which is set exactly once. AXI error responses follow their own rule, which
+depends on the unit:
+
+* A decode job, or a RECOVER attempt in a core, completes AXI_ERROR when any
+  read of its frame load has an error response, also one that arrives after
+  the abort has reached the job. The reads issued before the abort still
+  drain, and their responses are checked. Without an error response it
+  completes ABORTED.
+* An ENCODE job completes AXI_ERROR when the error response of an input
+  read reaches the encoder before the abort, and ABORTED when the abort
+  reaches it first or in the same cycle.
+* A job writing its output ignores the abort, so an error response to one of
+  its writes gives AXI_ERROR.
+
+A job that returns its result in the same cycle as the abort reaches it
+keeps that result, and so does a RECOVER whose re-read error or timeout is
+seen in the same cycle. A response taken before the abort reaches the job is
+released with the job's other buffers, and one that arrives after it is
+stale.
 
 Errors
 ------
@@ -761,6 +826,15 @@ Other rings keep running while one is stopped. While the completion writer is
 stopped, jobs keep finishing and their records wait, so the job table fills
 and fetching stops until you retry. A record is never lost or written twice
 to two entries.
+
+The restart or retry acts in the cycle after the effect cycle of the write.
+Writing 1 to SQ_ERROR while the ring is not stopped, or to CQ_ERROR while
+the writer is not stalled, is answered OKAY and changes nothing. An error
+that is seen in the effect cycle of such a write or before it is restarted
+or retried by the write, and an error seen later leaves the ring stopped or
+the writer stalled. In every case ERR_STATUS keeps the cause, a restarted
+ring fetches again from HEAD, and a retried record is written at the entry
+it was held for.
 
 Statistics
 ----------
@@ -857,10 +931,16 @@ Requests that meet                    Outcome                                   
 ====================================  ================================================  ==================
 register read and write               the read returns the old or the new value         Register access
 two register writes                   they take effect in the order of their responses  Register access
+ERR_STATUS clear and a new error of   the new error is kept, and the bit reads 1 after  CTRL, STATUS and ERR_STATUS
+that cause in the effect cycle        the write
+ENABLE cleared and a fetch burst      a burst started in or before the effect cycle     CTRL, STATUS and ERR_STATUS
+                                      finishes, and its descriptors become jobs
 doorbell and a fetch decision on one  the fetch uses the tail it saw and the next       Fetching
 ring                                  decision the new one, so no descriptor is
                                       skipped or fetched twice
 doorbell on a stopped ring            accepted, and fetched after the SQ_ERROR restart  Submission rings
+SQ_ERROR write while the ring is not  changes nothing, and a fetch error seen in the    Errors
+stopped                               effect cycle or before is restarted by the write
 SQ_BASE or SQ_SIZE and a fetch        refused while the ring is not empty or a fetch    Submission rings
                                       from it is in flight
 descriptors and a full job table      no burst starts until the table has an entry for  Fetching
@@ -870,15 +950,20 @@ slot write and a job naming the slot  refused while the slot is busy, never in t
 LLR table write and a job naming it   refused while the table is in use, never in the   LLR tables
                                       cycle of an acceptance
 ladder commit and a RECOVER job       refused (cause 4) while a RECOVER job is in the   Ladder table
-                                      table
-RR_EPOCH write and a RECOVER job      refused while a RECOVER job is in the table       Epoch
-abort and a descriptor acceptance     no descriptor is accepted between the ABORT       Abort
-                                      write and its response
+                                      table, never in the cycle of an acceptance
+RR_EPOCH write and a RECOVER job      refused while a RECOVER job is in the table,      Epoch
+                                      never in the cycle of an acceptance
+abort and a descriptor acceptance     a descriptor accepted in the cycle of the ABORT   Abort
+                                      write's handshake is aborted, and none is
+                                      accepted from the effect cycle until the
+                                      response
 abort and a job finishing             the first event to reach the job decides its      Abort
                                       status, and a result in the same cycle wins
-abort and an AXI error of one job     the first event to reach the job decides between  Abort
-                                      ABORTED and AXI_ERROR, and for events close
-                                      together either can win
+abort and an AXI error of one job     a core's job completes AXI_ERROR after any error  Abort
+                                      response to its load reads, also one after the
+                                      abort, and an ENCODE job completes AXI_ERROR
+                                      only when its read error reaches the encoder
+                                      before the abort, ABORTED in the same cycle
 abort and a re-read response          a response taken before the abort reaches the     Abort
                                       job is released with its buffers, and a later
                                       one is stale
@@ -888,6 +973,11 @@ re-read response and its timeout      taken below RR_TIMEOUT cycles, timed out f
                                       RR_TIMEOUT + 8, either in between, never both
 re-read error and timeout of one job  the record has RR_ERROR                           Running a ladder
 in one cycle
+good answer to one read and a         the answer is taken and its buffer held, and the  Timeout
+timeout of another read of one job    timeout applies in a later cycle
+in one cycle
+RR_TIMEOUT write and a re-read        a request accepted in the effect cycle or before  Timeout
+request                               uses the old value, a later one the new value
 RECOVER job and 32 held entries       the job waits without a timeout until an entry    Re-read port
                                       is free
 release and ``rr_rel_ready`` low      releases queue, then responses wait, and none is  Buffer release
@@ -898,6 +988,12 @@ record and its job's data             the record is written after the data write
                                       responses
 completion write error and later      the held record is written again at the same      Errors
 records                               entry by the retry, and later records wait
+CQ_ERROR write while the writer is    changes nothing, and a completion write error     Errors
+not stalled                           seen in the effect cycle or before is retried by
+                                      the write
+CQ_HEAD write past CQ_TAIL            used as written, the writer fills only entries    Completion ring
+                                      that were free before the write, and P counts
+                                      from the new value
 CQ_HEAD write and a record landing    CPL follows CQ_TAIL minus CQ_HEAD, so no record   Interrupt
                                       goes unannounced
 a job's data write and another job's  either order                                      Descriptor
