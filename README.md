@@ -158,11 +158,14 @@ chapter (Layout results).
 ## Runs of this revision
 
 The design's RTL (everything under `rtl/` but the bound checkers in
-`rtl/check/`) has not changed since commit e85e20e. The first five runs
-below were made on that commit or on earlier commits with the same RTL,
-before the checkers, the subsystem scoreboard, the host bench and the test
-runner changed, and the other runs are on this revision's code. Every run had every checker of its commit bound, on an
-eight-core machine shared with other runs.
+`rtl/check/`) has not changed since commit e85e20e but in its comments:
+`verilator -E -P` gives the same text for every file of `rtl/` and
+`include/` at df71bce and at this revision. The first five runs below were
+made on e85e20e or on earlier commits with the same RTL, before the
+checkers, the subsystem scoreboard, the host bench and the test runner
+changed, and the other runs are on this revision's code or, where a commit
+is named, on that commit. Every run had every checker of its commit bound,
+on an eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
