@@ -936,63 +936,34 @@ level, which was not traced further.
      - pass, built with ``JOBS=2`` and without the cap (flattening 51 s
        at 2.4 GB)
 
-The core's own netlist has not passed the test, because its bench could
-not be built in the memory and time left beside the layout run. You can
-see how far it got in the table below. The netlists came from ``make
-synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core``, which took 7 min 53 s at
-1.6 GB and gave the same 277,603 cells. The whole-netlist flattening ran
-under ``BAL_GLS_CAP_KB=5500000``, and the later steps ran
-``dv/gls/bal_gls_top.sh small bal_core`` with ``BAL_GLS_CAP_KB=7000000``
-and ``JOBS=1`` under a 7 GB limit for every process. The peaks marked as
-sampled were read from the process list every 5 to 10 seconds.
+The core's own netlist (277,603 cells, with its ten RAM wrapper and
+rotator shapes) passed in a run of its own, ``JOBS=1 dv/gls/bal_gls_top.sh
+small bal_core``, without a cap, on the netlists of ``make synth
+SYNTH_BUILDS=small SYNTH_ONLY=bal_core`` (7 min 52 s, 1.6 GB), beside the
+layout run. Its 160 MB netlist in 45 modules flattened one module at a
+time in 78 s, at most 499 MB. Verilator converted the bench with the core
+block in 13 min 9 s at 4,319 MB, and the C++ of every block compiled in 18
+min 58 s at 710 MB, one file at a time. The test ran in 10.9 s, checked its
+one record with no error and took 4,082 cycles, as with the RTL.
 
-.. list-table::
-   :header-rows: 1
+Two earlier attempts at the core did not finish. Flattening the netlist
+whole ran out of memory at a 5.5 GB cap while Yosys was still reading it,
+so the script now splits the netlists of the units in ``SPLIT``
+(``bal_core`` by default) into their modules first. With Verilator's
+``--build``, the first pass kept its 3.7 GB through the blocks' conversion
+and compile, and the core block's files compiled together took 3.3 GB, so
+that build was stopped twice for lack of memory beside the layout run. The
+script therefore converts without ``--build`` and then runs the generated
+makefile, which frees the first pass's memory. The rows of the table above
+ran with the earlier form of the script, which flattened every netlist
+whole and built in one step, and have not been run again with this form.
 
-   * - Step
-     - Time
-     - Memory
-     - Outcome
-   * - Flattening the whole netlist
-     - 80 s
-     - 5.0 GB sampled
-     - out of memory at the 5.5 GB cap, still reading the netlist
-   * - Flattening 45 modules one at a time
-     - 76 s
-     - 0.5 GB in the largest module
-     - done, 35 MB of flattened netlist
-   * - Verilator, whole bench, first pass
-     - not measured, held through the later steps
-     - 3.7 GB sampled
-     - done, with every width check and shell accepted
-   * - Verilator, core block
-     - about 5 min
-     - 4.4 GB sampled
-     - done, 364 C++ files with a 6.5 MB root header
-   * - C++ of the core block at ``-O1``, all files in one compile
-     - stopped after 4 and 5 min
-     - 3.3 GB sampled
-     - stopped twice by the memory guard
-   * - C++ of the core block at ``-O0``, one file per compile, two jobs
-     - 2 of 364 objects in 3 min
-     - 3.3 and 2.1 GB sampled
-     - stopped, too slow to end within the time left
-
-After the first stop, the core block's C++ was compiled again with ``make
--f Vbal_tb_hier.mk hier_build`` in the script's build folder, which reused
-the converted block. The memory guard stopped every step that it ran in
-when less than 1.5 GB of the machine was free, to leave the layout run its
-memory. With ``JOBS=2`` Verilator 5.052 converted the core
-block twice at once (known issue 10 of the README), and the first pass
-with both conversions held 12 GB, so that build was stopped too. The test
-itself never ran, so there is no verdict and no gate-level finding for the
-core. The other rows above ran with the previous form of the script, which
-flattened every netlist whole and replaced the RTL of held shapes too. They
-have not been run again with this form.
-
-The whole netlist was not built. The core holds 4.3 million of the
-build's 4.9 million cells, and the core's own 277,603 cells alone did not
-build beside the layout run. No run failed the test.
+Every unit's netlist has now run in ``smoke_decode_hard`` at least once,
+in the six groups above, and no run failed the test. The whole netlist
+(4.9 million cells, 4.3 million of them in the core with the units it
+holds) was not built as one bench. Its unique netlists are those of the
+six groups, whose largest conversion took 4.3 GB, but the whole build was
+not tried for lack of time beside the layout run.
 
 Results
 -------
@@ -1367,7 +1338,5 @@ What was not run
   size, in the flow's hierarchical mode or split into submodules.
 * ``smoke_decode_hard`` on the whole synthesized netlist of the small
   build, about 4.9 million cells, of which the core holds 4.3 million. The
-  units ran at gate level in groups instead (Subsystem test on netlists),
-  and the bench with ``bal_core``'s own netlist was flattened and converted
-  but its C++ was not compiled within the memory and time left beside the
-  layout run.
+  units ran at gate level in six groups instead, each unit's netlist at
+  least once (Subsystem test on netlists).

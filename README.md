@@ -179,6 +179,7 @@ on an eight-core machine shared with other runs.
 | `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 107,737 and 106,232 checks | |
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 19 min 48 s |
+| `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist | 7 min 52 s synthesis, 32 min build, 11 s run |
 | `make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3` over 14 units | 12 routed clean, two failed, so it failed (known issue 4) | 3 h 32 min on six cores, 19.5 GB peak |
 | `.ci/run` under `taskset -c 0,1` | passed | 55 min 4 s on two cores (known issue 8) |
 
@@ -260,15 +261,12 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    `bal_job_table`, `bal_encoder`, `bal_code_table`, `bal_dma`, `bal_top`'s
    own logic, `bal_cnp` with its elementary check nodes, `bal_vnp` and
    `bal_llr_gen` in four groups and `bal_recovery` alone at gate level
-   (`dv/gls/bal_gls_top.sh`). `bal_core`'s own netlist (277,603 cells) has
-   not run. Split into its 45 modules it flattened in 76 s at 0.5 GB, and
-   Verilator converted the core block in about 5 minutes at 4.4 GB, beside
-   3.7 GB held by its first pass over the bench. The block's 364 C++ files
-   then took up to 3.3 GB in one compile and were stopped twice for lack
-   of memory beside the layout run and once for lack of time (2 of 364
-   objects in 3 minutes at `-O0`). So the core has never run at gate
-   level, and the whole netlist (4.9 million cells) was not built
-   (implementation chapter, Subsystem test on netlists).
+   (`dv/gls/bal_gls_top.sh`), and `bal_core`'s own netlist (277,603
+   cells, with its RAM wrapper and rotator shapes) in a run of its own
+   (built in 32 minutes, at most 4.3 GB), so every unit's netlist has run
+   in the test. The whole netlist (4.9 million cells) was not built as one
+   bench, for lack of time beside the layout run (implementation chapter,
+   Subsystem test on netlists).
 
 5. The proofs are partial (formal chapter, Not covered). The pre-sort
    proof is split into a count lemma, an order lemma and the rank and
