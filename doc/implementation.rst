@@ -759,11 +759,8 @@ Gate-level results
 On this revision ``make gls BUILD=small`` passed as one command with
 ``FLOW_HOME`` and ``OUT`` set, niced, on a machine shared with a layout run
 and other jobs. From an empty build folder it synthesized the 14 units with
-the flow and passed every reset check and all five benches in 19 min 48 s
-of wall time, with at most 1.5 GB in one process (``/usr/bin/time -v``). An
-earlier run of the same command on the same code, with the flow's synthesis
-results already in the build folder, passed in 15 min 1 s with at most 1.5
-GB.
+the flow and passed every reset check and all five benches in 21 min 32 s
+of wall time, with at most 1.5 GB in one process (``/usr/bin/time -v``).
 
 =======  ===========================================================================  =======
 Bench    Result (seed 1)                                                              Time

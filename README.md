@@ -178,7 +178,7 @@ on an eight-core machine shared with other runs.
 | `make test BUILD=large FORM=short SEED=7 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort` | 4 of 4 passed | 2 min 58 s, two jobs |
 | `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 107,737 and 106,232 checks | |
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found | 72 s; 3 min 9 s |
-| `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 19 min 48 s |
+| `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 21 min 32 s |
 | `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist | 7 min 52 s synthesis, 32 min build, 11 s run |
 | `make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3` over 14 units | 12 routed clean, two failed, so it failed (known issue 4) | 3 h 32 min on six cores, 19.5 GB peak |
 | `.ci/run` under `taskset -c 0,1` | passed | 55 min 4 s on two cores (known issue 8) |
@@ -249,7 +249,7 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    logic have no shape under 40,000 cells by their own parameters or
    modules, and the flow's hierarchical mode has not been configured for
    them (Layout table above). `make gls BUILD=small` passed as one command
-   in 19 min 48 s: every reset check of the 14 units, and the variable
+   in 21 min 32 s: every reset check of the 14 units, and the variable
    node, check node processor, host, encoder and core benches on the
    netlists of 13 of them, all but `bal_job_table_8`, whose host bench
    needs the 64 entries. The gate-level benches use models made from the
