@@ -1063,6 +1063,7 @@ module bal_host_tb
   int flash_slow_cycles = 0;
   bit flash_error_pair = 1'b0;
   bit flash_refuse = 1'b0;
+  int flash_accept_cycle = -1;
   logic [15:0] flash_req_id[int];
   int flash_req_cycle[int];
   int flash_rsp_cycle[longint unsigned];
@@ -1115,7 +1116,7 @@ module bal_host_tb
       end
       if (answer_taken) rr_rsp_valid = 1'b0;
       answer_taken = 1'b0;
-      rr_req_ready = rst_n && !flash_refuse && ($urandom % 4 != 0);
+      rr_req_ready = rst_n && (flash_refuse ? (cycle == flash_accept_cycle) : ($urandom % 4 != 0));
       rr_rel_ready = rst_n && ($urandom % 3 != 0);
 
       // Hold the aimed request until its ladder has ended and the delay has run out
@@ -2793,6 +2794,318 @@ module bal_host_tb
     $display("reserved at reset: %0d cycles", cycle - start);
   endtask
 
+  // Take the response of a write whose handshake the test watched
+  task automatic write_finish(string rule, logic [1:0] want);
+    drive_phase();
+    s_axil_bready = 1'b1;
+    do @(negedge clk); while (!s_axil_bvalid);
+    expect_eq({rule, ": write response"}, s_axil_bresp, want);
+    drive_phase();
+    s_axil_bready = 1'b0;
+  endtask
+
+  // Test: an ERR_STATUS clear keeps a completion write error of its effect cycle and clears an earlier one
+  task automatic test_order_err_clear();
+    string rule;
+    int shift;
+    int handshake;
+    int error_last;
+    int start;
+    int hits_kept;
+    int hits_cleared;
+    bit raised;
+    bit injected;
+    bit error_before;
+    logic [31:0] value;
+    rule = "ERR_STATUS clear meets a completion write error";
+    $display("test order error clear: %s, error moved around the effect cycle", rule);
+    write_ok(ERR_STATUS, 32'h3);
+    hits_kept = 0;
+    hits_cleared = 0;
+
+    // Keep the model from writing the record, and answer its writes with errors of chosen cycles
+    cpl_error_lo = CQ_BASE + CPL_BYTES * longint'(fw_cq_head);
+    cpl_error_hi = cpl_error_lo + CPL_BYTES;
+    submit(3, OP_DECODE_HARD, 0, 1, 16'hA501, STATUS_OK);
+    for (int trial = 0; trial < 6; trial++) begin
+      shift = trial - 3;
+
+      // Wait for the last beat of the record, then hold back the model's response
+      start = cycle;
+      do @(negedge clk); while (!(cpl_wr_valid && cpl_wr_ready && cpl_wr_last) && cycle - start < 4000);
+      checks++;
+      if (cycle - start >= 4000) begin
+        fail($sformatf("%s: no record write to answer in trial %0d", rule, trial));
+        break;
+      end
+      drive_phase();
+      force cpl_wr_done = 1'b0;
+      force cpl_wr_error = 1'b0;
+      wait_cycles(2);
+
+      // Offer the clear in step 3 and the error response in step 3 + shift
+      handshake  = -1;
+      error_last = -1;
+      raised     = 1'b0;
+      injected   = 1'b0;
+      error_before = cq_error;
+      for (int step = 0; step < 16; step++) begin
+        drive_phase();
+        if (step == 3) begin
+          s_axil_awvalid = 1'b1;
+          s_axil_awaddr  = ERR_STATUS;
+          s_axil_wvalid  = 1'b1;
+          s_axil_wdata   = 32'h2;
+          s_axil_wstrb   = 4'hF;
+          raised         = 1'b1;
+        end else if (handshake >= 0) begin
+          s_axil_awvalid = 1'b0;
+          s_axil_wvalid  = 1'b0;
+          s_axil_bready  = 1'b1;
+        end
+        if (step == 3 + shift) begin
+          force cpl_wr_done = 1'b1;
+          force cpl_wr_error = 1'b1;
+          injected = 1'b1;
+        end else begin
+          force cpl_wr_done = 1'b0;
+          force cpl_wr_error = 1'b0;
+        end
+        @(negedge clk);
+        if (raised && handshake < 0 && s_axil_awready && s_axil_wready) handshake = cycle;
+        if (cq_error && !error_before) error_last = cycle;
+        error_before = cq_error;
+        if (s_axil_bvalid && s_axil_bready) begin
+          expect_eq({rule, ": clear response"}, s_axil_bresp, OKAY);
+          drive_phase();
+          s_axil_bready = 1'b0;
+          break;
+        end
+      end
+      checks++;
+      if (handshake < 0 || !injected) begin
+        fail($sformatf("%s: trial %0d did not finish its write", rule, trial));
+        break;
+      end
+      repeat (8) begin
+        drive_phase();
+        @(negedge clk);
+        if (cq_error && !error_before) error_last = cycle;
+        error_before = cq_error;
+      end
+      checks++;
+      if (error_last < 0) begin
+        fail($sformatf("%s: trial %0d error never reached the registers", rule, trial));
+        break;
+      end
+
+      // The bit reads 1 when the error is in the effect cycle or later, and 0 when it is earlier
+      read_reg(ERR_STATUS, value);
+      $display("order error clear: trial %0d, error %0d cycles after the handshake, CPL reads %0d",
+               trial, error_last - handshake, value[1]);
+      if (error_last == handshake + 1) hits_kept++;
+      if (error_last <= handshake) hits_cleared++;
+      expect_eq($sformatf("%s: CPL after a clear with the error %0d cycles after the handshake", rule,
+                          error_last - handshake), value[1], error_last > handshake);
+      read_expect(CQ_ERROR, 32'h1);
+
+      // Let the model's own response run out before it answers again
+      wait_cycles(24);
+      release cpl_wr_done;
+      release cpl_wr_error;
+      if (trial == 5) cpl_error_hi = 0;
+      write_ok(CQ_ERROR, 32'h1);
+    end
+    release cpl_wr_done;
+    release cpl_wr_error;
+    cpl_error_hi = 0;
+    checks++;
+    if (hits_kept == 0 || hits_cleared == 0)
+      fail($sformatf("%s: effect cycle hit %0d times, earlier cycle %0d times", rule, hits_kept, hits_cleared));
+    drain_all("order error clear");
+    write_ok(ERR_STATUS, 32'h3);
+    read_expect(ERR_STATUS, 32'h0);
+  endtask
+
+  // Test: restart and retry writes while nothing is stopped change nothing
+  task automatic test_order_idle_restart();
+    string rule;
+    int first;
+    logic [31:0] head;
+    logic [31:0] tail;
+    logic [31:0] errors_before;
+    rule = "SQ_ERROR or CQ_ERROR written while running";
+    $display("test order idle restart: %s", rule);
+    read_reg(ERR_STATUS, errors_before);
+
+    // Write both with nothing in flight
+    read_reg(sq_reg(1, 'h0C), head);
+    read_reg(CQ_TAIL, tail);
+    for (int r = 0; r < RINGS; r++) write_ok(sq_reg(r, 'h18), 32'h1);
+    write_ok(CQ_ERROR, 32'h1);
+    wait_cycles(20);
+    for (int r = 0; r < RINGS; r++) read_expect(sq_reg(r, 'h18), 32'h0);
+    read_expect(CQ_ERROR, 32'h0);
+    read_expect(sq_reg(1, 'h0C), head);
+    read_expect(CQ_TAIL, tail);
+    read_expect(ERR_STATUS, errors_before);
+    expect_eq({rule, ": fetch requests while idle"}, fetch_req_valid, 0);
+    expect_eq({rule, ": completion requests while idle"}, cpl_req_valid, 0);
+
+    // Write both again and again while rings fetch and records are written
+    first = next_id;
+    for (int i = 0; i < 24; i++) place(i % RINGS, OP_DECODE_HARD, 0, 1, 16'(16'hA520 + i), STATUS_OK);
+    for (int r = 0; r < RINGS; r++) doorbell(r);
+    for (int i = 0; i < 24; i++) begin
+      logic [1:0] resp;
+      axil_write((i % 2 == 0) ? sq_reg(i / 2 % RINGS, 'h18) : CQ_ERROR, 32'h1, resp);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      if (i % 6 == 5) drain_some();
+    end
+    drain_all("order idle restart");
+    for (int id = first; id < next_id; id++) expect_eq({rule, ": job recorded once"}, db[id].recorded, 1);
+    wait_cycles(40);
+    read_reg(CQ_TAIL, tail);
+    expect_eq({rule, ": CQ_TAIL after the records"}, tail, fw_cq_head);
+    expect_eq({rule, ": nothing left in the completion ring"}, mem_read32(CQ_BASE + CPL_BYTES *
+              longint'(fw_cq_head)) >> 31, !fw_cq_phase);
+    for (int r = 0; r < RINGS; r++) read_expect(sq_reg(r, 'h0C), 32'(fw_sq_tail[r]));
+    read_expect(ERR_STATUS, errors_before);
+  endtask
+
+  // Test: an RR_TIMEOUT write applies to requests accepted after its effect cycle
+  task automatic test_order_timeout_write();
+    string rule;
+    int counts[RUNGS];
+    int id;
+    int handshake;
+    int waited;
+    int old_value;
+    int new_value;
+    int offset;
+    bit times_out;
+    rule = "RR_TIMEOUT write meets a re-read request";
+    $display("test order timeout write: %s", rule);
+    counts = '{1, 0, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    flash_late_cycles = 300;
+    flash_slow_cycles = 300;
+
+    // Switch between 0 and 50 with the request accepted in the effect cycle or in the cycle after it
+    for (int trial = 0; trial < 4; trial++) begin
+      old_value = (trial < 2) ? 0 : 50;
+      new_value = 50 - old_value;
+      offset    = 1 + trial % 2;
+      times_out = ((offset == 1) ? old_value : new_value) != 0;
+      write_ok(RR_TIMEOUT, 32'(old_value));
+
+      // Hold the one request of a RECOVER job offered
+      flash_refuse = 1'b1;
+      id = next_id;
+      if (times_out) place(0, OP_RECOVER, 0, 0, 16'(16'hA540 + trial), STATUS_OK, 1'b0, 0, -1, 0);
+      else place(0, OP_RECOVER, 0, 0, 16'(16'hA540 + trial), STATUS_OK);
+      if (!times_out) db[id].slow_read = 0;
+      doorbell(0);
+      waited = 0;
+      while (!rr_req_valid && waited < 4000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      expect_eq({rule, ": request offered"}, rr_req_valid, 1);
+      expect_eq({rule, ": request of the job"}, rr_req_block, 16'(id));
+      wait_cycles(3);
+
+      // Accept the request offset cycles after the write's handshake
+      drive_phase();
+      s_axil_awvalid = 1'b1;
+      s_axil_awaddr  = RR_TIMEOUT;
+      s_axil_wvalid  = 1'b1;
+      s_axil_wdata   = 32'(new_value);
+      s_axil_wstrb   = 4'hF;
+      do @(negedge clk); while (!(s_axil_awready && s_axil_wready));
+      handshake = cycle;
+      flash_accept_cycle = handshake + offset;
+      for (int step = 1; step <= 3; step++) begin
+        drive_phase();
+        s_axil_awvalid = 1'b0;
+        s_axil_wvalid  = 1'b0;
+        @(negedge clk);
+        if (step == offset) begin
+          expect_eq($sformatf("%s: request accepted %0d cycles after the handshake", rule, offset),
+                    rr_req_valid && rr_req_ready, 1);
+        end else if (step < offset) begin
+          expect_eq($sformatf("%s: request held %0d cycles after the handshake", rule, step), rr_req_valid, 1);
+        end
+        if (step == 2) expect_eq({rule, ": response offered after the effect cycle"}, s_axil_bvalid, 1);
+      end
+      write_finish(rule, OKAY);
+      flash_accept_cycle = -1;
+      flash_refuse = 1'b0;
+      expect_eq({rule, ": acceptance cycle seen by the flash model"}, flash_req_cycle.exists(id) ?
+                flash_req_cycle[id] - handshake : -1, offset);
+      read_expect(RR_TIMEOUT, 32'(new_value));
+      $display("order timeout write: RR_TIMEOUT %0d to %0d, request accepted %0d cycles after the handshake, %s",
+               old_value, new_value, offset, times_out ? "must time out" : "must not time out");
+
+      // A timed-out read completes UNCORRECTABLE with RR_TIMEOUT, and the other is answered and decoded
+      drain_all("order timeout write");
+      expect_eq($sformatf("%s: record of the request accepted %0d cycles after the handshake (%0d to %0d)",
+                          rule, offset, old_value, new_value), db[id].recorded, 1);
+    end
+    wait_cycles(400);
+    write_ok(RR_TIMEOUT, 32'd0);
+    flash_late_cycles = 0;
+    flash_slow_cycles = 0;
+  endtask
+
+  // Test: CQ_HEAD written past CQ_TAIL is used as written
+  task automatic test_order_head_past_tail();
+    string rule;
+    int tail;
+    int head;
+    int first;
+    longint unsigned addr;
+    logic [31:0] value;
+    rule = "CQ_HEAD written past CQ_TAIL";
+    $display("test order head past tail: %s", rule);
+    setup_cq(3);
+    for (int i = 0; i < 3; i++) submit(i % RINGS, OP_DECODE_HARD, 0, 1, 16'(16'hA560 + i), STATUS_OK);
+    drain_all("order head past tail, first records");
+    wait_cycles(8);
+    read_reg(CQ_TAIL, value);
+    tail = int'(value[15:0]);
+    expect_eq({rule, ": CQ_TAIL before the write"}, tail, fw_cq_head);
+
+    // Move CQ_HEAD three past CQ_TAIL, so P counts the five entries between
+    head = (tail + 3) % fw_cq_size;
+    write_ok(CQ_HEAD, 32'(head));
+    read_expect(CQ_HEAD, 32'(head));
+    wait_cycles(6);
+    read_reg(IRQ_STATUS, value);
+    expect_eq({rule, ": IRQ_STATUS.CPL with P = 5 and no new record"}, value[0], 1);
+
+    // Only the two entries before the new head are free, then the ring is full
+    first = next_id;
+    for (int i = 0; i < 3; i++) submit(i % RINGS, OP_DECODE_HARD, 0, 1, 16'(16'hA568 + i), STATUS_OK);
+    value = 32'(tail);
+    for (int waited = 0; waited < 3000 && value[15:0] != 16'((tail + 2) % fw_cq_size); waited += 10) begin
+      wait_cycles(10);
+      read_reg(CQ_TAIL, value);
+    end
+    wait_cycles(300);
+    read_reg(CQ_TAIL, value);
+    expect_eq({rule, ": CQ_TAIL stops two before the new head"}, value[15:0], (tail + 2) % fw_cq_size);
+    addr = CQ_BASE + CPL_BYTES * longint'((tail + 2) % fw_cq_size);
+    expect_eq({rule, ": entry before the new head left alone"}, mem_read32(addr) >> 31, !fw_cq_phase);
+    expect_eq({rule, ": entry at the new head left alone"},
+              mem_read32(CQ_BASE + CPL_BYTES * longint'(head)) >> 31, !fw_cq_phase);
+
+    // Hand the two records back and the third follows
+    drain_all("order head past tail");
+    for (int id = first; id < next_id; id++) expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
+    setup_cq(5);
+  endtask
+
   // Test: read back the ring, interrupt and staging registers
   task automatic test_register_readback();
     logic [31:0] saved;
@@ -2899,6 +3212,10 @@ module bal_host_tb
     test_recover_late_timeout();
     test_recover_halt();
     test_recover_reset_reserved();
+    test_order_err_clear();
+    test_order_idle_restart();
+    test_order_timeout_write();
+    test_order_head_past_tail();
     test_register_readback();
 
     // Reset under traffic after the halt sequence
