@@ -223,6 +223,21 @@ recover halt                  HALT set while a request is offered and nine more 
                               then set, and the nine follow once HALT is cleared
 recover reserved at reset     an id reserved at a reset is taken again after it under its
                               generation, and the held answer of the old epoch is dropped
+order error clear             an ERR_STATUS clear of CPL with a completion write error moved
+                              from three cycles before to two after the write's handshake, as
+                              seen on ``cpl_regs_error``: the bit reads 1 when the error is in
+                              the effect cycle or later and 0 when it is earlier, and both
+                              cases must occur
+order idle restart            SQ_ERROR and CQ_ERROR written with 1 while nothing is stopped,
+                              idle and then among 24 jobs: OKAY, nothing changes, and every
+                              job is fetched and recorded once
+order timeout write           RR_TIMEOUT written from 0 to 50 and from 50 to 0 with the only
+                              request accepted in the effect cycle or the cycle after it: the
+                              request times out exactly when its value is 50
+order head past tail          CQ_HEAD written three past CQ_TAIL on an eight-entry ring: it
+                              reads back as written, IRQ_STATUS.CPL is set with no new record,
+                              two records are written and the third waits for the next
+                              CQ_HEAD write
 register readback             ring, interrupt enable and staging registers, HI counter words
 reset                         the reset sequence in mid-traffic, reset values, then traffic
                               and a full completion ring

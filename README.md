@@ -345,15 +345,15 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
     coverage data file (`tb_<test>.dat`). Runs of `dv/tb/run.sh` side by
     side in one `OUT` otherwise keep their own logs and results, each in a
     folder of its own under the testbench folder.
-15. Eight rules of the interface chapter's Ordering table were written
-    from the RTL's behaviour and no test or assertion checks them: an
-    ERR_STATUS clear meeting a new error, SQ_ERROR or CQ_ERROR written
-    while the ring runs, a descriptor accepted in the cycle of an ABORT
-    write, LADDER_COMMIT or RR_EPOCH meeting a RECOVER acceptance, an
-    RR_TIMEOUT write meeting a request, a timeout and another read's answer
-    of one job in one cycle, ENABLE cleared during a fetch burst, and
-    CQ_HEAD written past CQ_TAIL. The abort and AXI error row is checked
-    only for the encoder, with the abort first. A decode job or RECOVER
-    attempt in a core reports AXI_ERROR when any read of its frame load
-    fails, even after an abort has reached it, and no test combines the
-    two there.
+15. Four rules of the interface chapter's Ordering table were written
+    from the RTL's behaviour and no test or assertion checks them: a
+    descriptor accepted in the cycle of an ABORT write, LADDER_COMMIT or
+    RR_EPOCH meeting a RECOVER acceptance, a timeout and another read's
+    answer of one job in one cycle, and ENABLE cleared during a fetch
+    burst. The host tests `order error clear` and `order idle restart`
+    check the ERR_STATUS clear only for the CPL cause and the restart and
+    retry writes only away from an error. The abort and AXI error row is
+    checked only for the encoder, with the abort first. A decode job or
+    RECOVER attempt in a core reports AXI_ERROR when any read of its frame
+    load fails, even after an abort has reached it, and no test combines
+    the two there.
