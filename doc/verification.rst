@@ -527,8 +527,8 @@ released, and the job must complete OK on its own answer. The interface
 specification fixes neither which free entry a job takes nor the generation
 of an entry's first take after a reset, so the test reads both from the
 first request. On the design ``make test BUILD=small TEST=host SEED=7``
-passes with 107,737 checks, and the same command with ``BUILD=large`` with
-106,232. The test takes 1,859 cycles in the small build and 2,209 in the
+passed with 107,737 checks, and the same command with ``BUILD=large`` with
+106,232, before the ordering tests were added. The test takes 1,859 cycles in the small build and 2,209 in the
 large build. Timed on the simulation binaries that these commands build, it
 adds about 0.6 s to the bench's simulation of about 10 s in each build.
 
@@ -561,7 +561,7 @@ the host test ``recover halt`` was added. As a deliberate test bug,
 that copy for the small build (seed 7). It failed only in the new test, at
 cycle 238,454, with all ten requests accepted while HALT was set instead of
 the one already offered. On the design the host bench passes on both builds
-(seed 7, 107,737 checks small and 106,232 large).
+(seed 7, 108,482 checks small and 106,846 large, with the ordering tests).
 
 These removals give no error: the check that a response's job has the
 request outstanding (the entry is freed at the terminal status, so the
