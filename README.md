@@ -181,7 +181,7 @@ on an eight-core machine shared with other runs.
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 21 min 32 s |
 | `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist | 7 min 52 s synthesis, 32 min build, 11 s run |
 | `make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3` over 14 units | 12 routed clean, two failed, so it failed (known issue 4) | 3 h 32 min on six cores, 19.5 GB peak |
-| `.ci/run` under `taskset -c 0,1` | passed | 55 min 4 s on two cores (known issue 8) |
+| `.ci/run` under `taskset -c 0,1` (5735834) | passed | 51 min 50 s on two cores (known issue 8) |
 
 ## Known issues
 
@@ -289,20 +289,18 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    a proof). Of the other rows, 28 are killed and row 13 is proved
    equivalent by eqy in both builds (`make mutants`).
 8. CI fits on two cores with little room. `.ci/run` on a clean clone with
-   an empty HOME under `taskset -c 0,1` passed on the last commit that
-   changes code, tests or CI scripts in 55 minutes 4 seconds of wall time
-   and 105 CPU-minutes, while a layout run held the machine's other six
-   cores and up to 19 GB of its 23 GB. Its steps took: lint 132 s, elab
-   144 s, formal 1,028 s and the large build's four tests 1,991 s in one
-   chain, which set the wall time; the small build's instrumented tests
-   1,712 s, the coverage report 2 s and the mutants 1,356 s (2,364
-   CPU-seconds) in the other. The previous measurement, beside lighter
-   load, took 43 minutes 38 seconds with formal at 859 s and the large
-   tests at 1,509 s. How much of the rise is the load and how much the new
-   checks was not measured apart. Its largest process held 1.7 GB, and
-   `.ci/run` stops at once when less than 4 GB of disk is free. The
-   requirements aim at 30 minutes, which this does not meet. The commits
-   after the measured one change documents only.
+   an empty HOME under `taskset -c 0,1` passed on commit 5735834, the last
+   that changes code, tests or CI scripts, in 51 minutes 50 seconds of wall
+   time and 101 CPU-minutes, while a layout run held the machine's other
+   six cores. Its steps took: lint 112 s, elab 151 s, formal 812 s and the
+   large build's four tests 1,429 s in one chain, and the small build's
+   instrumented tests 1,603 s, the coverage report 2 s and the mutants
+   1,501 s (2,282 CPU-seconds) in the other, which set the wall time. An
+   earlier run of this stop, before the ordering tests, took 48 minutes 39
+   seconds, and one of the previous revision 55 minutes 4 seconds, both
+   beside layout runs. Its largest process held 1.7 GB, and `.ci/run` stops
+   at once when less than 4 GB of disk is free. The requirements aim at 30
+   minutes, which this does not meet.
 9. Target 3 on the hardware rests on the model beyond the 100 RTL frames
    of each point. `make fer` takes 23 to 27 minutes per build (Runs of
    this revision), so CI runs `fer_rtl` with one frame a point.
