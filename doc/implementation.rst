@@ -492,37 +492,36 @@ no timing exceptions.
 Layout results
 ~~~~~~~~~~~~~~
 
-The units of the layout table were laid out by one command,
-``make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3``, on a
-copy of commit 6d25cec, pinned to six of the machine's eight cores
+The units of ``PNR_UNITS`` were laid out by one command,
+``make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3``, on a copy of
+commit df71bce, pinned to six of the machine's eight cores
 (``taskset -c 2-7``), while tests, synthesis, gate-level runs and CI
-shared the machine and its 23 GB. Slack is the worst slack after detailed
+shared the machine and its 23 GB. It passed in 12,388 s (3 h 26 min), with the
+flows together at most 19.4 GB of resident memory (sampled every 10 s).
+Slack is the worst slack after detailed
 routing with the extracted parasitics. Cells leave out fill, decap and tap
 cells and include the hold buffers, and utilization is the cell area over
 the core area. The wall time is that of the unit's whole flow from
 synthesis, and the peak memory is that of its largest step. Every unit in
 this table has every net routed, no router violation and no negative slack,
-so the total negative slack is zero at both corners. Since 6d25cec,
-``git diff 6d25cec -- rtl include syn`` shows no change to the RTL, the
-package, the constraint file or a unit's flow settings, only the peak
-memory that each configuration declares for the runner, the split of the
-units into ``PNR_UNITS`` and ``PNR_MISSED``, and the gate-level scripts.
+so the total negative slack is zero at both corners. Since df71bce the RTL
+has changed in its comments only, and ``syn/`` only in ``syn/gls.mk``.
 
 ====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
 Unit                  Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Violations  Wall s  Peak GB
 ====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
-bal_ecn_1x1            7,051     829.9    35.8  +26.3 ps    +141.5 ps  +950.0 ps   +34.9 ps   0              820     3.08
-bal_ecn_1x2            8,070     941.5    35.2  +48.9 ps    +138.0 ps  +976.8 ps   +37.8 ps   0              994     3.32
-bal_ecn_2x2            8,969   1,039.5    34.5  +33.7 ps    +143.4 ps  +986.6 ps   +33.9 ps   0            1,163     3.95
-bal_vnp                9,292   1,166.9    33.2  +535.9 ps   +138.5 ps  +1240.4 ps  +46.4 ps   0            1,554     3.97
-bal_encoder_setup     11,966   1,219.1    44.8  +678.2 ps   +133.1 ps  +1286.9 ps  +42.1 ps   0            1,808     7.05
-bal_cpl_writer        14,523   1,369.8    58.4  +519.9 ps   +150.4 ps  +945.1 ps   +29.9 ps   0            1,460     6.88
-bal_encoder_unpack    17,129   1,732.1    52.6  +417.2 ps   +119.2 ps  +782.1 ps   +38.5 ps   0            3,683     7.04
-bal_output            21,963   2,371.8    43.9  +730.5 ps   +122.6 ps  +1407.8 ps  +23.7 ps   0            2,422     7.28
-bal_ring_fetch        25,771   2,748.7    47.7  +594.3 ps   +121.0 ps  +911.4 ps   +20.2 ps   0            2,065     6.56
-bal_encoder_output    29,418   4,226.1    36.3  +615.5 ps   +107.9 ps  +868.8 ps   +24.8 ps   0            3,603     9.60
-bal_job_table_8       42,380   4,794.1    44.7  +41.4 ps    +118.5 ps  +606.7 ps   +14.9 ps   0            3,821    11.18
-bal_regs              48,064   4,834.7    48.9  +119.9 ps   +125.2 ps  +596.9 ps   +9.9 ps    0            5,226    11.42
+bal_ecn_1x1            7,051     829.9    35.8  +26.3 ps    +141.5 ps  +950.0 ps   +34.9 ps   0            1,456     3.02
+bal_ecn_1x2            8,070     941.5    35.2  +48.9 ps    +138.0 ps  +976.8 ps   +37.8 ps   0            1,600     3.31
+bal_ecn_2x2            8,969   1,039.5    34.5  +33.7 ps    +143.4 ps  +986.6 ps   +33.9 ps   0            1,234     3.90
+bal_vnp                9,292   1,166.9    33.2  +535.9 ps   +138.5 ps  +1240.4 ps  +46.4 ps   0            1,953     3.88
+bal_encoder_setup     11,966   1,219.1    44.8  +678.2 ps   +133.1 ps  +1286.9 ps  +42.1 ps   0            1,257     7.05
+bal_cpl_writer        14,523   1,369.8    58.4  +519.9 ps   +150.4 ps  +945.1 ps   +29.9 ps   0              964     6.88
+bal_encoder_unpack    17,129   1,732.1    52.6  +417.2 ps   +119.2 ps  +782.1 ps   +38.5 ps   0            3,248     6.80
+bal_output            21,963   2,371.8    43.9  +730.5 ps   +122.6 ps  +1407.8 ps  +23.7 ps   0            2,080     7.29
+bal_ring_fetch        25,771   2,748.7    47.7  +594.3 ps   +121.0 ps  +911.4 ps   +20.2 ps   0            1,902     6.60
+bal_encoder_output    29,418   4,226.1    36.3  +615.5 ps   +107.9 ps  +868.8 ps   +24.8 ps   0            4,414     9.43
+bal_job_table_8       42,380   4,794.1    44.7  +41.4 ps    +118.5 ps  +606.7 ps   +14.9 ps   0            4,113    11.06
+bal_regs              48,064   4,834.7    48.9  +119.9 ps   +125.2 ps  +596.9 ps   +9.9 ps    0            3,784    11.23
 ====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
 
 These units did not finish:
@@ -549,11 +548,19 @@ These units did not finish:
        the total from -80,270 to -20,427 ps.
 
 
-The command ran for 12,731 s (3 hours 32 minutes) and failed, because
-two units failed. The flows together peaked at 19.5 GB of resident memory
+The units that did not finish were laid out in an earlier one-command run
+of ``make pnr BUILD=small`` over all 14 units of the layout configurations,
+on a copy of commit 6d25cec with the same RTL and flow settings and
+``PNR_MEMORY_GB=19``.
+That run took 12,731 s (3 hours 32 minutes) and failed, because these two
+units failed. Its twelve clean units gave the same cells, area and slack
+as the run above. The flows together peaked at 19.5 GB of resident memory
 (sampled every 10 s), above the 19 GB that their declared peaks were
 allowed, because six units needed more than they declared. Their
-declarations now give the measured peaks. The encoder's output stage
+declarations now give the measured peaks, so the runner starts fewer
+flows at once for the same budget. A start of the passing command at
+``PNR_MEMORY_GB=17`` was stopped after 25 minutes, because by the declared
+peaks it would have run for about five hours. The encoder's output stage
 routed clean with its info RAM's four register file macros, after missing
 hold at BC by 5.1 ps under the earlier constraints.
 

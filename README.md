@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`, `bal_encoder_output`, `bal_job_table_8` and `bal_regs` routed with no router violation and no negative setup or hold slack at WC and BC, in one command with the port delays taken from the neighbours' clock tree; `bal_encoder_chain` and `bal_loader_fetch` missed twice, `bal_iter_ctrl` has no finished run under these constraints, and the other units are not laid out (known issue 4, Layout table) | `make pnr BUILD=small` |
+| Layout at 360 MHz on ASAP7 | not run | `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`, `bal_encoder_output`, `bal_job_table_8` and `bal_regs` routed with no router violation and no negative setup or hold slack at WC and BC, in one command that passed, with the port delays taken from the neighbours' clock tree. `bal_encoder_chain` and `bal_loader_fetch` missed twice, `bal_iter_ctrl` has no finished run under these constraints, and the other units are not laid out (known issue 4, Layout table) | `make pnr BUILD=small` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.5 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -180,7 +180,8 @@ on an eight-core machine shared with other runs.
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 21 min 32 s |
 | `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist | 7 min 52 s synthesis, 32 min build, 11 s run |
-| `make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3` over 14 units | 12 routed clean, two failed, so it failed (known issue 4) | 3 h 32 min on six cores, 19.5 GB peak |
+| `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
+| `make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3` over 14 units (6d25cec) | 12 routed clean, two failed, so it failed (known issue 4) | 3 h 32 min on six cores, 19.5 GB peak |
 | `.ci/run` under `taskset -c 0,1` (5735834) | passed | 51 min 50 s on two cores (known issue 8) |
 
 ## Known issues
@@ -210,17 +211,18 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    figures before placement, with an ideal clock and no wire load, and only
    the units of the layout table have been timed after routing (known
    issue 4).
-4. Layout is not complete. `make pnr BUILD=small` ran once as one command
-   over the 14 units of the layout configurations, then the default
-   `PNR_UNITS`, with the port delays taken from the neighbours' clock tree,
-   with `PNR_MEMORY_GB=19 PNR_CORES=3` on six cores, in 3 hours 32 minutes,
-   the flows together at most 19.5 GB. Twelve units, `bal_ecn_1x1`,
+4. Layout is not complete. `make pnr BUILD=small PNR_MEMORY_GB=23
+   PNR_CORES=3` passed as one command on six cores in 3 h 26 min, the
+   flows together at most 19.4 GB: its twelve units, `bal_ecn_1x1`,
    `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`,
    `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`,
    `bal_encoder_output`, `bal_job_table_8` and `bal_regs`, routed with
    every net routed, no router violation and no negative setup or hold
-   slack at WC and BC (implementation chapter, Layout results). Two units
-   failed, so the command failed, and `PNR_UNITS` now holds the twelve.
+   slack at WC and BC, with the port delays taken from the neighbours'
+   clock tree (implementation chapter, Layout results). The command with
+   its own defaults (20 GB, two threads a flow) was not run. The units
+   below are outside the command, and one command over every unit has not
+   been run, because the twelve alone took over three hours here.
    Every output must hold its value about 130 ps longer than its flop
    gives, and the hold repair's delay chains raise each unit's area by 13
    to 63 %. Misses after two attempts under this constraint file:
