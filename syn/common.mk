@@ -49,16 +49,9 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 
-# Overfix hold by 60 ps in clock tree and global route repair
-# With the ports timed from the neighbours' tree, every output must hold its
-# value for about 130 ps more than its flop gives, so the repair puts chains
-# of hold buffers on the outputs. The wires extracted after detailed routing
-# come out faster than the global route estimate, and with a 30 ps margin
-# bal_ring_fetch and bal_job_table_8 missed hold at BC by 10.8 and 19.1 ps on
-# such chains.
-export HOLD_SLACK_MARGIN ?= 60
-
-# Let the hold repair add buffers up to half the instance count
-export BAL_MAX_BUFFER_PERCENT ?= 50
-export PRE_CTS_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
+# Overfix hold by 20 ps in clock tree and global route repair
+# The repair works from estimated parasitics, and the wires extracted after
+# detailed routing come out faster. On the long hold chains of an earlier
+# constraint file that error reached 50 ps, and the short chains of this one
+# are given 20 ps.
+export HOLD_SLACK_MARGIN ?= 20

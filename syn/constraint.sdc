@@ -26,10 +26,18 @@ set_clock_uncertainty 20 [get_clocks {clk clk_ports}]
 set_clock_latency $neighbour_tree_latency [get_clocks clk]
 
 # Set port budgets as fractions of the period
+# The hold budget of a port is split at one point, 0.005 of the period
+# (13.9 ps) after the neighbours' edge. A driving unit must hold its outputs
+# that long and a receiving unit may assume its inputs hold that long, so the
+# two sides of every unit-to-unit path agree. The figure is the fastest
+# clock-to-output delay of a DFFHQNx1 at BC (about 34 ps with a light load)
+# less the 20 ps clock uncertainty, so a registered output needs few or no
+# hold buffers, and an input that goes straight to a flop keeps about 14 ps
+# against the flop's hold time of at most 5 ps at BC.
 set input_max_fraction 0.30
-set input_min_fraction 0.05
+set input_min_fraction 0.005
 set output_max_fraction 0.30
-set output_min_fraction -0.05
+set output_min_fraction -0.005
 
 # Constrain every data input, rst_n included
 # rst_n is timed as data because bal_top releases it synchronously and a
