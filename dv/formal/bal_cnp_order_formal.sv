@@ -8,14 +8,14 @@ module bal_cnp_order_formal
     input logic                                     clk,
     input logic                                     in_valid,
     input logic [        DC_MAX-1:0][LLR_WIDTH-1:0] check_llr,
-    input logic [        DC_MAX-1:0]                check_cz,
+    input logic [        DC_MAX-1:0]                check_certain_zero,
     input logic [$clog2(DC_MAX)-1:0]                first_index,
     input logic [$clog2(DC_MAX)-1:0]                middle_index,
     input logic [$clog2(DC_MAX)-1:0]                last_index
 );
 
   localparam int unsigned KEY_WIDTH = LLR_WIDTH + 1;
-  localparam logic [KEY_WIDTH-1:0] KEY_CZ = KEY_WIDTH'(2 ** LLR_WIDTH);
+  localparam logic [KEY_WIDTH-1:0] KEY_CERTAIN_ZERO = KEY_WIDTH'(2 ** LLR_WIDTH);
 
   logic                             rst_n;
   logic [DC_MAX-1:0][KEY_WIDTH-1:0] key;
@@ -28,7 +28,7 @@ module bal_cnp_order_formal
 
   // Form keys as the check node does, certain zeros above every LLR
   always_comb begin
-    for (int k = 0; k < DC_MAX; k++) key[k] = check_cz[k] ? KEY_CZ : KEY_WIDTH'(check_llr[k]);
+    for (int k = 0; k < DC_MAX; k++) key[k] = check_certain_zero[k] ? KEY_CERTAIN_ZERO : KEY_WIDTH'(check_llr[k]);
   end
 
   bal_cnp_presort #(

@@ -8,20 +8,20 @@ module bal_job_recovery_formal
 ) (
     input logic                           clk,
     input logic                           rst_n,
-    input logic                           fetch_jt_desc_valid,
-    input desc_t                          fetch_jt_desc,
-    input logic                           fetch_jt_desc_invalid,
-    input logic                           regs_jt_hold,
-    input logic                           regs_jt_abort_valid,
-    input logic [TAG_BITS-1:0]            regs_jt_abort_tag,
+    input logic                           fetch_job_table_desc_valid,
+    input desc_t                          fetch_job_table_desc,
+    input logic                           fetch_job_table_desc_invalid,
+    input logic                           regs_job_table_hold,
+    input logic                           regs_job_table_abort_valid,
+    input logic [TAG_BITS-1:0]            regs_job_table_abort_tag,
     input logic [CODE_SLOTS-1:0][LLR_TABLE_BITS-1:0] code_slot_hard_table,
-    input logic [1:0]                     sched_core_job_ready,
-    input logic [1:0]                     core_sched_result_valid,
-    input job_result_t [1:0]              core_sched_result,
-    input logic                           sched_enc_job_ready,
-    input logic                           enc_sched_result_valid,
-    input job_result_t                    enc_sched_result,
-    input logic                           cpl_jt_ready,
+    input logic [1:0]                     scheduler_core_job_ready,
+    input logic [1:0]                     core_scheduler_result_valid,
+    input job_result_t [1:0]              core_scheduler_result,
+    input logic                           scheduler_enc_job_ready,
+    input logic                           enc_scheduler_result_valid,
+    input job_result_t                    enc_scheduler_result,
+    input logic                           cpl_job_table_ready,
     input logic [TAG_BITS-1:0]            watch_tag,
     input logic                           rr_req_ready,
     input logic                           rr_rsp_valid,
@@ -44,49 +44,49 @@ module bal_job_recovery_formal
     WATCH_DONE
   } watch_e;
 
-  logic                                          jt_fetch_desc_ready;
-  logic        [JOB_COUNT_BITS-1:0]              jt_fetch_free;
-  logic                                          jt_regs_abort_ready;
-  logic        [JOB_COUNT_BITS-1:0]              jt_regs_jobs;
-  logic        [    CODE_SLOTS-1:0]              jt_slot_busy;
-  logic        [         CORES-1:0]              sched_core_job_valid;
-  core_job_t   [         CORES-1:0]              sched_core_job;
-  logic        [         CORES-1:0]              sched_core_abort_valid;
-  logic        [         CORES-1:0][JOB_BITS-1:0] sched_core_abort_job;
-  logic        [         CORES-1:0]              core_sched_result_ready;
-  logic                                          sched_enc_job_valid;
-  enc_job_t                                      sched_enc_job;
-  logic                                          sched_enc_abort_valid;
-  logic        [      JOB_BITS-1:0]              sched_enc_abort_job;
-  logic                                          enc_sched_result_ready;
-  logic                                          jt_cpl_valid;
-  cpl_rec_t                                      jt_cpl_rec;
+  logic                                          job_table_fetch_desc_ready;
+  logic        [JOB_COUNT_BITS-1:0]              job_table_fetch_free;
+  logic                                          job_table_regs_abort_ready;
+  logic        [JOB_COUNT_BITS-1:0]              job_table_regs_jobs;
+  logic        [    CODE_SLOTS-1:0]              job_table_slot_busy;
+  logic        [         CORES-1:0]              scheduler_core_job_valid;
+  core_job_t   [         CORES-1:0]              scheduler_core_job;
+  logic        [         CORES-1:0]              scheduler_core_abort_valid;
+  logic        [         CORES-1:0][JOB_BITS-1:0] scheduler_core_abort_job;
+  logic        [         CORES-1:0]              core_scheduler_result_ready;
+  logic                                          scheduler_enc_job_valid;
+  enc_job_t                                      scheduler_enc_job;
+  logic                                          scheduler_enc_abort_valid;
+  logic        [      JOB_BITS-1:0]              scheduler_enc_abort_job;
+  logic                                          enc_scheduler_result_ready;
+  logic                                          job_table_cpl_valid;
+  cpl_record_t                                   job_table_cpl_record;
 
   // Table and sequencer links
-  logic                                          rec_jt_entry_avail;
-  logic        [ RR_ENTRY_BITS-1:0]              rec_jt_entry;
-  logic                                          jt_rec_take_valid;
-  logic        [      JOB_BITS-1:0]              jt_rec_take_job;
-  logic                                          jt_rec_start_valid;
-  logic        [ RR_ENTRY_BITS-1:0]              jt_rec_start_entry;
-  logic        [   RR_DIE_BITS-1:0]              jt_rec_start_die;
-  logic        [ RR_BLOCK_BITS-1:0]              jt_rec_start_block;
-  logic        [  RR_PAGE_BITS-1:0]              jt_rec_start_page;
-  logic                                          rec_jt_ready_valid;
-  logic                                          jt_rec_ready_ready;
-  logic        [      JOB_BITS-1:0]              rec_jt_ready_job;
-  logic                                          jt_rec_src_valid;
-  logic        [ RR_ENTRY_BITS-1:0]              jt_rec_src_entry;
-  logic        [     READS_MAX-1:0][AXI_ADDR_BITS-1:0] rec_jt_src;
-  logic                                          jt_rec_next_valid;
-  logic        [ RR_ENTRY_BITS-1:0]              jt_rec_next_entry;
-  logic        [    RR_ENTRIES-1:0]              jt_rec_end;
-  logic                                          rec_jt_fail_valid;
-  logic                                          jt_rec_fail_ready;
-  logic        [ RR_ENTRY_BITS-1:0]              rec_jt_fail_entry;
-  logic        [      JOB_BITS-1:0]              rec_jt_fail_job;
-  logic                                          rec_jt_fail_timeout;
-  logic        [    RR_ENTRIES-1:0]              rec_jt_failed;
+  logic                                          recovery_job_table_entry_available;
+  logic        [ RR_ENTRY_BITS-1:0]              recovery_job_table_entry;
+  logic                                          job_table_recovery_take_valid;
+  logic        [      JOB_BITS-1:0]              job_table_recovery_take_job;
+  logic                                          job_table_recovery_start_valid;
+  logic        [ RR_ENTRY_BITS-1:0]              job_table_recovery_start_entry;
+  logic        [   RR_DIE_BITS-1:0]              job_table_recovery_start_die;
+  logic        [ RR_BLOCK_BITS-1:0]              job_table_recovery_start_block;
+  logic        [  RR_PAGE_BITS-1:0]              job_table_recovery_start_page;
+  logic                                          recovery_job_table_ready_valid;
+  logic                                          job_table_recovery_ready_ready;
+  logic        [      JOB_BITS-1:0]              recovery_job_table_ready_job;
+  logic                                          job_table_recovery_src_valid;
+  logic        [ RR_ENTRY_BITS-1:0]              job_table_recovery_src_entry;
+  logic        [     READS_MAX-1:0][AXI_ADDR_BITS-1:0] recovery_job_table_src;
+  logic                                          job_table_recovery_next_valid;
+  logic        [ RR_ENTRY_BITS-1:0]              job_table_recovery_next_entry;
+  logic        [    RR_ENTRIES-1:0]              job_table_recovery_end;
+  logic                                          recovery_job_table_fail_valid;
+  logic                                          job_table_recovery_fail_ready;
+  logic        [ RR_ENTRY_BITS-1:0]              recovery_job_table_fail_entry;
+  logic        [      JOB_BITS-1:0]              recovery_job_table_fail_job;
+  logic                                          recovery_job_table_fail_timeout;
+  logic        [    RR_ENTRIES-1:0]              recovery_job_table_failed;
   logic                                          rr_req_valid;
   logic        [    RR_ID_BITS-1:0]              rr_req_id;
   logic        [   RR_DIE_BITS-1:0]              rr_req_die;
@@ -101,8 +101,8 @@ module bal_job_recovery_formal
   // The ladder has three rungs of one, two and four reads, with a short timeout and a fixed epoch.
   // Constants let synthesis fold the ladder and deadline logic, which keeps each step of the proof small.
   ladder_t                    regs_ladder;
-  logic [RR_EPOCH_BITS-1:0]   regs_rec_epoch;
-  logic [RR_TIMEOUT_BITS-1:0] regs_rec_timeout;
+  logic [RR_EPOCH_BITS-1:0]   regs_recovery_epoch;
+  logic [RR_TIMEOUT_BITS-1:0] regs_recovery_timeout;
   logic [TAG_BITS-1:0]        watch_tag_q;
   logic [CODE_SLOTS-1:0][LLR_TABLE_BITS-1:0] hard_table_q;
   logic                       regs_held_q = 1'b0;
@@ -116,8 +116,8 @@ module bal_job_recovery_formal
     regs_ladder.llr_table[1] = LLR_TABLE_BITS'(5);
     regs_ladder.llr_table[2] = LLR_TABLE_BITS'(9);
     for (int r = 0; r < READS_MAX; r++) regs_ladder.thresh[r] = RR_THRESH_BITS'(8'h10 + r);
-    regs_rec_epoch   = RR_EPOCH_BITS'(5);
-    regs_rec_timeout = TIMEOUT;
+    regs_recovery_epoch   = RR_EPOCH_BITS'(5);
+    regs_recovery_timeout = TIMEOUT;
   end
 
   always_ff @(posedge clk) begin
@@ -140,51 +140,51 @@ module bal_job_recovery_formal
       .BUILD  (BUILD_LARGE),
       .ENTRIES(ENTRIES)
   ) u_table (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .fetch_jt_desc_valid    (fetch_jt_desc_valid),
-      .jt_fetch_desc_ready    (jt_fetch_desc_ready),
-      .fetch_jt_desc          (fetch_jt_desc),
-      .fetch_jt_desc_invalid  (fetch_jt_desc_invalid),
-      .jt_fetch_free          (jt_fetch_free),
-      .regs_jt_hold           (regs_jt_hold),
-      .regs_jt_abort_valid    (regs_jt_abort_valid),
-      .jt_regs_abort_ready    (jt_regs_abort_ready),
-      .regs_jt_abort_tag      (regs_jt_abort_tag),
-      .jt_regs_jobs           (jt_regs_jobs),
-      .jt_slot_busy           (jt_slot_busy),
-      .code_slot_hard_table   (code_slot_hard_table),
-      .sched_core_job_valid   (sched_core_job_valid),
-      .sched_core_job_ready   (sched_core_job_ready),
-      .sched_core_job         (sched_core_job),
-      .sched_core_abort_valid (sched_core_abort_valid),
-      .sched_core_abort_job   (sched_core_abort_job),
-      .core_sched_result_valid(core_sched_result_valid),
-      .core_sched_result_ready(core_sched_result_ready),
-      .core_sched_result      (core_sched_result),
-      .sched_enc_job_valid    (sched_enc_job_valid),
-      .sched_enc_job_ready    (sched_enc_job_ready),
-      .sched_enc_job          (sched_enc_job),
-      .sched_enc_abort_valid  (sched_enc_abort_valid),
-      .sched_enc_abort_job    (sched_enc_abort_job),
-      .enc_sched_result_valid (enc_sched_result_valid),
-      .enc_sched_result_ready (enc_sched_result_ready),
-      .enc_sched_result       (enc_sched_result),
-      .jt_cpl_valid           (jt_cpl_valid),
-      .cpl_jt_ready           (cpl_jt_ready),
-      .jt_cpl_rec             (jt_cpl_rec),
-      .regs_ladder            (regs_ladder),
-      .jt_regs_llr_busy       (),
-      .jt_regs_recover_busy   (),
-      .rec_jt_entry_avail     (rec_jt_entry_avail),
-      .rec_jt_entry           (rec_jt_entry),
-      .jt_rec_take_valid      (jt_rec_take_valid),
-      .jt_rec_take_job        (jt_rec_take_job),
-      .jt_rec_start_valid     (jt_rec_start_valid),
-      .jt_rec_start_entry     (jt_rec_start_entry),
-      .jt_rec_start_die       (jt_rec_start_die),
-      .jt_rec_start_block     (jt_rec_start_block),
-      .jt_rec_start_page      (jt_rec_start_page),
+      .clk                                (clk),
+      .rst_n                              (rst_n),
+      .fetch_job_table_desc_valid         (fetch_job_table_desc_valid),
+      .job_table_fetch_desc_ready         (job_table_fetch_desc_ready),
+      .fetch_job_table_desc               (fetch_job_table_desc),
+      .fetch_job_table_desc_invalid       (fetch_job_table_desc_invalid),
+      .job_table_fetch_free               (job_table_fetch_free),
+      .regs_job_table_hold                (regs_job_table_hold),
+      .regs_job_table_abort_valid         (regs_job_table_abort_valid),
+      .job_table_regs_abort_ready         (job_table_regs_abort_ready),
+      .regs_job_table_abort_tag           (regs_job_table_abort_tag),
+      .job_table_regs_jobs                (job_table_regs_jobs),
+      .job_table_slot_busy                (job_table_slot_busy),
+      .code_slot_hard_table               (code_slot_hard_table),
+      .scheduler_core_job_valid           (scheduler_core_job_valid),
+      .scheduler_core_job_ready           (scheduler_core_job_ready),
+      .scheduler_core_job                 (scheduler_core_job),
+      .scheduler_core_abort_valid         (scheduler_core_abort_valid),
+      .scheduler_core_abort_job           (scheduler_core_abort_job),
+      .core_scheduler_result_valid        (core_scheduler_result_valid),
+      .core_scheduler_result_ready        (core_scheduler_result_ready),
+      .core_scheduler_result              (core_scheduler_result),
+      .scheduler_enc_job_valid            (scheduler_enc_job_valid),
+      .scheduler_enc_job_ready            (scheduler_enc_job_ready),
+      .scheduler_enc_job                  (scheduler_enc_job),
+      .scheduler_enc_abort_valid          (scheduler_enc_abort_valid),
+      .scheduler_enc_abort_job            (scheduler_enc_abort_job),
+      .enc_scheduler_result_valid         (enc_scheduler_result_valid),
+      .enc_scheduler_result_ready         (enc_scheduler_result_ready),
+      .enc_scheduler_result               (enc_scheduler_result),
+      .job_table_cpl_valid                (job_table_cpl_valid),
+      .cpl_job_table_ready                (cpl_job_table_ready),
+      .job_table_cpl_record               (job_table_cpl_record),
+      .regs_ladder                        (regs_ladder),
+      .job_table_regs_llr_busy            (),
+      .job_table_regs_recover_busy        (),
+      .recovery_job_table_entry_available (recovery_job_table_entry_available),
+      .recovery_job_table_entry           (recovery_job_table_entry),
+      .job_table_recovery_take_valid      (job_table_recovery_take_valid),
+      .job_table_recovery_take_job        (job_table_recovery_take_job),
+      .job_table_recovery_start_valid     (job_table_recovery_start_valid),
+      .job_table_recovery_start_entry     (job_table_recovery_start_entry),
+      .job_table_recovery_start_die       (job_table_recovery_start_die),
+      .job_table_recovery_start_block     (job_table_recovery_start_block),
+      .job_table_recovery_start_page      (job_table_recovery_start_page),
       `BAL_JOB_TABLE_RECOVERY_PORTS
   );
 
@@ -192,36 +192,36 @@ module bal_job_recovery_formal
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_rec_halt       (1'b0),
-      .regs_rec_epoch      (regs_rec_epoch),
+      .regs_rec_epoch      (regs_recovery_epoch),
       .regs_rec_epoch_write(1'b0),
-      .regs_rec_timeout    (regs_rec_timeout),
+      .regs_rec_timeout    (regs_recovery_timeout),
       .regs_ladder         (regs_ladder),
       .rec_stats_stale     (),
       .rec_regs_req_offered(),
-      .rec_jt_entry_avail  (rec_jt_entry_avail),
-      .rec_jt_entry        (rec_jt_entry),
-      .jt_rec_take_valid   (jt_rec_take_valid),
-      .jt_rec_take_job     (jt_rec_take_job),
-      .jt_rec_start_valid  (jt_rec_start_valid),
-      .jt_rec_start_entry  (jt_rec_start_entry),
-      .jt_rec_start_die    (jt_rec_start_die),
-      .jt_rec_start_block  (jt_rec_start_block),
-      .jt_rec_start_page   (jt_rec_start_page),
-      .rec_jt_ready_valid  (rec_jt_ready_valid),
-      .jt_rec_ready_ready  (jt_rec_ready_ready),
-      .rec_jt_ready_job    (rec_jt_ready_job),
-      .jt_rec_src_valid    (jt_rec_src_valid),
-      .jt_rec_src_entry    (jt_rec_src_entry),
-      .rec_jt_src          (rec_jt_src),
-      .jt_rec_next_valid   (jt_rec_next_valid),
-      .jt_rec_next_entry   (jt_rec_next_entry),
-      .jt_rec_end          (jt_rec_end),
-      .rec_jt_fail_valid   (rec_jt_fail_valid),
-      .jt_rec_fail_ready   (jt_rec_fail_ready),
-      .rec_jt_fail_entry   (rec_jt_fail_entry),
-      .rec_jt_fail_job     (rec_jt_fail_job),
-      .rec_jt_fail_timeout (rec_jt_fail_timeout),
-      .rec_jt_failed       (rec_jt_failed),
+      .rec_jt_entry_avail  (recovery_job_table_entry_available),
+      .rec_jt_entry        (recovery_job_table_entry),
+      .jt_rec_take_valid   (job_table_recovery_take_valid),
+      .jt_rec_take_job     (job_table_recovery_take_job),
+      .jt_rec_start_valid  (job_table_recovery_start_valid),
+      .jt_rec_start_entry  (job_table_recovery_start_entry),
+      .jt_rec_start_die    (job_table_recovery_start_die),
+      .jt_rec_start_block  (job_table_recovery_start_block),
+      .jt_rec_start_page   (job_table_recovery_start_page),
+      .rec_jt_ready_valid  (recovery_job_table_ready_valid),
+      .jt_rec_ready_ready  (job_table_recovery_ready_ready),
+      .rec_jt_ready_job    (recovery_job_table_ready_job),
+      .jt_rec_src_valid    (job_table_recovery_src_valid),
+      .jt_rec_src_entry    (job_table_recovery_src_entry),
+      .rec_jt_src          (recovery_job_table_src),
+      .jt_rec_next_valid   (job_table_recovery_next_valid),
+      .jt_rec_next_entry   (job_table_recovery_next_entry),
+      .jt_rec_end          (job_table_recovery_end),
+      .rec_jt_fail_valid   (recovery_job_table_fail_valid),
+      .jt_rec_fail_ready   (job_table_recovery_fail_ready),
+      .rec_jt_fail_entry   (recovery_job_table_fail_entry),
+      .rec_jt_fail_job     (recovery_job_table_fail_job),
+      .rec_jt_fail_timeout (recovery_job_table_fail_timeout),
+      .rec_jt_failed       (recovery_job_table_failed),
       .rr_req_valid        (rr_req_valid),
       .rr_req_ready        (rr_req_ready),
       .rr_req_id           (rr_req_id),
@@ -241,11 +241,11 @@ module bal_job_recovery_formal
 
   // Only descriptors that validation passes reach the table as valid
   always_comb begin
-    if (fetch_jt_desc_valid && !fetch_jt_desc_invalid) begin
-      assume (fetch_jt_desc.opcode inside {OP_ENCODE, OP_DECODE_HARD, OP_DECODE_SOFT, OP_RECOVER});
-      if (fetch_jt_desc.opcode == OP_RECOVER) assume (fetch_jt_desc.ladder < regs_ladder.length);
-      if (fetch_jt_desc.opcode == OP_DECODE_SOFT)
-        assume (fetch_jt_desc.reads != '0 && fetch_jt_desc.reads <= 4'(READS_MAX));
+    if (fetch_job_table_desc_valid && !fetch_job_table_desc_invalid) begin
+      assume (fetch_job_table_desc.opcode inside {OP_ENCODE, OP_DECODE_HARD, OP_DECODE_SOFT, OP_RECOVER});
+      if (fetch_job_table_desc.opcode == OP_RECOVER) assume (fetch_job_table_desc.ladder < regs_ladder.length);
+      if (fetch_job_table_desc.opcode == OP_DECODE_SOFT)
+        assume (fetch_job_table_desc.reads != '0 && fetch_job_table_desc.reads <= 4'(READS_MAX));
     end
   end
 
@@ -298,20 +298,20 @@ module bal_job_recovery_formal
   logic                        record_pop;
   logic [$clog2(ENTRIES)-1:0]  watch_index;
 
-  assign desc_take      = fetch_jt_desc_valid && jt_fetch_desc_ready;
-  assign record_pop     = jt_cpl_valid && cpl_jt_ready;
+  assign desc_take      = fetch_job_table_desc_valid && job_table_fetch_desc_ready;
+  assign record_pop     = job_table_cpl_valid && cpl_job_table_ready;
   assign watch_index    = watch_entry_q[$clog2(ENTRIES)-1:0];
-  assign watch_accept   = u_table.accept_fire && fetch_jt_desc.tag == watch_tag;
+  assign watch_accept   = u_table.accept_fire && fetch_job_table_desc.tag == watch_tag;
   assign watch_record   = u_table.record_push && u_table.record.tag == watch_tag;
-  assign watch_pop      = record_pop && jt_cpl_rec.tag == watch_tag;
+  assign watch_pop      = record_pop && job_table_cpl_record.tag == watch_tag;
   assign watch_terminal = (u_table.release_a && u_table.release_a_job == watch_entry_q) ||
                           (u_table.release_b && u_table.release_b_job == watch_entry_q);
 
   // The watched tag is carried by one accepted descriptor only, and a valid one
   always_comb begin
-    if (desc_take && fetch_jt_desc.tag == watch_tag) begin
+    if (desc_take && fetch_job_table_desc.tag == watch_tag) begin
       assume (watch_q == WATCH_IDLE);
-      assume (!fetch_jt_desc_invalid);
+      assume (!fetch_job_table_desc_invalid);
     end
   end
 
@@ -327,7 +327,7 @@ module bal_job_recovery_formal
           if (watch_accept) begin
             watch_q          <= WATCH_PENDING;
             watch_entry_q    <= u_table.alloc;
-            watch_desc_q     <= fetch_jt_desc;
+            watch_desc_q     <= fetch_job_table_desc;
             watch_terminal_q <= 1'b0;
             watch_reused_q   <= 1'b0;
           end
@@ -386,8 +386,8 @@ module bal_job_recovery_formal
         end
       end
       if (watch_q == WATCH_QUEUED && record_pop && watch_ahead_q == '0) begin
-        assert (jt_cpl_rec.tag == watch_tag);
-        assert (jt_cpl_rec.ring == watch_desc_q.ring);
+        assert (job_table_cpl_record.tag == watch_tag);
+        assert (job_table_cpl_record.ring == watch_desc_q.ring);
       end
       if (watch_q == WATCH_QUEUED) assert (watch_ahead_q < queue_count_q);
 

@@ -2,21 +2,21 @@
 
 // Shared job table recovery ports
 `define BAL_JOB_TABLE_RECOVERY_PORTS \
-      .rec_jt_ready_valid     (rec_jt_ready_valid),  \
-      .jt_rec_ready_ready     (jt_rec_ready_ready),  \
-      .rec_jt_ready_job       (rec_jt_ready_job),    \
-      .jt_rec_src_valid       (jt_rec_src_valid),    \
-      .jt_rec_src_entry       (jt_rec_src_entry),    \
-      .rec_jt_src             (rec_jt_src),          \
-      .jt_rec_next_valid      (jt_rec_next_valid),   \
-      .jt_rec_next_entry      (jt_rec_next_entry),   \
-      .jt_rec_end             (jt_rec_end),          \
-      .rec_jt_fail_valid      (rec_jt_fail_valid),   \
-      .jt_rec_fail_ready      (jt_rec_fail_ready),   \
-      .rec_jt_fail_entry      (rec_jt_fail_entry),   \
-      .rec_jt_fail_job        (rec_jt_fail_job),     \
-      .rec_jt_fail_timeout    (rec_jt_fail_timeout), \
-      .rec_jt_failed          (rec_jt_failed)
+      .recovery_job_table_ready_valid  (recovery_job_table_ready_valid),  \
+      .job_table_recovery_ready_ready  (job_table_recovery_ready_ready),  \
+      .recovery_job_table_ready_job    (recovery_job_table_ready_job),    \
+      .job_table_recovery_src_valid    (job_table_recovery_src_valid),    \
+      .job_table_recovery_src_entry    (job_table_recovery_src_entry),    \
+      .recovery_job_table_src          (recovery_job_table_src),          \
+      .job_table_recovery_next_valid   (job_table_recovery_next_valid),   \
+      .job_table_recovery_next_entry   (job_table_recovery_next_entry),   \
+      .job_table_recovery_end          (job_table_recovery_end),          \
+      .recovery_job_table_fail_valid   (recovery_job_table_fail_valid),   \
+      .job_table_recovery_fail_ready   (job_table_recovery_fail_ready),   \
+      .recovery_job_table_fail_entry   (recovery_job_table_fail_entry),   \
+      .recovery_job_table_fail_job     (recovery_job_table_fail_job),     \
+      .recovery_job_table_fail_timeout (recovery_job_table_fail_timeout), \
+      .recovery_job_table_failed       (recovery_job_table_failed)
 
   // Reset in cycle 0 only
   logic started_q = 1'b0;
@@ -33,22 +33,22 @@
   logic [TAG_BITS-1:0] abort_tag_q;
 
   always_ff @(posedge clk) begin
-    desc_wait_q    <= rst_n && fetch_jt_desc_valid && !jt_fetch_desc_ready;
-    desc_q         <= fetch_jt_desc;
-    desc_invalid_q <= fetch_jt_desc_invalid;
-    abort_wait_q   <= rst_n && regs_jt_abort_valid && !jt_regs_abort_ready;
-    abort_tag_q    <= regs_jt_abort_tag;
+    desc_wait_q    <= rst_n && fetch_job_table_desc_valid && !job_table_fetch_desc_ready;
+    desc_q         <= fetch_job_table_desc;
+    desc_invalid_q <= fetch_job_table_desc_invalid;
+    abort_wait_q   <= rst_n && regs_job_table_abort_valid && !job_table_regs_abort_ready;
+    abort_tag_q    <= regs_job_table_abort_tag;
   end
 
   always_comb begin
     if (desc_wait_q) begin
-      assume (fetch_jt_desc_valid);
-      assume (fetch_jt_desc == desc_q);
-      assume (fetch_jt_desc_invalid == desc_invalid_q);
+      assume (fetch_job_table_desc_valid);
+      assume (fetch_job_table_desc == desc_q);
+      assume (fetch_job_table_desc_invalid == desc_invalid_q);
     end
     if (abort_wait_q) begin
-      assume (regs_jt_abort_valid);
-      assume (regs_jt_abort_tag == abort_tag_q);
+      assume (regs_job_table_abort_valid);
+      assume (regs_job_table_abort_tag == abort_tag_q);
     end
   end
 
@@ -64,17 +64,17 @@
 
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
-      unit_result_valid[c] = core_sched_result_valid[c];
-      unit_result_ready[c] = core_sched_result_ready[c];
-      unit_result[c]       = core_sched_result[c];
-      unit_take[c]         = sched_core_job_valid[c] && sched_core_job_ready[c];
-      unit_take_job[c]     = sched_core_job[c].job;
+      unit_result_valid[c] = core_scheduler_result_valid[c];
+      unit_result_ready[c] = core_scheduler_result_ready[c];
+      unit_result[c]       = core_scheduler_result[c];
+      unit_take[c]         = scheduler_core_job_valid[c] && scheduler_core_job_ready[c];
+      unit_take_job[c]     = scheduler_core_job[c].job;
     end
-    unit_result_valid[CORES] = enc_sched_result_valid;
-    unit_result_ready[CORES] = enc_sched_result_ready;
-    unit_result[CORES]       = enc_sched_result;
-    unit_take[CORES]         = sched_enc_job_valid && sched_enc_job_ready;
-    unit_take_job[CORES]     = sched_enc_job.job;
+    unit_result_valid[CORES] = enc_scheduler_result_valid;
+    unit_result_ready[CORES] = enc_scheduler_result_ready;
+    unit_result[CORES]       = enc_scheduler_result;
+    unit_take[CORES]         = scheduler_enc_job_valid && scheduler_enc_job_ready;
+    unit_take_job[CORES]     = scheduler_enc_job.job;
   end
 
   always_ff @(posedge clk) begin

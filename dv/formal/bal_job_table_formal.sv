@@ -8,30 +8,30 @@ module bal_job_table_formal
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
-    input logic                                          fetch_jt_desc_valid,
-    input desc_t                                         fetch_jt_desc,
-    input logic                                          fetch_jt_desc_invalid,
-    input logic                                          regs_jt_hold,
-    input logic                                          regs_jt_abort_valid,
-    input logic [TAG_BITS-1:0]                           regs_jt_abort_tag,
+    input logic                                          fetch_job_table_desc_valid,
+    input desc_t                                         fetch_job_table_desc,
+    input logic                                          fetch_job_table_desc_invalid,
+    input logic                                          regs_job_table_hold,
+    input logic                                          regs_job_table_abort_valid,
+    input logic [TAG_BITS-1:0]                           regs_job_table_abort_tag,
     input logic [CODE_SLOTS-1:0][LLR_TABLE_BITS-1:0]     code_slot_hard_table,
     input ladder_t                                       regs_ladder,
-    input logic [1:0]                                    sched_core_job_ready,
-    input logic [1:0]                                    core_sched_result_valid,
-    input job_result_t [1:0]                             core_sched_result,
-    input logic                                          sched_enc_job_ready,
-    input logic                                          enc_sched_result_valid,
-    input job_result_t                                   enc_sched_result,
-    input logic                                          cpl_jt_ready,
-    input logic                                          rec_jt_entry_avail,
-    input logic [RR_ENTRY_BITS-1:0]                      rec_jt_entry,
-    input logic                                          rec_jt_ready_valid,
-    input logic [JOB_BITS-1:0]                           rec_jt_ready_job,
-    input logic [READS_MAX-1:0][AXI_ADDR_BITS-1:0]       rec_jt_src,
-    input logic                                          rec_jt_fail_valid,
-    input logic [RR_ENTRY_BITS-1:0]                      rec_jt_fail_entry,
-    input logic [JOB_BITS-1:0]                           rec_jt_fail_job,
-    input logic                                          rec_jt_fail_timeout,
+    input logic [1:0]                                    scheduler_core_job_ready,
+    input logic [1:0]                                    core_scheduler_result_valid,
+    input job_result_t [1:0]                             core_scheduler_result,
+    input logic                                          scheduler_enc_job_ready,
+    input logic                                          enc_scheduler_result_valid,
+    input job_result_t                                   enc_scheduler_result,
+    input logic                                          cpl_job_table_ready,
+    input logic                                          recovery_job_table_entry_available,
+    input logic [RR_ENTRY_BITS-1:0]                      recovery_job_table_entry,
+    input logic                                          recovery_job_table_ready_valid,
+    input logic [JOB_BITS-1:0]                           recovery_job_table_ready_job,
+    input logic [READS_MAX-1:0][AXI_ADDR_BITS-1:0]       recovery_job_table_src,
+    input logic                                          recovery_job_table_fail_valid,
+    input logic [RR_ENTRY_BITS-1:0]                      recovery_job_table_fail_entry,
+    input logic [JOB_BITS-1:0]                           recovery_job_table_fail_job,
+    input logic                                          recovery_job_table_fail_timeout,
     input logic [ENTRIES-1:0]                            seq_fail_now,
     input logic                                          watch_pick
 );
@@ -67,35 +67,35 @@ module bal_job_table_formal
     END_FAIL
   } end_e;
 
-  logic                                          jt_fetch_desc_ready;
-  logic        [JOB_COUNT_BITS-1:0]              jt_fetch_free;
-  logic                                          jt_regs_abort_ready;
-  logic        [JOB_COUNT_BITS-1:0]              jt_regs_jobs;
-  logic        [    CODE_SLOTS-1:0]              jt_slot_busy;
-  logic        [         CORES-1:0]              sched_core_job_valid;
-  core_job_t   [         CORES-1:0]              sched_core_job;
-  logic        [         CORES-1:0]              sched_core_abort_valid;
-  logic        [         CORES-1:0][JOB_BITS-1:0] sched_core_abort_job;
-  logic        [         CORES-1:0]              core_sched_result_ready;
-  logic                                          sched_enc_job_valid;
-  enc_job_t                                      sched_enc_job;
-  logic                                          sched_enc_abort_valid;
-  logic        [      JOB_BITS-1:0]              sched_enc_abort_job;
-  logic                                          enc_sched_result_ready;
-  logic                                          jt_cpl_valid;
-  cpl_rec_t                                      jt_cpl_rec;
-  logic                                          jt_rec_take_valid;
-  logic        [      JOB_BITS-1:0]              jt_rec_take_job;
-  logic                                          jt_rec_start_valid;
-  logic        [ RR_ENTRY_BITS-1:0]              jt_rec_start_entry;
-  logic                                          jt_rec_ready_ready;
-  logic                                          jt_rec_src_valid;
-  logic        [ RR_ENTRY_BITS-1:0]              jt_rec_src_entry;
-  logic                                          jt_rec_next_valid;
-  logic        [ RR_ENTRY_BITS-1:0]              jt_rec_next_entry;
-  logic        [    RR_ENTRIES-1:0]              jt_rec_end;
-  logic                                          jt_rec_fail_ready;
-  logic        [    RR_ENTRIES-1:0]              rec_jt_failed;
+  logic                                          job_table_fetch_desc_ready;
+  logic        [JOB_COUNT_BITS-1:0]              job_table_fetch_free;
+  logic                                          job_table_regs_abort_ready;
+  logic        [JOB_COUNT_BITS-1:0]              job_table_regs_jobs;
+  logic        [    CODE_SLOTS-1:0]              job_table_slot_busy;
+  logic        [         CORES-1:0]              scheduler_core_job_valid;
+  core_job_t   [         CORES-1:0]              scheduler_core_job;
+  logic        [         CORES-1:0]              scheduler_core_abort_valid;
+  logic        [         CORES-1:0][JOB_BITS-1:0] scheduler_core_abort_job;
+  logic        [         CORES-1:0]              core_scheduler_result_ready;
+  logic                                          scheduler_enc_job_valid;
+  enc_job_t                                      scheduler_enc_job;
+  logic                                          scheduler_enc_abort_valid;
+  logic        [      JOB_BITS-1:0]              scheduler_enc_abort_job;
+  logic                                          enc_scheduler_result_ready;
+  logic                                          job_table_cpl_valid;
+  cpl_record_t                                   job_table_cpl_record;
+  logic                                          job_table_recovery_take_valid;
+  logic        [      JOB_BITS-1:0]              job_table_recovery_take_job;
+  logic                                          job_table_recovery_start_valid;
+  logic        [ RR_ENTRY_BITS-1:0]              job_table_recovery_start_entry;
+  logic                                          job_table_recovery_ready_ready;
+  logic                                          job_table_recovery_src_valid;
+  logic        [ RR_ENTRY_BITS-1:0]              job_table_recovery_src_entry;
+  logic                                          job_table_recovery_next_valid;
+  logic        [ RR_ENTRY_BITS-1:0]              job_table_recovery_next_entry;
+  logic        [    RR_ENTRIES-1:0]              job_table_recovery_end;
+  logic                                          job_table_recovery_fail_ready;
+  logic        [    RR_ENTRIES-1:0]              recovery_job_table_failed;
 
   // Constrain the job table's inputs
   `include "bal_job_table_env.svh"
@@ -104,58 +104,58 @@ module bal_job_table_formal
       .BUILD  (BUILD_LARGE),
       .ENTRIES(ENTRIES)
   ) u_table (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .fetch_jt_desc_valid    (fetch_jt_desc_valid),
-      .jt_fetch_desc_ready    (jt_fetch_desc_ready),
-      .fetch_jt_desc          (fetch_jt_desc),
-      .fetch_jt_desc_invalid  (fetch_jt_desc_invalid),
-      .jt_fetch_free          (jt_fetch_free),
-      .regs_jt_hold           (regs_jt_hold),
-      .regs_jt_abort_valid    (regs_jt_abort_valid),
-      .jt_regs_abort_ready    (jt_regs_abort_ready),
-      .regs_jt_abort_tag      (regs_jt_abort_tag),
-      .jt_regs_jobs           (jt_regs_jobs),
-      .jt_slot_busy           (jt_slot_busy),
-      .code_slot_hard_table   (code_slot_hard_table),
-      .sched_core_job_valid   (sched_core_job_valid),
-      .sched_core_job_ready   (sched_core_job_ready),
-      .sched_core_job         (sched_core_job),
-      .sched_core_abort_valid (sched_core_abort_valid),
-      .sched_core_abort_job   (sched_core_abort_job),
-      .core_sched_result_valid(core_sched_result_valid),
-      .core_sched_result_ready(core_sched_result_ready),
-      .core_sched_result      (core_sched_result),
-      .sched_enc_job_valid    (sched_enc_job_valid),
-      .sched_enc_job_ready    (sched_enc_job_ready),
-      .sched_enc_job          (sched_enc_job),
-      .sched_enc_abort_valid  (sched_enc_abort_valid),
-      .sched_enc_abort_job    (sched_enc_abort_job),
-      .enc_sched_result_valid (enc_sched_result_valid),
-      .enc_sched_result_ready (enc_sched_result_ready),
-      .enc_sched_result       (enc_sched_result),
-      .jt_cpl_valid           (jt_cpl_valid),
-      .cpl_jt_ready           (cpl_jt_ready),
-      .jt_cpl_rec             (jt_cpl_rec),
-      .regs_ladder            (regs_ladder),
-      .jt_regs_llr_busy       (),
-      .jt_regs_recover_busy   (),
-      .rec_jt_entry_avail     (rec_jt_entry_avail),
-      .rec_jt_entry           (rec_jt_entry),
-      .jt_rec_take_valid      (jt_rec_take_valid),
-      .jt_rec_take_job        (jt_rec_take_job),
-      .jt_rec_start_valid     (jt_rec_start_valid),
-      .jt_rec_start_entry     (jt_rec_start_entry),
-      .jt_rec_start_die       (),
-      .jt_rec_start_block     (),
-      .jt_rec_start_page      (),
+      .clk                                (clk),
+      .rst_n                              (rst_n),
+      .fetch_job_table_desc_valid         (fetch_job_table_desc_valid),
+      .job_table_fetch_desc_ready         (job_table_fetch_desc_ready),
+      .fetch_job_table_desc               (fetch_job_table_desc),
+      .fetch_job_table_desc_invalid       (fetch_job_table_desc_invalid),
+      .job_table_fetch_free               (job_table_fetch_free),
+      .regs_job_table_hold                (regs_job_table_hold),
+      .regs_job_table_abort_valid         (regs_job_table_abort_valid),
+      .job_table_regs_abort_ready         (job_table_regs_abort_ready),
+      .regs_job_table_abort_tag           (regs_job_table_abort_tag),
+      .job_table_regs_jobs                (job_table_regs_jobs),
+      .job_table_slot_busy                (job_table_slot_busy),
+      .code_slot_hard_table               (code_slot_hard_table),
+      .scheduler_core_job_valid           (scheduler_core_job_valid),
+      .scheduler_core_job_ready           (scheduler_core_job_ready),
+      .scheduler_core_job                 (scheduler_core_job),
+      .scheduler_core_abort_valid         (scheduler_core_abort_valid),
+      .scheduler_core_abort_job           (scheduler_core_abort_job),
+      .core_scheduler_result_valid        (core_scheduler_result_valid),
+      .core_scheduler_result_ready        (core_scheduler_result_ready),
+      .core_scheduler_result              (core_scheduler_result),
+      .scheduler_enc_job_valid            (scheduler_enc_job_valid),
+      .scheduler_enc_job_ready            (scheduler_enc_job_ready),
+      .scheduler_enc_job                  (scheduler_enc_job),
+      .scheduler_enc_abort_valid          (scheduler_enc_abort_valid),
+      .scheduler_enc_abort_job            (scheduler_enc_abort_job),
+      .enc_scheduler_result_valid         (enc_scheduler_result_valid),
+      .enc_scheduler_result_ready         (enc_scheduler_result_ready),
+      .enc_scheduler_result               (enc_scheduler_result),
+      .job_table_cpl_valid                (job_table_cpl_valid),
+      .cpl_job_table_ready                (cpl_job_table_ready),
+      .job_table_cpl_record               (job_table_cpl_record),
+      .regs_ladder                        (regs_ladder),
+      .job_table_regs_llr_busy            (),
+      .job_table_regs_recover_busy        (),
+      .recovery_job_table_entry_available (recovery_job_table_entry_available),
+      .recovery_job_table_entry           (recovery_job_table_entry),
+      .job_table_recovery_take_valid      (job_table_recovery_take_valid),
+      .job_table_recovery_take_job        (job_table_recovery_take_job),
+      .job_table_recovery_start_valid     (job_table_recovery_start_valid),
+      .job_table_recovery_start_entry     (job_table_recovery_start_entry),
+      .job_table_recovery_start_die       (),
+      .job_table_recovery_start_block     (),
+      .job_table_recovery_start_page      (),
       `BAL_JOB_TABLE_RECOVERY_PORTS
   );
 
   // Validation passes only known opcodes
   always_comb begin
-    if (fetch_jt_desc_valid && !fetch_jt_desc_invalid)
-      assume (fetch_jt_desc.opcode inside {OP_ENCODE, OP_DECODE_HARD, OP_DECODE_SOFT, OP_RECOVER});
+    if (fetch_job_table_desc_valid && !fetch_job_table_desc_invalid)
+      assume (fetch_job_table_desc.opcode inside {OP_ENCODE, OP_DECODE_HARD, OP_DECODE_SOFT, OP_RECOVER});
   end
 
   // Model the recovery sequencer's side of each job. A RECOVER job holds its
@@ -175,17 +175,17 @@ module bal_job_table_formal
   logic                                   take_q;
   logic [RR_ENTRY_BITS-1:0]               take_entry_q;
 
-  assign ready_fire = rec_jt_ready_valid && jt_rec_ready_ready;
-  assign fail_fire  = rec_jt_fail_valid && jt_rec_fail_ready;
+  assign ready_fire = recovery_job_table_ready_valid && job_table_recovery_ready_ready;
+  assign fail_fire  = recovery_job_table_fail_valid && job_table_recovery_fail_ready;
 
   always_comb begin
-    rec_jt_failed = '0;
-    end_expected  = '0;
+    recovery_job_table_failed = '0;
+    end_expected              = '0;
     for (int j = 0; j < ENTRIES; j++) begin
       seq_held[j]    = (seq_q[j] != SEQ_IDLE);
       seq_failing[j] = (seq_q[j] == SEQ_READS) && seq_fail_now[j] &&
-                       !(rec_jt_ready_valid && rec_jt_ready_job == JOB_BITS'(j));
-      if (seq_q[j] == SEQ_FAILED || seq_failing[j]) rec_jt_failed[seq_entry_q[j]] = 1'b1;
+                       !(recovery_job_table_ready_valid && recovery_job_table_ready_job == JOB_BITS'(j));
+      if (seq_q[j] == SEQ_FAILED || seq_failing[j]) recovery_job_table_failed[seq_entry_q[j]] = 1'b1;
 
       // A result or an abort that sets the terminal status gives the entry back
       seq_release[j] = (u_table.release_a && !u_table.fail_record && u_table.release_a_job == JOB_BITS'(j)) ||
@@ -196,19 +196,19 @@ module bal_job_table_formal
   end
 
   always_comb begin
-    if (rec_jt_entry_avail) begin
+    if (recovery_job_table_entry_available) begin
       for (int j = 0; j < ENTRIES; j++) begin
-        if (seq_held[j]) assume (rec_jt_entry != seq_entry_q[j]);
+        if (seq_held[j]) assume (recovery_job_table_entry != seq_entry_q[j]);
       end
     end
-    if (rec_jt_ready_valid) begin
-      assume (rec_jt_ready_job < JOB_BITS'(ENTRIES));
-      assume (seq_q[rec_jt_ready_job[INDEX_BITS-1:0]] == SEQ_READS);
+    if (recovery_job_table_ready_valid) begin
+      assume (recovery_job_table_ready_job < JOB_BITS'(ENTRIES));
+      assume (seq_q[recovery_job_table_ready_job[INDEX_BITS-1:0]] == SEQ_READS);
     end
-    if (rec_jt_fail_valid) begin
-      assume (rec_jt_fail_job < JOB_BITS'(ENTRIES));
-      assume (seq_q[rec_jt_fail_job[INDEX_BITS-1:0]] == SEQ_FAILED);
-      assume (rec_jt_fail_entry == seq_entry_q[rec_jt_fail_job[INDEX_BITS-1:0]]);
+    if (recovery_job_table_fail_valid) begin
+      assume (recovery_job_table_fail_job < JOB_BITS'(ENTRIES));
+      assume (seq_q[recovery_job_table_fail_job[INDEX_BITS-1:0]] == SEQ_FAILED);
+      assume (recovery_job_table_fail_entry == seq_entry_q[recovery_job_table_fail_job[INDEX_BITS-1:0]]);
     end
   end
 
@@ -218,17 +218,17 @@ module bal_job_table_formal
       take_q       <= 1'b0;
       take_entry_q <= '0;
     end else begin
-      take_q       <= jt_rec_take_valid;
-      take_entry_q <= rec_jt_entry;
+      take_q       <= job_table_recovery_take_valid;
+      take_entry_q <= recovery_job_table_entry;
       for (int j = 0; j < ENTRIES; j++) begin
-        if (seq_failing[j] && !jt_rec_end[seq_entry_q[j]]) seq_q[j] <= SEQ_FAILED;
-        if (ready_fire && rec_jt_ready_job == JOB_BITS'(j) && !jt_rec_end[seq_entry_q[j]]) seq_q[j] <= SEQ_DECODE;
-        if (jt_rec_next_valid && seq_q[j] == SEQ_DECODE && jt_rec_next_entry == seq_entry_q[j]) seq_q[j] <= SEQ_READS;
-        if (fail_fire && rec_jt_fail_job == JOB_BITS'(j)) seq_q[j] <= SEQ_IDLE;
-        if (seq_held[j] && jt_rec_end[seq_entry_q[j]]) seq_q[j] <= SEQ_IDLE;
-        if (jt_rec_take_valid && jt_rec_take_job == JOB_BITS'(j)) begin
+        if (seq_failing[j] && !job_table_recovery_end[seq_entry_q[j]]) seq_q[j] <= SEQ_FAILED;
+        if (ready_fire && recovery_job_table_ready_job == JOB_BITS'(j) && !job_table_recovery_end[seq_entry_q[j]]) seq_q[j] <= SEQ_DECODE;
+        if (job_table_recovery_next_valid && seq_q[j] == SEQ_DECODE && job_table_recovery_next_entry == seq_entry_q[j]) seq_q[j] <= SEQ_READS;
+        if (fail_fire && recovery_job_table_fail_job == JOB_BITS'(j)) seq_q[j] <= SEQ_IDLE;
+        if (seq_held[j] && job_table_recovery_end[seq_entry_q[j]]) seq_q[j] <= SEQ_IDLE;
+        if (job_table_recovery_take_valid && job_table_recovery_take_job == JOB_BITS'(j)) begin
           seq_q[j]       <= SEQ_READS;
-          seq_entry_q[j] <= rec_jt_entry;
+          seq_entry_q[j] <= recovery_job_table_entry;
         end
       end
     end
@@ -246,7 +246,7 @@ module bal_job_table_formal
   logic                        watch_reused_q;
   logic                        watch_next_q;
   logic                        watch_abort_seen_q;
-  cpl_rec_t                    watch_rec_q;
+  cpl_record_t                 watch_recovery_q;
   logic [AHEAD_BITS-1:0]       watch_ahead_q;
   logic [AHEAD_BITS-1:0]       queue_count_q = '0;
   logic                        record_write;
@@ -260,7 +260,7 @@ module bal_job_table_formal
   logic                        watch_next;
 
   assign record_write   = u_table.record_write && (!u_table.source_grant[SOURCE_FAIL] || u_table.fail_record);
-  assign record_pop     = jt_cpl_valid && cpl_jt_ready;
+  assign record_pop     = job_table_cpl_valid && cpl_job_table_ready;
   assign watch_index    = watch_entry_q[INDEX_BITS-1:0];
   assign watch_accept   = u_table.accept_fire && watch_pick && (watch_q == WATCH_IDLE);
   assign watch_result   = u_table.release_a && !u_table.fail_record && u_table.release_a_job == watch_entry_q;
@@ -271,7 +271,7 @@ module bal_job_table_formal
   assign watch_record   = record_write &&
                           ((u_table.result_fire && u_table.result_job == watch_entry_q) ||
                            (u_table.emit_fire && u_table.emit_job_q == watch_entry_q) ||
-                           (u_table.source_grant[SOURCE_FAIL] && u_table.rec_jt_fail_job == watch_entry_q));
+                           (u_table.source_grant[SOURCE_FAIL] && u_table.recovery_job_table_fail_job == watch_entry_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -285,7 +285,7 @@ module bal_job_table_formal
           if (watch_accept) begin
             watch_q            <= WATCH_PENDING;
             watch_entry_q      <= u_table.alloc;
-            watch_desc_q       <= fetch_jt_desc;
+            watch_desc_q       <= fetch_job_table_desc;
             watch_rung_q       <= '0;
             watch_terminal_q   <= 1'b0;
             watch_reused_q     <= 1'b0;
@@ -297,7 +297,7 @@ module bal_job_table_formal
           if (watch_terminal) begin
             watch_terminal_q <= 1'b1;
             watch_end_q      <= watch_abort ? END_ABORT : watch_fail ? END_FAIL : END_RESULT;
-            watch_timeout_q  <= rec_jt_fail_timeout;
+            watch_timeout_q  <= recovery_job_table_fail_timeout;
           end
           if (watch_next) begin
             watch_rung_q <= watch_rung_q + 1'b1;
@@ -306,9 +306,9 @@ module bal_job_table_formal
           if (u_table.abort_q == ABORT_SCAN && u_table.match_q != '0 && u_table.abort_pick == watch_entry_q)
             watch_abort_seen_q <= 1'b1;
           if (watch_record) begin
-            watch_q       <= WATCH_QUEUED;
-            watch_rec_q   <= u_table.record;
-            watch_ahead_q <= queue_count_q - AHEAD_BITS'(record_pop);
+            watch_q          <= WATCH_QUEUED;
+            watch_recovery_q <= u_table.record;
+            watch_ahead_q    <= queue_count_q - AHEAD_BITS'(record_pop);
           end
         end
         WATCH_QUEUED: begin
@@ -351,8 +351,8 @@ module bal_job_table_formal
         if (watch_desc_q.opcode == OP_RECOVER) assert (watch_rung_q <= watch_desc_q.ladder);
         if (watch_fail || (watch_terminal_q && watch_end_q == END_FAIL)) begin
           assert (u_table.record.status == STATUS_UNCORRECTABLE);
-          assert (u_table.record.rr_error == !rec_jt_fail_timeout);
-          assert (u_table.record.rr_timeout == rec_jt_fail_timeout);
+          assert (u_table.record.rr_error == !recovery_job_table_fail_timeout);
+          assert (u_table.record.rr_timeout == recovery_job_table_fail_timeout);
         end else begin
           assert (!u_table.record.rr_error && !u_table.record.rr_timeout);
         end
@@ -367,23 +367,23 @@ module bal_job_table_formal
 
       // Record leaves the queue unchanged
       if (watch_q == WATCH_QUEUED) assert (watch_ahead_q < queue_count_q);
-      if (watch_q == WATCH_QUEUED && record_pop && watch_ahead_q == '0) assert (jt_cpl_rec == watch_rec_q);
+      if (watch_q == WATCH_QUEUED && record_pop && watch_ahead_q == '0) assert (job_table_cpl_record == watch_recovery_q);
 
       // The table takes only an offered waiting entry, and only for a RECOVER job without one
-      if (jt_rec_take_valid) begin
-        assert (rec_jt_entry_avail);
-        assert (jt_rec_take_job < JOB_BITS'(ENTRIES));
-        assert (!seq_held[jt_rec_take_job[INDEX_BITS-1:0]]);
-        assert (u_table.state_q[jt_rec_take_job[INDEX_BITS-1:0]] == QUEUED);
-        assert (u_table.recover_q[jt_rec_take_job[INDEX_BITS-1:0]]);
+      if (job_table_recovery_take_valid) begin
+        assert (recovery_job_table_entry_available);
+        assert (job_table_recovery_take_job < JOB_BITS'(ENTRIES));
+        assert (!seq_held[job_table_recovery_take_job[INDEX_BITS-1:0]]);
+        assert (u_table.state_q[job_table_recovery_take_job[INDEX_BITS-1:0]] == QUEUED);
+        assert (u_table.recover_q[job_table_recovery_take_job[INDEX_BITS-1:0]]);
       end
 
       // Site one cycle after take
-      assert (jt_rec_start_valid == take_q);
-      if (take_q) assert (jt_rec_start_entry == take_entry_q);
+      assert (job_table_recovery_start_valid == take_q);
+      if (take_q) assert (job_table_recovery_start_entry == take_entry_q);
 
       // A handed-over attempt is queued unless its job ends in the same cycle
-      if (ready_fire && !jt_rec_end[seq_entry_q[rec_jt_ready_job[INDEX_BITS-1:0]]]) assert (u_table.ready_push);
+      if (ready_fire && !job_table_recovery_end[seq_entry_q[recovery_job_table_ready_job[INDEX_BITS-1:0]]]) assert (u_table.ready_push);
 
       // A ladder ended by a re-read failure completes with that failure
       if (fail_fire) assert (u_table.fail_record);
@@ -392,14 +392,14 @@ module bal_job_table_formal
       end
 
       // The next rung goes to the entry whose attempt failed
-      if (jt_rec_next_valid) begin
+      if (job_table_recovery_next_valid) begin
         assert (u_table.result_job < JOB_BITS'(ENTRIES));
         assert (seq_q[u_table.result_job[INDEX_BITS-1:0]] == SEQ_DECODE);
-        assert (jt_rec_next_entry == seq_entry_q[u_table.result_job[INDEX_BITS-1:0]]);
+        assert (job_table_recovery_next_entry == seq_entry_q[u_table.result_job[INDEX_BITS-1:0]]);
       end
 
       // A waiting entry is given back exactly when its job's terminal status is set
-      assert (jt_rec_end == end_expected);
+      assert (job_table_recovery_end == end_expected);
       for (int j = 0; j < ENTRIES; j++) begin
         if (u_table.state_q[j] == FREE) assert (!seq_held[j]);
       end
@@ -418,7 +418,7 @@ module bal_job_table_formal
   logic [ENTRIES-1:0][OCCURS_BITS-1:0] occurs;
   logic [ENTRIES-1:0]      in_dec;
   logic [ENTRIES-1:0]      in_enc;
-  logic [ENTRIES-1:0]      in_rec;
+  logic [ENTRIES-1:0]      in_recovery;
   logic [JOB_COUNT_BITS-1:0] live_count;
   logic                    dispatch_busy;
   logic [INDEX_BITS-1:0]   dispatch_index;
@@ -431,16 +431,16 @@ module bal_job_table_formal
     occurs = '0;
     in_dec = '0;
     in_enc = '0;
-    in_rec = '0;
+    in_recovery = '0;
     live_count = '0;
     for (int j = 0; j < ENTRIES; j++) live_count += JOB_COUNT_BITS'(u_table.state_q[j] != FREE);
     for (int i = 0; i < ENTRIES; i++) begin
       logic [PTR_BITS-1:0] dec_slot;
       logic [PTR_BITS-1:0] enc_slot;
-      logic [PTR_BITS-1:0] rec_slot;
+      logic [PTR_BITS-1:0] recovery_slot;
       dec_slot = u_table.u_dec_queue.read_ptr_q + PTR_BITS'(i);
       enc_slot = u_table.u_enc_queue.read_ptr_q + PTR_BITS'(i);
-      rec_slot = u_table.u_rec_queue.read_ptr_q + PTR_BITS'(i);
+      recovery_slot = u_table.u_recovery_queue.read_ptr_q + PTR_BITS'(i);
       for (int j = 0; j < ENTRIES; j++) begin
         if (i < u_table.u_dec_queue.count_q && u_table.u_dec_queue.storage_q[dec_slot] == JOB_BITS'(j)) begin
           occurs[j] += OCCURS_BITS'(1);
@@ -450,9 +450,9 @@ module bal_job_table_formal
           occurs[j] += OCCURS_BITS'(1);
           in_enc[j] = 1'b1;
         end
-        if (i < u_table.u_rec_queue.count_q && u_table.u_rec_queue.storage_q[rec_slot] == JOB_BITS'(j)) begin
+        if (i < u_table.u_recovery_queue.count_q && u_table.u_recovery_queue.storage_q[recovery_slot] == JOB_BITS'(j)) begin
           occurs[j] += OCCURS_BITS'(1);
-          in_rec[j] = 1'b1;
+          in_recovery[j] = 1'b1;
         end
       end
     end
@@ -467,17 +467,17 @@ module bal_job_table_formal
       assert (u_table.u_record_queue.write_ptr_q == 3'(u_table.u_record_queue.read_ptr_q + u_table.u_record_queue.count_q));
       assert (u_table.u_dec_queue.count_q <= ENTRIES);
       assert (u_table.u_enc_queue.count_q <= ENTRIES);
-      assert (u_table.u_rec_queue.count_q <= ENTRIES);
+      assert (u_table.u_recovery_queue.count_q <= ENTRIES);
       assert (u_table.u_dec_queue.write_ptr_q == PTR_BITS'(u_table.u_dec_queue.read_ptr_q + u_table.u_dec_queue.count_q));
       assert (u_table.u_enc_queue.write_ptr_q == PTR_BITS'(u_table.u_enc_queue.read_ptr_q + u_table.u_enc_queue.count_q));
-      assert (u_table.u_rec_queue.write_ptr_q == PTR_BITS'(u_table.u_rec_queue.read_ptr_q + u_table.u_rec_queue.count_q));
+      assert (u_table.u_recovery_queue.write_ptr_q == PTR_BITS'(u_table.u_recovery_queue.read_ptr_q + u_table.u_recovery_queue.count_q));
       for (int i = 0; i < ENTRIES; i++) begin
         if (i < u_table.u_dec_queue.count_q)
           assert (u_table.u_dec_queue.storage_q[PTR_BITS'(u_table.u_dec_queue.read_ptr_q + PTR_BITS'(i))] < JOB_BITS'(ENTRIES));
         if (i < u_table.u_enc_queue.count_q)
           assert (u_table.u_enc_queue.storage_q[PTR_BITS'(u_table.u_enc_queue.read_ptr_q + PTR_BITS'(i))] < JOB_BITS'(ENTRIES));
-        if (i < u_table.u_rec_queue.count_q)
-          assert (u_table.u_rec_queue.storage_q[PTR_BITS'(u_table.u_rec_queue.read_ptr_q + PTR_BITS'(i))] < JOB_BITS'(ENTRIES));
+        if (i < u_table.u_recovery_queue.count_q)
+          assert (u_table.u_recovery_queue.storage_q[PTR_BITS'(u_table.u_recovery_queue.read_ptr_q + PTR_BITS'(i))] < JOB_BITS'(ENTRIES));
       end
 
       // Entries, queues and dispatch stage
@@ -485,7 +485,7 @@ module bal_job_table_formal
         assert (occurs[j] == OCCURS_BITS'(u_table.in_queue_q[j]));
         if (in_enc[j]) assert (!u_table.recover_q[j] && !u_table.uses_table_q[j]);
         if (in_dec[j]) assert (u_table.uses_table_q[j] && (u_table.recover_q[j] == u_table.entry_valid_q[j] || u_table.state_q[j] == ABORTED));
-        if (in_rec[j]) assert (u_table.recover_q[j] && !u_table.entry_valid_q[j]);
+        if (in_recovery[j]) assert (u_table.recover_q[j] && !u_table.entry_valid_q[j]);
         if (in_dec[j] && u_table.recover_q[j] && u_table.state_q[j] == QUEUED) assert (seq_q[j] == SEQ_DECODE);
         if (u_table.state_q[j] == FREE)
           assert (!u_table.in_queue_q[j] && !u_table.record_due_q[j] && !u_table.entry_valid_q[j]);
@@ -550,10 +550,10 @@ module bal_job_table_formal
       end
 
       // Start follows take
-      assert (u_table.rec_start_q == take_q);
+      assert (u_table.recovery_start_q == take_q);
       if (take_q) begin
-        assert (u_table.rec_start_job_q < JOB_BITS'(ENTRIES));
-        assert (u_table.entry_q[u_table.rec_start_job_q[INDEX_BITS-1:0]] == take_entry_q);
+        assert (u_table.recovery_start_job_q < JOB_BITS'(ENTRIES));
+        assert (u_table.entry_q[u_table.recovery_start_job_q[INDEX_BITS-1:0]] == take_entry_q);
       end
 
       // The watched job
@@ -578,7 +578,7 @@ module bal_job_table_formal
         assert (!u_table.record_due_q[watch_index] && !u_table.entry_valid_q[watch_index]);
       end
       if (watch_q == WATCH_QUEUED)
-        assert (u_table.u_record_queue.storage_q[3'(u_table.u_record_queue.read_ptr_q + 3'(watch_ahead_q))] == watch_rec_q);
+        assert (u_table.u_record_queue.storage_q[3'(u_table.u_record_queue.read_ptr_q + 3'(watch_ahead_q))] == watch_recovery_q);
     end
   end
 
@@ -586,10 +586,10 @@ module bal_job_table_formal
   // then a re-read error, an abort met by a re-read error, and a rung OK
   always_comb begin
     if (rst_n && watch_q == WATCH_QUEUED && record_pop && watch_ahead_q == '0 && watch_desc_q.opcode == OP_RECOVER) begin
-      cover (watch_next_q && watch_rec_q.status == STATUS_ABORTED);
-      cover (watch_next_q && watch_rec_q.rr_error);
+      cover (watch_next_q && watch_recovery_q.status == STATUS_ABORTED);
+      cover (watch_next_q && watch_recovery_q.rr_error);
       cover (watch_abort_seen_q && watch_end_q == END_FAIL);
-      cover (watch_next_q && watch_rec_q.status == STATUS_OK);
+      cover (watch_next_q && watch_recovery_q.status == STATUS_OK);
     end
   end
 

@@ -10,11 +10,11 @@ module bal_stats_formal
     input logic                          regs_stats_rd_valid,
     input stat_sel_t                     regs_stats_rd_sel,
     input logic                          cpl_stats_commit_valid,
-    input cpl_rec_t                      cpl_stats_commit_rec,
+    input cpl_record_t                   cpl_stats_commit_record,
     input job_result_t [1:0]             core_stats_result,
     input logic        [1:0]             core_stats_result_valid,
     input logic        [1:0]             core_stats_busy,
-    input logic                          rec_stats_stale,
+    input logic                          recovery_stats_stale,
     input stat_sel_t                     watch_sel
 );
 
@@ -40,25 +40,25 @@ module bal_stats_formal
   bal_stats #(
       .BUILD(BUILD_LARGE)
   ) u_stats (
-      .clk                    (clk),
-      .rst_n                  (1'b1),
-      .regs_stats_clear       (1'b0),
-      .regs_stats_rd_valid    (regs_stats_rd_valid),
-      .regs_stats_rd_sel      (regs_stats_rd_sel),
-      .stats_regs_rd_valid    (stats_regs_rd_valid),
-      .stats_regs_rd_data     (stats_regs_rd_data),
-      .cpl_stats_commit_valid (cpl_stats_commit_valid),
-      .cpl_stats_commit_rec   (cpl_stats_commit_rec),
-      .core_stats_result      (core_stats_result),
-      .core_stats_result_valid(core_stats_result_valid),
-      .core_stats_busy        (core_stats_busy),
-      .rec_stats_stale        (rec_stats_stale)
+      .clk                     (clk),
+      .rst_n                   (1'b1),
+      .regs_stats_clear        (1'b0),
+      .regs_stats_rd_valid     (regs_stats_rd_valid),
+      .regs_stats_rd_sel       (regs_stats_rd_sel),
+      .stats_regs_rd_valid     (stats_regs_rd_valid),
+      .stats_regs_rd_data      (stats_regs_rd_data),
+      .cpl_stats_commit_valid  (cpl_stats_commit_valid),
+      .cpl_stats_commit_record (cpl_stats_commit_record),
+      .core_stats_result       (core_stats_result),
+      .core_stats_result_valid (core_stats_result_valid),
+      .core_stats_busy         (core_stats_busy),
+      .recovery_stats_stale    (recovery_stats_stale)
   );
 
   // Classify the selects
   function automatic logic select_valid(stat_sel_t sel);
     return sel.group inside {STAT_GROUP_STATUS, STAT_GROUP_ZERO_TO_ONE, STAT_GROUP_ONE_TO_ZERO,
-                             STAT_GROUP_CORE_BUSY, STAT_GROUP_HIST, STAT_GROUP_RR_STALE} &&
+                             STAT_GROUP_CORE_BUSY, STAT_GROUP_HISTOGRAM, STAT_GROUP_RR_STALE} &&
            (sel.group != STAT_GROUP_STATUS || sel.index < 4) &&
            (sel.group inside {STAT_GROUP_ZERO_TO_ONE, STAT_GROUP_ONE_TO_ZERO, STAT_GROUP_CORE_BUSY} || !sel.high);
   endfunction
@@ -73,7 +73,7 @@ module bal_stats_formal
     same = a.group == b.group;
     if (a.group == STAT_GROUP_STATUS) same = same && a.index[1:0] == b.index[1:0];
     if (a.group == STAT_GROUP_CORE_BUSY) same = same && a.core == b.core;
-    if (a.group == STAT_GROUP_HIST) same = same && a.core == b.core && a.index == b.index;
+    if (a.group == STAT_GROUP_HISTOGRAM) same = same && a.core == b.core && a.index == b.index;
     return same;
   endfunction
 
@@ -100,7 +100,7 @@ module bal_stats_formal
   always_comb begin
     assume (select_valid(watch_sel));
     assume (!watch_sel.high);
-    assume ((watch_sel.group == STAT_GROUP_HIST) == HIST);
+    assume ((watch_sel.group == STAT_GROUP_HISTOGRAM) == HIST);
     if (started_q) assume (watch_sel == watch_q);
   end
 
@@ -111,11 +111,11 @@ module bal_stats_formal
     increment = '0;
     unique case (watch_sel.group)
       STAT_GROUP_STATUS:
-      increment = 64'(cpl_stats_commit_valid && cpl_stats_commit_rec.status == status_e'(watch_sel.index[1:0]));
-      STAT_GROUP_ZERO_TO_ONE: if (cpl_stats_commit_valid) increment = 64'(cpl_stats_commit_rec.zero_to_one);
-      STAT_GROUP_ONE_TO_ZERO: if (cpl_stats_commit_valid) increment = 64'(cpl_stats_commit_rec.one_to_zero);
+      increment = 64'(cpl_stats_commit_valid && cpl_stats_commit_record.status == status_e'(watch_sel.index[1:0]));
+      STAT_GROUP_ZERO_TO_ONE: if (cpl_stats_commit_valid) increment = 64'(cpl_stats_commit_record.zero_to_one);
+      STAT_GROUP_ONE_TO_ZERO: if (cpl_stats_commit_valid) increment = 64'(cpl_stats_commit_record.one_to_zero);
       STAT_GROUP_CORE_BUSY: increment = 64'(core_stats_busy[watch_sel.core]);
-      STAT_GROUP_HIST: begin
+      STAT_GROUP_HISTOGRAM: begin
         if (core_stats_result_valid[watch_sel.core]) begin
           if (watch_sel.index == '0)
             increment = 64'(core_stats_result[watch_sel.core].status == STATUS_UNCORRECTABLE);
@@ -124,7 +124,7 @@ module bal_stats_formal
                             core_stats_result[watch_sel.core].iterations == ITER_BITS'(watch_sel.index));
         end
       end
-      STAT_GROUP_RR_STALE: increment = 64'(rec_stats_stale);
+      STAT_GROUP_RR_STALE: increment = 64'(recovery_stats_stale);
       default: ;
     endcase
   end

@@ -10,11 +10,11 @@ module bal_ecn
     input  logic        clk,
     input  logic        rst_n,
     input  logic        in_start,
-    input  logic        in_a_cz,
-    input  logic        in_b_cz,
+    input  logic        in_a_certain_zero,
+    input  logic        in_b_certain_zero,
     input  ecn_couple_t in_a_couple,
     input  ecn_couple_t in_b_couple,
-    output logic        out_cz,
+    output logic        out_certain_zero,
     output ecn_couple_t out_couple
 );
 
@@ -24,11 +24,11 @@ module bal_ecn
         .clk(clk),
         .rst_n(rst_n),
         .in_start(in_start),
-        .in_a_cz(in_a_cz),
-        .in_b_cz(in_b_cz),
+        .in_a_certain_zero(in_a_certain_zero),
+        .in_b_certain_zero(in_b_certain_zero),
         .in_a_couple(in_a_couple),
         .in_b_couple(in_b_couple),
-        .out_cz(out_cz),
+        .out_certain_zero(out_certain_zero),
         .out_couple(out_couple)
     );
   end else if (BUBBLE_ROWS == 1 && BUBBLE_COLS == 2) begin : g_1x2
@@ -36,11 +36,11 @@ module bal_ecn
         .clk(clk),
         .rst_n(rst_n),
         .in_start(in_start),
-        .in_a_cz(in_a_cz),
-        .in_b_cz(in_b_cz),
+        .in_a_certain_zero(in_a_certain_zero),
+        .in_b_certain_zero(in_b_certain_zero),
         .in_a_couple(in_a_couple),
         .in_b_couple(in_b_couple),
-        .out_cz(out_cz),
+        .out_certain_zero(out_certain_zero),
         .out_couple(out_couple)
     );
   end else if (BUBBLE_ROWS == 1 && BUBBLE_COLS == 1) begin : g_1x1
@@ -48,11 +48,11 @@ module bal_ecn
         .clk(clk),
         .rst_n(rst_n),
         .in_start(in_start),
-        .in_a_cz(in_a_cz),
-        .in_b_cz(in_b_cz),
+        .in_a_certain_zero(in_a_certain_zero),
+        .in_b_certain_zero(in_b_certain_zero),
         .in_a_couple(in_a_couple),
         .in_b_couple(in_b_couple),
-        .out_cz(out_cz),
+        .out_certain_zero(out_certain_zero),
         .out_couple(out_couple)
     );
   end else begin : g_unknown

@@ -395,9 +395,9 @@ bind bal_core bal_tb_core_probe #(
 ) tb_core_probe (
     .clk       (clk),
     .rst_n     (rst_n),
-    .job_valid (sched_core_job_valid),
-    .job_ready (sched_core_job_ready),
-    .job       (sched_core_job),
+    .job_valid (scheduler_core_job_valid),
+    .job_ready (scheduler_core_job_ready),
+    .job       (scheduler_core_job),
     .busy      (core_stats_busy),
     .iter_valid(core_stats_iter_valid),
     .iterations(core_stats_iterations)

@@ -81,8 +81,8 @@ package bal_tb_env_pkg;
     int sq_log[RINGS];
     int sq_weight[RINGS];
     int cq_log;
-    int coal_count;
-    int coal_time;
+    int coalesce_count;
+    int coalesce_time;
     int irq_enable;
   } setup_t;
 
@@ -228,8 +228,8 @@ package bal_tb_env_pkg;
         cfg.sq_weight[r] = 1 + r;
       end
       cfg.cq_log = 8;
-      cfg.coal_count = 1;
-      cfg.coal_time = 0;
+      cfg.coalesce_count = 1;
+      cfg.coalesce_time = 0;
       cfg.irq_enable = tb_const("IRQ_CPL") | tb_const("IRQ_ERR");
       return cfg;
     endfunction
@@ -314,8 +314,8 @@ package bal_tb_env_pkg;
         reg_write("SQ_WEIGHT", cfg.sq_weight[r], r);
       end
 
-      reg_write("COAL_COUNT", cfg.coal_count);
-      reg_write("COAL_TIME", cfg.coal_time);
+      reg_write("COAL_COUNT", cfg.coalesce_count);
+      reg_write("COAL_TIME", cfg.coalesce_time);
       reg_write("IRQ_ENABLE", cfg.irq_enable);
     endtask
 

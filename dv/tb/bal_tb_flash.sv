@@ -64,8 +64,8 @@ module bal_tb_flash
       if (tb_rr_request_held(requests[i].request)) held = 1;
     end
     flash_answer_limit = int'(longest);
-    flash_port_limit = 1 + 1600 / ((flash_req_ready_pct < flash_rel_ready_pct ? flash_req_ready_pct :
-                                    flash_rel_ready_pct) + 1);
+    flash_port_limit = 1 + 1600 / ((flash_req_ready_pct < flash_release_ready_pct ? flash_req_ready_pct :
+                                    flash_release_ready_pct) + 1);
     flash_stalled = held;
   end
 
@@ -120,7 +120,7 @@ module bal_tb_flash
       flash_releases++;
     end
     rr_req_ready <= chance(flash_req_ready_pct);
-    rr_rel_ready <= chance(flash_rel_ready_pct);
+    rr_rel_ready <= chance(flash_release_ready_pct);
   end
 
   // Idle port without RECOVER jobs
@@ -134,7 +134,7 @@ module bal_tb_flash
                    $stable({rr_req_id, rr_req_die, rr_req_block, rr_req_page, rr_req_thresh}))
   else fail("re-read request dropped or changed before ready");
 
-  a_rel_held :
+  a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) rr_rel_valid && !rr_rel_ready |=> rr_rel_valid &&
                    $stable(rr_rel_addr))
   else fail("buffer release dropped or changed before ready");

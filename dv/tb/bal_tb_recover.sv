@@ -68,7 +68,7 @@ package bal_tb_recover_pkg;
   int unsigned flash_latency_max = 400;
   int unsigned flash_error_pct = 0;
   int unsigned flash_req_ready_pct = 70;
-  int unsigned flash_rel_ready_pct = 70;
+  int unsigned flash_release_ready_pct = 70;
   bit          flash_in_order = 0;
   bit          flash_hold = 0;
 

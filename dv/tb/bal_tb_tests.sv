@@ -9,7 +9,7 @@ package bal_tb_tests_pkg;
     bit expect_codeword;
     bit stat_counting;
     int stat_cores;
-    int stat_hist[CORES_MAX][64];
+    int stat_histogram[CORES_MAX][64];
     bit short_form;
 
     function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
@@ -76,7 +76,7 @@ package bal_tb_tests_pkg;
         core = tb_job_core(last_handle);
         if (core < 0 || core >= stat_cores)
           fail($sformatf("tag 0x%04h: a decode result from core %0d", record.tag, core));
-        else stat_hist[core][record.status == STATUS_UNCORRECTABLE ? 0 : record.iterations]++;
+        else stat_histogram[core][record.status == STATUS_UNCORRECTABLE ? 0 : record.iterations]++;
       end
     endfunction
 
@@ -821,7 +821,7 @@ package bal_tb_tests_pkg;
       mem_fast();
       codes = '{nominal};
       cfg = default_setup();
-      cfg.coal_count = 4;
+      cfg.coalesce_count = 4;
       cfg.irq_enable = tb_const("IRQ_CPL");
       start(cfg, codes);
       poll_enable = 0;
@@ -1278,7 +1278,7 @@ package bal_tb_tests_pkg;
       expect_counter("STAT_ONE_TO_ZERO", one_to_zero_total, 1);
       for (int c = 0; c < CORES_MAX; c++) begin
         expect_counter("STAT_CORE_BUSY", c < stat_cores ? core_busy_cycles[c] : 0, 1, c);
-        for (int b = 0; b < 64; b++) expect_counter("STAT_HIST", stat_hist[c][b], 0, 64 * c + b);
+        for (int b = 0; b < 64; b++) expect_counter("STAT_HIST", stat_histogram[c][b], 0, 64 * c + b);
       end
       expect_counter("RR_STALE", 0);
       $display("[%0d] %s: every statistics register matches (%0d OK, %0d UNCORRECTABLE, %0d ABORTED, busy %0d / %0d cycles)",
@@ -1294,7 +1294,7 @@ package bal_tb_tests_pkg;
       status_count = '{0, 0, 0, 0};
       zero_to_one_total = 0;
       one_to_zero_total = 0;
-      foreach (stat_hist[c, b]) stat_hist[c][b] = 0;
+      foreach (stat_histogram[c, b]) stat_histogram[c][b] = 0;
     endtask
 
     task automatic test_stats();
@@ -1342,9 +1342,9 @@ package bal_tb_tests_pkg;
       for (int c = 0; c < stat_cores; c++) begin
         int results;
         results = 0;
-        for (int b = 0; b < 64; b++) results += stat_hist[c][b];
+        for (int b = 0; b < 64; b++) results += stat_histogram[c][b];
         $display("[%0d] core %0d: %0d decode results, %0d UNCORRECTABLE, busy %0d cycles", cycle, c, results,
-                 stat_hist[c][0], core_busy_cycles[c]);
+                 stat_histogram[c][0], core_busy_cycles[c]);
         if (results == 0) fail($sformatf("core %0d returned no decode result", c));
       end
 

@@ -15,8 +15,8 @@ module bal_core_chk
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
-    input logic                                            sched_core_job_valid,
-    input logic                                            sched_core_job_ready,
+    input logic                                            scheduler_core_job_valid,
+    input logic                                            scheduler_core_job_ready,
     input logic                                            ctrl_addr_req_valid,
     input logic                                            ctrl_addr_req_frame,
     input logic      [             5:0]                    ctrl_addr_req_slot,
@@ -35,16 +35,16 @@ module bal_core_chk
     input logic                                            align_cnp_start,
     input logic                                            align_running,
     input logic                                            write_running,
-    input logic                                            eng_c2v_rd_row,
-    input logic      [       BANKS-1:0]                    eng_c2v_rd_bank_en,
-    input logic      [       BANKS-1:0][C2V_ADDR_BITS-1:0] eng_c2v_rd_addr,
-    input logic                                            eng_c2v_wr_row,
-    input logic      [       BANKS-1:0]                    eng_c2v_wr_bank_en,
-    input logic      [       BANKS-1:0][C2V_ADDR_BITS-1:0] eng_c2v_wr_addr,
-    input logic      [DEC_BUF_BITS-1:0]                    eng_dec_rd_buf,
-    input logic      [       BANKS-1:0]                    eng_dec_rd_bank_en,
-    input logic      [DEC_BUF_BITS-1:0]                    eng_dec_wr_buf,
-    input logic      [       BANKS-1:0]                    eng_dec_wr_bank_en,
+    input logic                                            engine_c2v_rd_row,
+    input logic      [       BANKS-1:0]                    engine_c2v_rd_bank_en,
+    input logic      [       BANKS-1:0][C2V_ADDR_BITS-1:0] engine_c2v_rd_addr,
+    input logic                                            engine_c2v_wr_row,
+    input logic      [       BANKS-1:0]                    engine_c2v_wr_bank_en,
+    input logic      [       BANKS-1:0][C2V_ADDR_BITS-1:0] engine_c2v_wr_addr,
+    input logic      [DEC_BUF_BITS-1:0]                    engine_dec_rd_buf,
+    input logic      [       BANKS-1:0]                    engine_dec_rd_bank_en,
+    input logic      [DEC_BUF_BITS-1:0]                    engine_dec_wr_buf,
+    input logic      [       BANKS-1:0]                    engine_dec_wr_bank_en,
     input logic                                            out_dec_rd_valid,
     input logic      [DEC_BUF_BITS-1:0]                    out_dec_rd_buf,
     input logic                                            write_ctrl_done,
@@ -80,7 +80,7 @@ module bal_core_chk
   // Hold ready until a job is taken. A buffer or the loader is taken only by an
   // accepted job, so a core that drops ready under no offer has lost a resource.
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_core_job_ready && !sched_core_job_valid |=> sched_core_job_ready);
+    scheduler_core_job_ready && !scheduler_core_job_valid |=> scheduler_core_job_ready);
 
   // A slot starts only when the previous one has finished reading
   assert property (@(posedge clk) disable iff (!rst_n) addr_slot_valid |-> !read_busy);
@@ -95,8 +95,8 @@ module bal_core_chk
 
     // A read never meets a write of the same message word
     assert property (@(posedge clk) disable iff (!rst_n)
-      !(eng_c2v_rd_bank_en[b] && eng_c2v_wr_bank_en[b] && eng_c2v_rd_row == eng_c2v_wr_row
-        && eng_c2v_rd_addr[b] == eng_c2v_wr_addr[b]));
+      !(engine_c2v_rd_bank_en[b] && engine_c2v_wr_bank_en[b] && engine_c2v_rd_row == engine_c2v_wr_row
+        && engine_c2v_rd_addr[b] == engine_c2v_wr_addr[b]));
   end
 
   // All lanes of a column and all check nodes run in step
@@ -111,9 +111,9 @@ module bal_core_chk
 
   // The output writer never reads a buffer the engine is deciding into
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(out_dec_rd_valid && (|eng_dec_rd_bank_en) && out_dec_rd_buf == eng_dec_rd_buf));
+    !(out_dec_rd_valid && (|engine_dec_rd_bank_en) && out_dec_rd_buf == engine_dec_rd_buf));
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(out_dec_rd_valid && (|eng_dec_wr_bank_en) && out_dec_rd_buf == eng_dec_wr_buf));
+    !(out_dec_rd_valid && (|engine_dec_wr_bank_en) && out_dec_rd_buf == engine_dec_wr_buf));
 
   // Delay requests to generator output
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,8 +173,8 @@ module bal_core_chk
       end
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (eng_c2v_wr_bank_en[b] && (32'(eng_c2v_wr_addr[b]) < C2V_WORDS)) begin
-          pending_q[eng_c2v_wr_row][b][eng_c2v_wr_addr[b]] <= 1'b0;
+        if (engine_c2v_wr_bank_en[b] && (32'(engine_c2v_wr_addr[b]) < C2V_WORDS)) begin
+          pending_q[engine_c2v_wr_row][b][engine_c2v_wr_addr[b]] <= 1'b0;
         end
       end
       if (addr_slot_valid) begin
@@ -194,8 +194,8 @@ module bal_core_chk
   // whose write is still pending
   for (genvar b = 0; b < BANKS; b++) begin : g_pending
     assert property (@(posedge clk) disable iff (!rst_n)
-      eng_c2v_rd_bank_en[b] |-> (32'(eng_c2v_rd_addr[b]) < C2V_WORDS)
-                                && !pending_q[eng_c2v_rd_row][b][eng_c2v_rd_addr[b]]);
+      engine_c2v_rd_bank_en[b] |-> (32'(engine_c2v_rd_addr[b]) < C2V_WORDS)
+                                && !pending_q[engine_c2v_rd_row][b][engine_c2v_rd_addr[b]]);
   end
 
   // Slots leave every stage in issue order and none is lost
@@ -228,8 +228,8 @@ bind bal_core bal_core_chk #(
 ) u_bal_core_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
-    .sched_core_job_valid    (sched_core_job_valid),
-    .sched_core_job_ready    (sched_core_job_ready),
+    .scheduler_core_job_valid(scheduler_core_job_valid),
+    .scheduler_core_job_ready(scheduler_core_job_ready),
     .ctrl_addr_req_valid     (ctrl_addr_req_valid),
     .ctrl_addr_req_frame     (ctrl_addr_req.frame),
     .ctrl_addr_req_slot      (ctrl_addr_req.slot),
@@ -248,16 +248,16 @@ bind bal_core bal_core_chk #(
     .align_cnp_start         (align_cnp_start),
     .align_running           (u_align.running_q),
     .write_running           (u_write.running_q),
-    .eng_c2v_rd_row          (eng_c2v_rd_row),
-    .eng_c2v_rd_bank_en      (eng_c2v_rd_bank_en),
-    .eng_c2v_rd_addr         (eng_c2v_rd_addr),
-    .eng_c2v_wr_row          (eng_c2v_wr_row),
-    .eng_c2v_wr_bank_en      (eng_c2v_wr_bank_en),
-    .eng_c2v_wr_addr         (eng_c2v_wr_addr),
-    .eng_dec_rd_buf          (eng_dec_rd_buf),
-    .eng_dec_rd_bank_en      (eng_dec_rd_bank_en),
-    .eng_dec_wr_buf          (eng_dec_wr_buf),
-    .eng_dec_wr_bank_en      (eng_dec_wr_bank_en),
+    .engine_c2v_rd_row       (engine_c2v_rd_row),
+    .engine_c2v_rd_bank_en   (engine_c2v_rd_bank_en),
+    .engine_c2v_rd_addr      (engine_c2v_rd_addr),
+    .engine_c2v_wr_row       (engine_c2v_wr_row),
+    .engine_c2v_wr_bank_en   (engine_c2v_wr_bank_en),
+    .engine_c2v_wr_addr      (engine_c2v_wr_addr),
+    .engine_dec_rd_buf       (engine_dec_rd_buf),
+    .engine_dec_rd_bank_en   (engine_dec_rd_bank_en),
+    .engine_dec_wr_buf       (engine_dec_wr_buf),
+    .engine_dec_wr_bank_en   (engine_dec_wr_bank_en),
     .out_dec_rd_valid        (out_dec_rd_valid),
     .out_dec_rd_buf          (out_dec_rd_buf),
     .write_ctrl_done         (write_ctrl_done),

@@ -6,11 +6,11 @@ module bal_encoder_chk
     input logic                            clk,
     input logic                            rst_n,
     input logic                            alive,
-    input logic                            sched_enc_job_valid,
-    input logic                            sched_enc_job_ready,
-    input logic                            enc_sched_result_valid,
-    input logic                            enc_sched_result_ready,
-    input job_result_t                     enc_sched_result,
+    input logic                            scheduler_enc_job_valid,
+    input logic                            scheduler_enc_job_ready,
+    input logic                            enc_scheduler_result_valid,
+    input logic                            enc_scheduler_result_ready,
+    input job_result_t                     enc_scheduler_result,
     input logic                            enc_dma_rd_req_valid,
     input logic                            enc_dma_rd_req_ready,
     input dma_req_t                        enc_dma_rd_req,
@@ -51,13 +51,13 @@ module bal_encoder_chk
 );
 
   // Nothing is accepted before the unit is out of reset
-  assert property (@(posedge clk) disable iff (!rst_n) sched_enc_job_ready |-> alive);
+  assert property (@(posedge clk) disable iff (!rst_n) scheduler_enc_job_ready |-> alive);
   assert property (@(posedge clk) disable iff (!rst_n) dma_enc_rd_ready |-> alive);
 
   // Output channels hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-    enc_sched_result_valid && !enc_sched_result_ready |=> enc_sched_result_valid && $stable(
-      enc_sched_result
+    enc_scheduler_result_valid && !enc_scheduler_result_ready |=> enc_scheduler_result_valid && $stable(
+      enc_scheduler_result
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
     enc_dma_rd_req_valid && !enc_dma_rd_req_ready |=> enc_dma_rd_req_valid && $stable(
@@ -121,55 +121,55 @@ module bal_encoder_chk
 
   // Cover accepted and dropped jobs
   encode_job_accepted: cover property (@(posedge clk) disable iff (!rst_n)
-    sched_enc_job_valid && sched_enc_job_ready);
+    scheduler_enc_job_valid && scheduler_enc_job_ready);
   encode_job_dropped: cover property (@(posedge clk) disable iff (!rst_n) wait_drop);
 
 endmodule
 
 bind bal_encoder bal_encoder_chk u_bal_encoder_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .alive                 (alive_q),
-    .sched_enc_job_valid   (sched_enc_job_valid),
-    .sched_enc_job_ready   (sched_enc_job_ready),
-    .enc_sched_result_valid(enc_sched_result_valid),
-    .enc_sched_result_ready(enc_sched_result_ready),
-    .enc_sched_result      (enc_sched_result),
-    .enc_dma_rd_req_valid  (enc_dma_rd_req_valid),
-    .enc_dma_rd_req_ready  (enc_dma_rd_req_ready),
-    .enc_dma_rd_req        (enc_dma_rd_req),
-    .dma_enc_rd_valid      (dma_enc_rd_valid),
-    .dma_enc_rd_ready      (dma_enc_rd_ready),
-    .dma_enc_rd_last       (dma_enc_rd_last),
-    .enc_dma_wr_req_valid  (enc_dma_wr_req_valid),
-    .enc_dma_wr_req_ready  (enc_dma_wr_req_ready),
-    .enc_dma_wr_req        (enc_dma_wr_req),
-    .enc_dma_wr_valid      (enc_dma_wr_valid),
-    .enc_dma_wr_ready      (enc_dma_wr_ready),
-    .enc_dma_wr_data       (enc_dma_wr_data),
-    .enc_dma_wr_last       (enc_dma_wr_last),
-    .dma_enc_wr_done       (dma_enc_wr_done),
-    .done_count            (done_count),
-    .done_valid            (done_valid),
-    .done_push_ready       (done_push_ready),
-    .result_push_valid     (result_push_valid),
-    .result_push_ready     (result_push_ready),
-    .output_push_valid     (u_output.valid_s1),
-    .output_push_ready     (u_output.fifo_push_ready),
-    .result_count          (result_count),
-    .beat_last             (beat_last),
-    .setup_move            (setup_move),
-    .input_valid           (input_valid_q),
-    .input_done            (input_done),
-    .buffer_busy           (buffer_busy_q),
-    .next_buffer           (next_buffer_q),
-    .setup_needs_buffer    (setup_needs_buffer),
-    .update_valid          (update_valid),
-    .update_buffer         (update_buffer),
-    .chain_active          (u_chain.issue_active_q),
-    .chain_buffer          (chain_read_buffer),
-    .wait_valid            (wait_valid_q),
-    .wait_sums             (wait_sums_q),
-    .wait_start            (wait_start),
-    .wait_drop             (wait_drop)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .alive                     (alive_q),
+    .scheduler_enc_job_valid   (scheduler_enc_job_valid),
+    .scheduler_enc_job_ready   (scheduler_enc_job_ready),
+    .enc_scheduler_result_valid(enc_scheduler_result_valid),
+    .enc_scheduler_result_ready(enc_scheduler_result_ready),
+    .enc_scheduler_result      (enc_scheduler_result),
+    .enc_dma_rd_req_valid      (enc_dma_rd_req_valid),
+    .enc_dma_rd_req_ready      (enc_dma_rd_req_ready),
+    .enc_dma_rd_req            (enc_dma_rd_req),
+    .dma_enc_rd_valid          (dma_enc_rd_valid),
+    .dma_enc_rd_ready          (dma_enc_rd_ready),
+    .dma_enc_rd_last           (dma_enc_rd_last),
+    .enc_dma_wr_req_valid      (enc_dma_wr_req_valid),
+    .enc_dma_wr_req_ready      (enc_dma_wr_req_ready),
+    .enc_dma_wr_req            (enc_dma_wr_req),
+    .enc_dma_wr_valid          (enc_dma_wr_valid),
+    .enc_dma_wr_ready          (enc_dma_wr_ready),
+    .enc_dma_wr_data           (enc_dma_wr_data),
+    .enc_dma_wr_last           (enc_dma_wr_last),
+    .dma_enc_wr_done           (dma_enc_wr_done),
+    .done_count                (done_count),
+    .done_valid                (done_valid),
+    .done_push_ready           (done_push_ready),
+    .result_push_valid         (result_push_valid),
+    .result_push_ready         (result_push_ready),
+    .output_push_valid         (u_output.valid_s1),
+    .output_push_ready         (u_output.fifo_push_ready),
+    .result_count              (result_count),
+    .beat_last                 (beat_last),
+    .setup_move                (setup_move),
+    .input_valid               (input_valid_q),
+    .input_done                (input_done),
+    .buffer_busy               (buffer_busy_q),
+    .next_buffer               (next_buffer_q),
+    .setup_needs_buffer        (setup_needs_buffer),
+    .update_valid              (update_valid),
+    .update_buffer             (update_buffer),
+    .chain_active              (u_chain.issue_active_q),
+    .chain_buffer              (chain_read_buffer),
+    .wait_valid                (wait_valid_q),
+    .wait_sums                 (wait_sums_q),
+    .wait_start                (wait_start),
+    .wait_drop                 (wait_drop)
 );

@@ -5,45 +5,45 @@ module bal_iter_ctrl_chk
   import bal_core_pkg::*;
   import bal_slot_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic [DEC_BUFS-1:0]                    entry_free,
-    input logic [DEC_BUFS-1:0]                    entry_loading,
-    input logic [DEC_BUFS-1:0]                    entry_holds_intr,
-    input logic [DEC_BUFS-1:0]                    entry_decoding,
-    input logic [DEC_BUFS-1:0][INTR_BUF_BITS-1:0] entry_intr_buf,
-    input logic [DEC_BUFS-1:0][JOB_BITS-1:0]      entry_job,
-    input logic [INTR_BUFS-1:0]                   intr_busy,
-    input logic [FRAMES-1:0]                      frame_active,
-    input logic [FRAMES-1:0][DEC_BUF_BITS-1:0]    frame_entry,
-    input logic [FRAMES-1:0][SLOT_TAG_BITS:0]     frame_outstanding,
-    input logic [FRAMES-1:0]                      frame_issuing,
-    input logic                                   issue_now,
-    input logic                                   issue_frame,
-    input logic [5:0]                             issue_slot,
-    input logic [SLOT_TAG_BITS:0]                 in_flight,
-    input logic                                   job_valid,
-    input logic                                   abort_valid,
-    input logic [JOB_BITS-1:0]                    abort_job,
-    input logic                                   job_ready,
-    input logic                                   result_valid,
-    input logic                                   result_ready,
-    input job_result_t                            result,
-    input logic                                   load_valid,
-    input logic                                   load_ready,
-    input load_cmd_t                              load,
-    input logic                                   out_valid,
-    input logic                                   out_ready,
-    input out_cmd_t                               out,
-    input logic                                   start_frame,
-    input logic [4:0]                             start_dc,
-    input logic [FRAMES-1:0]                      frame_finish,
-    input status_e [FRAMES-1:0]                   frame_status,
-    input logic [FRAMES-1:0][ITER_BITS-1:0]       frame_iterations,
-    input logic [FRAMES-1:0][ITER_BITS-1:0]       frame_limit,
-    input logic [FRAMES-1:0][READ_COUNT_BITS-1:0] frame_reads,
-    input logic                                   addr_slot_valid,
-    input logic [PHASE_BITS-1:0]                  addr_slot_phases_m1
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [DEC_BUFS-1:0]                         entry_free,
+    input logic [DEC_BUFS-1:0]                         entry_loading,
+    input logic [DEC_BUFS-1:0]                         entry_holds_intrinsic,
+    input logic [DEC_BUFS-1:0]                         entry_decoding,
+    input logic [DEC_BUFS-1:0][INTRINSIC_BUF_BITS-1:0] entry_intrinsic_buf,
+    input logic [DEC_BUFS-1:0][JOB_BITS-1:0]           entry_job,
+    input logic [INTRINSIC_BUFS-1:0]                   intrinsic_busy,
+    input logic [FRAMES-1:0]                           frame_active,
+    input logic [FRAMES-1:0][DEC_BUF_BITS-1:0]         frame_entry,
+    input logic [FRAMES-1:0][SLOT_TAG_BITS:0]          frame_outstanding,
+    input logic [FRAMES-1:0]                           frame_issuing,
+    input logic                                        issue_now,
+    input logic                                        issue_frame,
+    input logic [5:0]                                  issue_slot,
+    input logic [SLOT_TAG_BITS:0]                      in_flight,
+    input logic                                        job_valid,
+    input logic                                        abort_valid,
+    input logic [JOB_BITS-1:0]                         abort_job,
+    input logic                                        job_ready,
+    input logic                                        result_valid,
+    input logic                                        result_ready,
+    input job_result_t                                 result,
+    input logic                                        load_valid,
+    input logic                                        load_ready,
+    input load_cmd_t                                   load,
+    input logic                                        out_valid,
+    input logic                                        out_ready,
+    input out_cmd_t                                    out,
+    input logic                                        start_frame,
+    input logic [4:0]                                  start_dc,
+    input logic [FRAMES-1:0]                           frame_finish,
+    input status_e [FRAMES-1:0]                        frame_status,
+    input logic [FRAMES-1:0][ITER_BITS-1:0]            frame_iterations,
+    input logic [FRAMES-1:0][ITER_BITS-1:0]            frame_limit,
+    input logic [FRAMES-1:0][READ_COUNT_BITS-1:0]      frame_reads,
+    input logic                                        addr_slot_valid,
+    input logic [PHASE_BITS-1:0]                       addr_slot_phases_m1
 );
 
   logic [7:0] jobs_held_q;
@@ -54,13 +54,13 @@ module bal_iter_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_loading));
 
   // An intrinsic buffer is busy exactly while one job holds it
-  for (genvar i = 0; i < INTR_BUFS; i++) begin : g_intr
+  for (genvar i = 0; i < INTRINSIC_BUFS; i++) begin : g_intrinsic
     logic [DEC_BUFS-1:0] holders;
     for (genvar e = 0; e < DEC_BUFS; e++) begin : g_entry
-      assign holders[e] = entry_holds_intr[e] && (entry_intr_buf[e] == INTR_BUF_BITS'(i));
+      assign holders[e] = entry_holds_intrinsic[e] && (entry_intrinsic_buf[e] == INTRINSIC_BUF_BITS'(i));
     end
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(holders));
-    assert property (@(posedge clk) disable iff (!rst_n) intr_busy[i] == (|holders));
+    assert property (@(posedge clk) disable iff (!rst_n) intrinsic_busy[i] == (|holders));
   end
 
   // Two decoding frames never share a job, and each holds a decoding job
@@ -150,7 +150,7 @@ module bal_iter_ctrl_chk
 
   always_comb begin
     for (int e = 0; e < DEC_BUFS; e++) begin
-      entry_waits_for_frame[e] = entry_holds_intr[e] && !entry_loading[e] && !entry_decoding[e] && &frame_active;
+      entry_waits_for_frame[e] = entry_holds_intrinsic[e] && !entry_loading[e] && !entry_decoding[e] && &frame_active;
       entry_waits_for_turn[e]  = 1'b0;
       for (int f = 0; f < FRAMES; f++) begin
         if (frame_active[f] && frame_entry[f] == DEC_BUF_BITS'(e) && !frame_issuing[f] &&
@@ -185,51 +185,51 @@ module bal_iter_ctrl_chk
 endmodule
 
 bind bal_iter_ctrl bal_iter_ctrl_chk u_bal_iter_ctrl_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .entry_free       ({entry_q[3].state == ENTRY_FREE, entry_q[2].state == ENTRY_FREE,
-                        entry_q[1].state == ENTRY_FREE, entry_q[0].state == ENTRY_FREE}),
-    .entry_loading    ({entry_q[3].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD},
-                        entry_q[2].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD},
-                        entry_q[1].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD},
-                        entry_q[0].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD}}),
-    .entry_holds_intr ({entry_q[3].state inside {[ENTRY_CODE:ENTRY_DECODE]},
-                        entry_q[2].state inside {[ENTRY_CODE:ENTRY_DECODE]},
-                        entry_q[1].state inside {[ENTRY_CODE:ENTRY_DECODE]},
-                        entry_q[0].state inside {[ENTRY_CODE:ENTRY_DECODE]}}),
-    .entry_decoding   ({entry_q[3].state == ENTRY_DECODE, entry_q[2].state == ENTRY_DECODE,
-                        entry_q[1].state == ENTRY_DECODE, entry_q[0].state == ENTRY_DECODE}),
-    .entry_intr_buf   ({entry_q[3].intr_buf, entry_q[2].intr_buf, entry_q[1].intr_buf, entry_q[0].intr_buf}),
-    .entry_job        ({job_q[3].job, job_q[2].job, job_q[1].job, job_q[0].job}),
-    .intr_busy        (intr_busy_q),
-    .frame_active     ({frame_q[1].state != FRAME_FREE, frame_q[0].state != FRAME_FREE}),
-    .frame_entry      ({frame_q[1].entry, frame_q[0].entry}),
-    .frame_outstanding({frame_q[1].outstanding, frame_q[0].outstanding}),
-    .frame_issuing    ({frame_q[1].state == FRAME_ISSUE, frame_q[0].state == FRAME_ISSUE}),
-    .issue_now        (issue_now),
-    .issue_frame      (issue_frame),
-    .issue_slot       (issue_slot),
-    .in_flight        (in_flight_q),
-    .job_valid        (sched_core_job_valid),
-    .abort_valid      (sched_core_abort_valid),
-    .abort_job        (sched_core_abort_job),
-    .job_ready        (sched_core_job_ready),
-    .result_valid     (core_sched_result_valid),
-    .result_ready     (core_sched_result_ready),
-    .result           (core_sched_result),
-    .load_valid       (ctrl_load_valid),
-    .load_ready       (ctrl_load_ready),
-    .load             (ctrl_load),
-    .out_valid        (ctrl_out_valid),
-    .out_ready        (ctrl_out_ready),
-    .out              (ctrl_out),
-    .start_frame      (start_frame),
-    .start_dc         (code_q[ready_entry].dc),
-    .frame_finish     (frame_finish),
-    .frame_status     (frame_status),
-    .frame_iterations (frame_iterations),
-    .frame_limit      (frame_limit),
-    .frame_reads      ({job_q[frame_q[1].entry].read_count, job_q[frame_q[0].entry].read_count}),
-    .addr_slot_valid  (addr_slot_valid),
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .entry_free            ({entry_q[3].state == ENTRY_FREE, entry_q[2].state == ENTRY_FREE,
+                             entry_q[1].state == ENTRY_FREE, entry_q[0].state == ENTRY_FREE}),
+    .entry_loading         ({entry_q[3].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD},
+                             entry_q[2].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD},
+                             entry_q[1].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD},
+                             entry_q[0].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD}}),
+    .entry_holds_intrinsic ({entry_q[3].state inside {[ENTRY_CODE:ENTRY_DECODE]},
+                             entry_q[2].state inside {[ENTRY_CODE:ENTRY_DECODE]},
+                             entry_q[1].state inside {[ENTRY_CODE:ENTRY_DECODE]},
+                             entry_q[0].state inside {[ENTRY_CODE:ENTRY_DECODE]}}),
+    .entry_decoding        ({entry_q[3].state == ENTRY_DECODE, entry_q[2].state == ENTRY_DECODE,
+                             entry_q[1].state == ENTRY_DECODE, entry_q[0].state == ENTRY_DECODE}),
+    .entry_intrinsic_buf   ({entry_q[3].intrinsic_buf, entry_q[2].intrinsic_buf, entry_q[1].intrinsic_buf, entry_q[0].intrinsic_buf}),
+    .entry_job             ({job_q[3].job, job_q[2].job, job_q[1].job, job_q[0].job}),
+    .intrinsic_busy        (intrinsic_busy_q),
+    .frame_active          ({frame_q[1].state != FRAME_FREE, frame_q[0].state != FRAME_FREE}),
+    .frame_entry           ({frame_q[1].entry, frame_q[0].entry}),
+    .frame_outstanding     ({frame_q[1].outstanding, frame_q[0].outstanding}),
+    .frame_issuing         ({frame_q[1].state == FRAME_ISSUE, frame_q[0].state == FRAME_ISSUE}),
+    .issue_now             (issue_now),
+    .issue_frame           (issue_frame),
+    .issue_slot            (issue_slot),
+    .in_flight             (in_flight_q),
+    .job_valid             (scheduler_core_job_valid),
+    .abort_valid           (scheduler_core_abort_valid),
+    .abort_job             (scheduler_core_abort_job),
+    .job_ready             (scheduler_core_job_ready),
+    .result_valid          (core_scheduler_result_valid),
+    .result_ready          (core_scheduler_result_ready),
+    .result                (core_scheduler_result),
+    .load_valid            (ctrl_load_valid),
+    .load_ready            (ctrl_load_ready),
+    .load                  (ctrl_load),
+    .out_valid             (ctrl_out_valid),
+    .out_ready             (ctrl_out_ready),
+    .out                   (ctrl_out),
+    .start_frame           (start_frame),
+    .start_dc              (code_q[ready_entry].dc),
+    .frame_finish          (frame_finish),
+    .frame_status          (frame_status),
+    .frame_iterations      (frame_iterations),
+    .frame_limit           (frame_limit),
+    .frame_reads           ({job_q[frame_q[1].entry].read_count, job_q[frame_q[0].entry].read_count}),
+    .addr_slot_valid       (addr_slot_valid),
     .addr_slot_phases_m1(addr_slot_phases_m1)
 );

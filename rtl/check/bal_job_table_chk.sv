@@ -28,68 +28,68 @@ module bal_job_table_chk
     input logic        [      JOB_BITS-1:0]      abort_job_q,
     input logic                                  record_push,
     input logic                                  record_push_ready,
-    input logic        [         CORES-1:0]      sched_core_job_valid,
-    input logic        [         CORES-1:0]      sched_core_job_ready,
-    input core_job_t   [         CORES-1:0]      sched_core_job,
-    input logic        [         CORES-1:0]      core_sched_result_valid,
-    input job_result_t [         CORES-1:0]      core_sched_result,
-    input logic                                  sched_enc_job_valid,
-    input logic                                  sched_enc_job_ready,
-    input enc_job_t                              sched_enc_job,
-    input logic                                  enc_sched_result_valid,
+    input logic        [         CORES-1:0]      scheduler_core_job_valid,
+    input logic        [         CORES-1:0]      scheduler_core_job_ready,
+    input core_job_t   [         CORES-1:0]      scheduler_core_job,
+    input logic        [         CORES-1:0]      core_scheduler_result_valid,
+    input job_result_t [         CORES-1:0]      core_scheduler_result,
+    input logic                                  scheduler_enc_job_valid,
+    input logic                                  scheduler_enc_job_ready,
+    input enc_job_t                              scheduler_enc_job,
+    input logic                                  enc_scheduler_result_valid,
     input logic        [      JOB_BITS-1:0]      enc_result_job,
-    input logic                                  fetch_jt_desc_valid,
-    input logic                                  jt_fetch_desc_ready,
-    input desc_t                                 fetch_jt_desc,
-    input logic                                  fetch_jt_desc_invalid,
-    input logic                                  regs_jt_abort_valid,
-    input logic                                  jt_regs_abort_ready,
-    input logic        [      TAG_BITS-1:0]      regs_jt_abort_tag,
-    input logic                                  rec_head_valid,
-    input logic        [      JOB_BITS-1:0]      rec_head,
-    input logic                                  rec_jt_entry_avail,
-    input cpl_rec_t                              record,
-    input logic        [         CORES-1:0]      core_sched_result_ready,
-    input logic                                  enc_sched_result_ready,
-    input logic                                  regs_jt_hold,
+    input logic                                  fetch_job_table_desc_valid,
+    input logic                                  job_table_fetch_desc_ready,
+    input desc_t                                 fetch_job_table_desc,
+    input logic                                  fetch_job_table_desc_invalid,
+    input logic                                  regs_job_table_abort_valid,
+    input logic                                  job_table_regs_abort_ready,
+    input logic        [      TAG_BITS-1:0]      regs_job_table_abort_tag,
+    input logic                                  recovery_head_valid,
+    input logic        [      JOB_BITS-1:0]      recovery_head,
+    input logic                                  recovery_job_table_entry_available,
+    input cpl_record_t                           record,
+    input logic        [         CORES-1:0]      core_scheduler_result_ready,
+    input logic                                  enc_scheduler_result_ready,
+    input logic                                  regs_job_table_hold,
     input logic        [         RUNGS-1:0][READ_COUNT_BITS-1:0] ladder_reads,
-    input logic                                  jt_rec_take_valid,
-    input logic        [      JOB_BITS-1:0]      jt_rec_take_job,
-    input logic                                  rec_jt_ready_valid,
-    input logic                                  jt_rec_ready_ready,
-    input logic        [      JOB_BITS-1:0]      rec_jt_ready_job,
-    input logic                                  rec_jt_fail_valid,
-    input logic                                  jt_rec_fail_ready,
-    input logic        [      JOB_BITS-1:0]      rec_jt_fail_job,
-    input logic                                  jt_cpl_valid,
-    input logic                                  cpl_jt_ready,
-    input logic        [      TAG_BITS-1:0]      jt_cpl_tag,
-    input logic        [     RING_BITS-1:0]      jt_cpl_ring,
-    input logic                                  jt_cpl_invalid,
-    input cpl_rec_t                              jt_cpl_rec,
+    input logic                                  job_table_recovery_take_valid,
+    input logic        [      JOB_BITS-1:0]      job_table_recovery_take_job,
+    input logic                                  recovery_job_table_ready_valid,
+    input logic                                  job_table_recovery_ready_ready,
+    input logic        [      JOB_BITS-1:0]      recovery_job_table_ready_job,
+    input logic                                  recovery_job_table_fail_valid,
+    input logic                                  job_table_recovery_fail_ready,
+    input logic        [      JOB_BITS-1:0]      recovery_job_table_fail_job,
+    input logic                                  job_table_cpl_valid,
+    input logic                                  cpl_job_table_ready,
+    input logic        [      TAG_BITS-1:0]      job_table_cpl_tag,
+    input logic        [     RING_BITS-1:0]      job_table_cpl_ring,
+    input logic                                  job_table_cpl_invalid,
+    input cpl_record_t                           job_table_cpl_record,
     input logic                                  record_written,
-    input logic        [ RR_ENTRY_BITS-1:0]      rec_jt_entry,
-    input logic                                  jt_rec_start_valid,
-    input logic        [ RR_ENTRY_BITS-1:0]      jt_rec_start_entry,
+    input logic        [ RR_ENTRY_BITS-1:0]      recovery_job_table_entry,
+    input logic                                  job_table_recovery_start_valid,
+    input logic        [ RR_ENTRY_BITS-1:0]      job_table_recovery_start_entry,
     input logic                                  ready_push,
-    input logic                                  jt_rec_next_valid,
-    input logic        [ RR_ENTRY_BITS-1:0]      jt_rec_next_entry,
+    input logic                                  job_table_recovery_next_valid,
+    input logic        [ RR_ENTRY_BITS-1:0]      job_table_recovery_next_entry,
     input logic        [      JOB_BITS-1:0]      next_job,
-    input logic        [    RR_ENTRIES-1:0]      jt_rec_end,
-    input logic        [ RR_ENTRY_BITS-1:0]      rec_jt_fail_entry,
-    input logic                                  rec_jt_fail_timeout,
+    input logic        [    RR_ENTRIES-1:0]      job_table_recovery_end,
+    input logic        [ RR_ENTRY_BITS-1:0]      recovery_job_table_fail_entry,
+    input logic                                  recovery_job_table_fail_timeout,
     input logic                                  fail_record,
-    input logic        [    RR_ENTRIES-1:0]      rec_jt_failed,
+    input logic        [    RR_ENTRIES-1:0]      recovery_job_table_failed,
     input logic        [          JOBS-1:0]      entry_valid_q,
     input logic        [          JOBS-1:0][RR_ENTRY_BITS-1:0] entry_q,
     input logic        [     UNITS-1:0]          launch_units,
     input logic                                  dec_push,
     input logic        [      JOB_BITS-1:0]      dec_push_job,
     input logic                                  enc_push,
-    input logic                                  rec_push,
+    input logic                                  recovery_push,
     input logic                                  dec_pop,
     input logic                                  enc_pop,
-    input logic                                  rec_pop,
+    input logic                                  recovery_pop,
     input logic                                  dec_head_valid,
     input logic        [      JOB_BITS-1:0]      dec_head,
     input logic                                  enc_head_valid,
@@ -185,19 +185,19 @@ module bal_job_table_chk
   // Results match running jobs
   for (genvar c = 0; c < CORES; c++) begin : g_core
     assert property (@(posedge clk) disable iff (!rst_n)
-      core_sched_result_valid[c] |-> (state_q[core_sched_result[c].job] == RUNNING) &&
-                                     (unit_q[core_sched_result[c].job] == 2'(c)));
+      core_scheduler_result_valid[c] |-> (state_q[core_scheduler_result[c].job] == RUNNING) &&
+                                         (unit_q[core_scheduler_result[c].job] == 2'(c)));
     assert property (@(posedge clk) disable iff (!rst_n)
-      sched_core_job_valid[c] && !sched_core_job_ready[c] |=> sched_core_job_valid[c] && $stable(
-        sched_core_job[c]
+      scheduler_core_job_valid[c] && !scheduler_core_job_ready[c] |=> scheduler_core_job_valid[c] && $stable(
+        scheduler_core_job[c]
     ));
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    enc_sched_result_valid |-> (state_q[enc_result_job] == RUNNING) && (unit_q[enc_result_job] == 2'(CORES)));
+    enc_scheduler_result_valid |-> (state_q[enc_result_job] == RUNNING) && (unit_q[enc_result_job] == 2'(CORES)));
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_enc_job_valid && !sched_enc_job_ready |=> sched_enc_job_valid && $stable(
-      sched_enc_job
+    scheduler_enc_job_valid && !scheduler_enc_job_ready |=> scheduler_enc_job_valid && $stable(
+      scheduler_enc_job
   ));
 
   // Aborts reach running jobs only
@@ -208,18 +208,18 @@ module bal_job_table_chk
 
   // Inputs hold while waiting
   assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_jt_desc_valid && !jt_fetch_desc_ready |=> fetch_jt_desc_valid && $stable(
-      fetch_jt_desc
+    fetch_job_table_desc_valid && !job_table_fetch_desc_ready |=> fetch_job_table_desc_valid && $stable(
+      fetch_job_table_desc
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_jt_abort_valid && !jt_regs_abort_ready |=> regs_jt_abort_valid && $stable(
-      regs_jt_abort_tag
+    regs_job_table_abort_valid && !job_table_regs_abort_ready |=> regs_job_table_abort_valid && $stable(
+      regs_job_table_abort_tag
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !(record_push && !record_push_ready));
 
   // The fetcher clips each burst to the free entries at its start, so a full table never holds a valid descriptor
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(fetch_jt_desc_valid && !fetch_jt_desc_invalid && jobs_q == JOB_COUNT_BITS'(JOBS)));
+    !(fetch_job_table_desc_valid && !fetch_job_table_desc_invalid && jobs_q == JOB_COUNT_BITS'(JOBS)));
 
   // Shadow descriptor fields per entry
   logic [JOBS-1:0]                recover_q;
@@ -233,12 +233,12 @@ module bal_job_table_chk
 
   always_ff @(posedge clk) begin
     if (accept_fire) begin
-      recover_q[alloc] <= fetch_jt_desc.opcode == OP_RECOVER;
-      encode_q[alloc]  <= fetch_jt_desc.opcode == OP_ENCODE;
-      invalid_q[alloc] <= fetch_jt_desc_invalid;
-      ladder_q[alloc]  <= fetch_jt_desc.ladder;
-      tag_q[alloc]     <= fetch_jt_desc.tag;
-      ring_q[alloc]    <= fetch_jt_desc.ring;
+      recover_q[alloc] <= fetch_job_table_desc.opcode == OP_RECOVER;
+      encode_q[alloc]  <= fetch_job_table_desc.opcode == OP_ENCODE;
+      invalid_q[alloc] <= fetch_job_table_desc_invalid;
+      ladder_q[alloc]  <= fetch_job_table_desc.ladder;
+      tag_q[alloc]     <= fetch_job_table_desc.tag;
+      ring_q[alloc]    <= fetch_job_table_desc.ring;
     end
   end
 
@@ -307,21 +307,21 @@ module bal_job_table_chk
   logic   [CORES-1:0]                retry_follows;
 
   // Name the port events
-  assign record_channel_busy = jt_cpl_valid;
-  assign record_fire         = jt_cpl_valid && cpl_jt_ready;
-  assign take_fire           = jt_rec_take_valid;
-  assign ready_fire          = rec_jt_ready_valid && jt_rec_ready_ready;
-  assign fail_fire           = rec_jt_fail_valid && jt_rec_fail_ready;
-  assign environment_cycle   = regs_jt_hold || regs_jt_abort_valid;
-  assign core_ready_any      = |sched_core_job_ready;
-  assign core_offer_any      = |sched_core_job_valid;
+  assign record_channel_busy = job_table_cpl_valid;
+  assign record_fire         = job_table_cpl_valid && cpl_job_table_ready;
+  assign take_fire           = job_table_recovery_take_valid;
+  assign ready_fire          = recovery_job_table_ready_valid && job_table_recovery_ready_ready;
+  assign fail_fire           = recovery_job_table_fail_valid && job_table_recovery_fail_ready;
+  assign environment_cycle   = regs_job_table_hold || regs_job_table_abort_valid;
+  assign core_ready_any      = |scheduler_core_job_ready;
+  assign core_offer_any      = |scheduler_core_job_valid;
 
   // An UNCORRECTABLE attempt of a RECOVER below its last rung goes back to the sequencer
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
-      retry_follows[c] = recover_q[core_sched_result[c].job] &&
-                         core_sched_result[c].status == STATUS_UNCORRECTABLE &&
-                         attempt_q[core_sched_result[c].job] != ladder_q[core_sched_result[c].job];
+      retry_follows[c] = recover_q[core_scheduler_result[c].job] &&
+                         core_scheduler_result[c].status == STATUS_UNCORRECTABLE &&
+                         attempt_q[core_scheduler_result[c].job] != ladder_q[core_scheduler_result[c].job];
     end
   end
 
@@ -331,34 +331,34 @@ module bal_job_table_chk
       logic result_waiting;
       result_waiting = 1'b0;
       for (int c = 0; c < CORES; c++) begin
-        if (core_sched_result_valid[c] && !core_sched_result_ready[c] &&
-            core_sched_result[c].job == JOB_BITS'(i)) begin
+        if (core_scheduler_result_valid[c] && !core_scheduler_result_ready[c] &&
+            core_scheduler_result[c].job == JOB_BITS'(i)) begin
           result_waiting = 1'b1;
         end
       end
-      if (enc_sched_result_valid && !enc_sched_result_ready && enc_result_job == JOB_BITS'(i)) begin
+      if (enc_scheduler_result_valid && !enc_scheduler_result_ready && enc_result_job == JOB_BITS'(i)) begin
         result_waiting = 1'b1;
       end
 
       other_dispatch[i] = 1'b0;
       if (encode_q[i]) begin
-        other_dispatch[i] = sched_enc_job_valid && sched_enc_job_ready && sched_enc_job.job != JOB_BITS'(i);
+        other_dispatch[i] = scheduler_enc_job_valid && scheduler_enc_job_ready && scheduler_enc_job.job != JOB_BITS'(i);
       end else begin
         for (int c = 0; c < CORES; c++) begin
-          if (sched_core_job_valid[c] && sched_core_job_ready[c] && sched_core_job[c].job != JOB_BITS'(i)) begin
+          if (scheduler_core_job_valid[c] && scheduler_core_job_ready[c] && scheduler_core_job[c].job != JOB_BITS'(i)) begin
             other_dispatch[i] = 1'b1;
           end
         end
       end
 
       unique case (phase_q[i])
-        PHASE_ENTRY: own_cycle[i] = rec_jt_entry_avail && !take_fire;
+        PHASE_ENTRY: own_cycle[i] = recovery_job_table_entry_available && !take_fire;
         PHASE_SEQUENCER:
-        own_cycle[i] = (rec_jt_ready_valid && !jt_rec_ready_ready && rec_jt_ready_job == JOB_BITS'(i)) ||
-                       (rec_jt_fail_valid && !jt_rec_fail_ready && rec_jt_fail_job == JOB_BITS'(i) &&
+        own_cycle[i] = (recovery_job_table_ready_valid && !job_table_recovery_ready_ready && recovery_job_table_ready_job == JOB_BITS'(i)) ||
+                       (recovery_job_table_fail_valid && !job_table_recovery_fail_ready && recovery_job_table_fail_job == JOB_BITS'(i) &&
                         !record_channel_busy);
         PHASE_DISPATCH:
-        own_cycle[i] = encode_q[i] ? sched_enc_job_ready && !sched_enc_job_valid : core_ready_any && !core_offer_any;
+        own_cycle[i] = encode_q[i] ? scheduler_enc_job_ready && !scheduler_enc_job_valid : core_ready_any && !core_offer_any;
         PHASE_UNIT: own_cycle[i] = result_waiting && !record_channel_busy;
         default: own_cycle[i] = !record_channel_busy;
       endcase
@@ -382,33 +382,33 @@ module bal_job_table_chk
       end
 
       // Take an entry and ask for re-reads
-      if (take_fire) phase_q[jt_rec_take_job] <= PHASE_SEQUENCER;
-      if (ready_fire) phase_q[rec_jt_ready_job] <= PHASE_DISPATCH;
-      if (fail_fire) phase_q[rec_jt_fail_job] <= PHASE_DECIDED;
+      if (take_fire) phase_q[job_table_recovery_take_job] <= PHASE_SEQUENCER;
+      if (ready_fire) phase_q[recovery_job_table_ready_job] <= PHASE_DISPATCH;
+      if (fail_fire) phase_q[recovery_job_table_fail_job] <= PHASE_DECIDED;
 
       // Hand out jobs, take results
       for (int c = 0; c < CORES; c++) begin
-        if (sched_core_job_valid[c] && sched_core_job_ready[c]) phase_q[sched_core_job[c].job] <= PHASE_UNIT;
-        if (core_sched_result_valid[c] && core_sched_result_ready[c]) begin
-          attempt_q[core_sched_result[c].job] <= attempt_q[core_sched_result[c].job] + 1'b1;
-          phase_q[core_sched_result[c].job]   <= retry_follows[c] ? PHASE_SEQUENCER : PHASE_DECIDED;
+        if (scheduler_core_job_valid[c] && scheduler_core_job_ready[c]) phase_q[scheduler_core_job[c].job] <= PHASE_UNIT;
+        if (core_scheduler_result_valid[c] && core_scheduler_result_ready[c]) begin
+          attempt_q[core_scheduler_result[c].job] <= attempt_q[core_scheduler_result[c].job] + 1'b1;
+          phase_q[core_scheduler_result[c].job]   <= retry_follows[c] ? PHASE_SEQUENCER : PHASE_DECIDED;
         end
       end
-      if (sched_enc_job_valid && sched_enc_job_ready) phase_q[sched_enc_job.job] <= PHASE_UNIT;
-      if (enc_sched_result_valid && enc_sched_result_ready) phase_q[enc_result_job] <= PHASE_DECIDED;
+      if (scheduler_enc_job_valid && scheduler_enc_job_ready) phase_q[scheduler_enc_job.job] <= PHASE_UNIT;
+      if (enc_scheduler_result_valid && enc_scheduler_result_ready) phase_q[enc_result_job] <= PHASE_DECIDED;
       if (abort_hit_queued) phase_q[abort_pick] <= PHASE_DECIDED;
 
       // Open a job's account at acceptance with the fixed share of its rungs
       if (accept_fire) begin
         attempt_q[alloc] <= '0;
         spent_q[alloc]   <= '0;
-        if (fetch_jt_desc_invalid) begin
+        if (fetch_job_table_desc_invalid) begin
           phase_q[alloc]     <= PHASE_DECIDED;
           allowance_q[alloc] <= BOUND_BITS'(RUNG_SHARE + 1);
-        end else if (fetch_jt_desc.opcode == OP_RECOVER) begin
+        end else if (fetch_job_table_desc.opcode == OP_RECOVER) begin
           phase_q[alloc]     <= PHASE_ENTRY;
-          allowance_q[alloc] <= BOUND_BITS'(ladder_reads[fetch_jt_desc.ladder]) +
-                                BOUND_BITS'(RUNG_SHARE) * (BOUND_BITS'(fetch_jt_desc.ladder) + 1'b1);
+          allowance_q[alloc] <= BOUND_BITS'(ladder_reads[fetch_job_table_desc.ladder]) +
+                                BOUND_BITS'(RUNG_SHARE) * (BOUND_BITS'(fetch_job_table_desc.ladder) + 1'b1);
         end else begin
           phase_q[alloc]     <= PHASE_DISPATCH;
           allowance_q[alloc] <= BOUND_BITS'(RUNG_SHARE + 1);
@@ -440,15 +440,15 @@ module bal_job_table_chk
 
   assign release_fire  = result_fire || emit_fire;
   assign release_job   = result_fire ? result_job : emit_job_q;
-  assign release_match = release_fire && tag_q[release_job] == jt_cpl_tag && ring_q[release_job] == jt_cpl_ring &&
-                         (!invalid_q[release_job] || jt_cpl_invalid);
+  assign release_match = release_fire && tag_q[release_job] == job_table_cpl_tag && ring_q[release_job] == job_table_cpl_ring &&
+                         (!invalid_q[release_job] || job_table_cpl_invalid);
 
   // Match the record handed on against the owed records, an exact match first
   always_comb begin
     for (int p = 0; p < JOBS; p++) begin
-      pending_match[p] = pending_q[p] && pending_tag_q[p] == jt_cpl_tag && pending_ring_q[p] == jt_cpl_ring &&
-                         (!pending_invalid_q[p] || jt_cpl_invalid);
-      pending_match_exact[p] = pending_match[p] && (pending_invalid_q[p] == jt_cpl_invalid);
+      pending_match[p] = pending_q[p] && pending_tag_q[p] == job_table_cpl_tag && pending_ring_q[p] == job_table_cpl_ring &&
+                         (!pending_invalid_q[p] || job_table_cpl_invalid);
+      pending_match_exact[p] = pending_match[p] && (pending_invalid_q[p] == job_table_cpl_invalid);
     end
     pending_retire = '0;
     if (record_fire) begin
@@ -467,7 +467,7 @@ module bal_job_table_chk
       pending_wait_q <= '0;
     end else begin
       for (int p = 0; p < JOBS; p++) begin
-        if (pending_q[p] && !record_channel_busy && !regs_jt_hold && pending_wait_q[p] != '1) begin
+        if (pending_q[p] && !record_channel_busy && !regs_job_table_hold && pending_wait_q[p] != '1) begin
           pending_wait_q[p] <= pending_wait_q[p] + 1'b1;
         end
         if (pending_retire[p]) pending_q[p] <= 1'b0;
@@ -490,7 +490,7 @@ module bal_job_table_chk
 
   // One job per record
   assert property (@(posedge clk) disable iff (!rst_n)
-    record_fire && !jt_cpl_invalid |-> pending_match != '0 || release_match);
+    record_fire && !job_table_cpl_invalid |-> pending_match != '0 || release_match);
   assert property (@(posedge clk) disable iff (!rst_n) !(release_fire && pending_q == '1));
 
   // Sequencer's view of each job: no waiting entry, re-reads of a rung
@@ -519,7 +519,7 @@ module bal_job_table_chk
     for (int j = 0; j < JOBS; j++) begin
       seq_held[j] = (seq_q[j] != SEQ_IDLE);
       if (seq_q[j] inside {SEQ_READS, SEQ_FAILED}) failed_allowed[seq_entry_q[j]] = 1'b1;
-      if (seq_held[j] && seq_entry_q[j] == rec_jt_entry) entry_offer_held = 1'b1;
+      if (seq_held[j] && seq_entry_q[j] == recovery_job_table_entry) entry_offer_held = 1'b1;
       if (seq_q[j] inside {SEQ_READS, SEQ_DECODE} &&
           ((result_fire && !fail_record && result_job == JOB_BITS'(j)) ||
            (abort_hit_queued && abort_pick == JOB_BITS'(j)))) begin
@@ -535,20 +535,20 @@ module bal_job_table_chk
       rung_q      <= '0;
     end else begin
       for (int j = 0; j < JOBS; j++) begin
-        if (seq_q[j] == SEQ_READS && rec_jt_failed[seq_entry_q[j]] && !jt_rec_end[seq_entry_q[j]]) begin
+        if (seq_q[j] == SEQ_READS && recovery_job_table_failed[seq_entry_q[j]] && !job_table_recovery_end[seq_entry_q[j]]) begin
           seq_q[j] <= SEQ_FAILED;
         end
-        if (ready_fire && rec_jt_ready_job == JOB_BITS'(j) && !jt_rec_end[seq_entry_q[j]])
+        if (ready_fire && recovery_job_table_ready_job == JOB_BITS'(j) && !job_table_recovery_end[seq_entry_q[j]])
           seq_q[j] <= SEQ_DECODE;
-        if (jt_rec_next_valid && next_job == JOB_BITS'(j) && seq_q[j] == SEQ_DECODE) begin
+        if (job_table_recovery_next_valid && next_job == JOB_BITS'(j) && seq_q[j] == SEQ_DECODE) begin
           seq_q[j]  <= SEQ_READS;
           rung_q[j] <= rung_q[j] + 1'b1;
         end
-        if (fail_fire && rec_jt_fail_job == JOB_BITS'(j)) seq_q[j] <= SEQ_IDLE;
-        if (seq_held[j] && jt_rec_end[seq_entry_q[j]]) seq_q[j] <= SEQ_IDLE;
-        if (take_fire && jt_rec_take_job == JOB_BITS'(j)) begin
+        if (fail_fire && recovery_job_table_fail_job == JOB_BITS'(j)) seq_q[j] <= SEQ_IDLE;
+        if (seq_held[j] && job_table_recovery_end[seq_entry_q[j]]) seq_q[j] <= SEQ_IDLE;
+        if (take_fire && job_table_recovery_take_job == JOB_BITS'(j)) begin
           seq_q[j]       <= SEQ_READS;
-          seq_entry_q[j] <= rec_jt_entry;
+          seq_entry_q[j] <= recovery_job_table_entry;
         end
         if (accept_fire && alloc == JOB_BITS'(j)) rung_q[j] <= '0;
       end
@@ -556,47 +556,47 @@ module bal_job_table_chk
   end
 
   // Sequencer: an offered entry is held by no job
-  assert property (@(posedge clk) disable iff (!rst_n) !(rec_jt_entry_avail && entry_offer_held));
+  assert property (@(posedge clk) disable iff (!rst_n) !(recovery_job_table_entry_available && entry_offer_held));
 
   // Sequencer: attempts and failures come only from jobs waiting on re-reads
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_jt_ready_valid |-> seq_q[rec_jt_ready_job] == SEQ_READS && !rec_jt_failed[seq_entry_q[rec_jt_ready_job]]);
+    recovery_job_table_ready_valid |-> seq_q[recovery_job_table_ready_job] == SEQ_READS && !recovery_job_table_failed[seq_entry_q[recovery_job_table_ready_job]]);
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_jt_fail_valid |-> seq_q[rec_jt_fail_job] == SEQ_FAILED && rec_jt_fail_entry == seq_entry_q[rec_jt_fail_job]);
-  assert property (@(posedge clk) disable iff (!rst_n) (rec_jt_failed & ~failed_allowed) == '0);
+    recovery_job_table_fail_valid |-> seq_q[recovery_job_table_fail_job] == SEQ_FAILED && recovery_job_table_fail_entry == seq_entry_q[recovery_job_table_fail_job]);
+  assert property (@(posedge clk) disable iff (!rst_n) (recovery_job_table_failed & ~failed_allowed) == '0);
   for (genvar j = 0; j < JOBS; j++) begin : g_failed
-    assert property (@(posedge clk) disable iff (!rst_n) seq_q[j] == SEQ_FAILED |-> rec_jt_failed[seq_entry_q[j]]);
+    assert property (@(posedge clk) disable iff (!rst_n) seq_q[j] == SEQ_FAILED |-> recovery_job_table_failed[seq_entry_q[j]]);
   end
 
   // The table takes only an offered entry, for a queued RECOVER job without one
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_fire |-> rec_jt_entry_avail && !seq_held[jt_rec_take_job] && state_q[jt_rec_take_job] == QUEUED &&
-                  recover_q[jt_rec_take_job]);
+    take_fire |-> recovery_job_table_entry_available && !seq_held[job_table_recovery_take_job] && state_q[job_table_recovery_take_job] == QUEUED &&
+                  recover_q[job_table_recovery_take_job]);
 
   // Site one cycle after take
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_fire |=> jt_rec_start_valid && jt_rec_start_entry == $past(
-      rec_jt_entry
+    take_fire |=> job_table_recovery_start_valid && job_table_recovery_start_entry == $past(
+      recovery_job_table_entry
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) !take_fire |=> !jt_rec_start_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !take_fire |=> !job_table_recovery_start_valid);
 
   // A handed-over attempt is queued unless its job ends in the same cycle
   assert property (@(posedge clk) disable iff (!rst_n)
-    ready_fire && !jt_rec_end[seq_entry_q[rec_jt_ready_job]] |-> ready_push);
+    ready_fire && !job_table_recovery_end[seq_entry_q[recovery_job_table_ready_job]] |-> ready_push);
 
   // A ladder ended by a re-read failure completes with that failure
   assert property (@(posedge clk) disable iff (!rst_n) fail_fire |-> fail_record);
   assert property (@(posedge clk) disable iff (!rst_n) !(abort_hit_queued && seq_q[abort_pick] == SEQ_FAILED));
   assert property (@(posedge clk) disable iff (!rst_n)
-    fail_record |-> record.status == STATUS_UNCORRECTABLE && record.rr_error == !rec_jt_fail_timeout &&
-                    record.rr_timeout == rec_jt_fail_timeout && !record.invalid);
+    fail_record |-> record.status == STATUS_UNCORRECTABLE && record.rr_error == !recovery_job_table_fail_timeout &&
+                    record.rr_timeout == recovery_job_table_fail_timeout && !record.invalid);
 
   // The next rung goes to the entry whose attempt failed
   assert property (@(posedge clk) disable iff (!rst_n)
-    jt_rec_next_valid |-> seq_q[next_job] == SEQ_DECODE && jt_rec_next_entry == seq_entry_q[next_job]);
+    job_table_recovery_next_valid |-> seq_q[next_job] == SEQ_DECODE && job_table_recovery_next_entry == seq_entry_q[next_job]);
 
   // A waiting entry is given back exactly when its job's terminal status is set
-  assert property (@(posedge clk) disable iff (!rst_n) jt_rec_end == end_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) job_table_recovery_end == end_expected);
   for (genvar i = 0; i < JOBS; i++) begin : g_seq
     assert property (@(posedge clk) disable iff (!rst_n) state_q[i] == FREE |-> !seq_held[i]);
   end
@@ -619,10 +619,10 @@ module bal_job_table_chk
   localparam int unsigned RECORD_PTR_BITS = $clog2(CPL_QUEUE_DEPTH);
   localparam int unsigned RECORD_COUNT_BITS = $clog2(CPL_QUEUE_DEPTH + 1);
 
-  cpl_rec_t [  CPL_QUEUE_DEPTH-1:0] shadow_rec_q;
-  logic     [  RECORD_PTR_BITS-1:0] shadow_head_q;
-  logic     [  RECORD_PTR_BITS-1:0] shadow_tail_q;
-  logic     [RECORD_COUNT_BITS-1:0] shadow_count_q;
+  cpl_record_t [ CPL_QUEUE_DEPTH-1:0] shadow_record_q;
+  logic        [ RECORD_PTR_BITS-1:0] shadow_head_q;
+  logic        [ RECORD_PTR_BITS-1:0] shadow_tail_q;
+  logic        [RECORD_COUNT_BITS-1:0] shadow_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -631,16 +631,16 @@ module bal_job_table_chk
       shadow_count_q <= '0;
     end else begin
       if (record_written) begin
-        shadow_rec_q[shadow_tail_q] <= record;
-        shadow_tail_q               <= shadow_tail_q + 1'b1;
+        shadow_record_q[shadow_tail_q] <= record;
+        shadow_tail_q                  <= shadow_tail_q + 1'b1;
       end
       if (record_fire) shadow_head_q <= shadow_head_q + 1'b1;
       shadow_count_q <= shadow_count_q + RECORD_COUNT_BITS'(record_written) - RECORD_COUNT_BITS'(record_fire);
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) jt_cpl_valid == (shadow_count_q != '0));
-  assert property (@(posedge clk) disable iff (!rst_n) record_fire |-> jt_cpl_rec == shadow_rec_q[shadow_head_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) job_table_cpl_valid == (shadow_count_q != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) record_fire |-> job_table_cpl_record == shadow_record_q[shadow_head_q]);
 
   // Next rung
   // A core result that sends a RECOVER on to its next rung is taken through
@@ -657,14 +657,14 @@ module bal_job_table_chk
   logic [CORES-1:0][BOUND_BITS-1:0] next_wait_q;
 
   assign record_room = shadow_count_q != RECORD_COUNT_BITS'(CPL_QUEUE_DEPTH);
-  assign next_due    = core_sched_result_valid & retry_follows;
+  assign next_due    = core_scheduler_result_valid & retry_follows;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_wait_q <= '0;
     end else begin
       for (int c = 0; c < CORES; c++) begin
-        if (!next_due[c] || core_sched_result_ready[c]) next_wait_q[c] <= '0;
+        if (!next_due[c] || core_scheduler_result_ready[c]) next_wait_q[c] <= '0;
         else if (record_room && next_wait_q[c] != '1) next_wait_q[c] <= next_wait_q[c] + 1'b1;
       end
     end
@@ -673,9 +673,9 @@ module bal_job_table_chk
   for (genvar c = 0; c < CORES; c++) begin : g_next_rung
     assert property (@(posedge clk) disable iff (!rst_n) next_wait_q[c] <= BOUND_BITS'(NEXT_RUNG_WAIT));
     assert property (@(posedge clk) disable iff (!rst_n)
-      next_due[c] && core_sched_result_ready[c] |->
-        jt_rec_next_valid && next_job == core_sched_result[c].job &&
-        jt_rec_next_entry == seq_entry_q[core_sched_result[c].job]);
+      next_due[c] && core_scheduler_result_ready[c] |->
+        job_table_recovery_next_valid && next_job == core_scheduler_result[c].job &&
+        job_table_recovery_next_entry == seq_entry_q[core_scheduler_result[c].job]);
   end
 
   // Invariants that close the job table proof by k-induction, checked here
@@ -685,7 +685,7 @@ module bal_job_table_chk
 
   logic [JOBS-1:0]               in_dec_q;
   logic [JOBS-1:0]               in_enc_q;
-  logic [JOBS-1:0]               in_rec_q;
+  logic [JOBS-1:0]               in_recovery_q;
   logic                          stage_valid_q;
   logic [JOB_BITS-1:0]           stage_job_q;
   logic [1:0]                    stage_unit_q;
@@ -701,14 +701,14 @@ module bal_job_table_chk
   // Name the unit handshakes
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
-      unit_take[c]       = sched_core_job_valid[c] && sched_core_job_ready[c];
-      unit_take_job[c]   = sched_core_job[c].job;
-      unit_result[c]     = core_sched_result_valid[c] && core_sched_result_ready[c];
-      unit_result_job[c] = core_sched_result[c].job;
+      unit_take[c]       = scheduler_core_job_valid[c] && scheduler_core_job_ready[c];
+      unit_take_job[c]   = scheduler_core_job[c].job;
+      unit_result[c]     = core_scheduler_result_valid[c] && core_scheduler_result_ready[c];
+      unit_result_job[c] = core_scheduler_result[c].job;
     end
-    unit_take[CORES]       = sched_enc_job_valid && sched_enc_job_ready;
-    unit_take_job[CORES]   = sched_enc_job.job;
-    unit_result[CORES]     = enc_sched_result_valid && enc_sched_result_ready;
+    unit_take[CORES]       = scheduler_enc_job_valid && scheduler_enc_job_ready;
+    unit_take_job[CORES]   = scheduler_enc_job.job;
+    unit_result[CORES]     = enc_scheduler_result_valid && enc_scheduler_result_ready;
     unit_result_job[CORES] = enc_result_job;
     offer_fire             = unit_take != '0;
   end
@@ -736,15 +736,15 @@ module bal_job_table_chk
       .member    (in_enc_q)
   );
 
-  bal_job_queue_model u_rec_model (
+  bal_job_queue_model u_recovery_model (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (rec_push),
+      .push      (recovery_push),
       .push_job  (alloc),
-      .pop       (rec_pop),
-      .head_valid(rec_head_valid),
-      .head      (rec_head),
-      .member    (in_rec_q)
+      .pop       (recovery_pop),
+      .head_valid(recovery_head_valid),
+      .head      (recovery_head),
+      .member    (in_recovery_q)
   );
 
   // Follow dispatch stage and units
@@ -788,9 +788,9 @@ module bal_job_table_chk
   // Each queued entry sits in exactly one queue of its kind
   for (genvar j = 0; j < JOBS; j++) begin : g_queue
     assert property (@(posedge clk) disable iff (!rst_n)
-      2'(in_dec_q[j]) + 2'(in_enc_q[j]) + 2'(in_rec_q[j]) == 2'(in_queue_q[j]));
+      2'(in_dec_q[j]) + 2'(in_enc_q[j]) + 2'(in_recovery_q[j]) == 2'(in_queue_q[j]));
     assert property (@(posedge clk) disable iff (!rst_n) in_enc_q[j] |-> encode_q[j] && !recover_q[j]);
-    assert property (@(posedge clk) disable iff (!rst_n) in_rec_q[j] |-> recover_q[j] && !entry_valid_q[j]);
+    assert property (@(posedge clk) disable iff (!rst_n) in_recovery_q[j] |-> recover_q[j] && !entry_valid_q[j]);
     assert property (@(posedge clk) disable iff (!rst_n)
       in_dec_q[j] |-> !encode_q[j] && (recover_q[j] == entry_valid_q[j] || state_q[j] == ABORTED));
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -853,14 +853,14 @@ module bal_job_table_chk
   // Cover points
   table_full: cover property (@(posedge clk) disable iff (!rst_n) jobs_q == JOB_COUNT_BITS'(JOBS));
   recover_waits_for_entry: cover property (@(posedge clk) disable iff (!rst_n)
-    rec_head_valid && state_q[rec_head] == QUEUED && !rec_jt_entry_avail);
+    recovery_head_valid && state_q[recovery_head] == QUEUED && !recovery_job_table_entry_available);
   abort_of_queued_job: cover property (@(posedge clk) disable iff (!rst_n) abort_hit_queued);
   abort_of_running_job: cover property (@(posedge clk) disable iff (!rst_n) abort_pulse_q != '0);
   abort_meets_descriptor: cover property (@(posedge clk) disable iff (!rst_n)
-    regs_jt_abort_valid && fetch_jt_desc_valid);
+    regs_job_table_abort_valid && fetch_job_table_desc_valid);
   if (CORES > 1) begin : g_cores_cover
     both_cores_take_jobs: cover property (@(posedge clk) disable iff (!rst_n)
-      &(sched_core_job_valid & sched_core_job_ready));
+      &(scheduler_core_job_valid & scheduler_core_job_ready));
   end
 
 endmodule
@@ -869,94 +869,94 @@ bind bal_job_table bal_job_table_chk #(
     .CORES(CORES),
     .UNITS(UNITS)
 ) u_bal_job_table_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .state_q                (state_q),
-    .unit_q                 (unit_q),
-    .in_queue_q             (in_queue_q),
-    .record_due_q           (record_due_q),
-    .jobs_q                 (jobs_q),
-    .accept_fire            (accept_fire),
-    .alloc                  (alloc),
-    .result_fire            (release_a),
-    .result_job             (release_a_job),
-    .emit_fire              (emit_fire),
-    .emit_job_q             (emit_job_q),
-    .abort_hit_queued       (release_b),
-    .abort_pick             (abort_pick),
-    .launch                 (launch),
-    .launch_job             (launch_job),
-    .abort_pulse_q          (abort_pulse_q),
-    .abort_job_q            (abort_job_q),
-    .record_push            (record_push),
-    .record_push_ready      (record_push_ready),
-    .sched_core_job_valid   (sched_core_job_valid),
-    .sched_core_job_ready   (sched_core_job_ready),
-    .sched_core_job         (sched_core_job),
-    .core_sched_result_valid(core_sched_result_valid),
-    .core_sched_result      (core_sched_result),
-    .sched_enc_job_valid    (sched_enc_job_valid),
-    .sched_enc_job_ready    (sched_enc_job_ready),
-    .sched_enc_job          (sched_enc_job),
-    .enc_sched_result_valid (enc_sched_result_valid),
-    .enc_result_job         (enc_sched_result.job),
-    .fetch_jt_desc_valid    (fetch_jt_desc_valid),
-    .jt_fetch_desc_ready    (jt_fetch_desc_ready),
-    .fetch_jt_desc          (fetch_jt_desc),
-    .fetch_jt_desc_invalid  (fetch_jt_desc_invalid),
-    .regs_jt_abort_valid    (regs_jt_abort_valid),
-    .jt_regs_abort_ready    (jt_regs_abort_ready),
-    .regs_jt_abort_tag      (regs_jt_abort_tag),
-    .rec_head_valid         (rec_head_valid),
-    .rec_head               (rec_head),
-    .rec_jt_entry_avail     (rec_jt_entry_avail),
-    .record                 (record),
-    .core_sched_result_ready(core_sched_result_ready),
-    .enc_sched_result_ready (enc_sched_result_ready),
-    .regs_jt_hold           (regs_jt_hold),
-    .ladder_reads           (regs_ladder.reads),
-    .jt_rec_take_valid      (jt_rec_take_valid),
-    .jt_rec_take_job        (jt_rec_take_job),
-    .rec_jt_ready_valid     (rec_jt_ready_valid),
-    .jt_rec_ready_ready     (jt_rec_ready_ready),
-    .rec_jt_ready_job       (rec_jt_ready_job),
-    .rec_jt_fail_valid      (rec_jt_fail_valid),
-    .jt_rec_fail_ready      (jt_rec_fail_ready),
-    .rec_jt_fail_job        (rec_jt_fail_job),
-    .jt_cpl_valid           (jt_cpl_valid),
-    .cpl_jt_ready           (cpl_jt_ready),
-    .jt_cpl_tag             (jt_cpl_rec.tag),
-    .jt_cpl_ring            (jt_cpl_rec.ring),
-    .jt_cpl_invalid         (jt_cpl_rec.invalid),
-    .jt_cpl_rec             (jt_cpl_rec),
-    .record_written         (record_write && (!source_grant[SOURCE_FAIL] || fail_record)),
-    .rec_jt_entry           (rec_jt_entry),
-    .jt_rec_start_valid     (jt_rec_start_valid),
-    .jt_rec_start_entry     (jt_rec_start_entry),
-    .ready_push             (ready_push),
-    .jt_rec_next_valid      (jt_rec_next_valid),
-    .jt_rec_next_entry      (jt_rec_next_entry),
-    .next_job               (result_job),
-    .jt_rec_end             (jt_rec_end),
-    .rec_jt_fail_entry      (rec_jt_fail_entry),
-    .rec_jt_fail_timeout    (rec_jt_fail_timeout),
-    .fail_record            (fail_record),
-    .rec_jt_failed          (rec_jt_failed),
-    .entry_valid_q          (entry_valid_q),
-    .entry_q                (entry_q),
-    .launch_units           (UNITS'(1) << launch_unit),
-    .dec_push               (dec_push),
-    .dec_push_job           (ready_push ? rec_jt_ready_job : alloc),
-    .enc_push               (enc_push),
-    .rec_push               (rec_push),
-    .dec_pop                (dec_pop),
-    .enc_pop                (enc_pop),
-    .rec_pop                (rec_pop),
-    .dec_head_valid         (dec_head_valid),
-    .dec_head               (dec_head),
-    .enc_head_valid         (enc_head_valid),
-    .enc_head               (enc_head),
-    .abort_scan             (abort_q == ABORT_SCAN),
-    .match_q                (match_q),
-    .emit_valid_q           (emit_valid_q)
+    .clk                                (clk),
+    .rst_n                              (rst_n),
+    .state_q                            (state_q),
+    .unit_q                             (unit_q),
+    .in_queue_q                         (in_queue_q),
+    .record_due_q                       (record_due_q),
+    .jobs_q                             (jobs_q),
+    .accept_fire                        (accept_fire),
+    .alloc                              (alloc),
+    .result_fire                        (release_a),
+    .result_job                         (release_a_job),
+    .emit_fire                          (emit_fire),
+    .emit_job_q                         (emit_job_q),
+    .abort_hit_queued                   (release_b),
+    .abort_pick                         (abort_pick),
+    .launch                             (launch),
+    .launch_job                         (launch_job),
+    .abort_pulse_q                      (abort_pulse_q),
+    .abort_job_q                        (abort_job_q),
+    .record_push                        (record_push),
+    .record_push_ready                  (record_push_ready),
+    .scheduler_core_job_valid           (scheduler_core_job_valid),
+    .scheduler_core_job_ready           (scheduler_core_job_ready),
+    .scheduler_core_job                 (scheduler_core_job),
+    .core_scheduler_result_valid        (core_scheduler_result_valid),
+    .core_scheduler_result              (core_scheduler_result),
+    .scheduler_enc_job_valid            (scheduler_enc_job_valid),
+    .scheduler_enc_job_ready            (scheduler_enc_job_ready),
+    .scheduler_enc_job                  (scheduler_enc_job),
+    .enc_scheduler_result_valid         (enc_scheduler_result_valid),
+    .enc_result_job                     (enc_scheduler_result.job),
+    .fetch_job_table_desc_valid         (fetch_job_table_desc_valid),
+    .job_table_fetch_desc_ready         (job_table_fetch_desc_ready),
+    .fetch_job_table_desc               (fetch_job_table_desc),
+    .fetch_job_table_desc_invalid       (fetch_job_table_desc_invalid),
+    .regs_job_table_abort_valid         (regs_job_table_abort_valid),
+    .job_table_regs_abort_ready         (job_table_regs_abort_ready),
+    .regs_job_table_abort_tag           (regs_job_table_abort_tag),
+    .recovery_head_valid                (recovery_head_valid),
+    .recovery_head                      (recovery_head),
+    .recovery_job_table_entry_available (recovery_job_table_entry_available),
+    .record                             (record),
+    .core_scheduler_result_ready        (core_scheduler_result_ready),
+    .enc_scheduler_result_ready         (enc_scheduler_result_ready),
+    .regs_job_table_hold                (regs_job_table_hold),
+    .ladder_reads                       (regs_ladder.reads),
+    .job_table_recovery_take_valid      (job_table_recovery_take_valid),
+    .job_table_recovery_take_job        (job_table_recovery_take_job),
+    .recovery_job_table_ready_valid     (recovery_job_table_ready_valid),
+    .job_table_recovery_ready_ready     (job_table_recovery_ready_ready),
+    .recovery_job_table_ready_job       (recovery_job_table_ready_job),
+    .recovery_job_table_fail_valid      (recovery_job_table_fail_valid),
+    .job_table_recovery_fail_ready      (job_table_recovery_fail_ready),
+    .recovery_job_table_fail_job        (recovery_job_table_fail_job),
+    .job_table_cpl_valid                (job_table_cpl_valid),
+    .cpl_job_table_ready                (cpl_job_table_ready),
+    .job_table_cpl_tag                  (job_table_cpl_record.tag),
+    .job_table_cpl_ring                 (job_table_cpl_record.ring),
+    .job_table_cpl_invalid              (job_table_cpl_record.invalid),
+    .job_table_cpl_record               (job_table_cpl_record),
+    .record_written                     (record_write && (!source_grant[SOURCE_FAIL] || fail_record)),
+    .recovery_job_table_entry           (recovery_job_table_entry),
+    .job_table_recovery_start_valid     (job_table_recovery_start_valid),
+    .job_table_recovery_start_entry     (job_table_recovery_start_entry),
+    .ready_push                         (ready_push),
+    .job_table_recovery_next_valid      (job_table_recovery_next_valid),
+    .job_table_recovery_next_entry      (job_table_recovery_next_entry),
+    .next_job                           (result_job),
+    .job_table_recovery_end             (job_table_recovery_end),
+    .recovery_job_table_fail_entry      (recovery_job_table_fail_entry),
+    .recovery_job_table_fail_timeout    (recovery_job_table_fail_timeout),
+    .fail_record                        (fail_record),
+    .recovery_job_table_failed          (recovery_job_table_failed),
+    .entry_valid_q                      (entry_valid_q),
+    .entry_q                            (entry_q),
+    .launch_units                       (UNITS'(1) << launch_unit),
+    .dec_push                           (dec_push),
+    .dec_push_job                       (ready_push ? recovery_job_table_ready_job : alloc),
+    .enc_push                           (enc_push),
+    .recovery_push                      (recovery_push),
+    .dec_pop                            (dec_pop),
+    .enc_pop                            (enc_pop),
+    .recovery_pop                       (recovery_pop),
+    .dec_head_valid                     (dec_head_valid),
+    .dec_head                           (dec_head),
+    .enc_head_valid                     (enc_head_valid),
+    .enc_head                           (enc_head),
+    .abort_scan                         (abort_q == ABORT_SCAN),
+    .match_q                            (match_q),
+    .emit_valid_q                       (emit_valid_q)
 );

@@ -17,9 +17,9 @@ module bal_loader_chk
     input logic             dma_core_rd_valid,
     input logic             dma_core_rd_ready,
     input logic             dma_core_rd_last,
-    input logic             load_intr_wr_valid,
-    input logic [BANKS-1:0] load_intr_wr_bank_en,
-    input logic             load_chd_wr_valid
+    input logic             load_intrinsic_wr_valid,
+    input logic [BANKS-1:0] load_intrinsic_wr_bank_en,
+    input logic             load_channel_hd_wr_valid
 );
 
   localparam int unsigned READ_BITS = READ_COUNT_BITS + 1;
@@ -60,7 +60,7 @@ module bal_loader_chk
   always @(posedge clk) first_edge_done <= 1'b1;
 
   assert property (@(posedge clk) first_edge_done && !rst_n |-> !ctrl_load_ready && !load_ctrl_done_valid && !core_dma_rd_req_valid
-                                             && !dma_core_rd_ready && !load_intr_wr_valid && !load_chd_wr_valid);
+                                             && !dma_core_rd_ready && !load_intrinsic_wr_valid && !load_channel_hd_wr_valid);
 
   // Held channels keep their payload
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -77,26 +77,26 @@ module bal_loader_chk
 
   // Answers carry at most one outcome besides success, and writes name a bank
   assert property (@(posedge clk) disable iff (!rst_n) load_ctrl_done_valid |-> busy_q);
-  assert property (@(posedge clk) disable iff (!rst_n) load_intr_wr_valid == (|load_intr_wr_bank_en));
-  assert property (@(posedge clk) disable iff (!rst_n) (load_intr_wr_valid || load_chd_wr_valid) |-> busy_q);
+  assert property (@(posedge clk) disable iff (!rst_n) load_intrinsic_wr_valid == (|load_intrinsic_wr_bank_en));
+  assert property (@(posedge clk) disable iff (!rst_n) (load_intrinsic_wr_valid || load_channel_hd_wr_valid) |-> busy_q);
 
 endmodule
 
 bind bal_loader bal_loader_chk u_bal_loader_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .ctrl_load_valid      (ctrl_load_valid),
-    .ctrl_load_ready      (ctrl_load_ready),
-    .load_ctrl_done_valid (load_ctrl_done_valid),
-    .load_ctrl_done_ready (load_ctrl_done_ready),
-    .load_ctrl_done       (load_ctrl_done),
-    .core_dma_rd_req_valid(core_dma_rd_req_valid),
-    .core_dma_rd_req_ready(core_dma_rd_req_ready),
-    .core_dma_rd_req      (core_dma_rd_req),
-    .dma_core_rd_valid    (dma_core_rd_valid),
-    .dma_core_rd_ready    (dma_core_rd_ready),
-    .dma_core_rd_last     (dma_core_rd_last),
-    .load_intr_wr_valid   (load_intr_wr_valid),
-    .load_intr_wr_bank_en (load_intr_wr_bank_en),
-    .load_chd_wr_valid    (load_chd_wr_valid)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .ctrl_load_valid           (ctrl_load_valid),
+    .ctrl_load_ready           (ctrl_load_ready),
+    .load_ctrl_done_valid      (load_ctrl_done_valid),
+    .load_ctrl_done_ready      (load_ctrl_done_ready),
+    .load_ctrl_done            (load_ctrl_done),
+    .core_dma_rd_req_valid     (core_dma_rd_req_valid),
+    .core_dma_rd_req_ready     (core_dma_rd_req_ready),
+    .core_dma_rd_req           (core_dma_rd_req),
+    .dma_core_rd_valid         (dma_core_rd_valid),
+    .dma_core_rd_ready         (dma_core_rd_ready),
+    .dma_core_rd_last          (dma_core_rd_last),
+    .load_intrinsic_wr_valid   (load_intrinsic_wr_valid),
+    .load_intrinsic_wr_bank_en (load_intrinsic_wr_bank_en),
+    .load_channel_hd_wr_valid  (load_channel_hd_wr_valid)
 );

@@ -19,11 +19,11 @@ module bal_regs_chk
     input logic                      s_axil_rready,
     input logic [AXIL_DATA_BITS-1:0] s_axil_rdata,
     input logic [               1:0] s_axil_rresp,
-    input logic                      regs_jt_abort_valid,
-    input logic                      jt_regs_abort_ready,
-    input logic [      TAG_BITS-1:0] regs_jt_abort_tag,
+    input logic                      regs_job_table_abort_valid,
+    input logic                      job_table_regs_abort_ready,
+    input logic [      TAG_BITS-1:0] regs_job_table_abort_tag,
     input logic                      regs_code_wr_valid,
-    input logic                      regs_jt_hold,
+    input logic                      regs_job_table_hold,
     input logic [RINGS-1:0][RING_INDEX_BITS-1:0] fetch_regs_sq_head,
     input logic [RINGS-1:0]          regs_fetch_sq_reset,
     input logic                      fetch_regs_error,
@@ -61,12 +61,12 @@ module bal_regs_chk
 
   // Abort tag holds until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_jt_abort_valid && !jt_regs_abort_ready |=> regs_jt_abort_valid && $stable(
-      regs_jt_abort_tag
+    regs_job_table_abort_valid && !job_table_regs_abort_ready |=> regs_job_table_abort_valid && $stable(
+      regs_job_table_abort_tag
   ));
 
   // Slot writes under held acceptance
-  assert property (@(posedge clk) disable iff (!rst_n) regs_code_wr_valid |-> regs_jt_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) regs_code_wr_valid |-> regs_job_table_hold);
 
   // Cover points
   for (genvar r = 0; r < RINGS; r++) begin : g_ring_cover
@@ -87,31 +87,31 @@ module bal_regs_chk
 endmodule
 
 bind bal_regs bal_regs_chk u_bal_regs_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .live_q             (live_q),
-    .s_axil_awvalid     (s_axil_awvalid),
-    .s_axil_awready     (s_axil_awready),
-    .s_axil_wvalid      (s_axil_wvalid),
-    .s_axil_wready      (s_axil_wready),
-    .s_axil_bvalid      (s_axil_bvalid),
-    .s_axil_bready      (s_axil_bready),
-    .s_axil_bresp       (s_axil_bresp),
-    .s_axil_arready     (s_axil_arready),
-    .s_axil_rvalid      (s_axil_rvalid),
-    .s_axil_rready      (s_axil_rready),
-    .s_axil_rdata       (s_axil_rdata),
-    .s_axil_rresp       (s_axil_rresp),
-    .regs_jt_abort_valid(regs_jt_abort_valid),
-    .jt_regs_abort_ready(jt_regs_abort_ready),
-    .regs_jt_abort_tag  (regs_jt_abort_tag),
-    .regs_code_wr_valid (regs_code_wr_valid),
-    .regs_jt_hold       (regs_jt_hold),
-    .fetch_regs_sq_head (fetch_regs_sq_head),
-    .regs_fetch_sq_reset(regs_fetch_sq_reset),
-    .fetch_regs_error   (fetch_regs_error),
-    .cpl_regs_tail      (cpl_regs_tail),
-    .regs_cpl_reset     (regs_cpl_reset),
-    .cpl_regs_error     (cpl_regs_error),
-    .irq                (irq)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .live_q                    (live_q),
+    .s_axil_awvalid            (s_axil_awvalid),
+    .s_axil_awready            (s_axil_awready),
+    .s_axil_wvalid             (s_axil_wvalid),
+    .s_axil_wready             (s_axil_wready),
+    .s_axil_bvalid             (s_axil_bvalid),
+    .s_axil_bready             (s_axil_bready),
+    .s_axil_bresp              (s_axil_bresp),
+    .s_axil_arready            (s_axil_arready),
+    .s_axil_rvalid             (s_axil_rvalid),
+    .s_axil_rready             (s_axil_rready),
+    .s_axil_rdata              (s_axil_rdata),
+    .s_axil_rresp              (s_axil_rresp),
+    .regs_job_table_abort_valid(regs_job_table_abort_valid),
+    .job_table_regs_abort_ready(job_table_regs_abort_ready),
+    .regs_job_table_abort_tag  (regs_job_table_abort_tag),
+    .regs_code_wr_valid        (regs_code_wr_valid),
+    .regs_job_table_hold       (regs_job_table_hold),
+    .fetch_regs_sq_head        (fetch_regs_sq_head),
+    .regs_fetch_sq_reset       (regs_fetch_sq_reset),
+    .fetch_regs_error          (fetch_regs_error),
+    .cpl_regs_tail             (cpl_regs_tail),
+    .regs_cpl_reset            (regs_cpl_reset),
+    .cpl_regs_error            (cpl_regs_error),
+    .irq                       (irq)
 );

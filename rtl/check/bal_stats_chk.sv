@@ -21,10 +21,10 @@ module bal_stats_chk
     input logic                                            cpl_stats_commit_valid,
     // The counters take only the status and the two bit counts of a record
     /* verilator lint_off UNUSEDSIGNAL */
-    input cpl_rec_t                                        cpl_stats_commit_rec,
+    input cpl_record_t                                     cpl_stats_commit_record,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [    CORES-1:0]                     core_stats_busy,
-    input logic                                            rec_stats_stale
+    input logic                                            recovery_stats_stale
 );
 
   // Every read is answered exactly two cycles after its request
@@ -88,7 +88,7 @@ module bal_stats_chk
       STAT_GROUP_ZERO_TO_ONE: return 4;
       STAT_GROUP_ONE_TO_ZERO: return 5;
       STAT_GROUP_CORE_BUSY:   return 6 + int'(sel.core);
-      STAT_GROUP_HIST:        return 6 + STAT_CORES + STAT_BINS * int'(sel.core) + int'(sel.index);
+      STAT_GROUP_HISTOGRAM:   return 6 + STAT_CORES + STAT_BINS * int'(sel.core) + int'(sel.index);
       default:                return STALE_INDEX;
     endcase
   endfunction
@@ -102,9 +102,9 @@ module bal_stats_chk
   always_comb begin
     foreach (adds[i]) adds[i] = 0;
     if (cpl_stats_commit_valid) begin
-      adds[int'(cpl_stats_commit_rec.status)] = 1;
-      adds[4] = longint'(cpl_stats_commit_rec.zero_to_one);
-      adds[5] = longint'(cpl_stats_commit_rec.one_to_zero);
+      adds[int'(cpl_stats_commit_record.status)] = 1;
+      adds[4] = longint'(cpl_stats_commit_record.zero_to_one);
+      adds[5] = longint'(cpl_stats_commit_record.one_to_zero);
     end
     for (int c = 0; c < CORES; c++) begin
       if (core_stats_busy[c]) adds[6+c] = 1;
@@ -113,7 +113,7 @@ module bal_stats_chk
       if (core_stats_result_valid[c] && core_stats_result[c].status == STATUS_OK)
         adds[6+STAT_CORES+STAT_BINS*c+int'(core_stats_result[c].iterations)] = 1;
     end
-    if (rec_stats_stale) adds[STALE_INDEX] = 1;
+    if (recovery_stats_stale) adds[STALE_INDEX] = 1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,20 +204,20 @@ endmodule
 bind bal_stats bal_stats_chk #(
     .CORES(CORES)
 ) u_bal_stats_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .regs_stats_rd_valid    (regs_stats_rd_valid),
-    .stats_regs_rd_valid    (stats_regs_rd_valid),
-    .clear_q                (clear_q),
-    .core_stats_result_valid(core_stats_result_valid),
-    .core_stats_result      (core_stats_result),
-    .status_count_q         (status_count_q),
-    .wide_count_q           (wide_count_q),
-    .regs_stats_clear       (regs_stats_clear),
-    .regs_stats_rd_sel      (regs_stats_rd_sel),
-    .stats_regs_rd_data     (stats_regs_rd_data),
-    .cpl_stats_commit_valid (cpl_stats_commit_valid),
-    .cpl_stats_commit_rec   (cpl_stats_commit_rec),
-    .core_stats_busy        (core_stats_busy),
-    .rec_stats_stale        (rec_stats_stale)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .regs_stats_rd_valid     (regs_stats_rd_valid),
+    .stats_regs_rd_valid     (stats_regs_rd_valid),
+    .clear_q                 (clear_q),
+    .core_stats_result_valid (core_stats_result_valid),
+    .core_stats_result       (core_stats_result),
+    .status_count_q          (status_count_q),
+    .wide_count_q            (wide_count_q),
+    .regs_stats_clear        (regs_stats_clear),
+    .regs_stats_rd_sel       (regs_stats_rd_sel),
+    .stats_regs_rd_data      (stats_regs_rd_data),
+    .cpl_stats_commit_valid  (cpl_stats_commit_valid),
+    .cpl_stats_commit_record (cpl_stats_commit_record),
+    .core_stats_busy         (core_stats_busy),
+    .recovery_stats_stale    (recovery_stats_stale)
 );

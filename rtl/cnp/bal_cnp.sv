@@ -9,7 +9,7 @@ module bal_cnp
     input  logic                               rst_n,
     input  logic                               in_start,
     input  logic    [ DC_MAX-1:0][GF_BITS-1:0] in_coef,
-    input  logic    [ DC_MAX-1:0]              in_cz,
+    input  logic    [ DC_MAX-1:0]              in_certain_zero,
     input  couple_t [ DC_MAX-1:0]              in_couple,
     output logic                               out_start,
     output couple_t [ DC_MAX-1:0]              out_couple,
@@ -52,7 +52,7 @@ module bal_cnp
 
   // Input switch lane
   typedef struct packed {
-    logic    cz;
+    logic    certain_zero;
     couple_t couple;
   } lane_t;
 
@@ -65,9 +65,9 @@ module bal_cnp
   logic        [                LATENCY-1:0]                start_q;
   logic        [                  LATENCY:0]                start_tap;
   logic        [                 DC_MAX-1:0][  GF_BITS-1:0] coef_q;
-  logic        [                 DC_MAX-1:0]                cz_q;
+  logic        [                 DC_MAX-1:0]                certain_zero_q;
   logic        [                 DC_MAX-1:0][  GF_BITS-1:0] coef_now;
-  logic        [                 DC_MAX-1:0]                cz_now;
+  logic        [                 DC_MAX-1:0]                certain_zero_now;
   logic                                                     entry_active;
   logic        [                NM_BITS-1:0]                entry_index;
   // Phase outputs no step needs, queue status that only the bound checker reads, and the queue count
@@ -92,9 +92,9 @@ module bal_cnp
   logic        [                 T_BITS-1:0]                switch_index;
   lane_t       [                 DC_MAX-1:0]                entry_lane;
   lane_t       [                 DC_MAX-1:0]                sorted_lane;
-  logic        [                 DC_MAX-1:0]                sorted_cz;
+  logic        [                 DC_MAX-1:0]                sorted_certain_zero;
   ecn_couple_t [                 DC_MAX-1:0]                sorted_couple;
-  logic        [                 DC_MAX-1:0]                sorted_cz_q;
+  logic        [                 DC_MAX-1:0]                sorted_certain_zero_q;
   ecn_couple_t [                 DC_MAX-1:0]                sorted_couple_q;
   ecn_couple_t [                 DC_MAX-1:0]                network_couple;
   logic                                                     compact_active;
@@ -120,16 +120,16 @@ module bal_cnp
   // Capture coefficients and flags, which are valid with in_start only
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      coef_q <= '0;
-      cz_q   <= '0;
+      coef_q         <= '0;
+      certain_zero_q <= '0;
     end else if (in_start) begin
-      coef_q <= in_coef;
-      cz_q   <= in_cz;
+      coef_q         <= in_coef;
+      certain_zero_q <= in_certain_zero;
     end
   end
 
-  assign coef_now = in_start ? in_coef : coef_q;
-  assign cz_now   = in_start ? in_cz : cz_q;
+  assign coef_now         = in_start ? in_coef : coef_q;
+  assign certain_zero_now = in_start ? in_certain_zero : certain_zero_q;
 
   bal_cnp_phase #(
       .LENGTH(NM)
@@ -145,7 +145,7 @@ module bal_cnp
   // Weight couples, substitute certain zeros
   always_comb begin
     for (int k = 0; k < DC_MAX; k++) begin
-      if (cz_now[k]) begin
+      if (certain_zero_now[k]) begin
         weighted[k].llr = (entry_index == '0) ? '0 : LLR_BITS'(LLR_MAX);
         weighted[k].sym = GF_BITS'(entry_index);
       end else begin
@@ -159,7 +159,7 @@ module bal_cnp
   always_comb begin
     parity = '0;
     for (int k = 0; k < DC_MAX; k++) begin
-      if (!cz_now[k]) parity = parity ^ weighted[k].sym;
+      if (!certain_zero_now[k]) parity = parity ^ weighted[k].sym;
     end
   end
 
@@ -177,7 +177,7 @@ module bal_cnp
   // Pre-sort on the second LLR, certain-zero inputs last
   always_comb begin
     for (int k = 0; k < DC_MAX; k++) begin
-      key[k] = cz_q[k] ? KEY_CERTAIN_ZERO : KEY_BITS'(in_couple[k].llr);
+      key[k] = certain_zero_q[k] ? KEY_CERTAIN_ZERO : KEY_BITS'(in_couple[k].llr);
     end
   end
 
@@ -205,7 +205,7 @@ module bal_cnp
   // Switch pi(p) to position p
   always_comb begin
     for (int k = 0; k < DC_MAX; k++) begin
-      entry_lane[k] = '{cz: cz_q[k], couple: weighted_d2_q[k]};
+      entry_lane[k] = '{certain_zero: certain_zero_q[k], couple: weighted_d2_q[k]};
     end
   end
 
@@ -221,7 +221,7 @@ module bal_cnp
   // Append four invalid positions
   always_comb begin
     for (int p = 0; p < DC_MAX; p++) begin
-      sorted_cz[p] = sorted_lane[p].cz;
+      sorted_certain_zero[p] = sorted_lane[p].certain_zero;
       if (switch_index >= T_BITS'(NM)) begin
         sorted_couple[p] = '{valid: 1'b0, llr: LLR_BITS'(LLR_MAX), sym: '0};
       end else begin
@@ -236,8 +236,8 @@ module bal_cnp
 
   always_ff @(posedge clk) begin
     if (switch_active) begin
-      sorted_cz_q     <= sorted_cz;
-      sorted_couple_q <= sorted_couple;
+      sorted_certain_zero_q <= sorted_certain_zero;
+      sorted_couple_q       <= sorted_couple;
     end
   end
 
@@ -245,12 +245,12 @@ module bal_cnp
       .T      (T),
       .LATENCY(NETWORK_LATENCY)
   ) u_network (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_start  (start_tap[NETWORK_AT]),
-      .in_cz     (sorted_cz_q),
-      .in_couple (sorted_couple_q),
-      .out_couple(network_couple)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_start       (start_tap[NETWORK_AT]),
+      .in_certain_zero(sorted_certain_zero_q),
+      .in_couple      (sorted_couple_q),
+      .out_couple     (network_couple)
   );
 
   bal_cnp_phase #(

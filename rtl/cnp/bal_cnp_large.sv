@@ -7,7 +7,7 @@ module bal_cnp_large
     input  logic                               rst_n,
     input  logic                               in_start,
     input  logic    [ DC_MAX-1:0][GF_BITS-1:0] in_coef,
-    input  logic    [ DC_MAX-1:0]              in_cz,
+    input  logic    [ DC_MAX-1:0]              in_certain_zero,
     input  couple_t [ DC_MAX-1:0]              in_couple,
     output logic                               out_start,
     output couple_t [ DC_MAX-1:0]              out_couple,
@@ -17,15 +17,15 @@ module bal_cnp_large
   bal_cnp #(
       .NM(build_nm(BUILD_LARGE))
   ) u_cnp (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_start  (in_start),
-      .in_coef   (in_coef),
-      .in_cz     (in_cz),
-      .in_couple (in_couple),
-      .out_start (out_start),
-      .out_couple(out_couple),
-      .out_parity(out_parity)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_start       (in_start),
+      .in_coef        (in_coef),
+      .in_certain_zero(in_certain_zero),
+      .in_couple      (in_couple),
+      .out_start      (out_start),
+      .out_couple     (out_couple),
+      .out_parity     (out_parity)
   );
 
 endmodule

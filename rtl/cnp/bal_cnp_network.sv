@@ -9,7 +9,7 @@ module bal_cnp_network
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     in_start,
-    input  logic        [DC_MAX-1:0] in_cz,
+    input  logic        [DC_MAX-1:0] in_certain_zero,
     input  ecn_couple_t [DC_MAX-1:0] in_couple,
     output ecn_couple_t [DC_MAX-1:0] out_couple
 );
@@ -17,14 +17,14 @@ module bal_cnp_network
   localparam int unsigned LAST = DC_MAX - 1;
 
   typedef enum logic [1:0] {
-    ECN_FWD = 2'd0,
-    ECN_BWD = 2'd1,
-    ECN_MRG = 2'd2
+    ECN_FWD   = 2'd0,
+    ECN_BWD   = 2'd1,
+    ECN_MERGE = 2'd2
   } ecn_kind_e;
 
   // Position with certain-zero flag
   typedef struct packed {
-    logic        cz;
+    logic        certain_zero;
     ecn_couple_t couple;
   } stream_t;
 
@@ -73,7 +73,7 @@ module bal_cnp_network
   endfunction
 
   // Merge input time at p
-  function automatic int unsigned mrg_time(int unsigned p);
+  function automatic int unsigned merge_time(int unsigned p);
     int unsigned fwd_in;
     int unsigned bwd_in;
     fwd_in = fwd_time(p - 1);
@@ -85,7 +85,7 @@ module bal_cnp_network
   function automatic int unsigned out_time(int unsigned p);
     if (p == 0) return bwd_time(1);
     if (p == LAST) return fwd_time(LAST - 1);
-    return mrg_time(p) + ecn_delay(ECN_MRG, p);
+    return merge_time(p) + ecn_delay(ECN_MERGE, p);
   endfunction
 
   // Common alignment time
@@ -117,14 +117,14 @@ module bal_cnp_network
   assign start_tap        = {start_q, in_start};
 
   // Chain ends
-  assign fwd_stream[0]    = '{cz: in_cz[0], couple: in_couple[0]};
-  assign bwd_stream[LAST] = '{cz: in_cz[LAST], couple: in_couple[LAST]};
+  assign fwd_stream[0]    = '{certain_zero: in_certain_zero[0], couple: in_couple[0]};
+  assign bwd_stream[LAST] = '{certain_zero: in_certain_zero[LAST], couple: in_couple[LAST]};
 
   for (genvar p = 1; p < LAST; p++) begin : g_position
     localparam int unsigned FWD_AT = fwd_time(p - 1);
     localparam int unsigned BWD_AT = bwd_time(p + 1);
-    localparam int unsigned MRG_AT = mrg_time(p);
-    localparam int unsigned MRG_DONE = MRG_AT + ecn_delay(ECN_MRG, p);
+    localparam int unsigned MERGE_AT = merge_time(p);
+    localparam int unsigned MERGE_DONE = MERGE_AT + ecn_delay(ECN_MERGE, p);
     localparam bit FWD_FIRST = (FWD_AT <= BWD_AT);
     localparam int unsigned NEAR_AT = FWD_FIRST ? FWD_AT : BWD_AT;
     localparam int unsigned FAR_AT = FWD_FIRST ? BWD_AT : FWD_AT;
@@ -133,17 +133,17 @@ module bal_cnp_network
     stream_t     input_far;
     stream_t     fwd_input;
     stream_t     bwd_input;
-    stream_t     mrg_a;
-    stream_t     mrg_b;
-    logic        fwd_cz;
+    stream_t     merge_a;
+    stream_t     merge_b;
+    logic        fwd_certain_zero;
     ecn_couple_t fwd_couple;
-    logic        bwd_cz;
+    logic        bwd_certain_zero;
     ecn_couple_t bwd_couple;
-    ecn_couple_t mrg_couple;
+    ecn_couple_t merge_couple;
     // A merge result is never read as certain-zero, because a certain-zero
     // stream already carries the certain-zero message.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic        mrg_cz;
+    logic        merge_certain_zero;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Align U_p with F_(p-1) and B_(p+1)
@@ -152,7 +152,7 @@ module bal_cnp_network
         .DELAY(NEAR_AT)
     ) u_input_near (
         .clk     (clk),
-        .in_data ({in_cz[p], in_couple[p]}),
+        .in_data ({in_certain_zero[p], in_couple[p]}),
         .out_data(input_near)
     );
 
@@ -174,18 +174,18 @@ module bal_cnp_network
         .BUBBLE_ROWS(ecn_rows(ECN_FWD, p)),
         .BUBBLE_COLS(ecn_cols(ECN_FWD, p))
     ) u_fwd (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_start   (start_tap[FWD_AT]),
-        .in_a_cz    (fwd_stream[p-1].cz),
-        .in_b_cz    (fwd_input.cz),
-        .in_a_couple(fwd_stream[p-1].couple),
-        .in_b_couple(fwd_input.couple),
-        .out_cz     (fwd_cz),
-        .out_couple (fwd_couple)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .in_start         (start_tap[FWD_AT]),
+        .in_a_certain_zero(fwd_stream[p-1].certain_zero),
+        .in_b_certain_zero(fwd_input.certain_zero),
+        .in_a_couple      (fwd_stream[p-1].couple),
+        .in_b_couple      (fwd_input.couple),
+        .out_certain_zero (fwd_certain_zero),
+        .out_couple       (fwd_couple)
     );
 
-    assign fwd_stream[p] = '{cz: fwd_cz, couple: fwd_couple};
+    assign fwd_stream[p] = '{certain_zero: fwd_certain_zero, couple: fwd_couple};
 
     // Backward B_p = ECN(B_(p+1), U_p)
     bal_ecn #(
@@ -193,62 +193,62 @@ module bal_cnp_network
         .BUBBLE_ROWS(ecn_rows(ECN_BWD, p)),
         .BUBBLE_COLS(ecn_cols(ECN_BWD, p))
     ) u_bwd (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_start   (start_tap[BWD_AT]),
-        .in_a_cz    (bwd_stream[p+1].cz),
-        .in_b_cz    (bwd_input.cz),
-        .in_a_couple(bwd_stream[p+1].couple),
-        .in_b_couple(bwd_input.couple),
-        .out_cz     (bwd_cz),
-        .out_couple (bwd_couple)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .in_start         (start_tap[BWD_AT]),
+        .in_a_certain_zero(bwd_stream[p+1].certain_zero),
+        .in_b_certain_zero(bwd_input.certain_zero),
+        .in_a_couple      (bwd_stream[p+1].couple),
+        .in_b_couple      (bwd_input.couple),
+        .out_certain_zero (bwd_certain_zero),
+        .out_couple       (bwd_couple)
     );
 
-    assign bwd_stream[p] = '{cz: bwd_cz, couple: bwd_couple};
+    assign bwd_stream[p] = '{certain_zero: bwd_certain_zero, couple: bwd_couple};
 
     // Align F_(p-1) with B_(p+1)
     bal_cnp_delay #(
         .WIDTH(STREAM_BITS),
-        .DELAY(MRG_AT - FWD_AT)
-    ) u_mrg_a (
+        .DELAY(MERGE_AT - FWD_AT)
+    ) u_merge_a (
         .clk     (clk),
         .in_data (fwd_stream[p-1]),
-        .out_data(mrg_a)
+        .out_data(merge_a)
     );
 
     bal_cnp_delay #(
         .WIDTH(STREAM_BITS),
-        .DELAY(MRG_AT - BWD_AT)
-    ) u_mrg_b (
+        .DELAY(MERGE_AT - BWD_AT)
+    ) u_merge_b (
         .clk     (clk),
         .in_data (bwd_stream[p+1]),
-        .out_data(mrg_b)
+        .out_data(merge_b)
     );
 
     // Merge V_p = ECN(F_(p-1), B_(p+1))
     bal_ecn #(
         .T          (T),
-        .BUBBLE_ROWS(ecn_rows(ECN_MRG, p)),
-        .BUBBLE_COLS(ecn_cols(ECN_MRG, p))
-    ) u_mrg (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_start   (start_tap[MRG_AT]),
-        .in_a_cz    (mrg_a.cz),
-        .in_b_cz    (mrg_b.cz),
-        .in_a_couple(mrg_a.couple),
-        .in_b_couple(mrg_b.couple),
-        .out_cz     (mrg_cz),
-        .out_couple (mrg_couple)
+        .BUBBLE_ROWS(ecn_rows(ECN_MERGE, p)),
+        .BUBBLE_COLS(ecn_cols(ECN_MERGE, p))
+    ) u_merge (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .in_start         (start_tap[MERGE_AT]),
+        .in_a_certain_zero(merge_a.certain_zero),
+        .in_b_certain_zero(merge_b.certain_zero),
+        .in_a_couple      (merge_a.couple),
+        .in_b_couple      (merge_b.couple),
+        .out_certain_zero (merge_certain_zero),
+        .out_couple       (merge_couple)
     );
 
     // Align V_p with the latest output
     bal_cnp_delay #(
         .WIDTH(COUPLE_BITS),
-        .DELAY(LATENCY - MRG_DONE)
+        .DELAY(LATENCY - MERGE_DONE)
     ) u_out (
         .clk     (clk),
-        .in_data (mrg_couple),
+        .in_data (merge_couple),
         .out_data(out_couple[p])
     );
   end

@@ -10,11 +10,11 @@ module bal_ecn
     input  logic        clk,
     input  logic        rst_n,
     input  logic        in_start,
-    input  logic        in_a_cz,
-    input  logic        in_b_cz,
+    input  logic        in_a_certain_zero,
+    input  logic        in_b_certain_zero,
     input  ecn_couple_t in_a_couple,
     input  ecn_couple_t in_b_couple,
-    output logic        out_cz,
+    output logic        out_certain_zero,
     output ecn_couple_t out_couple
 );
 
@@ -41,8 +41,8 @@ module bal_ecn
   index_t                                   arrive_index;
   ecn_couple_t [          T-1:0]            a_buffer_q;
   ecn_couple_t [          T-1:0]            b_buffer_q;
-  logic                                     a_cz_q;
-  logic                                     b_cz_q;
+  logic                                     a_certain_zero_q;
+  logic                                     b_certain_zero_q;
   logic                                     select_active;
   index_t      [      LINES-1:0]            line_index_q;
   index_t      [      LINES-1:0]            line_index_next;
@@ -87,7 +87,7 @@ module bal_ecn
   ecn_couple_t [            1:0]            new_couple;
   ecn_couple_t [  QUEUE_DEPTH:0]            combined;
   logic                                     emit_take;
-  logic                                     out_cz_q;
+  logic                                     out_certain_zero_q;
   logic                                     out_valid_q;
   logic        [           LLR_BITS-1:0]    out_llr_q;
   logic        [            GF_BITS-1:0]    out_sym_q;
@@ -156,11 +156,11 @@ module bal_ecn
   // Hold the certain-zero flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_cz_q <= 1'b0;
-      b_cz_q <= 1'b0;
+      a_certain_zero_q <= 1'b0;
+      b_certain_zero_q <= 1'b0;
     end else if (in_start) begin
-      a_cz_q <= in_a_cz;
-      b_cz_q <= in_b_cz;
+      a_certain_zero_q <= in_a_certain_zero;
+      b_certain_zero_q <= in_b_certain_zero;
     end
   end
 
@@ -276,7 +276,7 @@ module bal_ecn
   assign emit_start  = emit_line_q[BUBBLE_ROWS-1];
   assign emit_active = emit_start || emit_active_q;
   assign emit_index  = emit_start ? '0 : emit_index_q;
-  assign emit_pass   = emit_start ? (a_cz_q || b_cz_q) : emit_pass_q;
+  assign emit_pass   = emit_start ? (a_certain_zero_q || b_certain_zero_q) : emit_pass_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,7 +291,7 @@ module bal_ecn
   end
 
   // Delay the other stream when one input is certain-zero
-  assign pass_couple = (in_start ? in_a_cz : a_cz_q) ? in_b_couple : in_a_couple;
+  assign pass_couple = (in_start ? in_a_certain_zero : a_certain_zero_q) ? in_b_couple : in_a_couple;
 
   bal_cnp_delay #(
       .WIDTH(COUPLE_BITS),
@@ -370,11 +370,11 @@ module bal_ecn
 
   // Result flag
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_cz_q <= 1'b0;
-    else if (emit_start) out_cz_q <= a_cz_q && b_cz_q;
+    if (!rst_n) out_certain_zero_q <= 1'b0;
+    else if (emit_start) out_certain_zero_q <= a_certain_zero_q && b_certain_zero_q;
   end
 
-  assign out_cz     = out_cz_q;
-  assign out_couple = '{valid: out_valid_q, llr: out_llr_q, sym: out_sym_q};
+  assign out_certain_zero = out_certain_zero_q;
+  assign out_couple       = '{valid: out_valid_q, llr: out_llr_q, sym: out_sym_q};
 
 endmodule

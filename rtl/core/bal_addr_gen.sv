@@ -46,10 +46,10 @@ module bal_addr_gen
   // Group stage
   logic                                  valid_s3;
   slot_req_t                             req_s3;
-  logic [DC_MAX-1:0][LANE_BITS-1:0]      rot_s3;
+  logic [DC_MAX-1:0][LANE_BITS-1:0]      rotation_s3;
   logic [DC_MAX-1:0][W_BITS-1:0]         group_s3;
   threshold_t [DC_MAX-1:0]               threshold_s3;
-  logic [DC_MAX-1:0][LANE_BITS-1:0]      rot_next;
+  logic [DC_MAX-1:0][LANE_BITS-1:0]      rotation_next;
   logic [DC_MAX-1:0][W_BITS-1:0]         group_next;
 
   // Bank stage, where the shifts and lifting size are no longer read
@@ -57,7 +57,7 @@ module bal_addr_gen
   /* verilator lint_off UNUSEDSIGNAL */
   slot_req_t                             req_s4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [DC_MAX-1:0][LANE_BITS-1:0]      rot_s4;
+  logic [DC_MAX-1:0][LANE_BITS-1:0]      rotation_s4;
   logic [DC_MAX-1:0][BANK_BITS-1:0]      bank_s4;
   logic [DC_MAX-1:0][GROUP_ROW_BITS-1:0] row_s4;
   logic [DC_MAX-1:0][P-1:0]              known_zero_s4;
@@ -143,11 +143,11 @@ module bal_addr_gen
   always_comb begin
     for (int c = 0; c < DC_MAX; c++) begin
       logic [U_BITS-1:0] base;
-      rot_next[c] = '0;
+      rotation_next[c] = '0;
       base = '0;
       for (int m = 1; m < P; m++) begin
         if (above_s2[c][m]) begin
-          rot_next[c] = LANE_BITS'(m);
+          rotation_next[c] = LANE_BITS'(m);
           base = U_BITS'(m) * U_BITS'(width_s2);
         end
       end
@@ -158,7 +158,7 @@ module bal_addr_gen
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       req_s3 <= req_s2;
-      rot_s3 <= rot_next;
+      rotation_s3 <= rotation_next;
       group_s3 <= group_next;
       threshold_s3 <= threshold_s2;
     end
@@ -181,7 +181,7 @@ module bal_addr_gen
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       req_s4 <= req_s3;
-      rot_s4 <= rot_s3;
+      rotation_s4 <= rotation_s3;
       bank_s4 <= bank_next;
       row_s4 <= row_next;
       known_zero_s4 <= known_zero_next;
@@ -205,7 +205,7 @@ module bal_addr_gen
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       addr_slot.frame <= req_s4.frame;
-      addr_slot.intr_buf <= req_s4.intr_buf;
+      addr_slot.intrinsic_buf <= req_s4.intrinsic_buf;
       addr_slot.dec_buf <= req_s4.dec_buf;
       addr_slot.row <= req_s4.row;
       addr_slot.no_message <= req_s4.no_message;
@@ -218,7 +218,7 @@ module bal_addr_gen
           addr_slot_col[c].bank <= bank_s4[c];
           addr_slot_col[c].row <= row_s4[c];
           addr_slot_col[c].phase <= phase_next[c];
-          addr_slot_col[c].rot <= ROT_BITS'(rot_s4[c]);
+          addr_slot_col[c].rotation <= ROTATION_BITS'(rotation_s4[c]);
         end else begin
           addr_slot_col[c] <= SLOT_COL_UNUSED;
         end

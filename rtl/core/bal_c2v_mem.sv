@@ -12,14 +12,14 @@ module bal_c2v_mem
     localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
     input  logic                                  clk,
-    input  logic                                  eng_c2v_rd_row,
-    input  logic [BANKS-1:0]                      eng_c2v_rd_bank_en,
-    input  logic [BANKS-1:0][ADDR_BITS-1:0]       eng_c2v_rd_addr,
-    output logic [BANKS-1:0][WORD_BITS-1:0]       c2v_eng_rd_data,
-    input  logic                                  eng_c2v_wr_row,
-    input  logic [BANKS-1:0]                      eng_c2v_wr_bank_en,
-    input  logic [BANKS-1:0][ADDR_BITS-1:0]       eng_c2v_wr_addr,
-    input  logic [BANKS-1:0][WORD_BITS-1:0]       eng_c2v_wr_data
+    input  logic                                  engine_c2v_rd_row,
+    input  logic [BANKS-1:0]                      engine_c2v_rd_bank_en,
+    input  logic [BANKS-1:0][ADDR_BITS-1:0]       engine_c2v_rd_addr,
+    output logic [BANKS-1:0][WORD_BITS-1:0]       c2v_engine_rd_data,
+    input  logic                                  engine_c2v_wr_row,
+    input  logic [BANKS-1:0]                      engine_c2v_wr_bank_en,
+    input  logic [BANKS-1:0][ADDR_BITS-1:0]       engine_c2v_wr_addr,
+    input  logic [BANKS-1:0][WORD_BITS-1:0]       engine_c2v_wr_data
 );
 
   logic                                      rd_row_q;
@@ -27,7 +27,7 @@ module bal_c2v_mem
 
   // Select the read row
   always_ff @(posedge clk) begin
-    rd_row_q <= eng_c2v_rd_row;
+    rd_row_q <= engine_c2v_rd_row;
   end
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -37,16 +37,16 @@ module bal_c2v_mem
           .DEPTH(DEPTH)
       ) u_bank (
           .clk         (clk),
-          .write_enable(eng_c2v_wr_bank_en[b] && (eng_c2v_wr_row == 1'(r))),
-          .write_addr  (eng_c2v_wr_addr[b]),
-          .write_data  (eng_c2v_wr_data[b]),
-          .read_enable (eng_c2v_rd_bank_en[b] && (eng_c2v_rd_row == 1'(r))),
-          .read_addr   (eng_c2v_rd_addr[b]),
+          .write_enable(engine_c2v_wr_bank_en[b] && (engine_c2v_wr_row == 1'(r))),
+          .write_addr  (engine_c2v_wr_addr[b]),
+          .write_data  (engine_c2v_wr_data[b]),
+          .read_enable (engine_c2v_rd_bank_en[b] && (engine_c2v_rd_row == 1'(r))),
+          .read_addr   (engine_c2v_rd_addr[b]),
           .read_data   (bank_rd_data[r][b])
       );
     end
   end
 
-  assign c2v_eng_rd_data = bank_rd_data[rd_row_q];
+  assign c2v_engine_rd_data = bank_rd_data[rd_row_q];
 
 endmodule

@@ -10,16 +10,16 @@ module bal_chd_mem
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
-    input  logic                                      load_chd_wr_valid,
-    input  logic [DEC_BUF_BITS-1:0]                   load_chd_wr_buf,
-    input  logic [BANK_BITS-1:0]                      load_chd_wr_bank,
-    input  logic [ROW_BITS-1:0]                       load_chd_wr_row,
-    input  logic [P-1:0][GF_BITS-1:0]                 load_chd_wr_data,
-    input  logic                                      out_chd_rd_valid,
-    input  logic [DEC_BUF_BITS-1:0]                   out_chd_rd_buf,
-    input  logic [BANK_BITS-1:0]                      out_chd_rd_bank,
-    input  logic [ROW_BITS-1:0]                       out_chd_rd_row,
-    output logic [P-1:0][GF_BITS-1:0]                 chd_out_rd_data
+    input  logic                                      load_channel_hd_wr_valid,
+    input  logic [DEC_BUF_BITS-1:0]                   load_channel_hd_wr_buf,
+    input  logic [BANK_BITS-1:0]                      load_channel_hd_wr_bank,
+    input  logic [ROW_BITS-1:0]                       load_channel_hd_wr_row,
+    input  logic [P-1:0][GF_BITS-1:0]                 load_channel_hd_wr_data,
+    input  logic                                      out_channel_hd_rd_valid,
+    input  logic [DEC_BUF_BITS-1:0]                   out_channel_hd_rd_buf,
+    input  logic [BANK_BITS-1:0]                      out_channel_hd_rd_bank,
+    input  logic [ROW_BITS-1:0]                       out_channel_hd_rd_row,
+    output logic [P-1:0][GF_BITS-1:0]                 channel_hd_out_rd_data
 );
 
   localparam int unsigned G = build_groups_per_bank(BUILD);
@@ -31,7 +31,7 @@ module bal_chd_mem
   // Remember the requested bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_bank_q <= '0;
-    else if (out_chd_rd_valid) out_bank_q <= out_chd_rd_bank;
+    else if (out_channel_hd_rd_valid) out_bank_q <= out_channel_hd_rd_bank;
   end
 
   // Store symbols per bank
@@ -39,7 +39,7 @@ module bal_chd_mem
 
     logic write;
 
-    assign write = load_chd_wr_valid && (load_chd_wr_bank == BANK_BITS'(j));
+    assign write = load_channel_hd_wr_valid && (load_channel_hd_wr_bank == BANK_BITS'(j));
 
     bal_ram_1r1w #(
         .WIDTH(P * GF_BITS),
@@ -47,15 +47,15 @@ module bal_chd_mem
     ) u_output_ram (
         .clk         (clk),
         .write_enable(write),
-        .write_addr  ({load_chd_wr_buf, load_chd_wr_row}),
-        .write_data  (load_chd_wr_data),
-        .read_enable (out_chd_rd_valid && (out_chd_rd_bank == BANK_BITS'(j))),
-        .read_addr   ({out_chd_rd_buf, out_chd_rd_row}),
+        .write_addr  ({load_channel_hd_wr_buf, load_channel_hd_wr_row}),
+        .write_data  (load_channel_hd_wr_data),
+        .read_enable (out_channel_hd_rd_valid && (out_channel_hd_rd_bank == BANK_BITS'(j))),
+        .read_addr   ({out_channel_hd_rd_buf, out_channel_hd_rd_row}),
         .read_data   (out_bank_data[j])
     );
 
   end
 
-  assign chd_out_rd_data = out_bank_data[out_bank_q];
+  assign channel_hd_out_rd_data = out_bank_data[out_bank_q];
 
 endmodule

@@ -10,14 +10,14 @@ module bal_core
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
-    input  logic                        sched_core_job_valid,
-    output logic                        sched_core_job_ready,
-    input  core_job_t                   sched_core_job,
-    input  logic                        sched_core_abort_valid,
-    input  logic [JOB_BITS-1:0]         sched_core_abort_job,
-    output logic                        core_sched_result_valid,
-    input  logic                        core_sched_result_ready,
-    output job_result_t                 core_sched_result,
+    input  logic                        scheduler_core_job_valid,
+    output logic                        scheduler_core_job_ready,
+    input  core_job_t                   scheduler_core_job,
+    input  logic                        scheduler_core_abort_valid,
+    input  logic [JOB_BITS-1:0]         scheduler_core_abort_job,
+    output logic                        core_scheduler_result_valid,
+    input  logic                        core_scheduler_result_ready,
+    output job_result_t                 core_scheduler_result,
     output logic                        core_code_rd_valid,
     output logic [CODE_SLOT_BITS-1:0]   core_code_rd_slot,
     input  code_slot_t                  code_core_rd_data,
@@ -49,43 +49,43 @@ module bal_core
   localparam int unsigned NM = build_nm(BUILD);
   localparam int unsigned G = BANK_DEPTH_SYMBOLS / P;
   localparam int unsigned ROW_BITS = build_row_bits(BUILD);
-  localparam int unsigned INTR_ADDR_BITS = build_intr_addr_bits(BUILD);
+  localparam int unsigned INTRINSIC_ADDR_BITS = build_intrinsic_addr_bits(BUILD);
   localparam int unsigned C2V_ADDR_BITS = $clog2(FRAMES * G * NM);
 
   // Load and output side
-  logic                                  ctrl_load_valid;
-  logic                                  ctrl_load_ready;
-  load_cmd_t                             ctrl_load;
-  logic                                  ctrl_load_abort;
-  logic                                  load_ctrl_done_valid;
-  logic                                  load_ctrl_done_ready;
-  load_done_t                            load_ctrl_done;
-  logic                                  load_intr_wr_valid;
-  logic [INTR_BUF_BITS-1:0]              load_intr_wr_buf;
-  logic [BANKS-1:0]                      load_intr_wr_bank_en;
-  logic [BANKS-1:0][INTR_ADDR_BITS-1:0]  load_intr_wr_addr;
-  couple_t [BANKS-1:0][P-1:0]            load_intr_wr_data;
-  logic                                  load_chd_wr_valid;
-  logic [DEC_BUF_BITS-1:0]               load_chd_wr_buf;
-  logic [BANK_BITS-1:0]                  load_chd_wr_bank;
-  logic [ROW_BITS-1:0]                   load_chd_wr_row;
-  logic [P-1:0][GF_BITS-1:0]             load_chd_wr_data;
-  logic                                  ctrl_out_valid;
-  logic                                  ctrl_out_ready;
-  out_cmd_t                              ctrl_out;
-  logic                                  out_ctrl_done_valid;
-  logic                                  out_ctrl_done_ready;
-  out_done_t                             out_ctrl_done;
-  logic                                  out_dec_rd_valid;
-  logic [DEC_BUF_BITS-1:0]               out_dec_rd_buf;
-  logic [BANK_BITS-1:0]                  out_dec_rd_bank;
-  logic [ROW_BITS-1:0]                   out_dec_rd_row;
-  logic [P-1:0][GF_BITS-1:0]             dec_out_rd_data;
-  logic                                  out_chd_rd_valid;
-  logic [DEC_BUF_BITS-1:0]               out_chd_rd_buf;
-  logic [BANK_BITS-1:0]                  out_chd_rd_bank;
-  logic [ROW_BITS-1:0]                   out_chd_rd_row;
-  logic [P-1:0][GF_BITS-1:0]             chd_out_rd_data;
+  logic                                      ctrl_load_valid;
+  logic                                      ctrl_load_ready;
+  load_cmd_t                                 ctrl_load;
+  logic                                      ctrl_load_abort;
+  logic                                      load_ctrl_done_valid;
+  logic                                      load_ctrl_done_ready;
+  load_done_t                                load_ctrl_done;
+  logic                                      load_intrinsic_wr_valid;
+  logic [INTRINSIC_BUF_BITS-1:0]             load_intrinsic_wr_buf;
+  logic [BANKS-1:0]                          load_intrinsic_wr_bank_en;
+  logic [BANKS-1:0][INTRINSIC_ADDR_BITS-1:0] load_intrinsic_wr_addr;
+  couple_t [BANKS-1:0][P-1:0]                load_intrinsic_wr_data;
+  logic                                      load_channel_hd_wr_valid;
+  logic [DEC_BUF_BITS-1:0]                   load_channel_hd_wr_buf;
+  logic [BANK_BITS-1:0]                      load_channel_hd_wr_bank;
+  logic [ROW_BITS-1:0]                       load_channel_hd_wr_row;
+  logic [P-1:0][GF_BITS-1:0]                 load_channel_hd_wr_data;
+  logic                                      ctrl_out_valid;
+  logic                                      ctrl_out_ready;
+  out_cmd_t                                  ctrl_out;
+  logic                                      out_ctrl_done_valid;
+  logic                                      out_ctrl_done_ready;
+  out_done_t                                 out_ctrl_done;
+  logic                                      out_dec_rd_valid;
+  logic [DEC_BUF_BITS-1:0]                   out_dec_rd_buf;
+  logic [BANK_BITS-1:0]                      out_dec_rd_bank;
+  logic [ROW_BITS-1:0]                       out_dec_rd_row;
+  logic [P-1:0][GF_BITS-1:0]                 dec_out_rd_data;
+  logic                                      out_channel_hd_rd_valid;
+  logic [DEC_BUF_BITS-1:0]                   out_channel_hd_rd_buf;
+  logic [BANK_BITS-1:0]                      out_channel_hd_rd_bank;
+  logic [ROW_BITS-1:0]                       out_channel_hd_rd_row;
+  logic [P-1:0][GF_BITS-1:0]                 channel_hd_out_rd_data;
 
   // Slot issue
   logic                                  ctrl_addr_req_valid;
@@ -118,15 +118,15 @@ module bal_core
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                  read_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  eng_intr_rd_valid;
-  logic [INTR_BUF_BITS-1:0]              eng_intr_rd_buf;
-  logic [BANKS-1:0]                      eng_intr_rd_bank_en;
-  logic [BANKS-1:0][INTR_ADDR_BITS-1:0]  eng_intr_rd_addr;
-  couple_t [BANKS-1:0][P-1:0]            intr_eng_rd_data;
-  logic                                  eng_c2v_rd_row;
-  logic [BANKS-1:0]                      eng_c2v_rd_bank_en;
-  logic [BANKS-1:0][C2V_ADDR_BITS-1:0]   eng_c2v_rd_addr;
-  couple_t [BANKS-1:0][P-1:0]            c2v_eng_rd_data;
+  logic                                      engine_intrinsic_rd_valid;
+  logic [INTRINSIC_BUF_BITS-1:0]             engine_intrinsic_rd_buf;
+  logic [BANKS-1:0]                          engine_intrinsic_rd_bank_en;
+  logic [BANKS-1:0][INTRINSIC_ADDR_BITS-1:0] engine_intrinsic_rd_addr;
+  couple_t [BANKS-1:0][P-1:0]                intrinsic_engine_rd_data;
+  logic                                      engine_c2v_rd_row;
+  logic [BANKS-1:0]                          engine_c2v_rd_bank_en;
+  logic [BANKS-1:0][C2V_ADDR_BITS-1:0]       engine_c2v_rd_addr;
+  couple_t [BANKS-1:0][P-1:0]                c2v_engine_rd_data;
 
   // Variable node lanes
   logic [DC_MAX-1:0]                     read_vnp_start;
@@ -147,19 +147,19 @@ module bal_core
   logic                                  decide_ctrl_valid;
   logic                                  decide_ctrl_frame;
   logic                                  decide_ctrl_changed;
-  logic [DEC_BUF_BITS-1:0]               eng_dec_rd_buf;
-  logic [BANKS-1:0]                      eng_dec_rd_bank_en;
-  logic [BANKS-1:0][ROW_BITS-1:0]        eng_dec_rd_row;
-  logic [BANKS-1:0][P*GF_BITS-1:0]       dec_eng_rd_data;
-  logic [DEC_BUF_BITS-1:0]               eng_dec_wr_buf;
-  logic [BANKS-1:0]                      eng_dec_wr_bank_en;
-  logic [BANKS-1:0][ROW_BITS-1:0]        eng_dec_wr_row;
-  logic [BANKS-1:0][P*GF_BITS-1:0]       eng_dec_wr_data;
+  logic [DEC_BUF_BITS-1:0]               engine_dec_rd_buf;
+  logic [BANKS-1:0]                      engine_dec_rd_bank_en;
+  logic [BANKS-1:0][ROW_BITS-1:0]        engine_dec_rd_row;
+  logic [BANKS-1:0][P*GF_BITS-1:0]       dec_engine_rd_data;
+  logic [DEC_BUF_BITS-1:0]               engine_dec_wr_buf;
+  logic [BANKS-1:0]                      engine_dec_wr_bank_en;
+  logic [BANKS-1:0][ROW_BITS-1:0]        engine_dec_wr_row;
+  logic [BANKS-1:0][P*GF_BITS-1:0]       engine_dec_wr_data;
 
   // Check nodes
   logic                                  align_cnp_start;
   logic [DC_MAX-1:0][GF_BITS-1:0]        align_cnp_coef;
-  logic [P-1:0][DC_MAX-1:0]              align_cnp_cz;
+  logic [P-1:0][DC_MAX-1:0]              align_cnp_certain_zero;
   couple_t [P-1:0][DC_MAX-1:0]           align_cnp_couple;
   // Every check node runs in step, so check node 0 marks the slot.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -169,10 +169,10 @@ module bal_core
   logic [P-1:0][GF_BITS-1:0]             cnp_out_parity;
 
   // Write-back
-  logic                                  eng_c2v_wr_row;
-  logic [BANKS-1:0]                      eng_c2v_wr_bank_en;
-  logic [BANKS-1:0][C2V_ADDR_BITS-1:0]   eng_c2v_wr_addr;
-  couple_t [BANKS-1:0][P-1:0]            eng_c2v_wr_data;
+  logic                                  engine_c2v_wr_row;
+  logic [BANKS-1:0]                      engine_c2v_wr_bank_en;
+  logic [BANKS-1:0][C2V_ADDR_BITS-1:0]   engine_c2v_wr_addr;
+  couple_t [BANKS-1:0][P-1:0]            engine_c2v_wr_data;
   logic                                  write_ctrl_done;
   logic                                  write_ctrl_release;
   logic                                  write_ctrl_release_frame;
@@ -184,44 +184,44 @@ module bal_core
   bal_iter_ctrl #(
       .BUILD(BUILD)
   ) u_iter_ctrl (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .sched_core_job_valid   (sched_core_job_valid),
-      .sched_core_job_ready   (sched_core_job_ready),
-      .sched_core_job         (sched_core_job),
-      .sched_core_abort_valid (sched_core_abort_valid),
-      .sched_core_abort_job   (sched_core_abort_job),
-      .core_sched_result_valid(core_sched_result_valid),
-      .core_sched_result_ready(core_sched_result_ready),
-      .core_sched_result      (core_sched_result),
-      .core_code_rd_valid     (core_code_rd_valid),
-      .core_code_rd_slot      (core_code_rd_slot),
-      .code_core_rd_data      (code_core_rd_data),
-      .ctrl_load_valid        (ctrl_load_valid),
-      .ctrl_load_ready        (ctrl_load_ready),
-      .ctrl_load              (ctrl_load),
-      .ctrl_load_abort        (ctrl_load_abort),
-      .load_ctrl_done_valid   (load_ctrl_done_valid),
-      .load_ctrl_done_ready   (load_ctrl_done_ready),
-      .load_ctrl_done         (load_ctrl_done),
-      .ctrl_out_valid         (ctrl_out_valid),
-      .ctrl_out_ready         (ctrl_out_ready),
-      .ctrl_out               (ctrl_out),
-      .out_ctrl_done_valid    (out_ctrl_done_valid),
-      .out_ctrl_done_ready    (out_ctrl_done_ready),
-      .out_ctrl_done          (out_ctrl_done),
-      .ctrl_addr_req_valid    (ctrl_addr_req_valid),
-      .ctrl_addr_req          (ctrl_addr_req),
-      .addr_slot_valid        (addr_slot_valid),
-      .addr_slot_phases_m1    (addr_slot.phases_m1),
-      .decide_ctrl_valid      (decide_ctrl_valid),
-      .decide_ctrl_frame      (decide_ctrl_frame),
-      .decide_ctrl_changed    (decide_ctrl_changed),
-      .write_ctrl_parity_valid(write_ctrl_parity_valid),
-      .write_ctrl_parity_frame(write_ctrl_parity_frame),
-      .write_ctrl_parity_bad  (write_ctrl_parity_bad),
-      .write_ctrl_done        (write_ctrl_done),
-      .write_ctrl_release     (write_ctrl_release),
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .scheduler_core_job_valid   (scheduler_core_job_valid),
+      .scheduler_core_job_ready   (scheduler_core_job_ready),
+      .scheduler_core_job         (scheduler_core_job),
+      .scheduler_core_abort_valid (scheduler_core_abort_valid),
+      .scheduler_core_abort_job   (scheduler_core_abort_job),
+      .core_scheduler_result_valid(core_scheduler_result_valid),
+      .core_scheduler_result_ready(core_scheduler_result_ready),
+      .core_scheduler_result      (core_scheduler_result),
+      .core_code_rd_valid         (core_code_rd_valid),
+      .core_code_rd_slot          (core_code_rd_slot),
+      .code_core_rd_data          (code_core_rd_data),
+      .ctrl_load_valid            (ctrl_load_valid),
+      .ctrl_load_ready            (ctrl_load_ready),
+      .ctrl_load                  (ctrl_load),
+      .ctrl_load_abort            (ctrl_load_abort),
+      .load_ctrl_done_valid       (load_ctrl_done_valid),
+      .load_ctrl_done_ready       (load_ctrl_done_ready),
+      .load_ctrl_done             (load_ctrl_done),
+      .ctrl_out_valid             (ctrl_out_valid),
+      .ctrl_out_ready             (ctrl_out_ready),
+      .ctrl_out                   (ctrl_out),
+      .out_ctrl_done_valid        (out_ctrl_done_valid),
+      .out_ctrl_done_ready        (out_ctrl_done_ready),
+      .out_ctrl_done              (out_ctrl_done),
+      .ctrl_addr_req_valid        (ctrl_addr_req_valid),
+      .ctrl_addr_req              (ctrl_addr_req),
+      .addr_slot_valid            (addr_slot_valid),
+      .addr_slot_phases_m1        (addr_slot.phases_m1),
+      .decide_ctrl_valid          (decide_ctrl_valid),
+      .decide_ctrl_frame          (decide_ctrl_frame),
+      .decide_ctrl_changed        (decide_ctrl_changed),
+      .write_ctrl_parity_valid    (write_ctrl_parity_valid),
+      .write_ctrl_parity_frame    (write_ctrl_parity_frame),
+      .write_ctrl_parity_bad      (write_ctrl_parity_bad),
+      .write_ctrl_done            (write_ctrl_done),
+      .write_ctrl_release         (write_ctrl_release),
       .write_ctrl_release_frame(write_ctrl_release_frame),
       .core_stats_busy        (core_stats_busy),
       .core_stats_iter_valid  (core_stats_iter_valid),
@@ -274,60 +274,60 @@ module bal_core
   bal_slot_read #(
       .BUILD(BUILD)
   ) u_read (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .addr_read_start     (addr_slot_valid),
-      .read_busy           (read_busy),
-      .read_ring_tag       (read_ring_tag),
-      .ring_read_slot      (ring_read_slot),
-      .ring_read_col       (ring_read_col),
-      .ring_read_known_zero(ring_read_known_zero),
-      .eng_intr_rd_valid   (eng_intr_rd_valid),
-      .eng_intr_rd_buf     (eng_intr_rd_buf),
-      .eng_intr_rd_bank_en (eng_intr_rd_bank_en),
-      .eng_intr_rd_addr    (eng_intr_rd_addr),
-      .intr_eng_rd_data    (intr_eng_rd_data),
-      .eng_c2v_rd_row      (eng_c2v_rd_row),
-      .eng_c2v_rd_bank_en  (eng_c2v_rd_bank_en),
-      .eng_c2v_rd_addr     (eng_c2v_rd_addr),
-      .c2v_eng_rd_data     (c2v_eng_rd_data),
-      .read_vnp_start      (read_vnp_start),
-      .read_vnp_intrinsic  (read_vnp_intrinsic),
-      .read_vnp_c2v        (read_vnp_c2v),
-      .read_vnp_no_message (read_vnp_no_message),
-      .read_vnp_known_zero (read_vnp_known_zero),
-      .read_vnp_offset     (read_vnp_offset)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .addr_read_start             (addr_slot_valid),
+      .read_busy                   (read_busy),
+      .read_ring_tag               (read_ring_tag),
+      .ring_read_slot              (ring_read_slot),
+      .ring_read_col               (ring_read_col),
+      .ring_read_known_zero        (ring_read_known_zero),
+      .engine_intrinsic_rd_valid   (engine_intrinsic_rd_valid),
+      .engine_intrinsic_rd_buf     (engine_intrinsic_rd_buf),
+      .engine_intrinsic_rd_bank_en (engine_intrinsic_rd_bank_en),
+      .engine_intrinsic_rd_addr    (engine_intrinsic_rd_addr),
+      .intrinsic_engine_rd_data    (intrinsic_engine_rd_data),
+      .engine_c2v_rd_row           (engine_c2v_rd_row),
+      .engine_c2v_rd_bank_en       (engine_c2v_rd_bank_en),
+      .engine_c2v_rd_addr          (engine_c2v_rd_addr),
+      .c2v_engine_rd_data          (c2v_engine_rd_data),
+      .read_vnp_start              (read_vnp_start),
+      .read_vnp_intrinsic          (read_vnp_intrinsic),
+      .read_vnp_c2v                (read_vnp_c2v),
+      .read_vnp_no_message         (read_vnp_no_message),
+      .read_vnp_known_zero         (read_vnp_known_zero),
+      .read_vnp_offset             (read_vnp_offset)
   );
 
   bal_intr_mem #(
       .BUILD(BUILD)
-  ) u_intr_mem (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .eng_intr_rd_valid   (eng_intr_rd_valid),
-      .eng_intr_rd_buf     (eng_intr_rd_buf),
-      .eng_intr_rd_bank_en (eng_intr_rd_bank_en),
-      .eng_intr_rd_addr    (eng_intr_rd_addr),
-      .intr_eng_rd_data    (intr_eng_rd_data),
-      .load_intr_wr_valid  (load_intr_wr_valid),
-      .load_intr_wr_buf    (load_intr_wr_buf),
-      .load_intr_wr_bank_en(load_intr_wr_bank_en),
-      .load_intr_wr_addr   (load_intr_wr_addr),
-      .load_intr_wr_data   (load_intr_wr_data)
+  ) u_intrinsic_mem (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .engine_intrinsic_rd_valid   (engine_intrinsic_rd_valid),
+      .engine_intrinsic_rd_buf     (engine_intrinsic_rd_buf),
+      .engine_intrinsic_rd_bank_en (engine_intrinsic_rd_bank_en),
+      .engine_intrinsic_rd_addr    (engine_intrinsic_rd_addr),
+      .intrinsic_engine_rd_data    (intrinsic_engine_rd_data),
+      .load_intrinsic_wr_valid     (load_intrinsic_wr_valid),
+      .load_intrinsic_wr_buf       (load_intrinsic_wr_buf),
+      .load_intrinsic_wr_bank_en   (load_intrinsic_wr_bank_en),
+      .load_intrinsic_wr_addr      (load_intrinsic_wr_addr),
+      .load_intrinsic_wr_data      (load_intrinsic_wr_data)
   );
 
   bal_c2v_mem #(
       .BUILD(BUILD)
   ) u_c2v_mem (
-      .clk               (clk),
-      .eng_c2v_rd_row    (eng_c2v_rd_row),
-      .eng_c2v_rd_bank_en(eng_c2v_rd_bank_en),
-      .eng_c2v_rd_addr   (eng_c2v_rd_addr),
-      .c2v_eng_rd_data   (c2v_eng_rd_data),
-      .eng_c2v_wr_row    (eng_c2v_wr_row),
-      .eng_c2v_wr_bank_en(eng_c2v_wr_bank_en),
-      .eng_c2v_wr_addr   (eng_c2v_wr_addr),
-      .eng_c2v_wr_data   (eng_c2v_wr_data)
+      .clk                  (clk),
+      .engine_c2v_rd_row    (engine_c2v_rd_row),
+      .engine_c2v_rd_bank_en(engine_c2v_rd_bank_en),
+      .engine_c2v_rd_addr   (engine_c2v_rd_addr),
+      .c2v_engine_rd_data   (c2v_engine_rd_data),
+      .engine_c2v_wr_row    (engine_c2v_wr_row),
+      .engine_c2v_wr_bank_en(engine_c2v_wr_bank_en),
+      .engine_c2v_wr_addr   (engine_c2v_wr_addr),
+      .engine_c2v_wr_data   (engine_c2v_wr_data)
   );
 
   // Variable node lanes, one group per column
@@ -370,89 +370,89 @@ module bal_core
   bal_slot_decide #(
       .BUILD(BUILD)
   ) u_decide (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .vnp_decide_start   (vnp_column_start),
-      .vnp_decide_decision(vnp_out_decision),
-      .decide_ring_tag    (decide_ring_tag),
-      .ring_decide_slot   (ring_decide_slot),
-      .ring_decide_col    (ring_decide_col),
-      .eng_dec_rd_buf     (eng_dec_rd_buf),
-      .eng_dec_rd_bank_en (eng_dec_rd_bank_en),
-      .eng_dec_rd_row     (eng_dec_rd_row),
-      .dec_eng_rd_data    (dec_eng_rd_data),
-      .eng_dec_wr_buf     (eng_dec_wr_buf),
-      .eng_dec_wr_bank_en (eng_dec_wr_bank_en),
-      .eng_dec_wr_row     (eng_dec_wr_row),
-      .eng_dec_wr_data    (eng_dec_wr_data),
-      .decide_ctrl_valid  (decide_ctrl_valid),
-      .decide_ctrl_frame  (decide_ctrl_frame),
-      .decide_ctrl_changed(decide_ctrl_changed)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .vnp_decide_start      (vnp_column_start),
+      .vnp_decide_decision   (vnp_out_decision),
+      .decide_ring_tag       (decide_ring_tag),
+      .ring_decide_slot      (ring_decide_slot),
+      .ring_decide_col       (ring_decide_col),
+      .engine_dec_rd_buf     (engine_dec_rd_buf),
+      .engine_dec_rd_bank_en (engine_dec_rd_bank_en),
+      .engine_dec_rd_row     (engine_dec_rd_row),
+      .dec_engine_rd_data    (dec_engine_rd_data),
+      .engine_dec_wr_buf     (engine_dec_wr_buf),
+      .engine_dec_wr_bank_en (engine_dec_wr_bank_en),
+      .engine_dec_wr_row     (engine_dec_wr_row),
+      .engine_dec_wr_data    (engine_dec_wr_data),
+      .decide_ctrl_valid     (decide_ctrl_valid),
+      .decide_ctrl_frame     (decide_ctrl_frame),
+      .decide_ctrl_changed   (decide_ctrl_changed)
   );
 
   bal_dec_mem #(
       .BUILD(BUILD)
   ) u_dec_mem (
-      .clk               (clk),
-      .eng_dec_rd_buf    (eng_dec_rd_buf),
-      .eng_dec_rd_bank_en(eng_dec_rd_bank_en),
-      .eng_dec_rd_row    (eng_dec_rd_row),
-      .dec_eng_rd_data   (dec_eng_rd_data),
-      .eng_dec_wr_buf    (eng_dec_wr_buf),
-      .eng_dec_wr_bank_en(eng_dec_wr_bank_en),
-      .eng_dec_wr_row    (eng_dec_wr_row),
-      .eng_dec_wr_data   (eng_dec_wr_data),
-      .out_dec_rd_valid  (out_dec_rd_valid),
-      .out_dec_rd_buf    (out_dec_rd_buf),
-      .out_dec_rd_bank   (out_dec_rd_bank),
-      .out_dec_rd_row    (out_dec_rd_row),
-      .dec_out_rd_data   (dec_out_rd_data)
+      .clk                  (clk),
+      .engine_dec_rd_buf    (engine_dec_rd_buf),
+      .engine_dec_rd_bank_en(engine_dec_rd_bank_en),
+      .engine_dec_rd_row    (engine_dec_rd_row),
+      .dec_engine_rd_data   (dec_engine_rd_data),
+      .engine_dec_wr_buf    (engine_dec_wr_buf),
+      .engine_dec_wr_bank_en(engine_dec_wr_bank_en),
+      .engine_dec_wr_row    (engine_dec_wr_row),
+      .engine_dec_wr_data   (engine_dec_wr_data),
+      .out_dec_rd_valid     (out_dec_rd_valid),
+      .out_dec_rd_buf       (out_dec_rd_buf),
+      .out_dec_rd_bank      (out_dec_rd_bank),
+      .out_dec_rd_row       (out_dec_rd_row),
+      .dec_out_rd_data      (dec_out_rd_data)
   );
 
   // Alignment into check order
   bal_slot_align #(
       .BUILD(BUILD)
   ) u_align (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .vnp_align_start      (vnp_column_start[0]),
-      .vnp_align_couple     (vnp_out_couple),
-      .align_ring_tag       (align_ring_tag),
-      .ring_align_slot      (ring_align_slot),
-      .ring_align_col       (ring_align_col),
-      .ring_align_known_zero(ring_align_known_zero),
-      .ring_align_coef      (ring_align_coef),
-      .align_cnp_start      (align_cnp_start),
-      .align_cnp_coef       (align_cnp_coef),
-      .align_cnp_cz         (align_cnp_cz),
-      .align_cnp_couple     (align_cnp_couple)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .vnp_align_start        (vnp_column_start[0]),
+      .vnp_align_couple       (vnp_out_couple),
+      .align_ring_tag         (align_ring_tag),
+      .ring_align_slot        (ring_align_slot),
+      .ring_align_col         (ring_align_col),
+      .ring_align_known_zero  (ring_align_known_zero),
+      .ring_align_coef        (ring_align_coef),
+      .align_cnp_start        (align_cnp_start),
+      .align_cnp_coef         (align_cnp_coef),
+      .align_cnp_certain_zero (align_cnp_certain_zero),
+      .align_cnp_couple       (align_cnp_couple)
   );
 
   // Check nodes
   for (genvar i = 0; i < P; i++) begin : g_cnp
     if (BUILD == BUILD_LARGE) begin : g_large
       bal_cnp_large u_cnp (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .in_start  (align_cnp_start),
-          .in_coef   (align_cnp_coef),
-          .in_cz     (align_cnp_cz[i]),
-          .in_couple (align_cnp_couple[i]),
-          .out_start (cnp_out_start[i]),
-          .out_couple(cnp_out_couple[i]),
-          .out_parity(cnp_out_parity[i])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .in_start        (align_cnp_start),
+          .in_coef         (align_cnp_coef),
+          .in_certain_zero (align_cnp_certain_zero[i]),
+          .in_couple       (align_cnp_couple[i]),
+          .out_start       (cnp_out_start[i]),
+          .out_couple      (cnp_out_couple[i]),
+          .out_parity      (cnp_out_parity[i])
       );
     end else begin : g_small
       bal_cnp_small u_cnp (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .in_start  (align_cnp_start),
-          .in_coef   (align_cnp_coef),
-          .in_cz     (align_cnp_cz[i]),
-          .in_couple (align_cnp_couple[i]),
-          .out_start (cnp_out_start[i]),
-          .out_couple(cnp_out_couple[i]),
-          .out_parity(cnp_out_parity[i])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .in_start        (align_cnp_start),
+          .in_coef         (align_cnp_coef),
+          .in_certain_zero (align_cnp_certain_zero[i]),
+          .in_couple       (align_cnp_couple[i]),
+          .out_start       (cnp_out_start[i]),
+          .out_couple      (cnp_out_couple[i]),
+          .out_parity      (cnp_out_parity[i])
       );
     end
   end
@@ -469,10 +469,10 @@ module bal_core
       .write_ring_tag         (write_ring_tag),
       .ring_write_slot        (ring_write_slot),
       .ring_write_col         (ring_write_col),
-      .eng_c2v_wr_row         (eng_c2v_wr_row),
-      .eng_c2v_wr_bank_en     (eng_c2v_wr_bank_en),
-      .eng_c2v_wr_addr        (eng_c2v_wr_addr),
-      .eng_c2v_wr_data        (eng_c2v_wr_data),
+      .engine_c2v_wr_row      (engine_c2v_wr_row),
+      .engine_c2v_wr_bank_en  (engine_c2v_wr_bank_en),
+      .engine_c2v_wr_addr     (engine_c2v_wr_addr),
+      .engine_c2v_wr_data     (engine_c2v_wr_data),
       .write_ctrl_done        (write_ctrl_done),
       .write_ctrl_release     (write_ctrl_release),
       .write_ctrl_release_frame(write_ctrl_release_frame),
@@ -485,85 +485,85 @@ module bal_core
   bal_loader #(
       .BUILD(BUILD)
   ) u_loader (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ctrl_load_valid      (ctrl_load_valid),
-      .ctrl_load_ready      (ctrl_load_ready),
-      .ctrl_load            (ctrl_load),
-      .ctrl_load_abort      (ctrl_load_abort),
-      .load_ctrl_done_valid (load_ctrl_done_valid),
-      .load_ctrl_done_ready (load_ctrl_done_ready),
-      .load_ctrl_done       (load_ctrl_done),
-      .core_regs_table_sel  (core_regs_table_sel),
-      .regs_core_table      (regs_core_table),
-      .core_dma_rd_req_valid(core_dma_rd_req_valid),
-      .core_dma_rd_req_ready(core_dma_rd_req_ready),
-      .core_dma_rd_req      (core_dma_rd_req),
-      .dma_core_rd_valid    (dma_core_rd_valid),
-      .dma_core_rd_ready    (dma_core_rd_ready),
-      .dma_core_rd_data     (dma_core_rd_data),
-      .dma_core_rd_last     (dma_core_rd_last),
-      .dma_core_rd_error    (dma_core_rd_error),
-      .load_intr_wr_valid   (load_intr_wr_valid),
-      .load_intr_wr_buf     (load_intr_wr_buf),
-      .load_intr_wr_bank_en (load_intr_wr_bank_en),
-      .load_intr_wr_addr    (load_intr_wr_addr),
-      .load_intr_wr_data    (load_intr_wr_data),
-      .load_chd_wr_valid    (load_chd_wr_valid),
-      .load_chd_wr_buf      (load_chd_wr_buf),
-      .load_chd_wr_bank     (load_chd_wr_bank),
-      .load_chd_wr_row      (load_chd_wr_row),
-      .load_chd_wr_data     (load_chd_wr_data)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ctrl_load_valid           (ctrl_load_valid),
+      .ctrl_load_ready           (ctrl_load_ready),
+      .ctrl_load                 (ctrl_load),
+      .ctrl_load_abort           (ctrl_load_abort),
+      .load_ctrl_done_valid      (load_ctrl_done_valid),
+      .load_ctrl_done_ready      (load_ctrl_done_ready),
+      .load_ctrl_done            (load_ctrl_done),
+      .core_regs_table_sel       (core_regs_table_sel),
+      .regs_core_table           (regs_core_table),
+      .core_dma_rd_req_valid     (core_dma_rd_req_valid),
+      .core_dma_rd_req_ready     (core_dma_rd_req_ready),
+      .core_dma_rd_req           (core_dma_rd_req),
+      .dma_core_rd_valid         (dma_core_rd_valid),
+      .dma_core_rd_ready         (dma_core_rd_ready),
+      .dma_core_rd_data          (dma_core_rd_data),
+      .dma_core_rd_last          (dma_core_rd_last),
+      .dma_core_rd_error         (dma_core_rd_error),
+      .load_intrinsic_wr_valid   (load_intrinsic_wr_valid),
+      .load_intrinsic_wr_buf     (load_intrinsic_wr_buf),
+      .load_intrinsic_wr_bank_en (load_intrinsic_wr_bank_en),
+      .load_intrinsic_wr_addr    (load_intrinsic_wr_addr),
+      .load_intrinsic_wr_data    (load_intrinsic_wr_data),
+      .load_channel_hd_wr_valid  (load_channel_hd_wr_valid),
+      .load_channel_hd_wr_buf    (load_channel_hd_wr_buf),
+      .load_channel_hd_wr_bank   (load_channel_hd_wr_bank),
+      .load_channel_hd_wr_row    (load_channel_hd_wr_row),
+      .load_channel_hd_wr_data   (load_channel_hd_wr_data)
   );
 
   bal_chd_mem #(
       .BUILD(BUILD)
-  ) u_chd_mem (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .load_chd_wr_valid (load_chd_wr_valid),
-      .load_chd_wr_buf   (load_chd_wr_buf),
-      .load_chd_wr_bank  (load_chd_wr_bank),
-      .load_chd_wr_row   (load_chd_wr_row),
-      .load_chd_wr_data  (load_chd_wr_data),
-      .out_chd_rd_valid  (out_chd_rd_valid),
-      .out_chd_rd_buf    (out_chd_rd_buf),
-      .out_chd_rd_bank   (out_chd_rd_bank),
-      .out_chd_rd_row    (out_chd_rd_row),
-      .chd_out_rd_data   (chd_out_rd_data)
+  ) u_channel_hd_mem (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .load_channel_hd_wr_valid (load_channel_hd_wr_valid),
+      .load_channel_hd_wr_buf   (load_channel_hd_wr_buf),
+      .load_channel_hd_wr_bank  (load_channel_hd_wr_bank),
+      .load_channel_hd_wr_row   (load_channel_hd_wr_row),
+      .load_channel_hd_wr_data  (load_channel_hd_wr_data),
+      .out_channel_hd_rd_valid  (out_channel_hd_rd_valid),
+      .out_channel_hd_rd_buf    (out_channel_hd_rd_buf),
+      .out_channel_hd_rd_bank   (out_channel_hd_rd_bank),
+      .out_channel_hd_rd_row    (out_channel_hd_rd_row),
+      .channel_hd_out_rd_data   (channel_hd_out_rd_data)
   );
 
   // Output writer
   bal_output #(
       .BUILD(BUILD)
   ) u_output (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ctrl_out_valid       (ctrl_out_valid),
-      .ctrl_out_ready       (ctrl_out_ready),
-      .ctrl_out             (ctrl_out),
-      .out_ctrl_done_valid  (out_ctrl_done_valid),
-      .out_ctrl_done_ready  (out_ctrl_done_ready),
-      .out_ctrl_done        (out_ctrl_done),
-      .out_dec_rd_valid     (out_dec_rd_valid),
-      .out_dec_rd_buf       (out_dec_rd_buf),
-      .out_dec_rd_bank      (out_dec_rd_bank),
-      .out_dec_rd_row       (out_dec_rd_row),
-      .dec_out_rd_data      (dec_out_rd_data),
-      .out_chd_rd_valid     (out_chd_rd_valid),
-      .out_chd_rd_buf       (out_chd_rd_buf),
-      .out_chd_rd_bank      (out_chd_rd_bank),
-      .out_chd_rd_row       (out_chd_rd_row),
-      .chd_out_rd_data      (chd_out_rd_data),
-      .core_dma_wr_req_valid(core_dma_wr_req_valid),
-      .core_dma_wr_req_ready(core_dma_wr_req_ready),
-      .core_dma_wr_req      (core_dma_wr_req),
-      .core_dma_wr_valid    (core_dma_wr_valid),
-      .core_dma_wr_ready    (core_dma_wr_ready),
-      .core_dma_wr_data     (core_dma_wr_data),
-      .core_dma_wr_last     (core_dma_wr_last),
-      .dma_core_wr_done     (dma_core_wr_done),
-      .dma_core_wr_error    (dma_core_wr_error)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctrl_out_valid          (ctrl_out_valid),
+      .ctrl_out_ready          (ctrl_out_ready),
+      .ctrl_out                (ctrl_out),
+      .out_ctrl_done_valid     (out_ctrl_done_valid),
+      .out_ctrl_done_ready     (out_ctrl_done_ready),
+      .out_ctrl_done           (out_ctrl_done),
+      .out_dec_rd_valid        (out_dec_rd_valid),
+      .out_dec_rd_buf          (out_dec_rd_buf),
+      .out_dec_rd_bank         (out_dec_rd_bank),
+      .out_dec_rd_row          (out_dec_rd_row),
+      .dec_out_rd_data         (dec_out_rd_data),
+      .out_channel_hd_rd_valid (out_channel_hd_rd_valid),
+      .out_channel_hd_rd_buf   (out_channel_hd_rd_buf),
+      .out_channel_hd_rd_bank  (out_channel_hd_rd_bank),
+      .out_channel_hd_rd_row   (out_channel_hd_rd_row),
+      .channel_hd_out_rd_data  (channel_hd_out_rd_data),
+      .core_dma_wr_req_valid   (core_dma_wr_req_valid),
+      .core_dma_wr_req_ready   (core_dma_wr_req_ready),
+      .core_dma_wr_req         (core_dma_wr_req),
+      .core_dma_wr_valid       (core_dma_wr_valid),
+      .core_dma_wr_ready       (core_dma_wr_ready),
+      .core_dma_wr_data        (core_dma_wr_data),
+      .core_dma_wr_last        (core_dma_wr_last),
+      .dma_core_wr_done        (dma_core_wr_done),
+      .dma_core_wr_error       (dma_core_wr_error)
   );
 
 endmodule

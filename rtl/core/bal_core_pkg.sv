@@ -7,8 +7,8 @@ package bal_core_pkg;
   // Memory organisation
   localparam int unsigned BANKS = 24;
   localparam int unsigned BANK_BITS = 5;
-  localparam int unsigned INTR_BUFS = 3;
-  localparam int unsigned INTR_BUF_BITS = 2;
+  localparam int unsigned INTRINSIC_BUFS = 3;
+  localparam int unsigned INTRINSIC_BUF_BITS = 2;
   localparam int unsigned DEC_BUFS = 4;
   localparam int unsigned DEC_BUF_BITS = 2;
   localparam int unsigned SYMS_PER_CYCLE = 8;
@@ -24,12 +24,12 @@ package bal_core_pkg;
   endfunction
 
   // Intrinsic words per bank
-  function automatic int unsigned build_intr_depth(build_e build);
+  function automatic int unsigned build_intrinsic_depth(build_e build);
     return build_groups_per_bank(build) * build_nm(build);
   endfunction
 
-  function automatic int unsigned build_intr_addr_bits(build_e build);
-    return $clog2(build_intr_depth(build));
+  function automatic int unsigned build_intrinsic_addr_bits(build_e build);
+    return $clog2(build_intrinsic_depth(build));
   endfunction
 
   // Groups of one frame, at most N_MAX / P
@@ -39,20 +39,20 @@ package bal_core_pkg;
 
   // Load command from the engine
   typedef struct packed {
-    core_job_t                 job;
-    code_slot_t                code;
-    logic                      hard;
-    logic [INTR_BUF_BITS-1:0]  intr_buf;
-    logic [DEC_BUF_BITS-1:0]   dec_buf;
+    core_job_t                     job;
+    code_slot_t                    code;
+    logic                          hard;
+    logic [INTRINSIC_BUF_BITS-1:0] intrinsic_buf;
+    logic [DEC_BUF_BITS-1:0]       dec_buf;
   } load_cmd_t;
 
   // Load answer
   typedef struct packed {
-    logic [JOB_BITS-1:0]       job;
-    logic [INTR_BUF_BITS-1:0]  intr_buf;
-    logic [DEC_BUF_BITS-1:0]   dec_buf;
-    logic                      error;
-    logic                      aborted;
+    logic [JOB_BITS-1:0]           job;
+    logic [INTRINSIC_BUF_BITS-1:0] intrinsic_buf;
+    logic [DEC_BUF_BITS-1:0]       dec_buf;
+    logic                          error;
+    logic                          aborted;
   } load_done_t;
 
   // Output command from the engine

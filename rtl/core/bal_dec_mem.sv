@@ -12,14 +12,14 @@ module bal_dec_mem
     localparam int unsigned ROW_BITS = $clog2(DEPTH)
 ) (
     input  logic                               clk,
-    input  logic [DEC_BUF_BITS-1:0]            eng_dec_rd_buf,
-    input  logic [BANKS-1:0]                   eng_dec_rd_bank_en,
-    input  logic [BANKS-1:0][ROW_BITS-1:0]     eng_dec_rd_row,
-    output logic [BANKS-1:0][WORD_BITS-1:0]    dec_eng_rd_data,
-    input  logic [DEC_BUF_BITS-1:0]            eng_dec_wr_buf,
-    input  logic [BANKS-1:0]                   eng_dec_wr_bank_en,
-    input  logic [BANKS-1:0][ROW_BITS-1:0]     eng_dec_wr_row,
-    input  logic [BANKS-1:0][WORD_BITS-1:0]    eng_dec_wr_data,
+    input  logic [DEC_BUF_BITS-1:0]            engine_dec_rd_buf,
+    input  logic [BANKS-1:0]                   engine_dec_rd_bank_en,
+    input  logic [BANKS-1:0][ROW_BITS-1:0]     engine_dec_rd_row,
+    output logic [BANKS-1:0][WORD_BITS-1:0]    dec_engine_rd_data,
+    input  logic [DEC_BUF_BITS-1:0]            engine_dec_wr_buf,
+    input  logic [BANKS-1:0]                   engine_dec_wr_bank_en,
+    input  logic [BANKS-1:0][ROW_BITS-1:0]     engine_dec_wr_row,
+    input  logic [BANKS-1:0][WORD_BITS-1:0]    engine_dec_wr_data,
     input  logic                               out_dec_rd_valid,
     input  logic [DEC_BUF_BITS-1:0]            out_dec_rd_buf,
     input  logic [BANK_BITS-1:0]               out_dec_rd_bank,
@@ -27,14 +27,14 @@ module bal_dec_mem
     output logic [WORD_BITS-1:0]               dec_out_rd_data
 );
 
-  logic [DEC_BUF_BITS-1:0]                          eng_rd_buf_q;
+  logic [DEC_BUF_BITS-1:0]                          engine_rd_buf_q;
   logic [DEC_BUF_BITS-1:0]                          out_rd_buf_q;
   logic [BANK_BITS-1:0]                             out_rd_bank_q;
   logic [DEC_BUFS-1:0][BANKS-1:0][WORD_BITS-1:0]    bank_rd_data;
 
   // Remember each port's buffer
   always_ff @(posedge clk) begin
-    eng_rd_buf_q <= eng_dec_rd_buf;
+    engine_rd_buf_q <= engine_dec_rd_buf;
     if (out_dec_rd_valid) begin
       out_rd_buf_q <= out_dec_rd_buf;
       out_rd_bank_q <= out_dec_rd_bank;
@@ -48,7 +48,7 @@ module bal_dec_mem
       logic engine_read;
       logic output_read;
 
-      assign engine_read = eng_dec_rd_bank_en[b] && (eng_dec_rd_buf == DEC_BUF_BITS'(d));
+      assign engine_read = engine_dec_rd_bank_en[b] && (engine_dec_rd_buf == DEC_BUF_BITS'(d));
       assign output_read = out_dec_rd_valid && (out_dec_rd_buf == DEC_BUF_BITS'(d))
                            && (out_dec_rd_bank == BANK_BITS'(b));
 
@@ -57,17 +57,17 @@ module bal_dec_mem
           .DEPTH(DEPTH)
       ) u_bank (
           .clk         (clk),
-          .write_enable(eng_dec_wr_bank_en[b] && (eng_dec_wr_buf == DEC_BUF_BITS'(d))),
-          .write_addr  (eng_dec_wr_row[b]),
-          .write_data  (eng_dec_wr_data[b]),
+          .write_enable(engine_dec_wr_bank_en[b] && (engine_dec_wr_buf == DEC_BUF_BITS'(d))),
+          .write_addr  (engine_dec_wr_row[b]),
+          .write_data  (engine_dec_wr_data[b]),
           .read_enable (engine_read || output_read),
-          .read_addr   (engine_read ? eng_dec_rd_row[b] : out_dec_rd_row),
+          .read_addr   (engine_read ? engine_dec_rd_row[b] : out_dec_rd_row),
           .read_data   (bank_rd_data[d][b])
       );
     end
   end
 
-  assign dec_eng_rd_data = bank_rd_data[eng_rd_buf_q];
+  assign dec_engine_rd_data = bank_rd_data[engine_rd_buf_q];
   assign dec_out_rd_data = bank_rd_data[out_rd_buf_q][out_rd_bank_q];
 
 endmodule

@@ -11,14 +11,14 @@ module bal_iter_ctrl
     input  logic                       rst_n,
 
     // Jobs and results
-    input  logic                       sched_core_job_valid,
-    output logic                       sched_core_job_ready,
-    input  core_job_t                  sched_core_job,
-    input  logic                       sched_core_abort_valid,
-    input  logic [JOB_BITS-1:0]        sched_core_abort_job,
-    output logic                       core_sched_result_valid,
-    input  logic                       core_sched_result_ready,
-    output job_result_t                core_sched_result,
+    input  logic                       scheduler_core_job_valid,
+    output logic                       scheduler_core_job_ready,
+    input  core_job_t                  scheduler_core_job,
+    input  logic                       scheduler_core_abort_valid,
+    input  logic [JOB_BITS-1:0]        scheduler_core_abort_job,
+    output logic                       core_scheduler_result_valid,
+    input  logic                       core_scheduler_result_ready,
+    output job_result_t                core_scheduler_result,
 
     // Code slot read
     output logic                       core_code_rd_valid,
@@ -97,12 +97,12 @@ module bal_iter_ctrl
   } frame_state_e;
 
   typedef struct packed {
-    entry_state_e             state;
-    logic                     abort_requested;
-    logic                     abort_sent;
-    logic [INTR_BUF_BITS-1:0] intr_buf;
-    status_e                  status;
-    logic [ITER_BITS-1:0]     iterations;
+    entry_state_e                  state;
+    logic                          abort_requested;
+    logic                          abort_sent;
+    logic [INTRINSIC_BUF_BITS-1:0] intrinsic_buf;
+    status_e                       status;
+    logic [ITER_BITS-1:0]          iterations;
   } entry_t;
 
   typedef struct packed {
@@ -115,12 +115,12 @@ module bal_iter_ctrl
     logic                     changed;
   } frame_t;
 
-  entry_t      [DEC_BUFS-1:0]  entry_q;
-  core_job_t   [DEC_BUFS-1:0]  job_q;
-  code_slot_t  [DEC_BUFS-1:0]  code_q;
-  job_result_t [DEC_BUFS-1:0]  result_q;
-  logic        [INTR_BUFS-1:0] intr_busy_q;
-  frame_t      [FRAMES-1:0]    frame_q;
+  entry_t      [DEC_BUFS-1:0]       entry_q;
+  core_job_t   [DEC_BUFS-1:0]       job_q;
+  code_slot_t  [DEC_BUFS-1:0]       code_q;
+  job_result_t [DEC_BUFS-1:0]       result_q;
+  logic        [INTRINSIC_BUFS-1:0] intrinsic_busy_q;
+  frame_t      [FRAMES-1:0]         frame_q;
 
   // Issue state
   logic                        issuing_q;
@@ -138,33 +138,33 @@ module bal_iter_ctrl
   logic                        result_pending_q;
   logic [DEC_BUF_BITS-1:0]     result_entry_q;
 
-  logic                        accept;
-  logic                        free_entry_found;
-  logic [DEC_BUF_BITS-1:0]     free_entry;
-  logic                        free_intr_found;
-  logic [INTR_BUF_BITS-1:0]    free_intr;
-  logic                        load_busy;
-  logic                        load_cmd_found;
-  logic [DEC_BUF_BITS-1:0]     load_cmd_entry;
-  logic                        output_busy;
-  logic                        out_found;
-  logic [DEC_BUF_BITS-1:0]     out_found_entry;
-  logic                        result_found;
-  logic [DEC_BUF_BITS-1:0]     result_found_entry;
-  logic                        ready_found;
-  logic [DEC_BUF_BITS-1:0]     ready_entry;
-  logic                        frame_free_found;
-  logic                        frame_free;
-  logic                        start_frame;
-  logic                        gap_open;
-  logic                        issue_now;
-  logic                        issue_last;
-  logic                        select_valid;
-  logic                        select_frame;
-  logic [FRAMES-1:0]           frame_ready;
-  logic [FRAMES-1:0]           frame_drained;
-  logic [FRAMES-1:0]           frame_finish;
-  status_e [FRAMES-1:0]        frame_status;
+  logic                          accept;
+  logic                          free_entry_found;
+  logic [DEC_BUF_BITS-1:0]       free_entry;
+  logic                          free_intrinsic_found;
+  logic [INTRINSIC_BUF_BITS-1:0] free_intrinsic;
+  logic                          load_busy;
+  logic                          load_cmd_found;
+  logic [DEC_BUF_BITS-1:0]       load_cmd_entry;
+  logic                          output_busy;
+  logic                          out_found;
+  logic [DEC_BUF_BITS-1:0]       out_found_entry;
+  logic                          result_found;
+  logic [DEC_BUF_BITS-1:0]       result_found_entry;
+  logic                          ready_found;
+  logic [DEC_BUF_BITS-1:0]       ready_entry;
+  logic                          frame_free_found;
+  logic                          frame_free;
+  logic                          start_frame;
+  logic                          gap_open;
+  logic                          issue_now;
+  logic                          issue_last;
+  logic                          select_valid;
+  logic                          select_frame;
+  logic [FRAMES-1:0]             frame_ready;
+  logic [FRAMES-1:0]             frame_drained;
+  logic [FRAMES-1:0]             frame_finish;
+  status_e [FRAMES-1:0]          frame_status;
   logic [FRAMES-1:0][ITER_BITS-1:0] frame_iterations;
   logic [FRAMES-1:0][ITER_BITS-1:0] frame_limit;
   logic [FRAMES-1:0][SLOT_BITS-1:0] frame_slots;
@@ -218,12 +218,12 @@ module bal_iter_ctrl
         default: ;
       endcase
     end
-    free_intr_found = 1'b0;
-    free_intr = '0;
-    for (int i = INTR_BUFS - 1; i >= 0; i--) begin
-      if (!intr_busy_q[i]) begin
-        free_intr_found = 1'b1;
-        free_intr = INTR_BUF_BITS'(i);
+    free_intrinsic_found = 1'b0;
+    free_intrinsic = '0;
+    for (int i = INTRINSIC_BUFS - 1; i >= 0; i--) begin
+      if (!intrinsic_busy_q[i]) begin
+        free_intrinsic_found = 1'b1;
+        free_intrinsic = INTRINSIC_BUF_BITS'(i);
       end
     end
     frame_free_found = (frame_q[0].state == FRAME_FREE) || (frame_q[1].state == FRAME_FREE);
@@ -231,11 +231,11 @@ module bal_iter_ctrl
   end
 
   // Accept a job
-  assign sched_core_job_ready = free_entry_found && free_intr_found && !load_busy;
-  assign accept = sched_core_job_valid && sched_core_job_ready;
+  assign scheduler_core_job_ready = free_entry_found && free_intrinsic_found && !load_busy;
+  assign accept = scheduler_core_job_valid && scheduler_core_job_ready;
   assign load_fire = ctrl_load_valid && ctrl_load_ready;
   assign out_fire = ctrl_out_valid && ctrl_out_ready;
-  assign result_fire = core_sched_result_valid && core_sched_result_ready;
+  assign result_fire = core_scheduler_result_valid && core_scheduler_result_ready;
   assign start_frame = ready_found && frame_free_found && !entry_q[ready_entry].abort_requested;
 
   // Code slot read
@@ -256,7 +256,7 @@ module bal_iter_ctrl
   assign ctrl_load.job = job_q[load_cmd_entry];
   assign ctrl_load.code = code_q[load_cmd_entry];
   assign ctrl_load.hard = 1'b0;
-  assign ctrl_load.intr_buf = entry_q[load_cmd_entry].intr_buf;
+  assign ctrl_load.intrinsic_buf = entry_q[load_cmd_entry].intrinsic_buf;
   assign ctrl_load.dec_buf = load_cmd_entry;
   assign load_ctrl_done_ready = 1'b1;
 
@@ -270,8 +270,8 @@ module bal_iter_ctrl
   assign out_ctrl_done_ready = 1'b1;
 
   // Result
-  assign core_sched_result_valid = result_pending_q;
-  assign core_sched_result = result_q[result_entry_q];
+  assign core_scheduler_result_valid = result_pending_q;
+  assign core_scheduler_result = result_q[result_entry_q];
 
   // Per-frame geometry
   always_comb begin
@@ -310,7 +310,7 @@ module bal_iter_ctrl
     code = code_q[issue_entry];
     ctrl_addr_req_valid = issue_now;
     ctrl_addr_req.frame = issue_frame;
-    ctrl_addr_req.intr_buf = entry_q[issue_entry].intr_buf;
+    ctrl_addr_req.intrinsic_buf = entry_q[issue_entry].intrinsic_buf;
     ctrl_addr_req.dec_buf = issue_entry;
     ctrl_addr_req.row = frame_q[issue_frame].row;
     ctrl_addr_req.no_message = (frame_q[issue_frame].iteration == ITER_BITS'(1))
@@ -469,7 +469,7 @@ module bal_iter_ctrl
       for (int e = 0; e < DEC_BUFS; e++) begin
         entry_q[e] <= '0;
       end
-      intr_busy_q <= '0;
+      intrinsic_busy_q <= '0;
       out_pending_q <= 1'b0;
       out_entry_q <= '0;
       result_pending_q <= 1'b0;
@@ -483,8 +483,8 @@ module bal_iter_ctrl
         entry_q[free_entry].state <= ENTRY_CODE;
         entry_q[free_entry].abort_requested <= 1'b0;
         entry_q[free_entry].abort_sent <= 1'b0;
-        entry_q[free_entry].intr_buf <= free_intr;
-        intr_busy_q[free_intr] <= 1'b1;
+        entry_q[free_entry].intrinsic_buf <= free_intrinsic;
+        intrinsic_busy_q[free_intrinsic] <= 1'b1;
       end
 
       for (int e = 0; e < DEC_BUFS; e++) begin
@@ -502,7 +502,7 @@ module bal_iter_ctrl
                 entry_q[e].state <= ENTRY_RESULT;
                 entry_q[e].status <= load_ctrl_done.error ? STATUS_AXI_ERROR : STATUS_ABORTED;
                 entry_q[e].iterations <= '0;
-                intr_busy_q[entry_q[e].intr_buf] <= 1'b0;
+                intrinsic_busy_q[entry_q[e].intrinsic_buf] <= 1'b0;
               end else begin
                 entry_q[e].state <= ENTRY_READY;
               end
@@ -527,7 +527,7 @@ module bal_iter_ctrl
           entry_q[frame_q[f].entry].state <= (frame_status[f] == STATUS_ABORTED) ? ENTRY_RESULT : ENTRY_OUT_CMD;
           entry_q[frame_q[f].entry].status <= frame_status[f];
           entry_q[frame_q[f].entry].iterations <= frame_iterations[f];
-          intr_busy_q[entry_q[frame_q[f].entry].intr_buf] <= 1'b0;
+          intrinsic_busy_q[entry_q[frame_q[f].entry].intrinsic_buf] <= 1'b0;
         end
       end
 
@@ -536,13 +536,13 @@ module bal_iter_ctrl
         entry_q[ready_entry].state <= ENTRY_RESULT;
         entry_q[ready_entry].status <= STATUS_ABORTED;
         entry_q[ready_entry].iterations <= '0;
-        intr_busy_q[entry_q[ready_entry].intr_buf] <= 1'b0;
+        intrinsic_busy_q[entry_q[ready_entry].intrinsic_buf] <= 1'b0;
       end
 
       // Abort a running job
-      if (sched_core_abort_valid) begin
+      if (scheduler_core_abort_valid) begin
         for (int e = 0; e < DEC_BUFS; e++) begin
-          if (job_q[e].job == sched_core_abort_job && !frame_decided(DEC_BUF_BITS'(e))
+          if (job_q[e].job == scheduler_core_abort_job && !frame_decided(DEC_BUF_BITS'(e))
               && entry_q[e].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD,
                                           ENTRY_READY, ENTRY_DECODE}) begin
             entry_q[e].abort_requested <= 1'b1;
@@ -573,7 +573,7 @@ module bal_iter_ctrl
   // Results and stored jobs
   always_ff @(posedge clk) begin
     if (accept) begin
-      job_q[free_entry] <= sched_core_job;
+      job_q[free_entry] <= scheduler_core_job;
     end
     for (int e = 0; e < DEC_BUFS; e++) begin
       if (entry_q[e].state == ENTRY_CODE_WAIT) code_q[e] <= code_core_rd_data;

@@ -20,10 +20,10 @@ module bal_llr_gen
   localparam int unsigned LIST_S2 = 4;
   localparam int unsigned LIST_S3 = 8;
   localparam int unsigned WIDE_BITS = 8;
-  localparam int unsigned ELEM_BITS = WIDE_BITS + GF_BITS;
-  localparam int unsigned MAG_BITS = BIT_LLR_BITS;
+  localparam int unsigned ELEMENT_BITS = WIDE_BITS + GF_BITS;
+  localparam int unsigned MAGNITUDE_BITS = BIT_LLR_BITS;
   // The empty flip and the six single flips never saturate.
-  localparam int unsigned SAT_PICKS = NM - GF_BITS - 1;
+  localparam int unsigned SATURATED_PICKS = NM - GF_BITS - 1;
   localparam int unsigned PICK_STAGES = 5;
   localparam int unsigned PICKS_PER_STAGE = 2;
   localparam int unsigned PICK_SLOTS = PICK_STAGES * PICKS_PER_STAGE;
@@ -32,20 +32,20 @@ module bal_llr_gen
   typedef struct packed {
     logic [WIDE_BITS-1:0] sum;
     logic [GF_BITS-1:0]   sym;
-  } elem_t;
+  } element_t;
 
   // Lower element in entry 0
-  typedef elem_t [1:0] pair_t;
+  typedef element_t [1:0] pair_t;
 
   // Compare-exchange of two elements
-  function automatic pair_t order(elem_t first, elem_t second);
+  function automatic pair_t order(element_t first, element_t second);
     return (first > second) ? {first, second} : {second, first};
   endfunction
 
   // Element with one more flip
-  function automatic elem_t add_flip(elem_t base, logic [MAG_BITS-1:0] mag,
-                                     logic [GF_BITS-1:0] flip);
-    return '{sum: base.sum + WIDE_BITS'(mag), sym: base.sym ^ flip};
+  function automatic element_t add_flip(element_t base, logic [MAGNITUDE_BITS-1:0] magnitude,
+                                        logic [GF_BITS-1:0] flip);
+    return '{sum: base.sum + WIDE_BITS'(magnitude), sym: base.sym ^ flip};
   endfunction
 
   // Symbols whose index has bit b set, one mask per bit
@@ -74,64 +74,64 @@ module bal_llr_gen
 
   for (genvar s = 0; s < SYMS; s++) begin : g_sym
 
-    logic    [   GF_BITS-1:0][MAG_BITS-1:0] mag;
-    logic    [   GF_BITS-1:0]               hard;
+    logic     [       GF_BITS-1:0][MAGNITUDE_BITS-1:0] magnitude;
+    logic     [       GF_BITS-1:0]                     hard;
 
-    logic    [   GF_BITS-1:0][MAG_BITS-1:0] mag_s1;
-    logic    [   GF_BITS-1:0]               hard_s1;
-    logic    [   GF_BITS-1:2][MAG_BITS-1:0] mag_s2;
-    logic    [   GF_BITS-1:3][MAG_BITS-1:0] mag_s3;
-    logic    [   GF_BITS-1:4][MAG_BITS-1:0] mag_s4;
-    logic    [   GF_BITS-1:4][MAG_BITS-1:0] mag_s5;
-    logic    [  MAG_BITS-1:0]               mag_s6;
-    logic    [  MAG_BITS-1:0]               mag_s7;
+    logic     [       GF_BITS-1:0][MAGNITUDE_BITS-1:0] magnitude_s1;
+    logic     [       GF_BITS-1:0]                     hard_s1;
+    logic     [       GF_BITS-1:2][MAGNITUDE_BITS-1:0] magnitude_s2;
+    logic     [       GF_BITS-1:3][MAGNITUDE_BITS-1:0] magnitude_s3;
+    logic     [       GF_BITS-1:4][MAGNITUDE_BITS-1:0] magnitude_s4;
+    logic     [       GF_BITS-1:4][MAGNITUDE_BITS-1:0] magnitude_s5;
+    logic     [MAGNITUDE_BITS-1:0]                     magnitude_s6;
+    logic     [MAGNITUDE_BITS-1:0]                     magnitude_s7;
 
-    elem_t                                  list_s2            [  LIST_S2-1:0];
-    elem_t                                  list_s3            [  LIST_S3-1:0];
-    elem_t                                  list_s4            [     LIST-1:0];
-    elem_t                                  list_s5            [     LIST-1:0];
-    elem_t                                  list_s6            [     LIST-1:0];
-    elem_t                                  list_s7            [     LIST-1:0];
-    elem_t                                  list_s8            [     LIST-1:0];
-    elem_t                                  list_s9            [     LIST-1:0];
+    element_t                                          list_s2            [  LIST_S2-1:0];
+    element_t                                          list_s3            [  LIST_S3-1:0];
+    element_t                                          list_s4            [     LIST-1:0];
+    element_t                                          list_s5            [     LIST-1:0];
+    element_t                                          list_s6            [     LIST-1:0];
+    element_t                                          list_s7            [     LIST-1:0];
+    element_t                                          list_s8            [     LIST-1:0];
+    element_t                                          list_s9            [     LIST-1:0];
 
-    elem_t                                  empty_s1;
-    elem_t                                  flip_s1;
-    elem_t                                  pair_s1            [          1:0];
-    elem_t                                  join_s1            [  LIST_S2-1:0];
-    elem_t                                  join_s2            [  LIST_S3-1:0];
-    elem_t                                  join_s3            [     LIST-1:0];
-    elem_t                                  join_s5            [     LIST-1:0];
-    elem_t                                  join_s7            [     LIST-1:0];
+    element_t                                          empty_s1;
+    element_t                                          flip_s1;
+    element_t                                          pair_s1            [          1:0];
+    element_t                                          join_s1            [  LIST_S2-1:0];
+    element_t                                          join_s2            [  LIST_S3-1:0];
+    element_t                                          join_s3            [     LIST-1:0];
+    element_t                                          join_s5            [     LIST-1:0];
+    element_t                                          join_s7            [     LIST-1:0];
 
-    elem_t                                  merged_s1          [  LIST_S2-1:0];
-    elem_t                                  merged_s2          [  LIST_S3-1:0];
-    elem_t                                  merged_s3          [     LIST-1:0];
-    elem_t                                  merged_s4          [     LIST-1:0];
-    elem_t                                  merged_s5          [     LIST-1:0];
-    elem_t                                  merged_s6          [     LIST-1:0];
-    elem_t                                  merged_s7          [     LIST-1:0];
-    elem_t                                  merged_s8          [     LIST-1:0];
+    element_t                                          merged_s1          [  LIST_S2-1:0];
+    element_t                                          merged_s2          [  LIST_S3-1:0];
+    element_t                                          merged_s3          [     LIST-1:0];
+    element_t                                          merged_s4          [     LIST-1:0];
+    element_t                                          merged_s5          [     LIST-1:0];
+    element_t                                          merged_s6          [     LIST-1:0];
+    element_t                                          merged_s7          [     LIST-1:0];
+    element_t                                          merged_s8          [     LIST-1:0];
 
-    logic    [ WIDE_BITS-1:0]               low_sum_s2         [         15:0];
-    logic    [ WIDE_BITS-1:0]               high_sum_s2        [          3:0];
-    logic    [   GF_BITS-1:0]               hard_s2;
-    logic    [   GF_SIZE-1:0]               saturated_s3;
+    logic     [     WIDE_BITS-1:0]                     low_sum_s2         [         15:0];
+    logic     [     WIDE_BITS-1:0]                     high_sum_s2        [          3:0];
+    logic     [       GF_BITS-1:0]                     hard_s2;
+    logic     [       GF_SIZE-1:0]                     saturated_s3;
 
-    logic    [   GF_SIZE-1:0]               mask_pick          [1:PICK_STAGES];
-    logic    [PICK_SLOTS-1:0][ GF_BITS-1:0] picks              [1:PICK_STAGES];
-    logic    [PICK_SLOTS-1:0][ GF_BITS-1:0] picks_s9;
+    logic     [       GF_SIZE-1:0]                     mask_pick          [1:PICK_STAGES];
+    logic     [    PICK_SLOTS-1:0][       GF_BITS-1:0] picks              [1:PICK_STAGES];
+    logic     [    PICK_SLOTS-1:0][       GF_BITS-1:0] picks_s9;
 
-    logic    [        NM-1:0]               saturated_s9;
-    logic    [        NM-1:0]               first_saturated_s9;
+    logic     [            NM-1:0]                     saturated_s9;
+    logic     [            NM-1:0]                     first_saturated_s9;
 
-    couple_t [        NM-1:0]               message_q;
+    couple_t  [            NM-1:0]                     message_q;
 
     // Take magnitudes and hard bits
     always_comb begin
       for (int i = 0; i < GF_BITS; i++) begin
-        hard[i] = in_bit_llr[s][i][BIT_LLR_BITS-1];
-        mag[i]  = hard[i] ? MAG_BITS'(-in_bit_llr[s][i]) : in_bit_llr[s][i];
+        hard[i]      = in_bit_llr[s][i][BIT_LLR_BITS-1];
+        magnitude[i] = hard[i] ? MAGNITUDE_BITS'(-in_bit_llr[s][i]) : in_bit_llr[s][i];
       end
     end
 
@@ -139,27 +139,27 @@ module bal_llr_gen
     // its registers.
     always_ff @(posedge clk) begin
       if (in_valid) begin
-        mag_s1  <= mag;
-        hard_s1 <= hard;
+        magnitude_s1 <= magnitude;
+        hard_s1      <= hard;
       end
     end
 
     // Order the empty flip and bit 0
     assign empty_s1 = '{sum: '0, sym: hard_s1};
-    assign flip_s1 = '{sum: WIDE_BITS'(mag_s1[0]), sym: hard_s1 ^ GF_BITS'(1)};
+    assign flip_s1 = '{sum: WIDE_BITS'(magnitude_s1[0]), sym: hard_s1 ^ GF_BITS'(1)};
     assign {pair_s1[1], pair_s1[0]} = order(empty_s1, flip_s1);
 
     // Join bit 1 and merge four
     for (genvar i = 0; i < 2; i++) begin : g_join_s1
       assign join_s1[i]   = pair_s1[i];
-      assign join_s1[2+i] = add_flip(pair_s1[1-i], mag_s1[1], GF_BITS'(1 << 1));
+      assign join_s1[2+i] = add_flip(pair_s1[1-i], magnitude_s1[1], GF_BITS'(1 << 1));
     end
 
     bal_llr_merge #(
-        .ELEM_BITS  (ELEM_BITS),
-        .LIST       (LIST_S2),
-        .FIRST_LEVEL(0),
-        .LEVELS     (2)
+        .ELEMENT_BITS(ELEMENT_BITS),
+        .LIST        (LIST_S2),
+        .FIRST_LEVEL (0),
+        .LEVELS      (2)
     ) u_merge_s1 (
         .in_list (join_s1),
         .out_list(merged_s1)
@@ -167,22 +167,22 @@ module bal_llr_gen
 
     always_ff @(posedge clk) begin
       if (valid_q[0]) begin
-        list_s2 <= merged_s1;
-        mag_s2  <= mag_s1[GF_BITS-1:2];
+        list_s2      <= merged_s1;
+        magnitude_s2 <= magnitude_s1[GF_BITS-1:2];
       end
     end
 
     // Join bit 2 and merge eight
     for (genvar i = 0; i < LIST_S2; i++) begin : g_join_s2
-      assign join_s2[i]         = list_s2[i];
-      assign join_s2[LIST_S2+i] = add_flip(list_s2[LIST_S2-1-i], mag_s2[2], GF_BITS'(1 << 2));
+      assign join_s2[i] = list_s2[i];
+      assign join_s2[LIST_S2+i] = add_flip(list_s2[LIST_S2-1-i], magnitude_s2[2], GF_BITS'(1 << 2));
     end
 
     bal_llr_merge #(
-        .ELEM_BITS  (ELEM_BITS),
-        .LIST       (LIST_S3),
-        .FIRST_LEVEL(0),
-        .LEVELS     (3)
+        .ELEMENT_BITS(ELEMENT_BITS),
+        .LIST        (LIST_S3),
+        .FIRST_LEVEL (0),
+        .LEVELS      (3)
     ) u_merge_s2 (
         .in_list (join_s2),
         .out_list(merged_s2)
@@ -190,22 +190,22 @@ module bal_llr_gen
 
     always_ff @(posedge clk) begin
       if (valid_q[1]) begin
-        list_s3 <= merged_s2;
-        mag_s3  <= mag_s2[GF_BITS-1:3];
+        list_s3      <= merged_s2;
+        magnitude_s3 <= magnitude_s2[GF_BITS-1:3];
       end
     end
 
     // Join bit 3 and merge sixteen over two stages
     for (genvar i = 0; i < LIST_S3; i++) begin : g_join_s3
-      assign join_s3[i]         = list_s3[i];
-      assign join_s3[LIST_S3+i] = add_flip(list_s3[LIST_S3-1-i], mag_s3[3], GF_BITS'(1 << 3));
+      assign join_s3[i] = list_s3[i];
+      assign join_s3[LIST_S3+i] = add_flip(list_s3[LIST_S3-1-i], magnitude_s3[3], GF_BITS'(1 << 3));
     end
 
     bal_llr_merge #(
-        .ELEM_BITS  (ELEM_BITS),
-        .LIST       (LIST),
-        .FIRST_LEVEL(0),
-        .LEVELS     (2)
+        .ELEMENT_BITS(ELEMENT_BITS),
+        .LIST        (LIST),
+        .FIRST_LEVEL (0),
+        .LEVELS      (2)
     ) u_merge_s3 (
         .in_list (join_s3),
         .out_list(merged_s3)
@@ -213,17 +213,17 @@ module bal_llr_gen
 
     always_ff @(posedge clk) begin
       if (valid_q[2]) begin
-        list_s4 <= merged_s3;
-        mag_s4  <= mag_s3[GF_BITS-1:4];
+        list_s4      <= merged_s3;
+        magnitude_s4 <= magnitude_s3[GF_BITS-1:4];
       end
     end
 
     // Finish the merge of sixteen
     bal_llr_merge #(
-        .ELEM_BITS  (ELEM_BITS),
-        .LIST       (LIST),
-        .FIRST_LEVEL(2),
-        .LEVELS     (2)
+        .ELEMENT_BITS(ELEMENT_BITS),
+        .LIST        (LIST),
+        .FIRST_LEVEL (2),
+        .LEVELS      (2)
     ) u_merge_s4 (
         .in_list (list_s4),
         .out_list(merged_s4)
@@ -231,23 +231,23 @@ module bal_llr_gen
 
     always_ff @(posedge clk) begin
       if (valid_q[3]) begin
-        list_s5 <= merged_s4;
-        mag_s5  <= mag_s4;
+        list_s5      <= merged_s4;
+        magnitude_s5 <= magnitude_s4;
       end
     end
 
     // Join bit 4 keeping the lower of each pair, then merge sixteen
     for (genvar i = 0; i < LIST; i++) begin : g_join_s5
-      elem_t flipped;
-      assign flipped    = add_flip(list_s5[LIST-1-i], mag_s5[4], GF_BITS'(1 << 4));
+      element_t flipped;
+      assign flipped    = add_flip(list_s5[LIST-1-i], magnitude_s5[4], GF_BITS'(1 << 4));
       assign join_s5[i] = (flipped < list_s5[i]) ? flipped : list_s5[i];
     end
 
     bal_llr_merge #(
-        .ELEM_BITS  (ELEM_BITS),
-        .LIST       (LIST),
-        .FIRST_LEVEL(0),
-        .LEVELS     (1)
+        .ELEMENT_BITS(ELEMENT_BITS),
+        .LIST        (LIST),
+        .FIRST_LEVEL (0),
+        .LEVELS      (1)
     ) u_merge_s5 (
         .in_list (join_s5),
         .out_list(merged_s5)
@@ -255,16 +255,16 @@ module bal_llr_gen
 
     always_ff @(posedge clk) begin
       if (valid_q[4]) begin
-        list_s6 <= merged_s5;
-        mag_s6  <= mag_s5[5];
+        list_s6      <= merged_s5;
+        magnitude_s6 <= magnitude_s5[5];
       end
     end
 
     bal_llr_merge #(
-        .ELEM_BITS  (ELEM_BITS),
-        .LIST       (LIST),
-        .FIRST_LEVEL(1),
-        .LEVELS     (3)
+        .ELEMENT_BITS(ELEMENT_BITS),
+        .LIST        (LIST),
+        .FIRST_LEVEL (1),
+        .LEVELS      (3)
     ) u_merge_s6 (
         .in_list (list_s6),
         .out_list(merged_s6)
@@ -272,23 +272,23 @@ module bal_llr_gen
 
     always_ff @(posedge clk) begin
       if (valid_q[5]) begin
-        list_s7 <= merged_s6;
-        mag_s7  <= mag_s6;
+        list_s7      <= merged_s6;
+        magnitude_s7 <= magnitude_s6;
       end
     end
 
     // Join bit 5 keeping the lower of each pair, then merge sixteen
     for (genvar i = 0; i < LIST; i++) begin : g_join_s7
-      elem_t flipped;
-      assign flipped    = add_flip(list_s7[LIST-1-i], mag_s7, GF_BITS'(1 << 5));
+      element_t flipped;
+      assign flipped    = add_flip(list_s7[LIST-1-i], magnitude_s7, GF_BITS'(1 << 5));
       assign join_s7[i] = (flipped < list_s7[i]) ? flipped : list_s7[i];
     end
 
     bal_llr_merge #(
-        .ELEM_BITS  (ELEM_BITS),
-        .LIST       (LIST),
-        .FIRST_LEVEL(0),
-        .LEVELS     (1)
+        .ELEMENT_BITS(ELEMENT_BITS),
+        .LIST        (LIST),
+        .FIRST_LEVEL (0),
+        .LEVELS      (1)
     ) u_merge_s7 (
         .in_list (join_s7),
         .out_list(merged_s7)
@@ -299,10 +299,10 @@ module bal_llr_gen
     end
 
     bal_llr_merge #(
-        .ELEM_BITS  (ELEM_BITS),
-        .LIST       (LIST),
-        .FIRST_LEVEL(1),
-        .LEVELS     (3)
+        .ELEMENT_BITS(ELEMENT_BITS),
+        .LIST        (LIST),
+        .FIRST_LEVEL (1),
+        .LEVELS      (3)
     ) u_merge_s8 (
         .in_list (list_s8),
         .out_list(merged_s8)
@@ -316,11 +316,11 @@ module bal_llr_gen
     always_ff @(posedge clk) begin
       if (valid_q[0]) begin
         for (int d = 0; d < 16; d++) begin
-          low_sum_s2[d] <= (d[0] ? WIDE_BITS'(mag_s1[0]) : '0) + (d[1] ? WIDE_BITS'(mag_s1[1]) : '0) +
-                           (d[2] ? WIDE_BITS'(mag_s1[2]) : '0) + (d[3] ? WIDE_BITS'(mag_s1[3]) : '0);
+          low_sum_s2[d] <= (d[0] ? WIDE_BITS'(magnitude_s1[0]) : '0) + (d[1] ? WIDE_BITS'(magnitude_s1[1]) : '0) +
+                           (d[2] ? WIDE_BITS'(magnitude_s1[2]) : '0) + (d[3] ? WIDE_BITS'(magnitude_s1[3]) : '0);
         end
         for (int d = 0; d < 4; d++) begin
-          high_sum_s2[d] <= (d[0] ? WIDE_BITS'(mag_s1[4]) : '0) + (d[1] ? WIDE_BITS'(mag_s1[5]) : '0);
+          high_sum_s2[d] <= (d[0] ? WIDE_BITS'(magnitude_s1[4]) : '0) + (d[1] ? WIDE_BITS'(magnitude_s1[5]) : '0);
         end
         hard_s2 <= hard_s1;
       end
@@ -356,7 +356,7 @@ module bal_llr_gen
 
       // Take and clear lowest symbol
       for (genvar k = 0; k < PICKS_PER_STAGE; k++) begin : g_take
-        if (FIRST_SLOT + k < SAT_PICKS) begin : g_used
+        if (FIRST_SLOT + k < SATURATED_PICKS) begin : g_used
           logic [GF_SIZE-1:0] lowest;
           assign lowest         = remaining[k] & (~remaining[k] + GF_SIZE'(1));
           assign remaining[k+1] = remaining[k] & ~lowest;

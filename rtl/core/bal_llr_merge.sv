@@ -1,21 +1,21 @@
 // Bitonic merge levels
 
 module bal_llr_merge #(
-    parameter int unsigned ELEM_BITS = 14,
+    parameter int unsigned ELEMENT_BITS = 14,
     parameter int unsigned LIST = 16,
     parameter int unsigned FIRST_LEVEL = 0,
     parameter int unsigned LEVELS = 4
 ) (
-    input  logic [ELEM_BITS-1:0] in_list [LIST-1:0],
-    output logic [ELEM_BITS-1:0] out_list[LIST-1:0]
+    input  logic [ELEMENT_BITS-1:0] in_list [LIST-1:0],
+    output logic [ELEMENT_BITS-1:0] out_list[LIST-1:0]
 );
 
   // Exchange entries LIST >> (level + 1) apart, lower element first
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     localparam int unsigned STRIDE = LIST >> (FIRST_LEVEL + level + 1);
 
-    logic [ELEM_BITS-1:0] level_in [LIST-1:0];
-    logic [ELEM_BITS-1:0] level_out[LIST-1:0];
+    logic [ELEMENT_BITS-1:0] level_in [LIST-1:0];
+    logic [ELEMENT_BITS-1:0] level_out[LIST-1:0];
 
     if (level == 0) begin : g_first
       assign level_in = in_list;

@@ -7,7 +7,7 @@ module bal_loader
     parameter build_e BUILD = BUILD_LARGE,
     localparam int unsigned P = build_cnps(BUILD),
     localparam int unsigned ROW_BITS = build_row_bits(BUILD),
-    localparam int unsigned ADDR_BITS = build_intr_addr_bits(BUILD)
+    localparam int unsigned ADDR_BITS = build_intrinsic_addr_bits(BUILD)
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -28,16 +28,16 @@ module bal_loader
     input  logic [AXI_DATA_BITS-1:0]             dma_core_rd_data,
     input  logic                                 dma_core_rd_last,
     input  logic                                 dma_core_rd_error,
-    output logic                                 load_intr_wr_valid,
-    output logic [INTR_BUF_BITS-1:0]             load_intr_wr_buf,
-    output logic [BANKS-1:0]                     load_intr_wr_bank_en,
-    output logic [BANKS-1:0][ADDR_BITS-1:0]      load_intr_wr_addr,
-    output couple_t [BANKS-1:0][P-1:0]           load_intr_wr_data,
-    output logic                                 load_chd_wr_valid,
-    output logic [DEC_BUF_BITS-1:0]              load_chd_wr_buf,
-    output logic [BANK_BITS-1:0]                 load_chd_wr_bank,
-    output logic [ROW_BITS-1:0]                  load_chd_wr_row,
-    output logic [P-1:0][GF_BITS-1:0]            load_chd_wr_data
+    output logic                                 load_intrinsic_wr_valid,
+    output logic [INTRINSIC_BUF_BITS-1:0]        load_intrinsic_wr_buf,
+    output logic [BANKS-1:0]                     load_intrinsic_wr_bank_en,
+    output logic [BANKS-1:0][ADDR_BITS-1:0]      load_intrinsic_wr_addr,
+    output couple_t [BANKS-1:0][P-1:0]           load_intrinsic_wr_data,
+    output logic                                 load_channel_hd_wr_valid,
+    output logic [DEC_BUF_BITS-1:0]              load_channel_hd_wr_buf,
+    output logic [BANK_BITS-1:0]                 load_channel_hd_wr_bank,
+    output logic [ROW_BITS-1:0]                  load_channel_hd_wr_row,
+    output logic [P-1:0][GF_BITS-1:0]            load_channel_hd_wr_data
 );
 
   localparam int unsigned WORDS = (N_MAX * GF_BITS) / AXI_DATA_BITS;
@@ -194,12 +194,12 @@ module bal_loader
   assign sweep_start  = (state_q == LOAD_GATHER) && gather_done && !abort_q && !ctrl_load_abort;
 
   // Answer the engine
-  assign load_ctrl_done_valid    = (state_q == LOAD_DONE);
-  assign load_ctrl_done.job      = cmd_q.job.job;
-  assign load_ctrl_done.intr_buf = cmd_q.intr_buf;
-  assign load_ctrl_done.dec_buf  = cmd_q.dec_buf;
-  assign load_ctrl_done.error    = error_q;
-  assign load_ctrl_done.aborted  = abort_q;
+  assign load_ctrl_done_valid         = (state_q == LOAD_DONE);
+  assign load_ctrl_done.job           = cmd_q.job.job;
+  assign load_ctrl_done.intrinsic_buf = cmd_q.intrinsic_buf;
+  assign load_ctrl_done.dec_buf       = cmd_q.dec_buf;
+  assign load_ctrl_done.error         = error_q;
+  assign load_ctrl_done.aborted       = abort_q;
 
   bal_loader_fetch #(
       .WORDS(WORDS)
@@ -283,29 +283,29 @@ module bal_loader
   bal_loader_sweep #(
       .BUILD(BUILD)
   ) u_sweep (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .sweep_start         (sweep_start),
-      .sweep_groups        (geometry_q.groups),
-      .sweep_banks         (geometry_q.banks),
-      .sweep_table         (table_q),
-      .sweep_intr_buf      (cmd_q.intr_buf),
-      .sweep_dec_buf       (cmd_q.dec_buf),
-      .sweep_abort         (abort_q || ctrl_load_abort),
-      .sweep_done          (sweep_done),
-      .group_rd_enable     (group_rd_enable),
-      .group_rd_addr       (group_rd_addr),
-      .group_rd_data       (group_rd_data),
-      .load_intr_wr_valid  (load_intr_wr_valid),
-      .load_intr_wr_buf    (load_intr_wr_buf),
-      .load_intr_wr_bank_en(load_intr_wr_bank_en),
-      .load_intr_wr_addr   (load_intr_wr_addr),
-      .load_intr_wr_data   (load_intr_wr_data),
-      .load_chd_wr_valid   (load_chd_wr_valid),
-      .load_chd_wr_buf     (load_chd_wr_buf),
-      .load_chd_wr_bank    (load_chd_wr_bank),
-      .load_chd_wr_row     (load_chd_wr_row),
-      .load_chd_wr_data    (load_chd_wr_data)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sweep_start              (sweep_start),
+      .sweep_groups             (geometry_q.groups),
+      .sweep_banks              (geometry_q.banks),
+      .sweep_table              (table_q),
+      .sweep_intrinsic_buf      (cmd_q.intrinsic_buf),
+      .sweep_dec_buf            (cmd_q.dec_buf),
+      .sweep_abort              (abort_q || ctrl_load_abort),
+      .sweep_done               (sweep_done),
+      .group_rd_enable          (group_rd_enable),
+      .group_rd_addr            (group_rd_addr),
+      .group_rd_data            (group_rd_data),
+      .load_intrinsic_wr_valid  (load_intrinsic_wr_valid),
+      .load_intrinsic_wr_buf    (load_intrinsic_wr_buf),
+      .load_intrinsic_wr_bank_en(load_intrinsic_wr_bank_en),
+      .load_intrinsic_wr_addr   (load_intrinsic_wr_addr),
+      .load_intrinsic_wr_data   (load_intrinsic_wr_data),
+      .load_channel_hd_wr_valid (load_channel_hd_wr_valid),
+      .load_channel_hd_wr_buf   (load_channel_hd_wr_buf),
+      .load_channel_hd_wr_bank  (load_channel_hd_wr_bank),
+      .load_channel_hd_wr_row   (load_channel_hd_wr_row),
+      .load_channel_hd_wr_data  (load_channel_hd_wr_data)
   );
 
 endmodule

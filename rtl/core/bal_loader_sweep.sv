@@ -8,7 +8,7 @@ module bal_loader_sweep
     localparam int unsigned P = build_cnps(BUILD),
     localparam int unsigned NM = build_nm(BUILD),
     localparam int unsigned ROW_BITS = build_row_bits(BUILD),
-    localparam int unsigned ADDR_BITS = build_intr_addr_bits(BUILD),
+    localparam int unsigned ADDR_BITS = build_intrinsic_addr_bits(BUILD),
     localparam int unsigned GROUP_BITS = $clog2(build_groups(BUILD)),
     localparam int unsigned LANE_BITS = GF_BITS * REGION_BITS + 1
 ) (
@@ -18,23 +18,23 @@ module bal_loader_sweep
     input  logic [8:0]                           sweep_groups,
     input  logic [BANK_BITS-1:0]                 sweep_banks,
     input  llr_table_t                           sweep_table,
-    input  logic [INTR_BUF_BITS-1:0]             sweep_intr_buf,
+    input  logic [INTRINSIC_BUF_BITS-1:0]        sweep_intrinsic_buf,
     input  logic [DEC_BUF_BITS-1:0]              sweep_dec_buf,
     input  logic                                 sweep_abort,
     output logic                                 sweep_done,
     output logic                                 group_rd_enable,
     output logic [GROUP_BITS-1:0]                group_rd_addr,
     input  logic [P-1:0][LANE_BITS-1:0]          group_rd_data,
-    output logic                                 load_intr_wr_valid,
-    output logic [INTR_BUF_BITS-1:0]             load_intr_wr_buf,
-    output logic [BANKS-1:0]                     load_intr_wr_bank_en,
-    output logic [BANKS-1:0][ADDR_BITS-1:0]      load_intr_wr_addr,
-    output couple_t [BANKS-1:0][P-1:0]           load_intr_wr_data,
-    output logic                                 load_chd_wr_valid,
-    output logic [DEC_BUF_BITS-1:0]              load_chd_wr_buf,
-    output logic [BANK_BITS-1:0]                 load_chd_wr_bank,
-    output logic [ROW_BITS-1:0]                  load_chd_wr_row,
-    output logic [P-1:0][GF_BITS-1:0]            load_chd_wr_data
+    output logic                                 load_intrinsic_wr_valid,
+    output logic [INTRINSIC_BUF_BITS-1:0]        load_intrinsic_wr_buf,
+    output logic [BANKS-1:0]                     load_intrinsic_wr_bank_en,
+    output logic [BANKS-1:0][ADDR_BITS-1:0]      load_intrinsic_wr_addr,
+    output couple_t [BANKS-1:0][P-1:0]           load_intrinsic_wr_data,
+    output logic                                 load_channel_hd_wr_valid,
+    output logic [DEC_BUF_BITS-1:0]              load_channel_hd_wr_buf,
+    output logic [BANK_BITS-1:0]                 load_channel_hd_wr_bank,
+    output logic [ROW_BITS-1:0]                  load_channel_hd_wr_row,
+    output logic [P-1:0][GF_BITS-1:0]            load_channel_hd_wr_data
 );
 
   localparam int unsigned G = build_groups_per_bank(BUILD);
@@ -226,11 +226,11 @@ module bal_loader_sweep
 
   // Write the channel hard symbols
   always_comb begin
-    load_chd_wr_valid = look_valid_q;
-    load_chd_wr_buf   = sweep_dec_buf;
-    load_chd_wr_bank  = look_bank_q;
-    load_chd_wr_row   = look_row_q;
-    for (int l = 0; l < P; l++) load_chd_wr_data[l] = look_known_zero_q[l] ? '0 : look_hard_q[l];
+    load_channel_hd_wr_valid = look_valid_q;
+    load_channel_hd_wr_buf   = sweep_dec_buf;
+    load_channel_hd_wr_bank  = look_bank_q;
+    load_channel_hd_wr_row   = look_row_q;
+    for (int l = 0; l < P; l++) load_channel_hd_wr_data[l] = look_known_zero_q[l] ? '0 : look_hard_q[l];
   end
 
   // Feed the generator one half group a cycle
@@ -360,14 +360,14 @@ module bal_loader_sweep
   // Route slots to banks
   always_comb begin
     logic [SLOT_BITS-1:0] s;
-    load_intr_wr_buf = sweep_intr_buf;
+    load_intrinsic_wr_buf = sweep_intrinsic_buf;
     for (int j = 0; j < BANKS; j++) begin
       s = bank_slot(BANK_BITS'(j));
-      load_intr_wr_bank_en[j] = slot_active_q[s] && (slot_bank_q[s] == BANK_BITS'(j));
-      load_intr_wr_addr[j]    = ADDR_BITS'(slot_row_q[s]) * ADDR_BITS'(NM) + ADDR_BITS'(slot_word_q[s]);
-      for (int l = 0; l < P; l++) load_intr_wr_data[j][l] = slot_head[s][l];
+      load_intrinsic_wr_bank_en[j] = slot_active_q[s] && (slot_bank_q[s] == BANK_BITS'(j));
+      load_intrinsic_wr_addr[j]    = ADDR_BITS'(slot_row_q[s]) * ADDR_BITS'(NM) + ADDR_BITS'(slot_word_q[s]);
+      for (int l = 0; l < P; l++) load_intrinsic_wr_data[j][l] = slot_head[s][l];
     end
-    load_intr_wr_valid = |load_intr_wr_bank_en;
+    load_intrinsic_wr_valid = |load_intrinsic_wr_bank_en;
   end
 
 endmodule

@@ -21,11 +21,11 @@ module bal_output
     output logic [BANK_BITS-1:0]          out_dec_rd_bank,
     output logic [ROW_BITS-1:0]           out_dec_rd_row,
     input  logic [P-1:0][GF_BITS-1:0]     dec_out_rd_data,
-    output logic                          out_chd_rd_valid,
-    output logic [DEC_BUF_BITS-1:0]       out_chd_rd_buf,
-    output logic [BANK_BITS-1:0]          out_chd_rd_bank,
-    output logic [ROW_BITS-1:0]           out_chd_rd_row,
-    input  logic [P-1:0][GF_BITS-1:0]     chd_out_rd_data,
+    output logic                          out_channel_hd_rd_valid,
+    output logic [DEC_BUF_BITS-1:0]       out_channel_hd_rd_buf,
+    output logic [BANK_BITS-1:0]          out_channel_hd_rd_bank,
+    output logic [ROW_BITS-1:0]           out_channel_hd_rd_row,
+    input  logic [P-1:0][GF_BITS-1:0]     channel_hd_out_rd_data,
     output logic                          core_dma_wr_req_valid,
     input  logic                          core_dma_wr_req_ready,
     output dma_req_t                      core_dma_wr_req,
@@ -42,8 +42,8 @@ module bal_output
   localparam int unsigned ENTRIES = Z_MAX;
   localparam int unsigned W_STEP = CHUNK / P;
   localparam int unsigned P_SHIFT = $clog2(P);
-  localparam int unsigned ACC_BITS = AXI_DATA_BITS + CHUNK_BITS;
-  localparam int unsigned LEVEL_BITS = $clog2(ACC_BITS);
+  localparam int unsigned ACCUMULATOR_BITS = AXI_DATA_BITS + CHUNK_BITS;
+  localparam int unsigned LEVEL_BITS = $clog2(ACCUMULATOR_BITS);
   localparam int unsigned BEAT_COUNT_BITS = DMA_BYTES_BITS - 5;
   localparam int unsigned LANE_COUNT_BITS = $clog2(GF_BITS + 1);
   localparam int unsigned GROUP_COUNT_BITS = $clog2(P * GF_BITS + 1);
@@ -111,9 +111,9 @@ module bal_output
   logic [BIT_COUNT_BITS-1:0]           one_to_zero_q;
 
   // Packer
-  logic [ACC_BITS-1:0]         acc_q;
+  logic [ACCUMULATOR_BITS-1:0] accumulator_q;
   logic [LEVEL_BITS-1:0]       level_q;
-  logic [ACC_BITS-1:0]         acc_next;
+  logic [ACCUMULATOR_BITS-1:0] accumulator_next;
   logic [LEVEL_BITS-1:0]       level_next;
   logic [4:0]                  chunk_symbols;
   logic                        pack_fire;
@@ -216,14 +216,14 @@ module bal_output
   end
 
   // Read decisions and hard symbols
-  assign out_dec_rd_valid = read_fire;
-  assign out_dec_rd_buf   = cmd_q.dec_buf;
-  assign out_dec_rd_bank  = BANK_BITS'(read_group >> ROW_BITS);
-  assign out_dec_rd_row   = read_group[ROW_BITS-1:0];
-  assign out_chd_rd_valid = read_fire;
-  assign out_chd_rd_buf   = cmd_q.dec_buf;
-  assign out_chd_rd_bank  = out_dec_rd_bank;
-  assign out_chd_rd_row   = out_dec_rd_row;
+  assign out_dec_rd_valid        = read_fire;
+  assign out_dec_rd_buf          = cmd_q.dec_buf;
+  assign out_dec_rd_bank         = BANK_BITS'(read_group >> ROW_BITS);
+  assign out_dec_rd_row          = read_group[ROW_BITS-1:0];
+  assign out_channel_hd_rd_valid = read_fire;
+  assign out_channel_hd_rd_buf   = cmd_q.dec_buf;
+  assign out_channel_hd_rd_bank  = out_dec_rd_bank;
+  assign out_channel_hd_rd_row   = out_dec_rd_row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) data_valid_q <= 1'b0;
@@ -260,13 +260,13 @@ module bal_output
     for (int l = 0; l < P; l++) begin
       symbol = data_base_q + SYM_IDX_BITS'(l) * SYM_IDX_BITS'(width_q) + SYM_IDX_BITS'(data_group_q);
       lane_known_zero[l] = (symbol >= user_q) && (symbol < symbols_q - SYM_IDX_BITS'({cmd_q.code.z, 1'b0}));
-      flips = (dec_out_rd_data[l] ^ chd_out_rd_data[l]) & {GF_BITS{!lane_known_zero[l]}};
+      flips = (dec_out_rd_data[l] ^ channel_hd_out_rd_data[l]) & {GF_BITS{!lane_known_zero[l]}};
       lane_corrected[l]   = (flips != '0);
       lane_zero_to_one[l] = '0;
       lane_one_to_zero[l] = '0;
       for (int i = 0; i < GF_BITS; i++) begin
         lane_zero_to_one[l] = lane_zero_to_one[l] + LANE_COUNT_BITS'(flips[i] && dec_out_rd_data[l][i]);
-        lane_one_to_zero[l] = lane_one_to_zero[l] + LANE_COUNT_BITS'(flips[i] && chd_out_rd_data[l][i]);
+        lane_one_to_zero[l] = lane_one_to_zero[l] + LANE_COUNT_BITS'(flips[i] && channel_hd_out_rd_data[l][i]);
       end
     end
   end
@@ -326,44 +326,44 @@ module bal_output
     for (int i = 0; i < CHUNK; i++) begin
       chunk_bits[i*GF_BITS+:GF_BITS] = (5'(i) < chunk_symbols) ? column_buffer_q[i] : '0;
     end
-    acc_next   = acc_q | (ACC_BITS'(chunk_bits) << level_q);
-    level_next = level_q + LEVEL_BITS'(chunk_symbols) * LEVEL_BITS'(GF_BITS);
+    accumulator_next = accumulator_q | (ACCUMULATOR_BITS'(chunk_bits) << level_q);
+    level_next       = level_q + LEVEL_BITS'(chunk_symbols) * LEVEL_BITS'(GF_BITS);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q        <= '0;
-      level_q      <= '0;
-      beat_valid_q <= 1'b0;
-      beats_sent_q <= '0;
+      accumulator_q <= '0;
+      level_q       <= '0;
+      beat_valid_q  <= 1'b0;
+      beats_sent_q  <= '0;
     end else begin
       if ((core_dma_wr_valid && core_dma_wr_ready) || write_skip) beat_valid_q <= 1'b0;
       if (state_q == OUT_SIZE) begin
-        acc_q        <= '0;
-        level_q      <= '0;
-        beats_sent_q <= '0;
+        accumulator_q <= '0;
+        level_q       <= '0;
+        beats_sent_q  <= '0;
       end else if (pack_fire) begin
         if (level_next >= LEVEL_BITS'(AXI_DATA_BITS)) begin
-          beat_valid_q <= 1'b1;
-          beats_sent_q <= beats_sent_q + 1'b1;
-          acc_q        <= acc_next >> AXI_DATA_BITS;
-          level_q      <= level_next - LEVEL_BITS'(AXI_DATA_BITS);
+          beat_valid_q  <= 1'b1;
+          beats_sent_q  <= beats_sent_q + 1'b1;
+          accumulator_q <= accumulator_next >> AXI_DATA_BITS;
+          level_q       <= level_next - LEVEL_BITS'(AXI_DATA_BITS);
         end else begin
-          acc_q   <= acc_next;
-          level_q <= level_next;
+          accumulator_q <= accumulator_next;
+          level_q       <= level_next;
         end
       end else if (flush_fire) begin
-        beat_valid_q <= 1'b1;
-        beats_sent_q <= beats_sent_q + 1'b1;
-        acc_q        <= '0;
-        level_q      <= '0;
+        beat_valid_q  <= 1'b1;
+        beats_sent_q  <= beats_sent_q + 1'b1;
+        accumulator_q <= '0;
+        level_q       <= '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (pack_fire || flush_fire) begin
-      beat_data_q <= flush_fire ? acc_q[AXI_DATA_BITS-1:0] : acc_next[AXI_DATA_BITS-1:0];
+      beat_data_q <= flush_fire ? accumulator_q[AXI_DATA_BITS-1:0] : accumulator_next[AXI_DATA_BITS-1:0];
       beat_last_q <= (beats_sent_q == beats_q - 1'b1);
     end
   end

@@ -22,7 +22,7 @@ module bal_slot_align
     input  logic [DC_MAX-1:0][GF_BITS-1:0]        ring_align_coef,
     output logic                                  align_cnp_start,
     output logic [DC_MAX-1:0][GF_BITS-1:0]        align_cnp_coef,
-    output logic [P-1:0][DC_MAX-1:0]              align_cnp_cz,
+    output logic [P-1:0][DC_MAX-1:0]              align_cnp_certain_zero,
     output couple_t [P-1:0][DC_MAX-1:0]           align_cnp_couple
 );
 
@@ -132,7 +132,7 @@ module bal_slot_align
         .WIDTH($bits(couple_t)),
         .BACK (1'b0)
     ) u_couple (
-        .amount   (ring_align_col[c].rot[LANE_BITS-1:0]),
+        .amount   (ring_align_col[c].rotation[LANE_BITS-1:0]),
         .in_lanes (aligned[c]),
         .out_lanes(rotated[c])
     );
@@ -142,7 +142,7 @@ module bal_slot_align
         .WIDTH(1),
         .BACK (1'b0)
     ) u_zero (
-        .amount   (ring_align_col[c].rot[LANE_BITS-1:0]),
+        .amount   (ring_align_col[c].rotation[LANE_BITS-1:0]),
         .in_lanes (ring_align_known_zero[c]),
         .out_lanes(zero_rotated[c])
     );
@@ -167,7 +167,7 @@ module bal_slot_align
       align_cnp_coef <= ring_align_coef;
       for (int i = 0; i < P; i++) begin
         for (int c = 0; c < DC_MAX; c++) begin
-          align_cnp_cz[i][c] <= !ring_align_col[c].used || zero_rotated[c][i];
+          align_cnp_certain_zero[i][c] <= !ring_align_col[c].used || zero_rotated[c][i];
         end
       end
     end

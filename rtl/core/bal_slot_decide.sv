@@ -20,14 +20,14 @@ module bal_slot_decide
     input  slot_t                                  ring_decide_slot,
     input  slot_col_t [DC_MAX-1:0]                 ring_decide_col,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [DEC_BUF_BITS-1:0]                eng_dec_rd_buf,
-    output logic [BANKS-1:0]                       eng_dec_rd_bank_en,
-    output logic [BANKS-1:0][G_BITS-1:0]           eng_dec_rd_row,
-    input  logic [BANKS-1:0][P*GF_BITS-1:0]        dec_eng_rd_data,
-    output logic [DEC_BUF_BITS-1:0]                eng_dec_wr_buf,
-    output logic [BANKS-1:0]                       eng_dec_wr_bank_en,
-    output logic [BANKS-1:0][G_BITS-1:0]           eng_dec_wr_row,
-    output logic [BANKS-1:0][P*GF_BITS-1:0]        eng_dec_wr_data,
+    output logic [DEC_BUF_BITS-1:0]                engine_dec_rd_buf,
+    output logic [BANKS-1:0]                       engine_dec_rd_bank_en,
+    output logic [BANKS-1:0][G_BITS-1:0]           engine_dec_rd_row,
+    input  logic [BANKS-1:0][P*GF_BITS-1:0]        dec_engine_rd_data,
+    output logic [DEC_BUF_BITS-1:0]                engine_dec_wr_buf,
+    output logic [BANKS-1:0]                       engine_dec_wr_bank_en,
+    output logic [BANKS-1:0][G_BITS-1:0]           engine_dec_wr_row,
+    output logic [BANKS-1:0][P*GF_BITS-1:0]        engine_dec_wr_data,
     output logic                                   decide_ctrl_valid,
     output logic                                   decide_ctrl_frame,
     output logic                                   decide_ctrl_changed
@@ -62,19 +62,19 @@ module bal_slot_decide
 
   // Read stored decisions
   always_comb begin
-    eng_dec_rd_buf = ring_decide_slot.dec_buf;
+    engine_dec_rd_buf = ring_decide_slot.dec_buf;
     for (int c = 0; c < DC_MAX; c++) begin
       for (int b = 0; b < BANKS; b++) begin
         read_hit[c][b] = REACH[c][b] && vnp_decide_start[c] && (ring_decide_col[c].bank == BANK_BITS'(b));
       end
     end
     for (int b = 0; b < BANKS; b++) begin
-      eng_dec_rd_bank_en[b] = 1'b0;
-      eng_dec_rd_row[b] = '0;
+      engine_dec_rd_bank_en[b] = 1'b0;
+      engine_dec_rd_row[b] = '0;
       for (int c = 0; c < DC_MAX; c++) begin
         if (read_hit[c][b]) begin
-          eng_dec_rd_bank_en[b] = 1'b1;
-          eng_dec_rd_row[b] = eng_dec_rd_row[b] | ring_decide_col[c].row[G_BITS-1:0];
+          engine_dec_rd_bank_en[b] = 1'b1;
+          engine_dec_rd_row[b] = engine_dec_rd_row[b] | ring_decide_col[c].row[G_BITS-1:0];
         end
       end
     end
@@ -102,20 +102,20 @@ module bal_slot_decide
       stored = '0;
       for (int b = 0; b < BANKS; b++) begin
         write_hit[c][b] = REACH[c][b] && pending_q[c] && (bank_q[c] == BANK_BITS'(b));
-        if (write_hit[c][b]) stored = stored | dec_eng_rd_data[b];
+        if (write_hit[c][b]) stored = stored | dec_engine_rd_data[b];
       end
       column_changed[c] = pending_q[c] && (stored != decision_q[c]);
     end
-    eng_dec_wr_buf = buf_q;
+    engine_dec_wr_buf = buf_q;
     for (int b = 0; b < BANKS; b++) begin
-      eng_dec_wr_bank_en[b] = 1'b0;
-      eng_dec_wr_row[b] = '0;
-      eng_dec_wr_data[b] = '0;
+      engine_dec_wr_bank_en[b] = 1'b0;
+      engine_dec_wr_row[b] = '0;
+      engine_dec_wr_data[b] = '0;
       for (int c = 0; c < DC_MAX; c++) begin
         if (write_hit[c][b]) begin
-          eng_dec_wr_bank_en[b] = 1'b1;
-          eng_dec_wr_row[b] = eng_dec_wr_row[b] | row_q[c];
-          eng_dec_wr_data[b] = eng_dec_wr_data[b] | decision_q[c];
+          engine_dec_wr_bank_en[b] = 1'b1;
+          engine_dec_wr_row[b] = engine_dec_wr_row[b] | row_q[c];
+          engine_dec_wr_data[b] = engine_dec_wr_data[b] | decision_q[c];
         end
       end
     end

@@ -9,7 +9,7 @@ package bal_slot_pkg;
   localparam int unsigned GROUP_ROW_BITS = 4;
   localparam int unsigned PHASES_MAX = 4;
   localparam int unsigned PHASE_BITS = 2;
-  localparam int unsigned ROT_BITS = 4;
+  localparam int unsigned ROTATION_BITS = 4;
   localparam int unsigned GROUP_BITS = 7;
   localparam int unsigned COLUMN_BITS = 5;
 
@@ -26,7 +26,7 @@ package bal_slot_pkg;
     logic [BANK_BITS-1:0]      bank;
     logic [GROUP_ROW_BITS-1:0] row;
     logic [PHASE_BITS-1:0]     phase;
-    logic [ROT_BITS-1:0]       rot;
+    logic [ROTATION_BITS-1:0]  rotation;
   } slot_col_t;
 
   // Column beyond dc, parked on a bank number that no bank decoder matches
@@ -35,25 +35,25 @@ package bal_slot_pkg;
       bank: BANK_BITS'(BANKS),
       row: '0,
       phase: '0,
-      rot: '0
+      rotation: '0
   };
 
   // Per-slot context
   typedef struct packed {
-    logic                     frame;
-    logic [INTR_BUF_BITS-1:0] intr_buf;
-    logic [DEC_BUF_BITS-1:0]  dec_buf;
-    logic                     row;
-    logic                     no_message;
-    logic [PHASE_BITS-1:0]    phases_m1;
-    logic [4:0]               dc;
-    logic [LLR_BITS-1:0]      offset;
+    logic                          frame;
+    logic [INTRINSIC_BUF_BITS-1:0] intrinsic_buf;
+    logic [DEC_BUF_BITS-1:0]       dec_buf;
+    logic                          row;
+    logic                          no_message;
+    logic [PHASE_BITS-1:0]         phases_m1;
+    logic [4:0]                    dc;
+    logic [LLR_BITS-1:0]           offset;
   } slot_t;
 
   // Slot issue request
   typedef struct packed {
     logic                                   frame;
-    logic [INTR_BUF_BITS-1:0]               intr_buf;
+    logic [INTRINSIC_BUF_BITS-1:0]          intrinsic_buf;
     logic [DEC_BUF_BITS-1:0]                dec_buf;
     logic                                   row;
     logic                                   no_message;

@@ -9,7 +9,7 @@ module bal_slot_read
     localparam int unsigned P = build_cnps(BUILD),
     localparam int unsigned NM = build_nm(BUILD),
     localparam int unsigned G = BANK_DEPTH_SYMBOLS / P,
-    localparam int unsigned INTR_ADDR_BITS = $clog2(G * NM),
+    localparam int unsigned INTRINSIC_ADDR_BITS = $clog2(G * NM),
     localparam int unsigned C2V_ADDR_BITS = $clog2(FRAMES * G * NM)
 ) (
     input  logic                                      clk,
@@ -23,15 +23,15 @@ module bal_slot_read
     /* verilator lint_on UNUSEDSIGNAL */
     input  slot_col_t [DC_MAX-1:0]                    ring_read_col,
     input  logic [DC_MAX-1:0][P-1:0]                  ring_read_known_zero,
-    output logic                                      eng_intr_rd_valid,
-    output logic [INTR_BUF_BITS-1:0]                  eng_intr_rd_buf,
-    output logic [BANKS-1:0]                          eng_intr_rd_bank_en,
-    output logic [BANKS-1:0][INTR_ADDR_BITS-1:0]      eng_intr_rd_addr,
-    input  couple_t [BANKS-1:0][P-1:0]                intr_eng_rd_data,
-    output logic                                      eng_c2v_rd_row,
-    output logic [BANKS-1:0]                          eng_c2v_rd_bank_en,
-    output logic [BANKS-1:0][C2V_ADDR_BITS-1:0]       eng_c2v_rd_addr,
-    input  couple_t [BANKS-1:0][P-1:0]                c2v_eng_rd_data,
+    output logic                                      engine_intrinsic_rd_valid,
+    output logic [INTRINSIC_BUF_BITS-1:0]             engine_intrinsic_rd_buf,
+    output logic [BANKS-1:0]                          engine_intrinsic_rd_bank_en,
+    output logic [BANKS-1:0][INTRINSIC_ADDR_BITS-1:0] engine_intrinsic_rd_addr,
+    input  couple_t [BANKS-1:0][P-1:0]                intrinsic_engine_rd_data,
+    output logic                                      engine_c2v_rd_row,
+    output logic [BANKS-1:0]                          engine_c2v_rd_bank_en,
+    output logic [BANKS-1:0][C2V_ADDR_BITS-1:0]       engine_c2v_rd_addr,
+    input  couple_t [BANKS-1:0][P-1:0]                c2v_engine_rd_data,
     output logic [DC_MAX-1:0]                         read_vnp_start,
     output couple_t [DC_MAX-1:0][P-1:0]               read_vnp_intrinsic,
     output couple_t [DC_MAX-1:0][P-1:0]               read_vnp_c2v,
@@ -46,23 +46,23 @@ module bal_slot_read
   localparam int unsigned GROUP_BANKS = 4;
   localparam int unsigned GROUPS = BANKS / GROUP_BANKS;
 
-  logic                                    busy_q;
-  logic [PHASE_BITS-1:0]                   phase_q;
-  logic [WORD_BITS-1:0]                    word_q;
-  logic [GROUPS-1:0][WORD_BITS-1:0]        group_word_q;
-  logic [SLOT_TAG_BITS-1:0]                tag_q;
-  logic                                    last_word;
-  logic [DC_MAX-1:0][BANKS-1:0]            hit_s0;
-  logic [BANKS-1:0]                        bank_en_s0;
-  logic [BANKS-1:0][INTR_ADDR_BITS-1:0]    intr_addr_s0;
-  logic [BANKS-1:0][C2V_ADDR_BITS-1:0]     c2v_addr_s0;
-  logic [DC_MAX-1:0][BANKS-1:0]            hit_s1;
-  logic [DC_MAX-1:0][BANKS-1:0]            hit_s2;
-  logic                                    first_word_s1;
-  logic                                    first_word_s2;
-  logic [DC_MAX-1:0]                       column_s2;
-  couple_t [DC_MAX-1:0][P-1:0]             intrinsic_s2;
-  couple_t [DC_MAX-1:0][P-1:0]             c2v_s2;
+  logic                                      busy_q;
+  logic [PHASE_BITS-1:0]                     phase_q;
+  logic [WORD_BITS-1:0]                      word_q;
+  logic [GROUPS-1:0][WORD_BITS-1:0]          group_word_q;
+  logic [SLOT_TAG_BITS-1:0]                  tag_q;
+  logic                                      last_word;
+  logic [DC_MAX-1:0][BANKS-1:0]              hit_s0;
+  logic [BANKS-1:0]                          bank_en_s0;
+  logic [BANKS-1:0][INTRINSIC_ADDR_BITS-1:0] intrinsic_addr_s0;
+  logic [BANKS-1:0][C2V_ADDR_BITS-1:0]       c2v_addr_s0;
+  logic [DC_MAX-1:0][BANKS-1:0]              hit_s1;
+  logic [DC_MAX-1:0][BANKS-1:0]              hit_s2;
+  logic                                      first_word_s1;
+  logic                                      first_word_s2;
+  logic [DC_MAX-1:0]                         column_s2;
+  couple_t [DC_MAX-1:0][P-1:0]               intrinsic_s2;
+  couple_t [DC_MAX-1:0][P-1:0]               c2v_s2;
 
   assign last_word = (word_q == WORD_BITS'(NM - 1));
 
@@ -123,10 +123,10 @@ module bal_slot_read
           row = row | ring_read_col[c].row[G_BITS-1:0];
         end
       end
-      intr_addr_s0[b] = INTR_ADDR_BITS'(row) * INTR_ADDR_BITS'(NM)
-                        + INTR_ADDR_BITS'(group_word_q[b/GROUP_BANKS]);
+      intrinsic_addr_s0[b] = INTRINSIC_ADDR_BITS'(row) * INTRINSIC_ADDR_BITS'(NM)
+                             + INTRINSIC_ADDR_BITS'(group_word_q[b/GROUP_BANKS]);
       c2v_addr_s0[b] = C2V_ADDR_BITS'(ring_read_slot.frame) * C2V_ADDR_BITS'(G * NM)
-                       + C2V_ADDR_BITS'(intr_addr_s0[b]);
+                       + C2V_ADDR_BITS'(intrinsic_addr_s0[b]);
     end
   end
 
@@ -135,18 +135,18 @@ module bal_slot_read
   // address pins of more than five RAM wrappers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_intr_rd_valid <= 1'b0;
-      eng_intr_rd_buf <= '0;
-      eng_intr_rd_bank_en <= '0;
-      eng_c2v_rd_row <= 1'b0;
-      eng_c2v_rd_bank_en <= '0;
+      engine_intrinsic_rd_valid <= 1'b0;
+      engine_intrinsic_rd_buf <= '0;
+      engine_intrinsic_rd_bank_en <= '0;
+      engine_c2v_rd_row <= 1'b0;
+      engine_c2v_rd_bank_en <= '0;
     end else begin
-      eng_intr_rd_valid <= busy_q;
-      eng_intr_rd_bank_en <= bank_en_s0;
-      eng_c2v_rd_bank_en <= ring_read_slot.no_message ? '0 : bank_en_s0;
+      engine_intrinsic_rd_valid <= busy_q;
+      engine_intrinsic_rd_bank_en <= bank_en_s0;
+      engine_c2v_rd_bank_en <= ring_read_slot.no_message ? '0 : bank_en_s0;
       if (busy_q) begin
-        eng_intr_rd_buf <= ring_read_slot.intr_buf;
-        eng_c2v_rd_row <= !ring_read_slot.row;
+        engine_intrinsic_rd_buf <= ring_read_slot.intrinsic_buf;
+        engine_c2v_rd_row <= !ring_read_slot.row;
       end
     end
   end
@@ -154,8 +154,8 @@ module bal_slot_read
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
       if (bank_en_s0[b]) begin
-        eng_intr_rd_addr[b] <= intr_addr_s0[b];
-        eng_c2v_rd_addr[b] <= c2v_addr_s0[b];
+        engine_intrinsic_rd_addr[b] <= intrinsic_addr_s0[b];
+        engine_c2v_rd_addr[b] <= c2v_addr_s0[b];
       end
     end
   end
@@ -184,8 +184,8 @@ module bal_slot_read
       c2v_s2[c] = '0;
       for (int b = 0; b < BANKS; b++) begin
         if (hit_s2[c][b]) begin
-          intrinsic_s2[c] = intrinsic_s2[c] | intr_eng_rd_data[b];
-          c2v_s2[c] = c2v_s2[c] | c2v_eng_rd_data[b];
+          intrinsic_s2[c] = intrinsic_s2[c] | intrinsic_engine_rd_data[b];
+          c2v_s2[c] = c2v_s2[c] | c2v_engine_rd_data[b];
         end
       end
     end

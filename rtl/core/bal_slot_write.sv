@@ -22,10 +22,10 @@ module bal_slot_write
     input  slot_t                                 ring_write_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  slot_col_t [DC_MAX-1:0]                ring_write_col,
-    output logic                                  eng_c2v_wr_row,
-    output logic [BANKS-1:0]                      eng_c2v_wr_bank_en,
-    output logic [BANKS-1:0][C2V_ADDR_BITS-1:0]   eng_c2v_wr_addr,
-    output couple_t [BANKS-1:0][P-1:0]            eng_c2v_wr_data,
+    output logic                                  engine_c2v_wr_row,
+    output logic [BANKS-1:0]                      engine_c2v_wr_bank_en,
+    output logic [BANKS-1:0][C2V_ADDR_BITS-1:0]   engine_c2v_wr_addr,
+    output couple_t [BANKS-1:0][P-1:0]            engine_c2v_wr_data,
     output logic                                  write_ctrl_done,
     output logic                                  write_ctrl_release,
     output logic                                  write_ctrl_release_frame,
@@ -145,7 +145,7 @@ module bal_slot_write
         .WIDTH($bits(couple_t)),
         .BACK (1'b1)
     ) u_rotate (
-        .amount   (ring_write_col[c].rot[LANE_BITS-1:0]),
+        .amount   (ring_write_col[c].rotation[LANE_BITS-1:0]),
         .in_lanes (by_column[c]),
         .out_lanes(rotated[c])
     );
@@ -178,7 +178,7 @@ module bal_slot_write
   // Steer columns to banks, register writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_c2v_wr_bank_en <= '0;
+      engine_c2v_wr_bank_en <= '0;
       last_q <= 1'b0;
       release_q <= 1'b0;
     end else begin
@@ -188,14 +188,14 @@ module bal_slot_write
         logic enable;
         enable = 1'b0;
         for (int c = 0; c < DC_MAX; c++) enable = enable | column_bank[c][b];
-        eng_c2v_wr_bank_en[b] <= generate_valid && enable;
+        engine_c2v_wr_bank_en[b] <= generate_valid && enable;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (generate_valid) begin
-      eng_c2v_wr_row <= ring_write_slot.row;
+      engine_c2v_wr_row <= ring_write_slot.row;
       frame_q <= ring_write_slot.frame;
       for (int b = 0; b < BANKS; b++) begin
         logic [G_BITS-1:0] row;
@@ -208,9 +208,9 @@ module bal_slot_write
             data = data | ((phase == '0) ? rotated[c] : delayed[c]);
           end
         end
-        eng_c2v_wr_addr[b] <= C2V_ADDR_BITS'(ring_write_slot.frame) * C2V_ADDR_BITS'(G * NM)
+        engine_c2v_wr_addr[b] <= C2V_ADDR_BITS'(ring_write_slot.frame) * C2V_ADDR_BITS'(G * NM)
                               + C2V_ADDR_BITS'(row) * C2V_ADDR_BITS'(NM) + C2V_ADDR_BITS'(word);
-        eng_c2v_wr_data[b] <= data;
+        engine_c2v_wr_data[b] <= data;
       end
     end
   end

@@ -41,7 +41,7 @@ module bal_vnp
   // Shared entry, intrinsic-only couples from the bottom and sums from the top
   typedef enum logic [1:0] {
     KIND_EMPTY,
-    KIND_INTR,
+    KIND_INTRINSIC,
     KIND_BOTH
   } kind_e;
 
@@ -70,16 +70,16 @@ module bal_vnp
   logic                     gather_no_message;
 
   // Intrinsic-only and check-only lists
-  single_t                  intr_list_next       [  NM];
-  single_t                  intr_old             [NM+1];
-  single_t                  intr_packed          [  NM];
-  logic    [        NM-1:0] intr_hit;
-  logic    [        NM-1:0] intr_shift;
-  logic    [        NM-1:0] intr_free;
-  single_t                  c2v_list_q           [  NM];
-  single_t                  c2v_list_next        [  NM];
-  single_t                  c2v_old              [NM+1];
-  single_t                  c2v_packed           [  NM];
+  single_t                  intrinsic_list_next       [  NM];
+  single_t                  intrinsic_old             [NM+1];
+  single_t                  intrinsic_packed          [  NM];
+  logic    [        NM-1:0] intrinsic_hit;
+  logic    [        NM-1:0] intrinsic_shift;
+  logic    [        NM-1:0] intrinsic_free;
+  single_t                  c2v_list_q                [  NM];
+  single_t                  c2v_list_next             [  NM];
+  single_t                  c2v_old                   [NM+1];
+  single_t                  c2v_packed                [  NM];
   logic    [        NM-1:0] c2v_hit;
   logic    [        NM-1:0] c2v_shift;
   logic    [          NM:0] c2v_after_old;
@@ -87,35 +87,35 @@ module bal_vnp
 
   // Symbols found in both lists
   logic                     same_symbol;
-  logic                     intr_matched;
+  logic                     intrinsic_matched;
   logic                     c2v_matched;
-  logic    [  LLR_BITS-1:0] intr_partner_llr;
+  logic    [  LLR_BITS-1:0] intrinsic_partner_llr;
   logic    [  LLR_BITS-1:0] c2v_partner_llr;
-  logic    [  LLR_BITS-1:0] intr_addend;
-  single_t                  intr_new;
+  logic    [  LLR_BITS-1:0] intrinsic_addend;
+  single_t                  intrinsic_new;
   single_t                  c2v_new;
-  pair_t                    pair_intr;
+  pair_t                    pair_intrinsic;
   pair_t                    pair_c2v;
-  pair_t                    pair_intr_q;
+  pair_t                    pair_intrinsic_q;
   pair_t                    pair_c2v_q;
   logic                     pair_active_q;
   logic                     pair_first_q;
   logic                     pair_last_q;
-  logic                     pair_intr_live;
+  logic                     pair_intrinsic_live;
   logic                     pair_c2v_live;
 
   // Sorted list of exact sums
-  pair_t                    both_list_next       [  NM];
-  pair_t                    both_old             [  NM];
+  pair_t                    both_list_next            [  NM];
+  pair_t                    both_old                  [  NM];
   logic    [        NM-1:0] above_low;
   logic    [        NM-1:0] above_high;
-  logic                     intr_before_c2v;
+  logic                     intrinsic_before_c2v;
   pair_t                    low;
   pair_t                    high;
 
   // Joined intrinsic and sum array
-  shared_t                  shared_list_q        [  NM];
-  shared_t                  shared_list_next     [  NM];
+  shared_t                  shared_list_q             [  NM];
+  shared_t                  shared_list_next          [  NM];
 
   // Three-list merge
   logic                     merge_active_q;
@@ -123,15 +123,15 @@ module bal_vnp
   logic                     merge_first_q;
   logic                     merge_no_message_q;
   logic                     merge_known_zero_q;
-  logic    [ PAIR_BITS-1:0] merge_intr_default_q;
+  logic    [ PAIR_BITS-1:0] merge_intrinsic_default_q;
   logic    [ PAIR_BITS-1:0] merge_c2v_default_q;
-  shared_t                  merge_shared_q       [  NM];
-  shared_t                  merge_shared_pop     [  NM];
-  single_t                  merge_c2v_q          [  NM];
-  key_t                     key_intr;
+  shared_t                  merge_shared_q            [  NM];
+  shared_t                  merge_shared_pop          [  NM];
+  single_t                  merge_c2v_q               [  NM];
+  key_t                     key_intrinsic;
   key_t                     key_c2v;
   key_t                     key_both;
-  logic                     pick_intr;
+  logic                     pick_intrinsic;
   logic                     pick_c2v;
   logic                     pick_both;
   logic    [  KEY_BITS-1:0] pick_sum;
@@ -181,39 +181,39 @@ module bal_vnp
   // A symbol matched once never arrives again, so the single-list entries are
   // the only ones that can match, and at most one of them does.
   always_comb begin
-    intr_partner_llr = '0;
-    c2v_partner_llr  = '0;
+    intrinsic_partner_llr = '0;
+    c2v_partner_llr       = '0;
     for (int k = 0; k < NM; k++) begin
-      intr_old[k].valid = (shared_list_q[k].kind == KIND_INTR) && !in_start;
-      intr_old[k].llr = shared_list_q[k].value[LLR_BITS-1:0];
-      intr_old[k].sym = shared_list_q[k].sym;
+      intrinsic_old[k].valid = (shared_list_q[k].kind == KIND_INTRINSIC) && !in_start;
+      intrinsic_old[k].llr = shared_list_q[k].value[LLR_BITS-1:0];
+      intrinsic_old[k].sym = shared_list_q[k].sym;
       c2v_old[k] = c2v_list_q[k];
       c2v_old[k].valid = c2v_list_q[k].valid && !in_start;
-      intr_hit[k] = gather_enable && !gather_no_message && intr_old[k].valid &&
-          (intr_old[k].sym == in_c2v.sym);
+      intrinsic_hit[k] = gather_enable && !gather_no_message && intrinsic_old[k].valid &&
+          (intrinsic_old[k].sym == in_c2v.sym);
       c2v_hit[k] = gather_enable && !gather_no_message && c2v_old[k].valid &&
           (c2v_old[k].sym == in_intrinsic.sym);
-      if (intr_hit[k]) intr_partner_llr |= intr_old[k].llr;
+      if (intrinsic_hit[k]) intrinsic_partner_llr |= intrinsic_old[k].llr;
       if (c2v_hit[k]) c2v_partner_llr |= c2v_old[k].llr;
     end
-    intr_old[NM] = '0;
-    c2v_old[NM]  = '0;
-    same_symbol  = !gather_no_message && (in_intrinsic.sym == in_c2v.sym);
-    intr_matched = same_symbol || (|c2v_hit);
-    c2v_matched  = same_symbol || (|intr_hit);
-    intr_new     = '{valid: 1'b1, llr: in_intrinsic.llr, sym: in_intrinsic.sym};
-    c2v_new      = '{valid: 1'b1, llr: in_c2v.llr, sym: in_c2v.sym};
+    intrinsic_old[NM] = '0;
+    c2v_old[NM]       = '0;
+    same_symbol       = !gather_no_message && (in_intrinsic.sym == in_c2v.sym);
+    intrinsic_matched = same_symbol || (|c2v_hit);
+    c2v_matched       = same_symbol || (|intrinsic_hit);
+    intrinsic_new     = '{valid: 1'b1, llr: in_intrinsic.llr, sym: in_intrinsic.sym};
+    c2v_new           = '{valid: 1'b1, llr: in_c2v.llr, sym: in_c2v.sym};
   end
 
   // Form matched sums
   always_comb begin
-    intr_addend     = same_symbol ? in_c2v.llr : c2v_partner_llr;
-    pair_intr.valid = gather_enable && intr_matched;
-    pair_intr.sum   = PAIR_BITS'(in_intrinsic.llr) + PAIR_BITS'(intr_addend);
-    pair_intr.sym   = in_intrinsic.sym;
-    pair_c2v.valid  = gather_enable && !same_symbol && (|intr_hit);
-    pair_c2v.sum    = PAIR_BITS'(intr_partner_llr) + PAIR_BITS'(in_c2v.llr);
-    pair_c2v.sym    = in_c2v.sym;
+    intrinsic_addend     = same_symbol ? in_c2v.llr : c2v_partner_llr;
+    pair_intrinsic.valid = gather_enable && intrinsic_matched;
+    pair_intrinsic.sum   = PAIR_BITS'(in_intrinsic.llr) + PAIR_BITS'(intrinsic_addend);
+    pair_intrinsic.sym   = in_intrinsic.sym;
+    pair_c2v.valid       = gather_enable && !same_symbol && (|intrinsic_hit);
+    pair_c2v.sum         = PAIR_BITS'(intrinsic_partner_llr) + PAIR_BITS'(in_c2v.llr);
+    pair_c2v.sym         = in_c2v.sym;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,22 +230,24 @@ module bal_vnp
 
   always_ff @(posedge clk) begin
     if (gather_enable) begin
-      pair_intr_q <= pair_intr;
-      pair_c2v_q  <= pair_c2v;
+      pair_intrinsic_q <= pair_intrinsic;
+      pair_c2v_q       <= pair_c2v;
     end
   end
 
   // Remove a matched intrinsic couple and append an unmatched one
   always_comb begin
-    intr_shift = '0;
+    intrinsic_shift = '0;
     for (int k = 0; k < NM; k++) begin
-      for (int i = 0; i <= k; i++) intr_shift[k] |= intr_hit[i];
+      for (int i = 0; i <= k; i++) intrinsic_shift[k] |= intrinsic_hit[i];
     end
-    for (int k = 0; k < NM; k++) intr_packed[k] = intr_shift[k] ? intr_old[k+1] : intr_old[k];
-    intr_free[0] = !intr_packed[0].valid;
-    for (int k = 1; k < NM; k++) intr_free[k] = !intr_packed[k].valid && intr_packed[k-1].valid;
     for (int k = 0; k < NM; k++)
-    intr_list_next[k] = (gather_enable && !intr_matched && intr_free[k]) ? intr_new : intr_packed[k];
+    intrinsic_packed[k] = intrinsic_shift[k] ? intrinsic_old[k+1] : intrinsic_old[k];
+    intrinsic_free[0] = !intrinsic_packed[0].valid;
+    for (int k = 1; k < NM; k++)
+    intrinsic_free[k] = !intrinsic_packed[k].valid && intrinsic_packed[k-1].valid;
+    for (int k = 0; k < NM; k++)
+    intrinsic_list_next[k] = (gather_enable && !intrinsic_matched && intrinsic_free[k]) ? intrinsic_new : intrinsic_packed[k];
   end
 
   // Remove a matched check couple and insert an unmatched one by symbol
@@ -279,14 +281,14 @@ module bal_vnp
 
   // Order the two new sums
   always_comb begin
-    pair_intr_live = pair_active_q && pair_intr_q.valid;
+    pair_intrinsic_live = pair_active_q && pair_intrinsic_q.valid;
     pair_c2v_live = pair_active_q && pair_c2v_q.valid;
-    intr_before_c2v = pair_intr_live &&
-        (!pair_c2v_live || ({pair_intr_q.sum, pair_intr_q.sym} < {pair_c2v_q.sum, pair_c2v_q.sym}));
-    low = intr_before_c2v ? pair_intr_q : pair_c2v_q;
-    low.valid = intr_before_c2v ? pair_intr_live : pair_c2v_live;
-    high = intr_before_c2v ? pair_c2v_q : pair_intr_q;
-    high.valid = intr_before_c2v ? pair_c2v_live : pair_intr_live;
+    intrinsic_before_c2v = pair_intrinsic_live &&
+        (!pair_c2v_live || ({pair_intrinsic_q.sum, pair_intrinsic_q.sym} < {pair_c2v_q.sum, pair_c2v_q.sym}));
+    low = intrinsic_before_c2v ? pair_intrinsic_q : pair_c2v_q;
+    low.valid = intrinsic_before_c2v ? pair_intrinsic_live : pair_c2v_live;
+    high = intrinsic_before_c2v ? pair_c2v_q : pair_intrinsic_q;
+    high.valid = intrinsic_before_c2v ? pair_c2v_live : pair_intrinsic_live;
     for (int k = 0; k < NM; k++) begin
       both_old[k].valid = (shared_list_q[NM-1-k].kind == KIND_BOTH) && !pair_first_q;
       both_old[k].sum = shared_list_q[NM-1-k].value;
@@ -327,10 +329,10 @@ module bal_vnp
   // kept in reverse order from the top, where the merge pops them.
   always_comb begin
     for (int k = 0; k < NM; k++) begin
-      if (intr_list_next[k].valid) begin
-        shared_list_next[k].kind  = KIND_INTR;
-        shared_list_next[k].value = PAIR_BITS'(intr_list_next[k].llr);
-        shared_list_next[k].sym   = intr_list_next[k].sym;
+      if (intrinsic_list_next[k].valid) begin
+        shared_list_next[k].kind  = KIND_INTRINSIC;
+        shared_list_next[k].value = PAIR_BITS'(intrinsic_list_next[k].llr);
+        shared_list_next[k].sym   = intrinsic_list_next[k].sym;
       end else begin
         shared_list_next[k].kind  = both_list_next[NM-1-k].valid ? KIND_BOTH : KIND_EMPTY;
         shared_list_next[k].value = both_list_next[NM-1-k].sum;
@@ -348,8 +350,8 @@ module bal_vnp
   // the check-only list is left empty.
   always_ff @(posedge clk) begin
     if (gather_last) begin
-      merge_c2v_default_q  <= gather_no_message_q ? '0 : PAIR_BITS'(in_c2v.llr) + PAIR_BITS'(gather_offset_q);
-      merge_intr_default_q <= PAIR_BITS'(in_intrinsic.llr) + PAIR_BITS'(gather_offset_q);
+      merge_c2v_default_q       <= gather_no_message_q ? '0 : PAIR_BITS'(in_c2v.llr) + PAIR_BITS'(gather_offset_q);
+      merge_intrinsic_default_q <= PAIR_BITS'(in_intrinsic.llr) + PAIR_BITS'(gather_offset_q);
     end
   end
 
@@ -372,19 +374,19 @@ module bal_vnp
 
   // Compare the three list heads
   always_comb begin
-    key_intr.invalid = merge_shared_q[0].kind != KIND_INTR;
-    key_intr.sum     = KEY_BITS'(merge_shared_q[0].value) + KEY_BITS'(merge_c2v_default_q);
-    key_intr.sym     = merge_shared_q[0].sym;
-    key_c2v.invalid  = !merge_c2v_q[0].valid;
-    key_c2v.sum      = KEY_BITS'(merge_c2v_q[0].llr) + KEY_BITS'(merge_intr_default_q);
-    key_c2v.sym      = merge_c2v_q[0].sym;
-    key_both.invalid = merge_shared_q[NM-1].kind != KIND_BOTH;
-    key_both.sum     = KEY_BITS'(merge_shared_q[NM-1].value);
-    key_both.sym     = merge_shared_q[NM-1].sym;
-    pick_intr        = (key_intr < key_c2v) && (key_intr < key_both);
-    pick_c2v         = !pick_intr && (key_c2v < key_both);
-    pick_both        = !pick_intr && !pick_c2v;
-    if (pick_intr) {pick_sum, pick_sym} = {key_intr.sum, key_intr.sym};
+    key_intrinsic.invalid = merge_shared_q[0].kind != KIND_INTRINSIC;
+    key_intrinsic.sum     = KEY_BITS'(merge_shared_q[0].value) + KEY_BITS'(merge_c2v_default_q);
+    key_intrinsic.sym     = merge_shared_q[0].sym;
+    key_c2v.invalid       = !merge_c2v_q[0].valid;
+    key_c2v.sum           = KEY_BITS'(merge_c2v_q[0].llr) + KEY_BITS'(merge_intrinsic_default_q);
+    key_c2v.sym           = merge_c2v_q[0].sym;
+    key_both.invalid      = merge_shared_q[NM-1].kind != KIND_BOTH;
+    key_both.sum          = KEY_BITS'(merge_shared_q[NM-1].value);
+    key_both.sym          = merge_shared_q[NM-1].sym;
+    pick_intrinsic        = (key_intrinsic < key_c2v) && (key_intrinsic < key_both);
+    pick_c2v              = !pick_intrinsic && (key_c2v < key_both);
+    pick_both             = !pick_intrinsic && !pick_c2v;
+    if (pick_intrinsic) {pick_sum, pick_sym} = {key_intrinsic.sum, key_intrinsic.sym};
     else if (pick_c2v) {pick_sum, pick_sym} = {key_c2v.sum, key_c2v.sym};
     else {pick_sum, pick_sym} = {key_both.sum, key_both.sym};
   end
@@ -392,14 +394,14 @@ module bal_vnp
   // Pop one head, intrinsic-only entries down and sums up
   always_comb begin
     merge_shared_pop = merge_shared_q;
-    if (pick_intr) begin
+    if (pick_intrinsic) begin
       for (int k = 0; k < NM - 1; k++) begin
-        if (merge_shared_q[k].kind == KIND_INTR) begin
-          if (merge_shared_q[k+1].kind == KIND_INTR) merge_shared_pop[k] = merge_shared_q[k+1];
+        if (merge_shared_q[k].kind == KIND_INTRINSIC) begin
+          if (merge_shared_q[k+1].kind == KIND_INTRINSIC) merge_shared_pop[k] = merge_shared_q[k+1];
           else merge_shared_pop[k].kind = KIND_EMPTY;
         end
       end
-      if (merge_shared_q[NM-1].kind == KIND_INTR) merge_shared_pop[NM-1].kind = KIND_EMPTY;
+      if (merge_shared_q[NM-1].kind == KIND_INTRINSIC) merge_shared_pop[NM-1].kind = KIND_EMPTY;
     end
     if (pick_both) begin
       for (int k = 1; k < NM; k++) begin

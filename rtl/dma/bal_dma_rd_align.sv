@@ -67,7 +67,7 @@ module bal_dma_rd_align
   logic         [BYTE_OFFSET_BITS-1:0] offset_p1_q;
   logic         [BYTE_OFFSET_BITS-1:0] tail_p1_q;
   logic         [   AXI_DATA_BITS-1:0] prev_q;
-  logic                                error_acc_q;
+  logic                                error_accumulator_q;
   logic                                error_p1;
   logic         [   AXI_DATA_BITS-1:0] low_p1;
   logic         [   AXI_DATA_BITS-1:0] high_p1;
@@ -187,16 +187,16 @@ module bal_dma_rd_align
     if (valid_p1_q && take_p1_q) prev_q <= buffer_word.data;
   end
 
-  assign error_p1 = error_acc_q || (take_p1_q && buffer_word.error);
+  assign error_p1 = error_accumulator_q || (take_p1_q && buffer_word.error);
   assign low_p1   = (offset_p1_q == '0) ? buffer_word.data : prev_q;
   assign high_p1  = (offset_p1_q != '0) && take_p1_q ? buffer_word.data : '0;
   assign keep_p1  = last_p1_q ? ({AXI_STRB_BITS{1'b1}} >> ~tail_p1_q) : '1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_acc_q <= 1'b0;
+      error_accumulator_q <= 1'b0;
     end else if (valid_p1_q) begin
-      error_acc_q <= last_p1_q ? 1'b0 : error_p1;
+      error_accumulator_q <= last_p1_q ? 1'b0 : error_p1;
     end
   end
 

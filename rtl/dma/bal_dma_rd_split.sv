@@ -39,12 +39,12 @@ module bal_dma_rd_split
   logic                             span_valid_q;
   logic                             span_take;
 
-  logic                             prop_valid_q;
-  dma_burst_t                       prop_q;
+  logic                             proposal_valid_q;
+  dma_burst_t                       proposal_q;
   logic       [  BEAT_INDEX_BITS:0] first_excess;
   logic                             first_fits;
   logic       [BEAT_INDEX_BITS-1:0] rest_q;
-  logic                             prop_free;
+  logic                             proposal_free;
   logic       [ BURST_LEN_BITS-1:0] room_m1;
 
   logic       [    CREDIT_BITS-1:0] free_q;
@@ -84,8 +84,8 @@ module bal_dma_rd_split
   end
 
   // Hand the plan to the realigner as the first burst is proposed
-  assign prop_free      = !prop_valid_q || (burst_grant && (rest_q == '0));
-  assign plan_valid     = span_valid_q && prop_free;
+  assign proposal_free  = !proposal_valid_q || (burst_grant && (rest_q == '0));
+  assign plan_valid     = span_valid_q && proposal_free;
   assign span_take      = plan_valid && plan_ready;
 
   assign plan.offset    = span_q.offset;
@@ -100,22 +100,22 @@ module bal_dma_rd_split
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prop_valid_q <= 1'b0;
-      prop_q       <= '0;
-      rest_q       <= '0;
+      proposal_valid_q <= 1'b0;
+      proposal_q       <= '0;
+      rest_q           <= '0;
     end else if (span_take) begin
-      prop_valid_q     <= 1'b1;
-      prop_q.beat_addr <= span_q.beat_addr;
-      prop_q.len       <= first_fits ? span_q.last_beat[BURST_LEN_BITS-1:0] : room_m1;
-      rest_q           <= first_fits ? '0 : first_excess[BEAT_INDEX_BITS-1:0];
+      proposal_valid_q     <= 1'b1;
+      proposal_q.beat_addr <= span_q.beat_addr;
+      proposal_q.len       <= first_fits ? span_q.last_beat[BURST_LEN_BITS-1:0] : room_m1;
+      rest_q               <= first_fits ? '0 : first_excess[BEAT_INDEX_BITS-1:0];
     end else if (burst_grant) begin
       if (rest_q == '0) begin
-        prop_valid_q <= 1'b0;
+        proposal_valid_q <= 1'b0;
       end else begin
-        prop_q.beat_addr <= {
-          prop_q.beat_addr[BEAT_ADDR_BITS-1:BURST_LEN_BITS] + 1'b1, {BURST_LEN_BITS{1'b0}}
+        proposal_q.beat_addr <= {
+          proposal_q.beat_addr[BEAT_ADDR_BITS-1:BURST_LEN_BITS] + 1'b1, {BURST_LEN_BITS{1'b0}}
         };
-        prop_q.len <= (rest_q >= BEAT_INDEX_BITS'(AXI_BURST_BEATS_MAX)) ?
+        proposal_q.len <= (rest_q >= BEAT_INDEX_BITS'(AXI_BURST_BEATS_MAX)) ?
             BURST_LEN_BITS'(AXI_BURST_BEATS_MAX - 1) : BURST_LEN_BITS'(rest_q - 1'b1);
         rest_q <= (rest_q >= BEAT_INDEX_BITS'(AXI_BURST_BEATS_MAX)) ?
             rest_q - BEAT_INDEX_BITS'(AXI_BURST_BEATS_MAX) : '0;
@@ -124,9 +124,9 @@ module bal_dma_rd_split
   end
 
   // Offer the burst only when the client buffer can hold all of it
-  assign burst       = prop_q;
-  assign burst_valid = prop_valid_q && (CREDIT_BITS'(prop_q.len) < free_q);
-  assign free_spent  = burst_grant ? CREDIT_BITS'(prop_q.len) + 1'b1 : '0;
+  assign burst       = proposal_q;
+  assign burst_valid = proposal_valid_q && (CREDIT_BITS'(proposal_q.len) < free_q);
+  assign free_spent  = burst_grant ? CREDIT_BITS'(proposal_q.len) + 1'b1 : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -67,7 +67,7 @@ module bal_dma_wr_align
   logic       [ BEAT_INDEX_BITS-1:0] beats_left_q;
   logic       [ BEAT_INDEX_BITS-1:0] inputs_left_q;
   logic       [  BEAT_ADDR_BITS-1:0] burst_addr_q;
-  logic       [  BURST_LEN_BITS-1:0] burst_pos_q;
+  logic       [  BURST_LEN_BITS-1:0] burst_position_q;
   logic       [  BURST_LEN_BITS-1:0] burst_count_q;
   logic       [   AXI_DATA_BITS-1:0] prev_q;
   logic                              act_free;
@@ -145,7 +145,7 @@ module bal_dma_wr_align
   assign op_flush = act_valid_q && !need_input && room;
   assign op_step = op_take || op_flush;
   assign beat_last = (beats_left_q == '0);
-  assign burst_end = beat_last || (burst_pos_q == '1);
+  assign burst_end = beat_last || (burst_position_q == '1);
 
   // Place bytes in lanes
   assign strobe = (first_q ? ({AXI_STRB_BITS{1'b1}} << offset_q) : '1)
@@ -161,31 +161,31 @@ module bal_dma_wr_align
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_valid_q   <= 1'b0;
-      offset_q      <= '0;
-      end_byte_q    <= '0;
-      first_q       <= 1'b0;
-      beats_left_q  <= '0;
-      inputs_left_q <= '0;
-      burst_addr_q  <= '0;
-      burst_pos_q   <= '0;
-      burst_count_q <= '0;
+      act_valid_q      <= 1'b0;
+      offset_q         <= '0;
+      end_byte_q       <= '0;
+      first_q          <= 1'b0;
+      beats_left_q     <= '0;
+      inputs_left_q    <= '0;
+      burst_addr_q     <= '0;
+      burst_position_q <= '0;
+      burst_count_q    <= '0;
     end else if (span_take) begin
-      act_valid_q   <= 1'b1;
-      offset_q      <= span_q.offset;
-      end_byte_q    <= span_q.end_byte;
-      first_q       <= 1'b1;
-      beats_left_q  <= span_q.last_beat;
-      inputs_left_q <= BEAT_INDEX_BITS'(span_q.client_last) + 1'b1;
-      burst_addr_q  <= span_q.beat_addr;
-      burst_pos_q   <= span_q.beat_addr[BURST_LEN_BITS-1:0];
-      burst_count_q <= '0;
+      act_valid_q      <= 1'b1;
+      offset_q         <= span_q.offset;
+      end_byte_q       <= span_q.end_byte;
+      first_q          <= 1'b1;
+      beats_left_q     <= span_q.last_beat;
+      inputs_left_q    <= BEAT_INDEX_BITS'(span_q.client_last) + 1'b1;
+      burst_addr_q     <= span_q.beat_addr;
+      burst_position_q <= span_q.beat_addr[BURST_LEN_BITS-1:0];
+      burst_count_q    <= '0;
     end else if (op_step) begin
       if (beat_last) act_valid_q <= 1'b0;
       first_q      <= 1'b0;
       beats_left_q <= beats_left_q - 1'b1;
       if (op_take) inputs_left_q <= inputs_left_q - 1'b1;
-      burst_pos_q <= burst_pos_q + 1'b1;
+      burst_position_q <= burst_position_q + 1'b1;
       if (burst_end) begin
         burst_addr_q <= {
           burst_addr_q[BEAT_ADDR_BITS-1:BURST_LEN_BITS] + 1'b1, {BURST_LEN_BITS{1'b0}}

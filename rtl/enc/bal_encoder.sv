@@ -11,14 +11,14 @@ module bal_encoder
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
-    input  logic                             sched_enc_job_valid,
-    output logic                             sched_enc_job_ready,
-    input  enc_job_t                         sched_enc_job,
-    input  logic                             sched_enc_abort_valid,
-    input  logic        [      JOB_BITS-1:0] sched_enc_abort_job,
-    output logic                             enc_sched_result_valid,
-    input  logic                             enc_sched_result_ready,
-    output job_result_t                      enc_sched_result,
+    input  logic                             scheduler_enc_job_valid,
+    output logic                             scheduler_enc_job_ready,
+    input  enc_job_t                         scheduler_enc_job,
+    input  logic                             scheduler_enc_abort_valid,
+    input  logic        [      JOB_BITS-1:0] scheduler_enc_abort_job,
+    output logic                             enc_scheduler_result_valid,
+    input  logic                             enc_scheduler_result_ready,
+    output job_result_t                      enc_scheduler_result,
     output logic                             enc_code_rd_valid,
     output logic        [CODE_SLOT_BITS-1:0] enc_code_rd_slot,
     input  code_slot_t                       code_enc_rd_data,
@@ -55,9 +55,9 @@ module bal_encoder
     logic                     reads;
     logic                     has_buffer;
     logic                     buffer;
-    enc_geom_t                geom;
+    enc_geometry_t            geometry;
     enc_chain_const_t         chain;
-  } enc_ctx_t;
+  } enc_context_t;
 
   // Queued result
   typedef struct packed {
@@ -90,8 +90,8 @@ module bal_encoder
   // Read the code slot, derive the constants and request the input
   logic                                     setup_valid_q;
   setup_state_e                             setup_state_q;
-  enc_ctx_t                                 setup_ctx_q;
-  enc_ctx_t                                 setup_ctx;
+  enc_context_t                             setup_context_q;
+  enc_context_t                             setup_context;
   enc_columns_t                             setup_columns_q;
   logic                                     job_accept;
   logic                                     setup_move;
@@ -100,14 +100,14 @@ module bal_encoder
 
   logic                                     const_valid;
   enc_chain_const_t                         const_chain;
-  enc_geom_t                                const_geom;
+  enc_geometry_t                            const_geometry;
   logic             [ROWS-1:0][GF_BITS-1:0] const_row_scale;
   logic                                     const_singular;
 
-  assign sched_enc_job_ready = alive_q && !setup_valid_q;
-  assign job_accept          = sched_enc_job_valid && sched_enc_job_ready;
-  assign enc_code_rd_valid   = job_accept;
-  assign enc_code_rd_slot    = sched_enc_job.code_slot;
+  assign scheduler_enc_job_ready = alive_q && !setup_valid_q;
+  assign job_accept              = scheduler_enc_job_valid && scheduler_enc_job_ready;
+  assign enc_code_rd_valid       = job_accept;
+  assign enc_code_rd_slot        = scheduler_enc_job.code_slot;
 
   bal_encoder_setup u_setup (
       .clk          (clk),
@@ -116,35 +116,35 @@ module bal_encoder
       .in_code      (code_enc_rd_data),
       .out_valid    (const_valid),
       .out_const    (const_chain),
-      .out_geom     (const_geom),
+      .out_geometry (const_geometry),
       .out_row_scale(const_row_scale),
       .out_singular (const_singular)
   );
 
   always_comb begin
-    setup_ctx = setup_ctx_q;
+    setup_context = setup_context_q;
     if (abort_hits(
             setup_valid_q,
-            setup_ctx_q.job,
-            setup_ctx_q.aborted || setup_ctx_q.singular,
-            sched_enc_abort_valid,
-            sched_enc_abort_job
+            setup_context_q.job,
+            setup_context_q.aborted || setup_context_q.singular,
+            scheduler_enc_abort_valid,
+            scheduler_enc_abort_job
         )) begin
-      setup_ctx.aborted = 1'b1;
+      setup_context.aborted = 1'b1;
     end
   end
 
-  assign setup_needs_buffer = !setup_ctx.aborted && !setup_ctx.singular;
+  assign setup_needs_buffer = !setup_context.aborted && !setup_context.singular;
 
   // Input stage state
-  logic                   input_valid_q;
-  enc_ctx_t               input_ctx_q;
-  enc_ctx_t               input_ctx;
-  logic                   input_free;
-  logic                   input_done;
-  logic                   wait_valid_q;
-  logic     [BUFFERS-1:0] buffer_busy_q;
-  logic                   next_buffer_q;
+  logic                       input_valid_q;
+  enc_context_t               input_context_q;
+  enc_context_t               input_context;
+  logic                       input_free;
+  logic                       input_done;
+  logic                       wait_valid_q;
+  logic         [BUFFERS-1:0] buffer_busy_q;
+  logic                       next_buffer_q;
 
   assign setup_move = setup_valid_q && (setup_state_q == SETUP_WAIT) && input_free
                     && (!setup_needs_buffer || !buffer_busy_q[next_buffer_q]);
@@ -163,7 +163,7 @@ module bal_encoder
           SETUP_CODE: setup_state_q <= SETUP_CONST;
           SETUP_CONST: begin
             if (const_valid) begin
-              if (setup_ctx.aborted || const_singular || (const_geom.in_bytes == '0)) begin
+              if (setup_context.aborted || const_singular || (const_geometry.in_bytes == '0)) begin
                 setup_state_q <= SETUP_WAIT;
               end else begin
                 setup_state_q  <= SETUP_REQUEST;
@@ -187,17 +187,17 @@ module bal_encoder
 
   always_ff @(posedge clk) begin
     if (job_accept) begin
-      setup_ctx_q     <= '0;
-      setup_ctx_q.job <= sched_enc_job.job;
-      setup_ctx_q.src <= sched_enc_job.src;
-      setup_ctx_q.dst <= sched_enc_job.dst;
+      setup_context_q     <= '0;
+      setup_context_q.job <= scheduler_enc_job.job;
+      setup_context_q.src <= scheduler_enc_job.src;
+      setup_context_q.dst <= scheduler_enc_job.dst;
     end else if (setup_valid_q) begin
-      setup_ctx_q <= setup_ctx;
+      setup_context_q <= setup_context;
       if ((setup_state_q == SETUP_CONST) && const_valid) begin
-        setup_ctx_q.geom <= const_geom;
-        setup_ctx_q.chain <= const_chain;
-        setup_ctx_q.singular <= const_singular && !setup_ctx.aborted;
-        setup_ctx_q.reads <= !setup_ctx.aborted && !const_singular && (const_geom.in_bytes != '0);
+        setup_context_q.geometry <= const_geometry;
+        setup_context_q.chain <= const_chain;
+        setup_context_q.singular <= const_singular && !setup_context.aborted;
+        setup_context_q.reads <= !setup_context.aborted && !const_singular && (const_geometry.in_bytes != '0);
         setup_columns_q.row_scale <= const_row_scale;
       end
     end
@@ -210,7 +210,7 @@ module bal_encoder
   end
 
   assign enc_dma_rd_req_valid = rd_req_valid_q;
-  assign enc_dma_rd_req       = '{addr: setup_ctx_q.src, bytes: setup_ctx_q.geom.in_bytes};
+  assign enc_dma_rd_req = '{addr: setup_context_q.src, bytes: setup_context_q.geometry.in_bytes};
 
   // Receive and accumulate user data
   logic                                         beat_ready;
@@ -232,24 +232,24 @@ module bal_encoder
   assign input_free = !input_valid_q || input_done;
 
   // Hold a beat until the output has read the same beat of the previous frame on this buffer
-  assign info_ram_free = !out_active || (out_buffer != input_ctx_q.buffer) || out_info_done
-                       || (out_info_count > beat_index) || !input_ctx_q.has_buffer;
+  assign info_ram_free = !out_active || (out_buffer != input_context_q.buffer) || out_info_done
+                       || (out_info_count > beat_index) || !input_context_q.has_buffer;
   assign dma_enc_rd_ready = beat_ready && info_ram_free;
   assign beat_fire = dma_enc_rd_valid && dma_enc_rd_ready;
 
   always_comb begin
-    input_ctx = input_ctx_q;
+    input_context = input_context_q;
     if (abort_hits(
             input_valid_q,
-            input_ctx_q.job,
-            input_ctx_q.aborted || input_ctx_q.singular,
-            sched_enc_abort_valid,
-            sched_enc_abort_job
+            input_context_q.job,
+            input_context_q.aborted || input_context_q.singular,
+            scheduler_enc_abort_valid,
+            scheduler_enc_abort_job
         )) begin
-      input_ctx.aborted = 1'b1;
+      input_context.aborted = 1'b1;
     end
-    if (beat_fire && dma_enc_rd_last && dma_enc_rd_error && !input_ctx.aborted) begin
-      input_ctx.read_error = 1'b1;
+    if (beat_fire && dma_enc_rd_last && dma_enc_rd_error && !input_context.aborted) begin
+      input_context.read_error = 1'b1;
     end
   end
 
@@ -257,13 +257,13 @@ module bal_encoder
       .clk               (clk),
       .rst_n             (rst_n),
       .start_valid       (setup_move),
-      .start_z16         (setup_ctx.geom.z16),
-      .start_user_symbols(setup_ctx.geom.user_symbols),
-      .start_user_words  (setup_ctx.geom.user_words),
-      .start_beats       (setup_ctx.reads ? setup_ctx.geom.in_beats : '0),
+      .start_z16         (setup_context.geometry.z16),
+      .start_user_symbols(setup_context.geometry.user_symbols),
+      .start_user_words  (setup_context.geometry.user_words),
+      .start_beats       (setup_context.reads ? setup_context.geometry.in_beats : '0),
       .start_columns     (setup_columns_q),
       .start_buffer      (next_buffer_q),
-      .drop              (input_ctx_q.aborted || !input_ctx_q.has_buffer),
+      .drop              (input_context_q.aborted || !input_context_q.has_buffer),
       .hold              (wait_valid_q),
       .beat_valid        (dma_enc_rd_valid && info_ram_free),
       .beat_ready        (beat_ready),
@@ -287,11 +287,11 @@ module bal_encoder
 
   always_ff @(posedge clk) begin
     if (setup_move) begin
-      input_ctx_q            <= setup_ctx;
-      input_ctx_q.has_buffer <= setup_needs_buffer;
-      input_ctx_q.buffer     <= next_buffer_q;
+      input_context_q            <= setup_context;
+      input_context_q.has_buffer <= setup_needs_buffer;
+      input_context_q.buffer     <= next_buffer_q;
     end else if (input_valid_q) begin
-      input_ctx_q <= input_ctx;
+      input_context_q <= input_context;
     end
   end
 
@@ -323,37 +323,37 @@ module bal_encoder
   );
 
   // Hold a complete input until its sums settle and the output is free
-  enc_ctx_t                         wait_ctx_q;
-  enc_ctx_t                         wait_ctx;
-  logic                             wait_sums_q;
-  logic                             wait_failed;
-  logic                             wait_drop;
-  logic                             wait_start;
-  logic                             result_room;
-  logic                             output_free;
-  logic                             chain_release;
-  logic                             wr_req_valid_q;
-  logic                             output_valid_q;
-  logic     [    AXI_ADDR_BITS-1:0] output_dst_q;
-  logic     [   DMA_BYTES_BITS-1:0] output_bytes_q;
-  logic                             issue_last;
-  logic     [RESULT_COUNT_BITS-1:0] done_count;
-  logic     [RESULT_COUNT_BITS-1:0] result_count;
+  enc_context_t                         wait_context_q;
+  enc_context_t                         wait_context;
+  logic                                 wait_sums_q;
+  logic                                 wait_failed;
+  logic                                 wait_drop;
+  logic                                 wait_start;
+  logic                                 result_room;
+  logic                                 output_free;
+  logic                                 chain_release;
+  logic                                 wr_req_valid_q;
+  logic                                 output_valid_q;
+  logic         [    AXI_ADDR_BITS-1:0] output_dst_q;
+  logic         [   DMA_BYTES_BITS-1:0] output_bytes_q;
+  logic                                 issue_last;
+  logic         [RESULT_COUNT_BITS-1:0] done_count;
+  logic         [RESULT_COUNT_BITS-1:0] result_count;
 
   always_comb begin
-    wait_ctx = wait_ctx_q;
+    wait_context = wait_context_q;
     if (abort_hits(
             wait_valid_q,
-            wait_ctx_q.job,
-            wait_ctx_q.aborted || wait_ctx_q.read_error || wait_ctx_q.singular,
-            sched_enc_abort_valid,
-            sched_enc_abort_job
+            wait_context_q.job,
+            wait_context_q.aborted || wait_context_q.read_error || wait_context_q.singular,
+            scheduler_enc_abort_valid,
+            scheduler_enc_abort_job
         )) begin
-      wait_ctx.aborted = 1'b1;
+      wait_context.aborted = 1'b1;
     end
   end
 
-  assign wait_failed = wait_ctx.aborted || wait_ctx.read_error || wait_ctx.singular;
+  assign wait_failed = wait_context.aborted || wait_context.read_error || wait_context.singular;
   assign result_room = (RESULT_COUNT_BITS'(done_count) + RESULT_COUNT_BITS'(result_count))
                      < RESULT_COUNT_BITS'(RESULT_DEPTH);
   assign output_free = !output_valid_q || issue_last;
@@ -377,8 +377,8 @@ module bal_encoder
   end
 
   always_ff @(posedge clk) begin
-    if (input_done) wait_ctx_q <= input_ctx;
-    else if (wait_valid_q) wait_ctx_q <= wait_ctx;
+    if (input_done) wait_context_q <= input_context;
+    else if (wait_valid_q) wait_context_q <= wait_context;
   end
 
   // Track check-sum buffers from the frame start until the closed chain has read them
@@ -390,7 +390,7 @@ module bal_encoder
       for (int f = 0; f < BUFFERS; f++) begin
         if (setup_move && setup_needs_buffer && (next_buffer_q == 1'(f))) buffer_busy_q[f] <= 1'b1;
         else if (chain_release && (chain_read_buffer == 1'(f))) buffer_busy_q[f] <= 1'b0;
-        else if (wait_drop && wait_ctx_q.has_buffer && (wait_ctx_q.buffer == 1'(f)))
+        else if (wait_drop && wait_context_q.has_buffer && (wait_context_q.buffer == 1'(f)))
           buffer_busy_q[f] <= 1'b0;
       end
       if (setup_move && setup_needs_buffer) next_buffer_q <= !next_buffer_q;
@@ -405,9 +405,9 @@ module bal_encoder
       .clk          (clk),
       .rst_n        (rst_n),
       .start_valid  (wait_start),
-      .start_const  (wait_ctx_q.chain),
-      .start_z16    (wait_ctx_q.geom.z16),
-      .start_buffer (wait_ctx_q.buffer),
+      .start_const  (wait_context_q.chain),
+      .start_z16    (wait_context_q.geometry.z16),
+      .start_buffer (wait_context_q.buffer),
       .read_buffer  (chain_read_buffer),
       .read_block   (chain_read_block),
       .read_data    (chain_read_data),
@@ -419,15 +419,15 @@ module bal_encoder
   bal_encoder_output u_output (
       .clk              (clk),
       .rst_n            (rst_n),
-      .info_write_valid (beat_fire && !input_ctx_q.aborted && input_ctx_q.has_buffer),
-      .info_write_buffer(input_ctx_q.buffer),
+      .info_write_valid (beat_fire && !input_context_q.aborted && input_context_q.has_buffer),
+      .info_write_buffer(input_context_q.buffer),
       .info_write_index (beat_index),
       .info_write_data  (dma_enc_rd_data),
       .start_valid      (wait_start),
-      .start_buffer     (wait_ctx_q.buffer),
-      .start_info_bits  (wait_ctx_q.geom.info_bits),
-      .start_frame_bits (wait_ctx_q.geom.frame_bits),
-      .start_out_beats  (wait_ctx_q.geom.out_beats),
+      .start_buffer     (wait_context_q.buffer),
+      .start_info_bits  (wait_context_q.geometry.info_bits),
+      .start_frame_bits (wait_context_q.geometry.frame_bits),
+      .start_out_beats  (wait_context_q.geometry.out_beats),
       .request_sent     (output_valid_q && (!wr_req_valid_q || enc_dma_wr_req_ready)),
       .parity           (parity),
       .parity_ready     (parity_ready),
@@ -456,8 +456,8 @@ module bal_encoder
 
   always_ff @(posedge clk) begin
     if (wait_start) begin
-      output_dst_q   <= wait_ctx_q.dst;
-      output_bytes_q <= wait_ctx_q.geom.out_bytes;
+      output_dst_q   <= wait_context_q.dst;
+      output_bytes_q <= wait_context_q.geometry.out_bytes;
     end
   end
 
@@ -481,7 +481,7 @@ module bal_encoder
       .rst_n     (rst_n),
       .push_valid(wait_start),
       .push_ready(done_push_ready),
-      .push_data (wait_ctx_q.job),
+      .push_data (wait_context_q.job),
       .pop_valid (done_valid),
       .pop_ready (dma_enc_wr_done),
       .pop_data  (done_job),
@@ -497,9 +497,9 @@ module bal_encoder
       result_push.status = dma_enc_wr_error ? STATUS_AXI_ERROR : STATUS_OK;
     end else if (wait_drop) begin
       result_push_valid   = 1'b1;
-      result_push.job     = wait_ctx_q.job;
-      result_push.status  = wait_ctx.read_error ? STATUS_AXI_ERROR : STATUS_ABORTED;
-      result_push.invalid = wait_ctx.singular;
+      result_push.job     = wait_context_q.job;
+      result_push.status  = wait_context.read_error ? STATUS_AXI_ERROR : STATUS_ABORTED;
+      result_push.invalid = wait_context.singular;
     end
   end
 
@@ -512,17 +512,17 @@ module bal_encoder
       .push_valid(result_push_valid),
       .push_ready(result_push_ready),
       .push_data (result_push),
-      .pop_valid (enc_sched_result_valid),
-      .pop_ready (enc_sched_result_ready),
+      .pop_valid (enc_scheduler_result_valid),
+      .pop_ready (enc_scheduler_result_ready),
       .pop_data  (result_pop),
       .count     (result_count)
   );
 
   always_comb begin
-    enc_sched_result         = '0;
-    enc_sched_result.job     = result_pop.job;
-    enc_sched_result.status  = result_pop.status;
-    enc_sched_result.invalid = result_pop.invalid;
+    enc_scheduler_result         = '0;
+    enc_scheduler_result.job     = result_pop.job;
+    enc_scheduler_result.status  = result_pop.status;
+    enc_scheduler_result.invalid = result_pop.invalid;
   end
 
 endmodule

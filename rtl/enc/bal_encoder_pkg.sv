@@ -51,7 +51,7 @@ package bal_encoder_pkg;
     logic [FRAME_BIT_BITS-1:0]  frame_bits;
     logic [DMA_BYTES_BITS-1:0]  out_bytes;
     logic [BEAT_INDEX_BITS-1:0] out_beats;
-  } enc_geom_t;
+  } enc_geometry_t;
 
   // Information column table, scaled per row on use
   typedef struct packed {

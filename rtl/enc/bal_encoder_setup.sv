@@ -13,7 +13,7 @@ module bal_encoder_setup
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                     out_valid,
     output enc_chain_const_t                         out_const,
-    output enc_geom_t                                out_geom,
+    output enc_geometry_t                            out_geometry,
     output logic             [ROWS-1:0][GF_BITS-1:0] out_row_scale,
     output logic                                     out_singular
 );
@@ -97,18 +97,18 @@ module bal_encoder_setup
   end
 
   // Form 3 log(rho) and round the frame sizes to bytes, words and beats
-  logic                                        valid_s3;
-  exponent_t                                   rho_log_s3;
-  exponent_t                                   rho_triple_s3;
-  logic      [       GF_BITS-1:0]              even_gain_s3;
-  logic      [       GF_BITS-1:0]              odd_gain_s3;
-  logic      [          ROWS-1:0][GF_BITS-1:0] row_scale_s3;
-  logic                                        invalid_s3;
-  enc_geom_t                                   geom_s3;
+  logic                                            valid_s3;
+  exponent_t                                       rho_log_s3;
+  exponent_t                                       rho_triple_s3;
+  logic          [       GF_BITS-1:0]              even_gain_s3;
+  logic          [       GF_BITS-1:0]              odd_gain_s3;
+  logic          [          ROWS-1:0][GF_BITS-1:0] row_scale_s3;
+  logic                                            invalid_s3;
+  enc_geometry_t                                   geometry_s3;
 
-  logic      [USER_WORD_BITS-1:0]              user_words;
-  logic      [DMA_BYTES_BITS-1:0]              in_bytes;
-  logic      [DMA_BYTES_BITS-1:0]              out_bytes;
+  logic          [USER_WORD_BITS-1:0]              user_words;
+  logic          [DMA_BYTES_BITS-1:0]              in_bytes;
+  logic          [DMA_BYTES_BITS-1:0]              out_bytes;
 
   assign user_words = USER_WORD_BITS'((user_symbols_s2 + SYM_IDX_BITS'(WORD_SYMBOLS - 1)) >> 4);
   assign in_bytes = DMA_BYTES_BITS'(info_bits_s2 >> 3) + DMA_BYTES_BITS'(info_bits_s2[2:0] != '0);
@@ -127,15 +127,15 @@ module bal_encoder_setup
       odd_gain_s3 <= odd_gain_s2;
       row_scale_s3 <= row_scale_s2;
       invalid_s3 <= invalid_s2;
-      geom_s3.z16 <= z16_s2;
-      geom_s3.user_symbols <= user_symbols_s2;
-      geom_s3.user_words <= user_words;
-      geom_s3.in_bytes <= in_bytes;
-      geom_s3.in_beats <= BEAT_INDEX_BITS'((info_bits_s2 + FRAME_BIT_BITS'(BEAT_BITS - 1)) >> 8);
-      geom_s3.info_bits <= info_bits_s2;
-      geom_s3.frame_bits <= frame_bits_s2;
-      geom_s3.out_bytes <= out_bytes;
-      geom_s3.out_beats <= BEAT_INDEX_BITS'((frame_bits_s2 + FRAME_BIT_BITS'(BEAT_BITS - 1)) >> 8);
+      geometry_s3.z16 <= z16_s2;
+      geometry_s3.user_symbols <= user_symbols_s2;
+      geometry_s3.user_words <= user_words;
+      geometry_s3.in_bytes <= in_bytes;
+      geometry_s3.in_beats <= BEAT_INDEX_BITS'((info_bits_s2 + FRAME_BIT_BITS'(BEAT_BITS - 1)) >> 8);
+      geometry_s3.info_bits <= info_bits_s2;
+      geometry_s3.frame_bits <= frame_bits_s2;
+      geometry_s3.out_bytes <= out_bytes;
+      geometry_s3.out_beats <= BEAT_INDEX_BITS'((frame_bits_s2 + FRAME_BIT_BITS'(BEAT_BITS - 1)) >> 8);
     end
   end
 
@@ -160,14 +160,14 @@ module bal_encoder_setup
 
   logic                                        valid_s4;
   enc_chain_const_t                            const_s4;
-  enc_geom_t                                   geom_s4;
+  enc_geometry_t                               geometry_s4;
   logic             [   ROWS-1:0][GF_BITS-1:0] row_scale_s4;
   logic             [GF_BITS-1:0]              rho_z_s4;
   logic                                        singular_s4;
   exponent_t                                   closed_log;
 
   assign closed_log = multiple(
-      exp_rotate(rho_log_s3, 4), exp_rotate(rho_triple_s3, 4), 5'(geom_s3.z16)
+      exp_rotate(rho_log_s3, 4), exp_rotate(rho_triple_s3, 4), 5'(geometry_s3.z16)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,7 +185,7 @@ module bal_encoder_setup
       end
       rho_z_s4 <= gf_alog(closed_log);
       singular_s4 <= invalid_s3 || exp_zero(closed_log);
-      geom_s4 <= geom_s3;
+      geometry_s4 <= geometry_s3;
       row_scale_s4 <= row_scale_s3;
     end
   end
@@ -200,7 +200,7 @@ module bal_encoder_setup
     if (valid_s4) begin
       out_const <= const_s4;
       out_const.close_gain <= gf_alog(exp_neg(gf_log(rho_z_s4 ^ GF_BITS'(1))));
-      out_geom <= geom_s4;
+      out_geometry <= geometry_s4;
       out_row_scale <= row_scale_s4;
       out_singular <= singular_s4;
     end

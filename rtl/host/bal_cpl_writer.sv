@@ -4,31 +4,31 @@ module bal_cpl_writer
   import bal_pkg::*;
   import bal_host_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           jt_cpl_valid,
-    output logic                           cpl_jt_ready,
-    input  cpl_rec_t                       jt_cpl_rec,
-    input  logic     [  AXI_ADDR_BITS-1:0] regs_cpl_base,
-    input  logic     [ RING_SIZE_BITS-1:0] regs_cpl_size,
-    input  logic     [RING_INDEX_BITS-1:0] regs_cpl_head,
-    input  logic                           regs_cpl_reset,
-    input  logic                           regs_cpl_retry,
-    output logic     [RING_INDEX_BITS-1:0] cpl_regs_tail,
-    output logic                           cpl_regs_stalled,
-    output logic                           cpl_regs_holding,
-    output logic                           cpl_regs_error,
-    output logic                           cpl_regs_commit_valid,
-    output cpl_rec_t                       cpl_regs_commit_rec,
-    output logic                           cpl_dma_wr_req_valid,
-    input  logic                           cpl_dma_wr_req_ready,
-    output dma_req_t                       cpl_dma_wr_req,
-    output logic                           cpl_dma_wr_valid,
-    input  logic                           cpl_dma_wr_ready,
-    output logic     [  AXI_DATA_BITS-1:0] cpl_dma_wr_data,
-    output logic                           cpl_dma_wr_last,
-    input  logic                           dma_cpl_wr_done,
-    input  logic                           dma_cpl_wr_error
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              job_table_cpl_valid,
+    output logic                              cpl_job_table_ready,
+    input  cpl_record_t                       job_table_cpl_record,
+    input  logic        [  AXI_ADDR_BITS-1:0] regs_cpl_base,
+    input  logic        [ RING_SIZE_BITS-1:0] regs_cpl_size,
+    input  logic        [RING_INDEX_BITS-1:0] regs_cpl_head,
+    input  logic                              regs_cpl_reset,
+    input  logic                              regs_cpl_retry,
+    output logic        [RING_INDEX_BITS-1:0] cpl_regs_tail,
+    output logic                              cpl_regs_stalled,
+    output logic                              cpl_regs_holding,
+    output logic                              cpl_regs_error,
+    output logic                              cpl_regs_commit_valid,
+    output cpl_record_t                       cpl_regs_commit_record,
+    output logic                              cpl_dma_wr_req_valid,
+    input  logic                              cpl_dma_wr_req_ready,
+    output dma_req_t                          cpl_dma_wr_req,
+    output logic                              cpl_dma_wr_valid,
+    input  logic                              cpl_dma_wr_ready,
+    output logic        [  AXI_DATA_BITS-1:0] cpl_dma_wr_data,
+    output logic                              cpl_dma_wr_last,
+    input  logic                              dma_cpl_wr_done,
+    input  logic                              dma_cpl_wr_error
 );
 
   localparam int unsigned PTR_BITS = $clog2(CPL_BATCH);
@@ -57,7 +57,7 @@ module bal_cpl_writer
   endfunction
 
   write_state_e                       state_q;
-  cpl_rec_t     [      CPL_BATCH-1:0] buf_q;
+  cpl_record_t  [      CPL_BATCH-1:0] buf_q;
   logic         [       PTR_BITS-1:0] first_q;
   logic         [     COUNT_BITS-1:0] count_q;
   logic         [     COUNT_BITS-1:0] batch_q;
@@ -77,15 +77,15 @@ module bal_cpl_writer
   logic                               high_used;
   logic                               beat_fire;
 
-  assign mask         = ring_mask(regs_cpl_size);
+  assign mask                = ring_mask(regs_cpl_size);
 
   // Take records with room
-  assign cpl_jt_ready = (count_q != BATCH_MAX);
-  assign take         = jt_cpl_valid && cpl_jt_ready;
-  assign commit       = (state_q == WRITE_COMMIT);
+  assign cpl_job_table_ready = (count_q != BATCH_MAX);
+  assign take                = job_table_cpl_valid && cpl_job_table_ready;
+  assign commit              = (state_q == WRITE_COMMIT);
 
   always_ff @(posedge clk) begin
-    if (take) buf_q[PTR_BITS'(first_q+PTR_BITS'(count_q))] <= jt_cpl_rec;
+    if (take) buf_q[PTR_BITS'(first_q+PTR_BITS'(count_q))] <= job_table_cpl_record;
   end
 
   // Size the batch by the free entries and the distance to the ring end
@@ -181,11 +181,11 @@ module bal_cpl_writer
     end
   end
 
-  assign cpl_regs_tail         = tail_q;
-  assign cpl_regs_stalled      = (state_q == WRITE_STALL);
-  assign cpl_regs_holding      = (count_q != '0) || (state_q != WRITE_IDLE);
-  assign cpl_regs_error        = (state_q == WRITE_WAIT) && dma_cpl_wr_done && dma_cpl_wr_error;
-  assign cpl_regs_commit_valid = commit;
-  assign cpl_regs_commit_rec   = buf_q[first_q];
+  assign cpl_regs_tail          = tail_q;
+  assign cpl_regs_stalled       = (state_q == WRITE_STALL);
+  assign cpl_regs_holding       = (count_q != '0) || (state_q != WRITE_IDLE);
+  assign cpl_regs_error         = (state_q == WRITE_WAIT) && dma_cpl_wr_done && dma_cpl_wr_error;
+  assign cpl_regs_commit_valid  = commit;
+  assign cpl_regs_commit_record = buf_q[first_q];
 
 endmodule

@@ -55,7 +55,7 @@ package bal_host_pkg;
     STAT_GROUP_ZERO_TO_ONE,
     STAT_GROUP_ONE_TO_ZERO,
     STAT_GROUP_CORE_BUSY,
-    STAT_GROUP_HIST,
+    STAT_GROUP_HISTOGRAM,
     STAT_GROUP_RR_STALE
   } stat_group_e;
 
@@ -140,24 +140,24 @@ package bal_host_pkg;
     logic [13:0]             zero_to_one;
     logic [13:0]             one_to_zero;
     logic [RING_BITS-1:0]    ring;
-  } cpl_rec_t;
+  } cpl_record_t;
 
   // Completion record image
-  function automatic logic [CPL_RECORD_BITS-1:0] cpl_image(cpl_rec_t rec, logic phase);
+  function automatic logic [CPL_RECORD_BITS-1:0] cpl_image(cpl_record_t record, logic phase);
     logic [CPL_RECORD_BITS-1:0] image;
     image = '0;
-    image[15:0] = rec.tag;
-    image[17:16] = rec.status;
-    image[18] = rec.invalid;
-    image[19] = rec.rr_error;
-    image[20] = rec.rr_timeout;
+    image[15:0] = record.tag;
+    image[17:16] = record.status;
+    image[18] = record.invalid;
+    image[19] = record.rr_error;
+    image[20] = record.rr_timeout;
     image[31] = phase;
-    image[37:32] = rec.iterations;
-    image[42:40] = rec.rung;
-    image[58:48] = rec.corrected;
-    image[77:64] = rec.zero_to_one;
-    image[93:80] = rec.one_to_zero;
-    image[97:96] = rec.ring;
+    image[37:32] = record.iterations;
+    image[42:40] = record.rung;
+    image[58:48] = record.corrected;
+    image[77:64] = record.zero_to_one;
+    image[93:80] = record.one_to_zero;
+    image[97:96] = record.ring;
     return image;
   endfunction
 

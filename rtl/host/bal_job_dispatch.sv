@@ -11,33 +11,33 @@ module bal_job_dispatch
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
-    input  logic                                            jt_dispatch_hold,
-    input  logic                                            jt_dispatch_store,
-    input  logic         [ JOB_BITS-1:0]                    jt_dispatch_store_job,
-    input  job_payload_t                                    jt_dispatch_payload,
-    input  logic                                            jt_dispatch_dec_valid,
-    input  logic         [ JOB_BITS-1:0]                    jt_dispatch_dec_job,
-    input  logic                                            jt_dispatch_enc_valid,
-    input  logic         [ JOB_BITS-1:0]                    jt_dispatch_enc_job,
-    input  logic         [  ENTRIES-1:0]                    jt_dispatch_recover,
-    input  logic         [  ENTRIES-1:0][    RUNG_BITS-1:0] jt_dispatch_rung,
-    input  logic         [  ENTRIES-1:0][    RUNG_BITS-1:0] jt_dispatch_last,
-    output logic                                            dispatch_jt_idle,
-    output logic                                            dispatch_jt_launch_dec,
-    output logic                                            dispatch_jt_launch_enc,
-    output logic         [ JOB_BITS-1:0]                    dispatch_jt_launch_job,
-    output logic         [UNIT_BITS-1:0]                    dispatch_jt_launch_unit,
+    input  logic                                            job_table_dispatch_hold,
+    input  logic                                            job_table_dispatch_store,
+    input  logic         [ JOB_BITS-1:0]                    job_table_dispatch_store_job,
+    input  job_payload_t                                    job_table_dispatch_payload,
+    input  logic                                            job_table_dispatch_dec_valid,
+    input  logic         [ JOB_BITS-1:0]                    job_table_dispatch_dec_job,
+    input  logic                                            job_table_dispatch_enc_valid,
+    input  logic         [ JOB_BITS-1:0]                    job_table_dispatch_enc_job,
+    input  logic         [  ENTRIES-1:0]                    job_table_dispatch_recover,
+    input  logic         [  ENTRIES-1:0][    RUNG_BITS-1:0] job_table_dispatch_rung,
+    input  logic         [  ENTRIES-1:0][    RUNG_BITS-1:0] job_table_dispatch_last,
+    output logic                                            dispatch_job_table_idle,
+    output logic                                            dispatch_job_table_launch_dec,
+    output logic                                            dispatch_job_table_launch_enc,
+    output logic         [ JOB_BITS-1:0]                    dispatch_job_table_launch_job,
+    output logic         [UNIT_BITS-1:0]                    dispatch_job_table_launch_unit,
     // Each reader takes only its own fields of the shared ladder.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ladder_t                                         regs_ladder,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [READS_MAX-1:0][AXI_ADDR_BITS-1:0] rec_jt_src,
-    output logic         [    CORES-1:0]                    sched_core_job_valid,
-    input  logic         [    CORES-1:0]                    sched_core_job_ready,
-    output core_job_t    [    CORES-1:0]                    sched_core_job,
-    output logic                                            sched_enc_job_valid,
-    input  logic                                            sched_enc_job_ready,
-    output enc_job_t                                        sched_enc_job
+    input  logic         [READS_MAX-1:0][AXI_ADDR_BITS-1:0] recovery_job_table_src,
+    output logic         [    CORES-1:0]                    scheduler_core_job_valid,
+    input  logic         [    CORES-1:0]                    scheduler_core_job_ready,
+    output core_job_t    [    CORES-1:0]                    scheduler_core_job,
+    output logic                                            scheduler_enc_job_valid,
+    input  logic                                            scheduler_enc_job_ready,
+    output enc_job_t                                        scheduler_enc_job
 );
 
   localparam int unsigned ENCODER = CORES;
@@ -82,30 +82,30 @@ module bal_job_dispatch
       .DEPTH(ENTRIES)
   ) u_payload_ram (
       .clk         (clk),
-      .write_enable(jt_dispatch_store),
-      .write_addr  (jt_dispatch_store_job),
-      .write_data  (jt_dispatch_payload),
+      .write_enable(job_table_dispatch_store),
+      .write_addr  (job_table_dispatch_store_job),
+      .write_data  (job_table_dispatch_payload),
       .read_enable (launch),
       .read_addr   (launch_job),
       .read_data   (ram_payload)
   );
 
   // Launch when the unit has room
-  assign dispatch_open = (dispatch_q == DISPATCH_IDLE) && !jt_dispatch_hold;
-  assign dec_can_go = jt_dispatch_dec_valid && (sched_core_job_ready != '0);
-  assign enc_can_go = jt_dispatch_enc_valid && sched_enc_job_ready;
+  assign dispatch_open = (dispatch_q == DISPATCH_IDLE) && !job_table_dispatch_hold;
+  assign dec_can_go = job_table_dispatch_dec_valid && (scheduler_core_job_ready != '0);
+  assign enc_can_go = job_table_dispatch_enc_valid && scheduler_enc_job_ready;
   assign launch_enc = dispatch_open && enc_can_go && (!dec_can_go || prefer_enc_q);
   assign launch_dec = dispatch_open && dec_can_go && !launch_enc;
   assign launch = launch_dec || launch_enc;
-  assign launch_job = launch_enc ? jt_dispatch_enc_job : jt_dispatch_dec_job;
+  assign launch_job = launch_enc ? job_table_dispatch_enc_job : job_table_dispatch_dec_job;
 
   always_comb begin
     core_pick = '0;
-    if (CORES > 1 && prefer_core1_q && sched_core_job_ready[CORES-1]) begin
+    if (CORES > 1 && prefer_core1_q && scheduler_core_job_ready[CORES-1]) begin
       core_pick[CORES-1] = 1'b1;
     end else begin
       for (int c = CORES - 1; c >= 0; c--) begin
-        if (sched_core_job_ready[c]) core_pick = CORES'(1) << c;
+        if (scheduler_core_job_ready[c]) core_pick = CORES'(1) << c;
       end
     end
     core_unit = '0;
@@ -114,13 +114,13 @@ module bal_job_dispatch
     end
   end
 
-  assign launch_unit             = launch_enc ? UNIT_BITS'(ENCODER) : core_unit;
+  assign launch_unit                    = launch_enc ? UNIT_BITS'(ENCODER) : core_unit;
 
-  assign dispatch_jt_idle        = (dispatch_q == DISPATCH_IDLE);
-  assign dispatch_jt_launch_dec  = launch_dec;
-  assign dispatch_jt_launch_enc  = launch_enc;
-  assign dispatch_jt_launch_job  = launch_job;
-  assign dispatch_jt_launch_unit = launch_unit;
+  assign dispatch_job_table_idle        = (dispatch_q == DISPATCH_IDLE);
+  assign dispatch_job_table_launch_dec  = launch_dec;
+  assign dispatch_job_table_launch_enc  = launch_enc;
+  assign dispatch_job_table_launch_job  = launch_job;
+  assign dispatch_job_table_launch_unit = launch_unit;
 
   // Form the read addresses over two adder stages
   always_ff @(posedge clk) begin
@@ -136,11 +136,11 @@ module bal_job_dispatch
       src_q[2]        <= ram_payload.src + AXI_ADDR_BITS'({ram_payload.stride, 1'b0});
       src_q[4]        <= ram_payload.src + AXI_ADDR_BITS'({ram_payload.stride, 2'b00});
       if (dispatch_recover_q) begin
-        read_count_q    <= regs_ladder.reads[jt_dispatch_rung[dispatch_job_q]];
-        retry_follows_q <= (jt_dispatch_rung[dispatch_job_q] != jt_dispatch_last[dispatch_job_q]);
-        if (jt_dispatch_rung[dispatch_job_q] != '0)
-          llr_table_q <= regs_ladder.llr_table[jt_dispatch_rung[dispatch_job_q]];
-        src_q <= rec_jt_src;
+        read_count_q <= regs_ladder.reads[job_table_dispatch_rung[dispatch_job_q]];
+        retry_follows_q <= (job_table_dispatch_rung[dispatch_job_q] != job_table_dispatch_last[dispatch_job_q]);
+        if (job_table_dispatch_rung[dispatch_job_q] != '0)
+          llr_table_q <= regs_ladder.llr_table[job_table_dispatch_rung[dispatch_job_q]];
+        src_q <= recovery_job_table_src;
       end
     end
     if (dispatch_q == DISPATCH_ADD && !dispatch_recover_q) begin
@@ -152,24 +152,24 @@ module bal_job_dispatch
 
   // Offer the job
   for (genvar c = 0; c < CORES; c++) begin : g_core_offer
-    assign sched_core_job_valid[c]         = (dispatch_q == DISPATCH_OFFER) && (dispatch_unit_q == UNIT_BITS'(c));
-    assign sched_core_job[c].job = dispatch_job_q;
-    assign sched_core_job[c].code_slot = code_slot_q;
-    assign sched_core_job[c].read_count = read_count_q;
-    assign sched_core_job[c].llr_table = llr_table_q;
-    assign sched_core_job[c].retry_follows = retry_follows_q;
-    assign sched_core_job[c].dst = dst_q;
-    assign sched_core_job[c].src = src_q;
+    assign scheduler_core_job_valid[c]     = (dispatch_q == DISPATCH_OFFER) && (dispatch_unit_q == UNIT_BITS'(c));
+    assign scheduler_core_job[c].job = dispatch_job_q;
+    assign scheduler_core_job[c].code_slot = code_slot_q;
+    assign scheduler_core_job[c].read_count = read_count_q;
+    assign scheduler_core_job[c].llr_table = llr_table_q;
+    assign scheduler_core_job[c].retry_follows = retry_follows_q;
+    assign scheduler_core_job[c].dst = dst_q;
+    assign scheduler_core_job[c].src = src_q;
   end
 
-  assign sched_enc_job_valid     = (dispatch_q == DISPATCH_OFFER) && (dispatch_unit_q == UNIT_BITS'(ENCODER));
-  assign sched_enc_job.job = dispatch_job_q;
-  assign sched_enc_job.code_slot = code_slot_q;
-  assign sched_enc_job.src = src_q[0];
-  assign sched_enc_job.dst = dst_q;
+  assign scheduler_enc_job_valid = (dispatch_q == DISPATCH_OFFER) && (dispatch_unit_q == UNIT_BITS'(ENCODER));
+  assign scheduler_enc_job.job = dispatch_job_q;
+  assign scheduler_enc_job.code_slot = code_slot_q;
+  assign scheduler_enc_job.src = src_q[0];
+  assign scheduler_enc_job.dst = dst_q;
 
-  assign offer_fire = ((sched_core_job_valid & sched_core_job_ready) != '0) ||
-                      (sched_enc_job_valid && sched_enc_job_ready);
+  assign offer_fire = ((scheduler_core_job_valid & scheduler_core_job_ready) != '0) ||
+                      (scheduler_enc_job_valid && scheduler_enc_job_ready);
 
   // Sequence dispatch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,7 +187,7 @@ module bal_job_dispatch
             dispatch_q         <= DISPATCH_READ;
             dispatch_job_q     <= launch_job;
             dispatch_unit_q    <= launch_unit;
-            dispatch_recover_q <= jt_dispatch_recover[launch_job];
+            dispatch_recover_q <= job_table_dispatch_recover[launch_job];
             prefer_enc_q       <= launch_dec;
             if (launch_dec) prefer_core1_q <= (core_unit == '0);
           end

@@ -10,67 +10,67 @@ module bal_job_table
 ) (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
-    input  logic                                                 fetch_jt_desc_valid,
-    output logic                                                 jt_fetch_desc_ready,
-    input  desc_t                                                fetch_jt_desc,
-    input  logic                                                 fetch_jt_desc_invalid,
-    output logic        [JOB_COUNT_BITS-1:0]                     jt_fetch_free,
-    input  logic                                                 regs_jt_hold,
-    input  logic                                                 regs_jt_abort_valid,
-    output logic                                                 jt_regs_abort_ready,
-    input  logic        [      TAG_BITS-1:0]                     regs_jt_abort_tag,
-    output logic        [JOB_COUNT_BITS-1:0]                     jt_regs_jobs,
-    output logic        [    CODE_SLOTS-1:0]                     jt_slot_busy,
+    input  logic                                                 fetch_job_table_desc_valid,
+    output logic                                                 job_table_fetch_desc_ready,
+    input  desc_t                                                fetch_job_table_desc,
+    input  logic                                                 fetch_job_table_desc_invalid,
+    output logic        [JOB_COUNT_BITS-1:0]                     job_table_fetch_free,
+    input  logic                                                 regs_job_table_hold,
+    input  logic                                                 regs_job_table_abort_valid,
+    output logic                                                 job_table_regs_abort_ready,
+    input  logic        [      TAG_BITS-1:0]                     regs_job_table_abort_tag,
+    output logic        [JOB_COUNT_BITS-1:0]                     job_table_regs_jobs,
+    output logic        [    CODE_SLOTS-1:0]                     job_table_slot_busy,
     input  logic        [    CODE_SLOTS-1:0][LLR_TABLE_BITS-1:0] code_slot_hard_table,
-    output logic        [         CORES-1:0]                     sched_core_job_valid,
-    input  logic        [         CORES-1:0]                     sched_core_job_ready,
-    output core_job_t   [         CORES-1:0]                     sched_core_job,
-    output logic        [         CORES-1:0]                     sched_core_abort_valid,
-    output logic        [         CORES-1:0][      JOB_BITS-1:0] sched_core_abort_job,
-    input  logic        [         CORES-1:0]                     core_sched_result_valid,
-    output logic        [         CORES-1:0]                     core_sched_result_ready,
-    input  job_result_t [         CORES-1:0]                     core_sched_result,
-    output logic                                                 sched_enc_job_valid,
-    input  logic                                                 sched_enc_job_ready,
-    output enc_job_t                                             sched_enc_job,
-    output logic                                                 sched_enc_abort_valid,
-    output logic        [      JOB_BITS-1:0]                     sched_enc_abort_job,
-    input  logic                                                 enc_sched_result_valid,
-    output logic                                                 enc_sched_result_ready,
-    input  job_result_t                                          enc_sched_result,
-    output logic                                                 jt_cpl_valid,
-    input  logic                                                 cpl_jt_ready,
-    output cpl_rec_t                                             jt_cpl_rec,
+    output logic        [         CORES-1:0]                     scheduler_core_job_valid,
+    input  logic        [         CORES-1:0]                     scheduler_core_job_ready,
+    output core_job_t   [         CORES-1:0]                     scheduler_core_job,
+    output logic        [         CORES-1:0]                     scheduler_core_abort_valid,
+    output logic        [         CORES-1:0][      JOB_BITS-1:0] scheduler_core_abort_job,
+    input  logic        [         CORES-1:0]                     core_scheduler_result_valid,
+    output logic        [         CORES-1:0]                     core_scheduler_result_ready,
+    input  job_result_t [         CORES-1:0]                     core_scheduler_result,
+    output logic                                                 scheduler_enc_job_valid,
+    input  logic                                                 scheduler_enc_job_ready,
+    output enc_job_t                                             scheduler_enc_job,
+    output logic                                                 scheduler_enc_abort_valid,
+    output logic        [      JOB_BITS-1:0]                     scheduler_enc_abort_job,
+    input  logic                                                 enc_scheduler_result_valid,
+    output logic                                                 enc_scheduler_result_ready,
+    input  job_result_t                                          enc_scheduler_result,
+    output logic                                                 job_table_cpl_valid,
+    input  logic                                                 cpl_job_table_ready,
+    output cpl_record_t                                          job_table_cpl_record,
     // Each reader takes only its own fields of the shared ladder.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ladder_t                                              regs_ladder,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [    LLR_TABLES-1:0]                     jt_regs_llr_busy,
-    output logic                                                 jt_regs_recover_busy,
-    input  logic                                                 rec_jt_entry_avail,
-    input  logic        [ RR_ENTRY_BITS-1:0]                     rec_jt_entry,
-    output logic                                                 jt_rec_take_valid,
-    output logic        [      JOB_BITS-1:0]                     jt_rec_take_job,
-    output logic                                                 jt_rec_start_valid,
-    output logic        [ RR_ENTRY_BITS-1:0]                     jt_rec_start_entry,
-    output logic        [   RR_DIE_BITS-1:0]                     jt_rec_start_die,
-    output logic        [ RR_BLOCK_BITS-1:0]                     jt_rec_start_block,
-    output logic        [  RR_PAGE_BITS-1:0]                     jt_rec_start_page,
-    input  logic                                                 rec_jt_ready_valid,
-    output logic                                                 jt_rec_ready_ready,
-    input  logic        [      JOB_BITS-1:0]                     rec_jt_ready_job,
-    output logic                                                 jt_rec_src_valid,
-    output logic        [ RR_ENTRY_BITS-1:0]                     jt_rec_src_entry,
-    input  logic        [     READS_MAX-1:0][ AXI_ADDR_BITS-1:0] rec_jt_src,
-    output logic                                                 jt_rec_next_valid,
-    output logic        [ RR_ENTRY_BITS-1:0]                     jt_rec_next_entry,
-    output logic        [    RR_ENTRIES-1:0]                     jt_rec_end,
-    input  logic                                                 rec_jt_fail_valid,
-    output logic                                                 jt_rec_fail_ready,
-    input  logic        [ RR_ENTRY_BITS-1:0]                     rec_jt_fail_entry,
-    input  logic        [      JOB_BITS-1:0]                     rec_jt_fail_job,
-    input  logic                                                 rec_jt_fail_timeout,
-    input  logic        [    RR_ENTRIES-1:0]                     rec_jt_failed
+    output logic        [    LLR_TABLES-1:0]                     job_table_regs_llr_busy,
+    output logic                                                 job_table_regs_recover_busy,
+    input  logic                                                 recovery_job_table_entry_available,
+    input  logic        [ RR_ENTRY_BITS-1:0]                     recovery_job_table_entry,
+    output logic                                                 job_table_recovery_take_valid,
+    output logic        [      JOB_BITS-1:0]                     job_table_recovery_take_job,
+    output logic                                                 job_table_recovery_start_valid,
+    output logic        [ RR_ENTRY_BITS-1:0]                     job_table_recovery_start_entry,
+    output logic        [   RR_DIE_BITS-1:0]                     job_table_recovery_start_die,
+    output logic        [ RR_BLOCK_BITS-1:0]                     job_table_recovery_start_block,
+    output logic        [  RR_PAGE_BITS-1:0]                     job_table_recovery_start_page,
+    input  logic                                                 recovery_job_table_ready_valid,
+    output logic                                                 job_table_recovery_ready_ready,
+    input  logic        [      JOB_BITS-1:0]                     recovery_job_table_ready_job,
+    output logic                                                 job_table_recovery_src_valid,
+    output logic        [ RR_ENTRY_BITS-1:0]                     job_table_recovery_src_entry,
+    input  logic        [     READS_MAX-1:0][ AXI_ADDR_BITS-1:0] recovery_job_table_src,
+    output logic                                                 job_table_recovery_next_valid,
+    output logic        [ RR_ENTRY_BITS-1:0]                     job_table_recovery_next_entry,
+    output logic        [    RR_ENTRIES-1:0]                     job_table_recovery_end,
+    input  logic                                                 recovery_job_table_fail_valid,
+    output logic                                                 job_table_recovery_fail_ready,
+    input  logic        [ RR_ENTRY_BITS-1:0]                     recovery_job_table_fail_entry,
+    input  logic        [      JOB_BITS-1:0]                     recovery_job_table_fail_job,
+    input  logic                                                 recovery_job_table_fail_timeout,
+    input  logic        [    RR_ENTRIES-1:0]                     recovery_job_table_failed
 );
 
   localparam int unsigned UNITS = CORES + 1;
@@ -84,7 +84,7 @@ module bal_job_table
   localparam int unsigned SOURCE_ABORT = 0;
   localparam int unsigned SOURCE_INVALID = 1;
   localparam int unsigned SOURCE_UNIT = 2;
-  localparam int unsigned REC_BITS = $bits(cpl_rec_t);
+  localparam int unsigned RECORD_BITS = $bits(cpl_record_t);
 
   typedef enum logic [1:0] {
     JOB_FREE,
@@ -154,7 +154,7 @@ module bal_job_table
   logic         [   SOURCE_BITS-1:0]                     source_last_q;
   logic                                                  record_push;
   logic                                                  record_push_ready;
-  cpl_rec_t                                              record;
+  cpl_record_t                                           record;
   logic                                                  result_fire;
   logic         [      JOB_BITS-1:0]                     result_job;
   job_result_t                                           result;
@@ -188,16 +188,16 @@ module bal_job_table
   logic         [       ENTRIES-1:0][     RUNG_BITS-1:0] last_q;
   logic         [       ENTRIES-1:0]                     uses_table_q;
   logic         [       ENTRIES-1:0][LLR_TABLE_BITS-1:0] table_q;
-  logic                                                  rec_push;
-  logic                                                  rec_head_valid;
-  logic         [      JOB_BITS-1:0]                     rec_head;
-  logic                                                  rec_pop;
-  logic                                                  rec_stale;
-  logic                                                  rec_stale_pop;
-  logic                                                  free_by_rec_pop;
-  logic                                                  rec_take;
-  logic                                                  rec_start_q;
-  logic         [      JOB_BITS-1:0]                     rec_start_job_q;
+  logic                                                  recovery_push;
+  logic                                                  recovery_head_valid;
+  logic         [      JOB_BITS-1:0]                     recovery_head;
+  logic                                                  recovery_pop;
+  logic                                                  recovery_stale;
+  logic                                                  recovery_stale_pop;
+  logic                                                  free_by_recovery_pop;
+  logic                                                  recovery_take;
+  logic                                                  recovery_start_q;
+  logic         [      JOB_BITS-1:0]                     recovery_start_job_q;
   logic         [     SITE_BITS-1:0]                     site_read;
   logic                                                  ready_push;
   logic                                                  ready_blocked;
@@ -221,34 +221,34 @@ module bal_job_table
   logic         [         CORES-1:0]                     core_on_pick;
 
   // Accept descriptors, none during slot writes or an abort
-  assign accept_open = !regs_jt_hold && !regs_jt_abort_valid && (abort_q == ABORT_IDLE);
-  assign any_free    = (jobs_q != JOB_COUNT_BITS'(ENTRIES));
-  assign alloc       = first_set(free_entries);
+  assign accept_open = !regs_job_table_hold && !regs_job_table_abort_valid && (abort_q == ABORT_IDLE);
+  assign any_free = (jobs_q != JOB_COUNT_BITS'(ENTRIES));
+  assign alloc = first_set(free_entries);
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) free_entries[i] = (state_q[i] == JOB_FREE);
   end
 
-  assign accept_fire = fetch_jt_desc_valid && !fetch_jt_desc_invalid && accept_open && any_free;
+  assign accept_fire = fetch_job_table_desc_valid && !fetch_job_table_desc_invalid && accept_open && any_free;
   assign invalid_fire = source_grant[SOURCE_INVALID] && record_push;
-  assign jt_fetch_desc_ready = fetch_jt_desc_invalid ? invalid_fire : (accept_open && any_free);
+  assign job_table_fetch_desc_ready = fetch_job_table_desc_invalid ? invalid_fire : (accept_open && any_free);
 
   always_comb begin
     accept_payload = '0;
-    accept_payload.code_slot = fetch_jt_desc.code_slot;
-    accept_payload.read_count = (fetch_jt_desc.opcode == OP_DECODE_SOFT) ?
-                                READ_COUNT_BITS'(fetch_jt_desc.reads) : READ_COUNT_BITS'(1);
-    accept_payload.llr_table  = (fetch_jt_desc.opcode == OP_DECODE_SOFT) ?
-                                fetch_jt_desc.llr_table : code_slot_hard_table[fetch_jt_desc.code_slot];
-    accept_payload.stride = fetch_jt_desc.stride;
-    accept_payload.src = fetch_jt_desc.src;
-    accept_payload.dst = fetch_jt_desc.dst;
+    accept_payload.code_slot = fetch_job_table_desc.code_slot;
+    accept_payload.read_count = (fetch_job_table_desc.opcode == OP_DECODE_SOFT) ?
+                                READ_COUNT_BITS'(fetch_job_table_desc.reads) : READ_COUNT_BITS'(1);
+    accept_payload.llr_table  = (fetch_job_table_desc.opcode == OP_DECODE_SOFT) ?
+                                fetch_job_table_desc.llr_table : code_slot_hard_table[fetch_job_table_desc.code_slot];
+    accept_payload.stride = fetch_job_table_desc.stride;
+    accept_payload.src = fetch_job_table_desc.src;
+    accept_payload.dst = fetch_job_table_desc.dst;
   end
 
   // Dispatch queues in acceptance order
-  assign dec_push = (accept_fire && (fetch_jt_desc.opcode inside {OP_DECODE_HARD, OP_DECODE_SOFT})) || ready_push;
-  assign rec_push = accept_fire && (fetch_jt_desc.opcode == OP_RECOVER);
-  assign enc_push = accept_fire && (fetch_jt_desc.opcode == OP_ENCODE);
+  assign dec_push = (accept_fire && (fetch_job_table_desc.opcode inside {OP_DECODE_HARD, OP_DECODE_SOFT})) || ready_push;
+  assign recovery_push = accept_fire && (fetch_job_table_desc.opcode == OP_RECOVER);
+  assign enc_push = accept_fire && (fetch_job_table_desc.opcode == OP_ENCODE);
 
   // The queues hold one word per entry, so they are never full
   // verilator lint_off PINCONNECTEMPTY
@@ -260,7 +260,7 @@ module bal_job_table
       .rst_n     (rst_n),
       .push_valid(dec_push),
       .push_ready(),
-      .push_data (ready_push ? rec_jt_ready_job : alloc),
+      .push_data (ready_push ? recovery_job_table_ready_job : alloc),
       .pop_valid (dec_head_valid),
       .pop_ready (dec_pop),
       .pop_data  (dec_head),
@@ -284,15 +284,15 @@ module bal_job_table
   bal_fifo #(
       .WIDTH(JOB_BITS),
       .DEPTH(ENTRIES)
-  ) u_rec_queue (
+  ) u_recovery_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rec_push),
+      .push_valid(recovery_push),
       .push_ready(),
       .push_data (alloc),
-      .pop_valid (rec_head_valid),
-      .pop_ready (rec_pop),
-      .pop_data  (rec_head),
+      .pop_valid (recovery_head_valid),
+      .pop_ready (recovery_pop),
+      .pop_data  (recovery_head),
       .count     ()
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -302,44 +302,46 @@ module bal_job_table
       .WIDTH(SITE_BITS),
       .DEPTH(ENTRIES)
   ) u_site_ram (
-      .clk         (clk),
-      .write_enable(rec_push),
-      .write_addr  (alloc),
-      .write_data  ({fetch_jt_desc.die, fetch_jt_desc.block, fetch_jt_desc.page}),
-      .read_enable (rec_take),
-      .read_addr   (rec_head),
-      .read_data   (site_read)
+      .clk(clk),
+      .write_enable(recovery_push),
+      .write_addr(alloc),
+      .write_data({
+        fetch_job_table_desc.die, fetch_job_table_desc.block, fetch_job_table_desc.page
+      }),
+      .read_enable(recovery_take),
+      .read_addr(recovery_head),
+      .read_data(site_read)
   );
 
   // Start the oldest RECOVER job on a free waiting entry
-  assign rec_stale = rec_head_valid && (state_q[rec_head] == JOB_ABORTED);
-  assign rec_stale_pop = rec_stale && !(emit_fire && emit_job_q == rec_head);
-  assign rec_take      = rec_head_valid && (state_q[rec_head] == JOB_QUEUED) && rec_jt_entry_avail &&
-                         !regs_jt_abort_valid && (abort_q == ABORT_IDLE);
-  assign rec_pop = rec_take || rec_stale_pop;
+  assign recovery_stale = recovery_head_valid && (state_q[recovery_head] == JOB_ABORTED);
+  assign recovery_stale_pop = recovery_stale && !(emit_fire && emit_job_q == recovery_head);
+  assign recovery_take      = recovery_head_valid && (state_q[recovery_head] == JOB_QUEUED) && recovery_job_table_entry_available &&
+                         !regs_job_table_abort_valid && (abort_q == ABORT_IDLE);
+  assign recovery_pop = recovery_take || recovery_stale_pop;
 
-  assign jt_rec_take_valid = rec_take;
-  assign jt_rec_take_job = rec_head;
-  assign jt_rec_start_valid = rec_start_q;
-  assign jt_rec_start_entry = entry_q[rec_start_job_q];
-  assign {jt_rec_start_die, jt_rec_start_block, jt_rec_start_page} = site_read;
+  assign job_table_recovery_take_valid = recovery_take;
+  assign job_table_recovery_take_job = recovery_head;
+  assign job_table_recovery_start_valid = recovery_start_q;
+  assign job_table_recovery_start_entry = entry_q[recovery_start_job_q];
+  assign {job_table_recovery_start_die, job_table_recovery_start_block, job_table_recovery_start_page} = site_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_start_q     <= 1'b0;
-      rec_start_job_q <= '0;
+      recovery_start_q     <= 1'b0;
+      recovery_start_job_q <= '0;
     end else begin
-      rec_start_q <= rec_take;
-      if (rec_take) rec_start_job_q <= rec_head;
+      recovery_start_q <= recovery_take;
+      if (recovery_take) recovery_start_job_q <= recovery_head;
     end
   end
 
-  // Queue an attempt whose reads have arrived, after any descriptor in the same cycle
-  assign ready_blocked      = accept_fire && (fetch_jt_desc.opcode inside {OP_DECODE_HARD, OP_DECODE_SOFT});
-  assign jt_rec_ready_ready = !ready_blocked;
-  assign ready_push = rec_jt_ready_valid && !ready_blocked && (state_q[rec_jt_ready_job] == JOB_RUNNING) &&
-                      (unit_q[rec_jt_ready_job] == UNIT_BITS'(RECOVERY)) &&
-                      !(abort_hit_waiting && abort_pick == rec_jt_ready_job);
+  // Queue an attempt whose             reads have arrived, after any descriptor in the same cycle
+  assign ready_blocked                  = accept_fire && (fetch_job_table_desc.opcode inside {OP_DECODE_HARD, OP_DECODE_SOFT});
+  assign job_table_recovery_ready_ready = !ready_blocked;
+  assign ready_push = recovery_job_table_ready_valid && !ready_blocked && (state_q[recovery_job_table_ready_job] == JOB_RUNNING) &&
+                      (unit_q[recovery_job_table_ready_job] == UNIT_BITS'(RECOVERY)) &&
+                      !(abort_hit_waiting && abort_pick == recovery_job_table_ready_job);
 
   // Drop aborted heads, but never in the cycle their record leaves
   assign dec_stale = dec_head_valid && (state_q[dec_head] == JOB_ABORTED);
@@ -352,32 +354,32 @@ module bal_job_table
       .BUILD  (BUILD),
       .ENTRIES(ENTRIES)
   ) u_dispatch (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .jt_dispatch_hold       (regs_jt_abort_valid || (abort_q != ABORT_IDLE)),
-      .jt_dispatch_store      (accept_fire),
-      .jt_dispatch_store_job  (alloc),
-      .jt_dispatch_payload    (accept_payload),
-      .jt_dispatch_dec_valid  (dec_head_valid && !dec_stale),
-      .jt_dispatch_dec_job    (dec_head),
-      .jt_dispatch_enc_valid  (enc_head_valid && !enc_stale),
-      .jt_dispatch_enc_job    (enc_head),
-      .jt_dispatch_recover    (recover_q),
-      .jt_dispatch_rung       (rung_q),
-      .jt_dispatch_last       (last_q),
-      .dispatch_jt_idle       (dispatch_idle),
-      .dispatch_jt_launch_dec (launch_dec),
-      .dispatch_jt_launch_enc (launch_enc),
-      .dispatch_jt_launch_job (launch_job),
-      .dispatch_jt_launch_unit(launch_unit),
-      .regs_ladder            (regs_ladder),
-      .rec_jt_src             (rec_jt_src),
-      .sched_core_job_valid   (sched_core_job_valid),
-      .sched_core_job_ready   (sched_core_job_ready),
-      .sched_core_job         (sched_core_job),
-      .sched_enc_job_valid    (sched_enc_job_valid),
-      .sched_enc_job_ready    (sched_enc_job_ready),
-      .sched_enc_job          (sched_enc_job)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .job_table_dispatch_hold       (regs_job_table_abort_valid || (abort_q != ABORT_IDLE)),
+      .job_table_dispatch_store      (accept_fire),
+      .job_table_dispatch_store_job  (alloc),
+      .job_table_dispatch_payload    (accept_payload),
+      .job_table_dispatch_dec_valid  (dec_head_valid && !dec_stale),
+      .job_table_dispatch_dec_job    (dec_head),
+      .job_table_dispatch_enc_valid  (enc_head_valid && !enc_stale),
+      .job_table_dispatch_enc_job    (enc_head),
+      .job_table_dispatch_recover    (recover_q),
+      .job_table_dispatch_rung       (rung_q),
+      .job_table_dispatch_last       (last_q),
+      .dispatch_job_table_idle       (dispatch_idle),
+      .dispatch_job_table_launch_dec (launch_dec),
+      .dispatch_job_table_launch_enc (launch_enc),
+      .dispatch_job_table_launch_job (launch_job),
+      .dispatch_job_table_launch_unit(launch_unit),
+      .regs_ladder                   (regs_ladder),
+      .recovery_job_table_src        (recovery_job_table_src),
+      .scheduler_core_job_valid      (scheduler_core_job_valid),
+      .scheduler_core_job_ready      (scheduler_core_job_ready),
+      .scheduler_core_job            (scheduler_core_job),
+      .scheduler_enc_job_valid       (scheduler_enc_job_valid),
+      .scheduler_enc_job_ready       (scheduler_enc_job_ready),
+      .scheduler_enc_job             (scheduler_enc_job)
   );
 
   assign launch  = launch_dec || launch_enc;
@@ -386,25 +388,25 @@ module bal_job_table
 
   // Abort pulses to the units
   for (genvar c = 0; c < CORES; c++) begin : g_core_abort
-    assign sched_core_abort_valid[c] = abort_pulse_q[c];
-    assign sched_core_abort_job[c]   = abort_job_q;
+    assign scheduler_core_abort_valid[c] = abort_pulse_q[c];
+    assign scheduler_core_abort_job[c]   = abort_job_q;
   end
 
-  assign sched_enc_abort_valid = abort_pulse_q[ENCODER];
-  assign sched_enc_abort_job = abort_job_q;
+  assign scheduler_enc_abort_valid = abort_pulse_q[ENCODER];
+  assign scheduler_enc_abort_job = abort_job_q;
 
   // Read attempt buffers
-  assign jt_rec_src_valid = launch && recover_q[launch_job];
-  assign jt_rec_src_entry = entry_q[launch_job];
+  assign job_table_recovery_src_valid = launch && recover_q[launch_job];
+  assign job_table_recovery_src_entry = entry_q[launch_job];
 
   // Collect records in rotation
   always_comb begin
-    source_request                 = '0;
-    source_request[SOURCE_ABORT]   = emit_valid_q;
-    source_request[SOURCE_INVALID] = fetch_jt_desc_valid && fetch_jt_desc_invalid && accept_open;
-    for (int c = 0; c < CORES; c++) source_request[SOURCE_UNIT+c] = core_sched_result_valid[c];
-    source_request[SOURCE_UNIT+ENCODER] = enc_sched_result_valid;
-    source_request[SOURCE_FAIL] = rec_jt_fail_valid;
+    source_request = '0;
+    source_request[SOURCE_ABORT] = emit_valid_q;
+    source_request[SOURCE_INVALID] = fetch_job_table_desc_valid && fetch_job_table_desc_invalid && accept_open;
+    for (int c = 0; c < CORES; c++) source_request[SOURCE_UNIT+c] = core_scheduler_result_valid[c];
+    source_request[SOURCE_UNIT+ENCODER] = enc_scheduler_result_valid;
+    source_request[SOURCE_FAIL] = recovery_job_table_fail_valid;
 
     source_grant = '0;
     for (int step = SOURCES; step >= 1; step--) begin
@@ -428,22 +430,22 @@ module bal_job_table
   end
 
   for (genvar c = 0; c < CORES; c++) begin : g_core_result
-    assign core_sched_result_ready[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
+    assign core_scheduler_result_ready[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
   end
-  assign enc_sched_result_ready = source_grant[SOURCE_UNIT+ENCODER] && record_push_ready;
-  assign jt_rec_fail_ready = source_grant[SOURCE_FAIL] && record_push_ready;
-  assign fail_fire = jt_rec_fail_ready && rec_jt_fail_valid;
-  assign fail_record = fail_fire && (state_q[rec_jt_fail_job] == JOB_RUNNING) &&
-                       (unit_q[rec_jt_fail_job] == UNIT_BITS'(RECOVERY)) && entry_valid_q[rec_jt_fail_job] &&
-                       (entry_q[rec_jt_fail_job] == rec_jt_fail_entry);
+  assign enc_scheduler_result_ready = source_grant[SOURCE_UNIT+ENCODER] && record_push_ready;
+  assign job_table_recovery_fail_ready = source_grant[SOURCE_FAIL] && record_push_ready;
+  assign fail_fire = job_table_recovery_fail_ready && recovery_job_table_fail_valid;
+  assign fail_record = fail_fire && (state_q[recovery_job_table_fail_job] == JOB_RUNNING) &&
+                       (unit_q[recovery_job_table_fail_job] == UNIT_BITS'(RECOVERY)) && entry_valid_q[recovery_job_table_fail_job] &&
+                       (entry_q[recovery_job_table_fail_job] == recovery_job_table_fail_entry);
 
   // Select the result being recorded
   always_comb begin
-    result         = enc_sched_result;
+    result         = enc_scheduler_result;
     result_is_core = 1'b0;
     for (int c = 0; c < CORES; c++) begin
       if (source_grant[SOURCE_UNIT+c]) begin
-        result         = core_sched_result[c];
+        result         = core_scheduler_result[c];
         result_is_core = 1'b1;
       end
     end
@@ -453,27 +455,27 @@ module bal_job_table
 
   // A failed RECOVER attempt below its last rung goes on to the next rung
   // Each core's outcome is decoded beside the arbiter and only then selected by
-  // its grant, to keep the arbiter off the path from the ports to jt_rec_end.
+  // its grant, to keep the arbiter off the path from the ports to job_table_recovery_end.
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
       core_grant[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
-      core_continue[c] = recover_q[core_sched_result[c].job] &&
-                         (core_sched_result[c].status == STATUS_UNCORRECTABLE) &&
-                         (rung_q[core_sched_result[c].job] != last_q[core_sched_result[c].job]);
+      core_continue[c] = recover_q[core_scheduler_result[c].job] &&
+                         (core_scheduler_result[c].status == STATUS_UNCORRECTABLE) &&
+                         (rung_q[core_scheduler_result[c].job] != last_q[core_scheduler_result[c].job]);
     end
   end
 
-  assign result_continue   = (core_grant & core_continue) != '0;
-  assign continue_on_pick  = (core_grant & core_continue & core_on_pick) != '0;
-  assign jt_rec_next_valid = result_continue;
-  assign jt_rec_next_entry = entry_q[result_job];
+  assign result_continue               = (core_grant & core_continue) != '0;
+  assign continue_on_pick              = (core_grant & core_continue & core_on_pick) != '0;
+  assign job_table_recovery_next_valid = result_continue;
+  assign job_table_recovery_next_entry = entry_q[result_job];
 
   // Build the record
   always_comb begin
     record = '0;
     if (source_grant[SOURCE_INVALID]) begin
-      record.tag     = fetch_jt_desc.tag;
-      record.ring    = fetch_jt_desc.ring;
+      record.tag     = fetch_job_table_desc.tag;
+      record.ring    = fetch_job_table_desc.ring;
       record.status  = STATUS_ABORTED;
       record.invalid = 1'b1;
     end else if (source_grant[SOURCE_ABORT]) begin
@@ -482,12 +484,12 @@ module bal_job_table
       record.status = STATUS_ABORTED;
       record.rung   = rung_q[emit_job_q];
     end else if (source_grant[SOURCE_FAIL]) begin
-      record.tag        = tag_q[rec_jt_fail_job];
-      record.ring       = ring_q[rec_jt_fail_job];
+      record.tag        = tag_q[recovery_job_table_fail_job];
+      record.ring       = ring_q[recovery_job_table_fail_job];
       record.status     = STATUS_UNCORRECTABLE;
-      record.rung       = rung_q[rec_jt_fail_job];
-      record.rr_error   = !rec_jt_fail_timeout;
-      record.rr_timeout = rec_jt_fail_timeout;
+      record.rung       = rung_q[recovery_job_table_fail_job];
+      record.rr_error   = !recovery_job_table_fail_timeout;
+      record.rr_timeout = recovery_job_table_fail_timeout;
     end else begin
       record.tag     = tag_q[result_job];
       record.ring    = ring_q[result_job];
@@ -505,7 +507,7 @@ module bal_job_table
 
   // verilator lint_off PINCONNECTEMPTY
   bal_fifo #(
-      .WIDTH(REC_BITS),
+      .WIDTH(RECORD_BITS),
       .DEPTH(CPL_QUEUE_DEPTH)
   ) u_record_queue (
       .clk       (clk),
@@ -513,9 +515,9 @@ module bal_job_table
       .push_valid(record_write && (!source_grant[SOURCE_FAIL] || fail_record)),
       .push_ready(record_push_ready),
       .push_data (record),
-      .pop_valid (jt_cpl_valid),
-      .pop_ready (cpl_jt_ready),
-      .pop_data  (jt_cpl_rec),
+      .pop_valid (job_table_cpl_valid),
+      .pop_ready (cpl_job_table_ready),
+      .pop_data  (job_table_cpl_record),
       .count     ()
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -540,15 +542,15 @@ module bal_job_table
 
   // Match core results to the pick
   always_comb begin
-    for (int c = 0; c < CORES; c++) core_on_pick[c] = (core_sched_result[c].job == abort_pick);
+    for (int c = 0; c < CORES; c++) core_on_pick[c] = (core_scheduler_result[c].job == abort_pick);
   end
-  assign abort_hit_queued    = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_QUEUED);
+  assign abort_hit_queued           = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_QUEUED);
   assign abort_on_recovery = (unit_q[abort_pick] == UNIT_BITS'(RECOVERY)) || continue_on_pick;
-  assign abort_hit_waiting   = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
-                               abort_on_recovery && !(entry_valid_q[abort_pick] && rec_jt_failed[entry_q[abort_pick]]);
-  assign abort_hit_running   = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
+  assign abort_hit_waiting          = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
+                               abort_on_recovery && !(entry_valid_q[abort_pick] && recovery_job_table_failed[entry_q[abort_pick]]);
+  assign abort_hit_running          = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
                                !abort_on_recovery;
-  assign jt_regs_abort_ready = (abort_q == ABORT_SCAN) && (match_q == '0);
+  assign job_table_regs_abort_ready = (abort_q == ABORT_SCAN) && (match_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -559,10 +561,10 @@ module bal_job_table
     end else begin
       abort_pulse_q <= '0;
       unique case (abort_q)
-        ABORT_IDLE: if (regs_jt_abort_valid && dispatch_idle) abort_q <= ABORT_MATCH;
+        ABORT_IDLE: if (regs_job_table_abort_valid && dispatch_idle) abort_q <= ABORT_MATCH;
         ABORT_MATCH: begin
           for (int i = 0; i < ENTRIES; i++) begin
-            match_q[i] <= (state_q[i] inside {JOB_QUEUED, JOB_RUNNING}) && (tag_q[i] == regs_jt_abort_tag);
+            match_q[i] <= (state_q[i] inside {JOB_QUEUED, JOB_RUNNING}) && (tag_q[i] == regs_job_table_abort_tag);
           end
           abort_q <= ABORT_SCAN;
         end
@@ -589,9 +591,9 @@ module bal_job_table
   assign free_by_emit = emit_fire && !in_queue_q[emit_job_q];
   assign free_by_dec_pop = dec_stale_pop && !record_due_q[dec_head];
   assign free_by_enc_pop = enc_stale_pop && !record_due_q[enc_head];
-  assign free_by_rec_pop = rec_stale_pop && !record_due_q[rec_head];
-  assign free_count      = 3'(free_by_result || free_by_emit) + 3'(free_by_dec_pop) + 3'(free_by_enc_pop) +
-                           3'(free_by_rec_pop);
+  assign free_by_recovery_pop = recovery_stale_pop && !record_due_q[recovery_head];
+  assign free_count           = 3'(free_by_result || free_by_emit) + 3'(free_by_dec_pop) + 3'(free_by_enc_pop) +
+                           3'(free_by_recovery_pop);
 
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -614,17 +616,17 @@ module bal_job_table
         rung_q[alloc]        <= '0;
       end
 
-      if (rec_take) begin
-        state_q[rec_head]       <= JOB_RUNNING;
-        unit_q[rec_head]        <= UNIT_BITS'(RECOVERY);
-        in_queue_q[rec_head]    <= 1'b0;
-        entry_valid_q[rec_head] <= 1'b1;
-        entry_q[rec_head]       <= rec_jt_entry;
+      if (recovery_take) begin
+        state_q[recovery_head]       <= JOB_RUNNING;
+        unit_q[recovery_head]        <= UNIT_BITS'(RECOVERY);
+        in_queue_q[recovery_head]    <= 1'b0;
+        entry_valid_q[recovery_head] <= 1'b1;
+        entry_q[recovery_head]       <= recovery_job_table_entry;
       end
 
       if (ready_push) begin
-        state_q[rec_jt_ready_job]    <= JOB_QUEUED;
-        in_queue_q[rec_jt_ready_job] <= 1'b1;
+        state_q[recovery_job_table_ready_job]    <= JOB_QUEUED;
+        in_queue_q[recovery_job_table_ready_job] <= 1'b1;
       end
 
       if (launch) begin
@@ -642,8 +644,8 @@ module bal_job_table
       end
 
       if (fail_record) begin
-        state_q[rec_jt_fail_job]       <= JOB_FREE;
-        entry_valid_q[rec_jt_fail_job] <= 1'b0;
+        state_q[recovery_job_table_fail_job]       <= JOB_FREE;
+        entry_valid_q[recovery_job_table_fail_job] <= 1'b0;
       end
 
       if (abort_hit_queued || abort_hit_waiting) begin
@@ -667,9 +669,9 @@ module bal_job_table
         if (free_by_enc_pop) state_q[enc_head] <= JOB_FREE;
       end
 
-      if (rec_stale_pop) begin
-        in_queue_q[rec_head] <= 1'b0;
-        if (free_by_rec_pop) state_q[rec_head] <= JOB_FREE;
+      if (recovery_stale_pop) begin
+        in_queue_q[recovery_head] <= 1'b0;
+        if (free_by_recovery_pop) state_q[recovery_head] <= JOB_FREE;
       end
     end
   end
@@ -678,74 +680,76 @@ module bal_job_table
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
       core_end[c] = '0;
-      if (!core_continue[c] && recover_q[core_sched_result[c].job] && entry_valid_q[core_sched_result[c].job]) begin
-        core_end[c][entry_q[core_sched_result[c].job]] = 1'b1;
+      if (!core_continue[c] && recover_q[core_scheduler_result[c].job] && entry_valid_q[core_scheduler_result[c].job]) begin
+        core_end[c][entry_q[core_scheduler_result[c].job]] = 1'b1;
       end
     end
 
     enc_end = '0;
-    if (recover_q[enc_sched_result.job] && entry_valid_q[enc_sched_result.job]) begin
-      enc_end[entry_q[enc_sched_result.job]] = 1'b1;
+    if (recover_q[enc_scheduler_result.job] && entry_valid_q[enc_scheduler_result.job]) begin
+      enc_end[entry_q[enc_scheduler_result.job]] = 1'b1;
     end
 
     abort_end = '0;
     if (entry_valid_q[abort_pick]) abort_end[entry_q[abort_pick]] = 1'b1;
 
-    jt_rec_end = '0;
+    job_table_recovery_end = '0;
     for (int c = 0; c < CORES; c++) begin
-      if (core_grant[c]) jt_rec_end = jt_rec_end | core_end[c];
+      if (core_grant[c]) job_table_recovery_end = job_table_recovery_end | core_end[c];
     end
-    if (source_grant[SOURCE_UNIT+ENCODER] && record_push_ready) jt_rec_end = jt_rec_end | enc_end;
-    if (abort_hit_queued || abort_hit_waiting) jt_rec_end = jt_rec_end | abort_end;
+    if (source_grant[SOURCE_UNIT+ENCODER] && record_push_ready)
+      job_table_recovery_end = job_table_recovery_end | enc_end;
+    if (abort_hit_queued || abort_hit_waiting)
+      job_table_recovery_end = job_table_recovery_end | abort_end;
   end
 
   // Fields of accepted jobs
   always_ff @(posedge clk) begin
     if (accept_fire) begin
-      tag_q[alloc]        <= fetch_jt_desc.tag;
-      ring_q[alloc]       <= fetch_jt_desc.ring;
-      slot_q[alloc]       <= fetch_jt_desc.code_slot;
-      recover_q[alloc]    <= (fetch_jt_desc.opcode == OP_RECOVER);
-      last_q[alloc]       <= (fetch_jt_desc.opcode == OP_RECOVER) ? fetch_jt_desc.ladder : '0;
-      uses_table_q[alloc] <= (fetch_jt_desc.opcode != OP_ENCODE);
-      table_q[alloc]      <= accept_payload.llr_table;
+      tag_q[alloc] <= fetch_job_table_desc.tag;
+      ring_q[alloc] <= fetch_job_table_desc.ring;
+      slot_q[alloc] <= fetch_job_table_desc.code_slot;
+      recover_q[alloc] <= (fetch_job_table_desc.opcode == OP_RECOVER);
+      last_q[alloc]       <= (fetch_job_table_desc.opcode == OP_RECOVER) ? fetch_job_table_desc.ladder : '0;
+      uses_table_q[alloc] <= (fetch_job_table_desc.opcode != OP_ENCODE);
+      table_q[alloc] <= accept_payload.llr_table;
     end
   end
 
   // Terminal status events, at most one from records and one from the abort scan
   assign release_a     = free_by_result;
-  assign release_a_job = fail_record ? rec_jt_fail_job : result_job;
+  assign release_a_job = fail_record ? recovery_job_table_fail_job : result_job;
   assign release_b     = abort_hit_queued || abort_hit_waiting;
   assign release_b_job = abort_pick;
 
   // Slot, table and ladder use
   bal_job_usage u_usage (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .jt_usage_accept           (accept_fire),
-      .jt_usage_accept_opcode    (fetch_jt_desc.opcode),
-      .jt_usage_accept_slot      (fetch_jt_desc.code_slot),
-      .jt_usage_accept_table     (accept_payload.llr_table),
-      .jt_usage_accept_ladder    (fetch_jt_desc.ladder),
-      .jt_usage_release_a        (release_a),
-      .jt_usage_release_a_slot   (slot_q[release_a_job]),
-      .jt_usage_release_a_uses   (uses_table_q[release_a_job]),
-      .jt_usage_release_a_table  (table_q[release_a_job]),
-      .jt_usage_release_a_recover(recover_q[release_a_job]),
-      .jt_usage_release_a_last   (last_q[release_a_job]),
-      .jt_usage_release_b        (release_b),
-      .jt_usage_release_b_slot   (slot_q[release_b_job]),
-      .jt_usage_release_b_uses   (uses_table_q[release_b_job]),
-      .jt_usage_release_b_table  (table_q[release_b_job]),
-      .jt_usage_release_b_recover(recover_q[release_b_job]),
-      .jt_usage_release_b_last   (last_q[release_b_job]),
-      .regs_ladder               (regs_ladder),
-      .jt_slot_busy              (jt_slot_busy),
-      .jt_regs_llr_busy          (jt_regs_llr_busy),
-      .jt_regs_recover_busy      (jt_regs_recover_busy)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .job_table_usage_accept           (accept_fire),
+      .job_table_usage_accept_opcode    (fetch_job_table_desc.opcode),
+      .job_table_usage_accept_slot      (fetch_job_table_desc.code_slot),
+      .job_table_usage_accept_table     (accept_payload.llr_table),
+      .job_table_usage_accept_ladder    (fetch_job_table_desc.ladder),
+      .job_table_usage_release_a        (release_a),
+      .job_table_usage_release_a_slot   (slot_q[release_a_job]),
+      .job_table_usage_release_a_uses   (uses_table_q[release_a_job]),
+      .job_table_usage_release_a_table  (table_q[release_a_job]),
+      .job_table_usage_release_a_recover(recover_q[release_a_job]),
+      .job_table_usage_release_a_last   (last_q[release_a_job]),
+      .job_table_usage_release_b        (release_b),
+      .job_table_usage_release_b_slot   (slot_q[release_b_job]),
+      .job_table_usage_release_b_uses   (uses_table_q[release_b_job]),
+      .job_table_usage_release_b_table  (table_q[release_b_job]),
+      .job_table_usage_release_b_recover(recover_q[release_b_job]),
+      .job_table_usage_release_b_last   (last_q[release_b_job]),
+      .regs_ladder                      (regs_ladder),
+      .job_table_slot_busy              (job_table_slot_busy),
+      .job_table_regs_llr_busy          (job_table_regs_llr_busy),
+      .job_table_regs_recover_busy      (job_table_regs_recover_busy)
   );
 
-  assign jt_regs_jobs  = jobs_q;
-  assign jt_fetch_free = JOB_COUNT_BITS'(ENTRIES) - jobs_q;
+  assign job_table_regs_jobs  = jobs_q;
+  assign job_table_fetch_free = JOB_COUNT_BITS'(ENTRIES) - jobs_q;
 
 endmodule

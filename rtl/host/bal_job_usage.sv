@@ -6,30 +6,30 @@ module bal_job_usage
 (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  logic                         jt_usage_accept,
-    input  logic    [               2:0] jt_usage_accept_opcode,
-    input  logic    [CODE_SLOT_BITS-1:0] jt_usage_accept_slot,
-    input  logic    [LLR_TABLE_BITS-1:0] jt_usage_accept_table,
-    input  logic    [     RUNG_BITS-1:0] jt_usage_accept_ladder,
-    input  logic                         jt_usage_release_a,
-    input  logic    [CODE_SLOT_BITS-1:0] jt_usage_release_a_slot,
-    input  logic                         jt_usage_release_a_uses,
-    input  logic    [LLR_TABLE_BITS-1:0] jt_usage_release_a_table,
-    input  logic                         jt_usage_release_a_recover,
-    input  logic    [     RUNG_BITS-1:0] jt_usage_release_a_last,
-    input  logic                         jt_usage_release_b,
-    input  logic    [CODE_SLOT_BITS-1:0] jt_usage_release_b_slot,
-    input  logic                         jt_usage_release_b_uses,
-    input  logic    [LLR_TABLE_BITS-1:0] jt_usage_release_b_table,
-    input  logic                         jt_usage_release_b_recover,
-    input  logic    [     RUNG_BITS-1:0] jt_usage_release_b_last,
+    input  logic                         job_table_usage_accept,
+    input  logic    [               2:0] job_table_usage_accept_opcode,
+    input  logic    [CODE_SLOT_BITS-1:0] job_table_usage_accept_slot,
+    input  logic    [LLR_TABLE_BITS-1:0] job_table_usage_accept_table,
+    input  logic    [     RUNG_BITS-1:0] job_table_usage_accept_ladder,
+    input  logic                         job_table_usage_release_a,
+    input  logic    [CODE_SLOT_BITS-1:0] job_table_usage_release_a_slot,
+    input  logic                         job_table_usage_release_a_uses,
+    input  logic    [LLR_TABLE_BITS-1:0] job_table_usage_release_a_table,
+    input  logic                         job_table_usage_release_a_recover,
+    input  logic    [     RUNG_BITS-1:0] job_table_usage_release_a_last,
+    input  logic                         job_table_usage_release_b,
+    input  logic    [CODE_SLOT_BITS-1:0] job_table_usage_release_b_slot,
+    input  logic                         job_table_usage_release_b_uses,
+    input  logic    [LLR_TABLE_BITS-1:0] job_table_usage_release_b_table,
+    input  logic                         job_table_usage_release_b_recover,
+    input  logic    [     RUNG_BITS-1:0] job_table_usage_release_b_last,
     // Each reader takes only its own fields of the shared ladder.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ladder_t                      regs_ladder,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic    [    CODE_SLOTS-1:0] jt_slot_busy,
-    output logic    [    LLR_TABLES-1:0] jt_regs_llr_busy,
-    output logic                         jt_regs_recover_busy
+    output logic    [    CODE_SLOTS-1:0] job_table_slot_busy,
+    output logic    [    LLR_TABLES-1:0] job_table_regs_llr_busy,
+    output logic                         job_table_regs_recover_busy
 );
 
   localparam int unsigned TABLE_COUNT_BITS = JOB_BITS + 1;
@@ -50,36 +50,36 @@ module bal_job_usage
     end else begin
       for (int t = 0; t < LLR_TABLES; t++) begin
         table_count_q[t] <= table_count_q[t]
-            + TABLE_COUNT_BITS'(jt_usage_accept && (jt_usage_accept_opcode != OP_ENCODE) &&
-                                (jt_usage_accept_table == LLR_TABLE_BITS'(t)))
-            - TABLE_COUNT_BITS'(jt_usage_release_a && jt_usage_release_a_uses && (jt_usage_release_a_table == LLR_TABLE_BITS'(t)))
-            - TABLE_COUNT_BITS'(jt_usage_release_b && jt_usage_release_b_uses && (jt_usage_release_b_table == LLR_TABLE_BITS'(t)));
+            + TABLE_COUNT_BITS'(job_table_usage_accept && (job_table_usage_accept_opcode != OP_ENCODE) &&
+                                (job_table_usage_accept_table == LLR_TABLE_BITS'(t)))
+            - TABLE_COUNT_BITS'(job_table_usage_release_a && job_table_usage_release_a_uses && (job_table_usage_release_a_table == LLR_TABLE_BITS'(t)))
+            - TABLE_COUNT_BITS'(job_table_usage_release_b && job_table_usage_release_b_uses && (job_table_usage_release_b_table == LLR_TABLE_BITS'(t)));
       end
       for (int k = 1; k < RUNGS; k++) begin
         rung_count_q[k] <= rung_count_q[k]
-            + TABLE_COUNT_BITS'(jt_usage_accept && (jt_usage_accept_opcode == OP_RECOVER) &&
-                                (jt_usage_accept_ladder >= RUNG_BITS'(k)))
-            - TABLE_COUNT_BITS'(jt_usage_release_a && jt_usage_release_a_recover && (jt_usage_release_a_last >= RUNG_BITS'(k)))
-            - TABLE_COUNT_BITS'(jt_usage_release_b && jt_usage_release_b_recover && (jt_usage_release_b_last >= RUNG_BITS'(k)));
+            + TABLE_COUNT_BITS'(job_table_usage_accept && (job_table_usage_accept_opcode == OP_RECOVER) &&
+                                (job_table_usage_accept_ladder >= RUNG_BITS'(k)))
+            - TABLE_COUNT_BITS'(job_table_usage_release_a && job_table_usage_release_a_recover && (job_table_usage_release_a_last >= RUNG_BITS'(k)))
+            - TABLE_COUNT_BITS'(job_table_usage_release_b && job_table_usage_release_b_recover && (job_table_usage_release_b_last >= RUNG_BITS'(k)));
       end
       recover_count_q <= recover_count_q
-          + TABLE_COUNT_BITS'(jt_usage_accept && (jt_usage_accept_opcode == OP_RECOVER))
-          - TABLE_COUNT_BITS'(jt_usage_release_a && jt_usage_release_a_recover)
-          - TABLE_COUNT_BITS'(jt_usage_release_b && jt_usage_release_b_recover);
+          + TABLE_COUNT_BITS'(job_table_usage_accept && (job_table_usage_accept_opcode == OP_RECOVER))
+          - TABLE_COUNT_BITS'(job_table_usage_release_a && job_table_usage_release_a_recover)
+          - TABLE_COUNT_BITS'(job_table_usage_release_b && job_table_usage_release_b_recover);
     end
   end
 
   always_comb begin
     for (int t = 0; t < LLR_TABLES; t++) begin
-      jt_regs_llr_busy[t] = (table_count_q[t] != '0);
+      job_table_regs_llr_busy[t] = (table_count_q[t] != '0);
       for (int k = 1; k < RUNGS; k++) begin
         if ((rung_count_q[k] != '0) && (regs_ladder.llr_table[k] == LLR_TABLE_BITS'(t)))
-          jt_regs_llr_busy[t] = 1'b1;
+          job_table_regs_llr_busy[t] = 1'b1;
       end
     end
   end
 
-  assign jt_regs_recover_busy = (recover_count_q != '0);
+  assign job_table_regs_recover_busy = (recover_count_q != '0);
 
   // Slot use counts, released when the terminal status is set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,15 +88,15 @@ module bal_job_usage
     end else begin
       for (int s = 0; s < CODE_SLOTS; s++) begin
         slot_count_q[s] <= slot_count_q[s]
-                         + SLOT_COUNT_BITS'(jt_usage_accept && jt_usage_accept_slot == CODE_SLOT_BITS'(s))
-                         - SLOT_COUNT_BITS'(jt_usage_release_a && jt_usage_release_a_slot == CODE_SLOT_BITS'(s))
-                         - SLOT_COUNT_BITS'(jt_usage_release_b && jt_usage_release_b_slot == CODE_SLOT_BITS'(s));
+                         + SLOT_COUNT_BITS'(job_table_usage_accept && job_table_usage_accept_slot == CODE_SLOT_BITS'(s))
+                         - SLOT_COUNT_BITS'(job_table_usage_release_a && job_table_usage_release_a_slot == CODE_SLOT_BITS'(s))
+                         - SLOT_COUNT_BITS'(job_table_usage_release_b && job_table_usage_release_b_slot == CODE_SLOT_BITS'(s));
       end
     end
   end
 
   always_comb begin
-    for (int s = 0; s < CODE_SLOTS; s++) jt_slot_busy[s] = (slot_count_q[s] != '0);
+    for (int s = 0; s < CODE_SLOTS; s++) job_table_slot_busy[s] = (slot_count_q[s] != '0);
   end
 
 endmodule

@@ -11,7 +11,7 @@ module bal_ladder_table
     input  logic          [     RUNG_BITS-1:0]                      regs_ladder_index,
     input  logic          [AXIL_DATA_BITS-1:0]                      regs_ladder_data,
     input  logic                                                    regs_ladder_commit_valid,
-    input  logic                                                    jt_ladder_busy,
+    input  logic                                                    job_table_ladder_busy,
     output logic                                                    ladder_regs_commit_refused,
     output logic          [         RUNGS-1:0][RUNG_READS_BITS-1:0] ladder_regs_stage_reads,
     output logic          [         RUNGS-1:0][ LLR_TABLE_BITS-1:0] ladder_regs_stage_table,
@@ -44,7 +44,7 @@ module bal_ladder_table
     check_rung   = '0;
     check_length = RUNG_BITS'(RUNGS);
     ended        = 1'b0;
-    if (jt_ladder_busy) begin
+    if (job_table_ladder_busy) begin
       check_error = LADDER_BUSY;
     end else if (stage_reads_q[0] != RUNG_READS_BITS'(1)) begin
       check_error = LADDER_FIRST;

@@ -57,25 +57,25 @@ module bal_regs
     input  logic                                                   cpl_regs_stalled,
     input  logic                                                   cpl_regs_holding,
     input  logic                                                   cpl_regs_error,
-    output logic                                                   regs_jt_abort_valid,
-    input  logic                                                   jt_regs_abort_ready,
-    output logic       [       TAG_BITS-1:0]                       regs_jt_abort_tag,
-    output logic                                                   regs_jt_hold,
-    input  logic       [ JOB_COUNT_BITS-1:0]                       jt_regs_jobs,
+    output logic                                                   regs_job_table_abort_valid,
+    input  logic                                                   job_table_regs_abort_ready,
+    output logic       [       TAG_BITS-1:0]                       regs_job_table_abort_tag,
+    output logic                                                   regs_job_table_hold,
+    input  logic       [ JOB_COUNT_BITS-1:0]                       job_table_regs_jobs,
     output logic                                                   regs_code_wr_valid,
     output logic       [ CODE_SLOT_BITS-1:0]                       regs_code_wr_slot,
     output code_slot_t                                             regs_code_wr_data,
     input  logic                                                   code_regs_wr_refused,
     input  logic       [     CODE_SLOTS-1:0]                       code_regs_slot_valid,
-    input  logic       [     CODE_SLOTS-1:0]                       jt_regs_slot_busy,
+    input  logic       [     CODE_SLOTS-1:0]                       job_table_regs_slot_busy,
     input  logic       [          CORES-1:0][  LLR_TABLE_BITS-1:0] core_regs_table_sel,
     output llr_table_t [          CORES-1:0]                       regs_core_table,
-    output logic       [  RR_EPOCH_BITS-1:0]                       regs_rec_epoch,
-    output logic                                                   regs_rec_epoch_write,
-    output logic       [RR_TIMEOUT_BITS-1:0]                       regs_rec_timeout,
-    input  logic                                                   rec_regs_req_offered,
-    input  logic       [     LLR_TABLES-1:0]                       jt_regs_llr_busy,
-    input  logic                                                   jt_regs_recover_busy,
+    output logic       [  RR_EPOCH_BITS-1:0]                       regs_recovery_epoch,
+    output logic                                                   regs_recovery_epoch_write,
+    output logic       [RR_TIMEOUT_BITS-1:0]                       regs_recovery_timeout,
+    input  logic                                                   recovery_regs_req_offered,
+    input  logic       [     LLR_TABLES-1:0]                       job_table_regs_llr_busy,
+    input  logic                                                   job_table_regs_recover_busy,
     output ladder_t                                                regs_ladder,
     output logic                                                   regs_stats_clear,
     output logic                                                   regs_stats_rd_valid,
@@ -131,8 +131,8 @@ module bal_regs
   logic                                                   ctrl_halt_q;
   logic       [                1:0]                       err_status_q;
   logic       [                1:0]                       irq_enable_q;
-  logic       [               15:0]                       coal_count_q;
-  logic       [               31:0]                       coal_time_q;
+  logic       [               15:0]                       coalesce_count_q;
+  logic       [               31:0]                       coalesce_time_q;
   logic       [                3:0]                       rr_epoch_q;
   logic       [               31:0]                       rr_timeout_q;
   logic                                                   idle_q;
@@ -151,14 +151,14 @@ module bal_regs
   logic                                                   cq_retry_q;
 
   logic       [RING_INDEX_BITS-1:0]                       cq_pending_q;
-  logic       [               31:0]                       coal_timer_q;
-  logic                                                   coal_time_hit_q;
+  logic       [               31:0]                       coalesce_timer_q;
+  logic                                                   coalesce_time_hit_q;
   logic                                                   cpl_cond_q;
   logic                                                   irq_q;
-  logic       [               15:0]                       coal_count_eff;
+  logic       [               15:0]                       coalesce_count_effective;
 
   code_slot_t                                             stage_code;
-  logic                                                   stg_ok;
+  logic                                                   staged_ok;
   logic                                                   ladder_refused;
   logic       [ AXIL_DATA_BITS-1:0]                       tables_rd_data;
 
@@ -214,11 +214,11 @@ module bal_regs
         wr_refused = (wr_data_q & ~{16'h0000, ring_mask(cq_size_q)}) != '0;
       end
       REG_SLOT_COMMIT: begin
-        wr_refused = code_regs_wr_refused || (!wr_data_q[8] && !stg_ok);
+        wr_refused = code_regs_wr_refused || (!wr_data_q[8] && !staged_ok);
       end
-      REG_LLR_TABLE:     wr_refused = jt_regs_llr_busy[wr_sel.index];
+      REG_LLR_TABLE:     wr_refused = job_table_regs_llr_busy[wr_sel.index];
       REG_RR_EPOCH: begin
-        wr_refused = jt_regs_recover_busy || (wr_data_q[RR_EPOCH_BITS-1:0] == rr_epoch_q);
+        wr_refused = job_table_regs_recover_busy || (wr_data_q[RR_EPOCH_BITS-1:0] == rr_epoch_q);
       end
       REG_RR_TIMEOUT:    wr_refused = wr_data_q[RR_TIMEOUT_BITS-1];
       REG_LADDER_COMMIT: wr_refused = ladder_refused;
@@ -228,10 +228,10 @@ module bal_regs
   end
 
   // An abort holds the write until the job table takes it
-  assign regs_jt_abort_valid = wr_exec && (wr_sel.id == REG_ABORT) && (wr_strb_q == 4'hF);
-  assign regs_jt_abort_tag   = wr_data_q[TAG_BITS-1:0];
-  assign wr_done             = wr_exec && (!regs_jt_abort_valid || jt_regs_abort_ready);
-  assign wr_apply            = wr_exec && !wr_refused;
+  assign regs_job_table_abort_valid = wr_exec && (wr_sel.id == REG_ABORT) && (wr_strb_q == 4'hF);
+  assign regs_job_table_abort_tag = wr_data_q[TAG_BITS-1:0];
+  assign wr_done = wr_exec && (!regs_job_table_abort_valid || job_table_regs_abort_ready);
+  assign wr_apply = wr_exec && !wr_refused;
 
   // Sequence the write channel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -253,8 +253,8 @@ module bal_regs
     end
   end
 
-  // Table writes, with job acceptance held off for the cycle
-  assign regs_jt_hold       = wr_exec &&
+  // Table writes, with job  acceptance held off for the cycle
+  assign regs_job_table_hold = wr_exec &&
       (wr_sel.id inside {REG_SLOT_COMMIT, REG_LLR_TABLE, REG_LADDER_COMMIT, REG_RR_EPOCH});
   assign regs_code_wr_valid = wr_apply && (wr_sel.id == REG_SLOT_COMMIT);
   assign regs_code_wr_slot = wr_data_q[CODE_SLOT_BITS-1:0];
@@ -267,13 +267,13 @@ module bal_regs
   // Control, interrupt and re-read registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_enable_q <= 1'b0;
-      ctrl_halt_q   <= 1'b0;
-      irq_enable_q  <= '0;
-      coal_count_q  <= 16'd1;
-      coal_time_q   <= '0;
-      rr_epoch_q    <= '0;
-      rr_timeout_q  <= '0;
+      ctrl_enable_q    <= 1'b0;
+      ctrl_halt_q      <= 1'b0;
+      irq_enable_q     <= '0;
+      coalesce_count_q <= 16'd1;
+      coalesce_time_q  <= '0;
+      rr_epoch_q       <= '0;
+      rr_timeout_q     <= '0;
     end else if (wr_apply) begin
       unique case (wr_sel.id)
         REG_CTRL: begin
@@ -281,8 +281,8 @@ module bal_regs
           ctrl_halt_q   <= wr_data_q[1];
         end
         REG_IRQ_ENABLE: irq_enable_q <= wr_data_q[1:0];
-        REG_COAL_COUNT: coal_count_q <= wr_data_q[15:0];
-        REG_COAL_TIME:  coal_time_q <= wr_data_q;
+        REG_COAL_COUNT: coalesce_count_q <= wr_data_q[15:0];
+        REG_COAL_TIME:  coalesce_time_q <= wr_data_q;
         REG_RR_EPOCH:   rr_epoch_q <= wr_data_q[3:0];
         REG_RR_TIMEOUT: rr_timeout_q <= wr_data_q;
         default:        ;
@@ -363,50 +363,50 @@ module bal_regs
   end
 
   // Re-read settings
-  assign regs_rec_epoch       = rr_epoch_q;
-  assign regs_rec_epoch_write = wr_apply && (wr_sel.id == REG_RR_EPOCH);
-  assign regs_rec_timeout     = rr_timeout_q;
+  assign regs_recovery_epoch       = rr_epoch_q;
+  assign regs_recovery_epoch_write = wr_apply && (wr_sel.id == REG_RR_EPOCH);
+  assign regs_recovery_timeout     = rr_timeout_q;
 
   // Code staging, ladder and LLR tables
   bal_regs_tables #(
       .BUILD(BUILD)
   ) u_tables (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .regs_tables_wr_valid      (wr_apply),
-      .regs_tables_commit_valid  (wr_exec && (wr_strb_q == 4'hF)),
-      .regs_tables_wr_sel        (wr_sel),
-      .regs_tables_rd_sel        (rd_sel),
-      .regs_tables_wr_data       (wr_data_q),
-      .tables_regs_rd_data       (tables_rd_data),
-      .tables_regs_stage_code    (stage_code),
-      .tables_regs_stage_ok      (stg_ok),
-      .tables_regs_ladder_refused(ladder_refused),
-      .jt_tables_recover_busy    (jt_regs_recover_busy),
-      .tables_ladder             (regs_ladder),
-      .core_tables_table_sel     (core_regs_table_sel),
-      .tables_core_table         (regs_core_table)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .regs_tables_wr_valid         (wr_apply),
+      .regs_tables_commit_valid     (wr_exec && (wr_strb_q == 4'hF)),
+      .regs_tables_wr_sel           (wr_sel),
+      .regs_tables_rd_sel           (rd_sel),
+      .regs_tables_wr_data          (wr_data_q),
+      .tables_regs_rd_data          (tables_rd_data),
+      .tables_regs_stage_code       (stage_code),
+      .tables_regs_stage_ok         (staged_ok),
+      .tables_regs_ladder_refused   (ladder_refused),
+      .job_table_tables_recover_busy(job_table_regs_recover_busy),
+      .tables_ladder                (regs_ladder),
+      .core_tables_table_sel        (core_regs_table_sel),
+      .tables_core_table            (regs_core_table)
   );
 
   // Completion coalescing
-  assign coal_count_eff = (coal_count_q == '0) ? 16'd1 : coal_count_q;
+  assign coalesce_count_effective = (coalesce_count_q == '0) ? 16'd1 : coalesce_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cq_pending_q    <= '0;
-      coal_timer_q    <= '0;
-      coal_time_hit_q <= 1'b0;
-      cpl_cond_q      <= 1'b0;
-      irq_q           <= 1'b0;
-      idle_q          <= 1'b0;
+      cq_pending_q        <= '0;
+      coalesce_timer_q    <= '0;
+      coalesce_time_hit_q <= 1'b0;
+      cpl_cond_q          <= 1'b0;
+      irq_q               <= 1'b0;
+      idle_q              <= 1'b0;
     end else begin
       cq_pending_q <= (cpl_regs_tail - cq_head_q) & ring_mask(cq_size_q);
-      if ((wr_apply && wr_sel.id == REG_CQ_HEAD) || (cq_pending_q == '0)) coal_timer_q <= '0;
-      else if (coal_timer_q != '1) coal_timer_q <= coal_timer_q + 32'd1;
-      coal_time_hit_q <= (coal_time_q != '0) && (coal_timer_q >= coal_time_q);
-      cpl_cond_q <= (cq_pending_q >= coal_count_eff) || ((cq_pending_q != '0) && coal_time_hit_q);
+      if ((wr_apply && wr_sel.id == REG_CQ_HEAD) || (cq_pending_q == '0)) coalesce_timer_q <= '0;
+      else if (coalesce_timer_q != '1) coalesce_timer_q <= coalesce_timer_q + 32'd1;
+      coalesce_time_hit_q <= (coalesce_time_q != '0) && (coalesce_timer_q >= coalesce_time_q);
+      cpl_cond_q <= (cq_pending_q >= coalesce_count_effective) || ((cq_pending_q != '0) && coalesce_time_hit_q);
       irq_q <= |({(err_status_q != '0), cpl_cond_q} & irq_enable_q);
-      idle_q <= ctrl_halt_q && dma_regs_idle && !rec_regs_req_offered;
+      idle_q <= ctrl_halt_q && dma_regs_idle && !recovery_regs_req_offered;
     end
   end
 
@@ -441,19 +441,19 @@ module bal_regs
       REG_CTRL:       rd_value[1:0] = {ctrl_halt_q, ctrl_enable_q};
       REG_STATUS: begin
         rd_value[0]     = idle_q;
-        rd_value[1]     = (jt_regs_jobs != '0);
+        rd_value[1]     = (job_table_regs_jobs != '0);
         rd_value[2]     = cpl_regs_stalled;
         rd_value[7:4]   = fetch_regs_sq_stopped;
-        rd_value[22:16] = jt_regs_jobs;
+        rd_value[22:16] = job_table_regs_jobs;
       end
       REG_ERR_STATUS: rd_value[1:0] = err_status_q;
       REG_IRQ_ENABLE: rd_value[1:0] = irq_enable_q;
       REG_IRQ_STATUS: rd_value[1:0] = {(err_status_q != '0), cpl_cond_q};
-      REG_COAL_COUNT: rd_value[15:0] = coal_count_q;
-      REG_COAL_TIME:  rd_value = coal_time_q;
+      REG_COAL_COUNT: rd_value[15:0] = coalesce_count_q;
+      REG_COAL_TIME:  rd_value = coalesce_time_q;
       REG_RR_EPOCH:   rd_value[3:0] = rr_epoch_q;
       REG_RR_TIMEOUT: rd_value = rr_timeout_q;
-      REG_LLR_BUSY:   rd_value = jt_regs_llr_busy;
+      REG_LLR_BUSY:   rd_value = job_table_regs_llr_busy;
       REG_SQ_BASE_LO: rd_value = sq_base_q[rd_sel.index[1:0]][31:0];
       REG_SQ_BASE_HI: rd_value = sq_base_q[rd_sel.index[1:0]][63:32];
       REG_SQ_SIZE:    rd_value[RING_SIZE_BITS-1:0] = sq_size_q[rd_sel.index[1:0]];
@@ -468,7 +468,7 @@ module bal_regs
       REG_CQ_TAIL:    rd_value[RING_INDEX_BITS-1:0] = cpl_regs_tail;
       REG_CQ_ERROR:   rd_value[0] = cpl_regs_stalled;
       REG_SLOT_VALID: rd_value[CODE_SLOTS-1:0] = code_regs_slot_valid;
-      REG_SLOT_BUSY:  rd_value[CODE_SLOTS-1:0] = jt_regs_slot_busy;
+      REG_SLOT_BUSY:  rd_value[CODE_SLOTS-1:0] = job_table_regs_slot_busy;
       default:        rd_value = tables_rd_data;
     endcase
   end

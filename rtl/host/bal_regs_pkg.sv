@@ -181,7 +181,7 @@ package bal_regs_pkg;
         sel.word  = {2'b00, addr[2]};
       end else if (addr[15:9] == 7'h18) begin
         sel.id         = REG_STAT;
-        sel.stat.group = STAT_GROUP_HIST;
+        sel.stat.group = STAT_GROUP_HISTOGRAM;
         sel.stat.core  = addr[8];
         sel.stat.index = addr[7:2];
       end

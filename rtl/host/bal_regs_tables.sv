@@ -22,7 +22,7 @@ module bal_regs_tables
     output code_slot_t                                          tables_regs_stage_code,
     output logic                                                tables_regs_stage_ok,
     output logic                                                tables_regs_ladder_refused,
-    input  logic                                                jt_tables_recover_busy,
+    input  logic                                                job_table_tables_recover_busy,
     output ladder_t                                             tables_ladder,
     input  logic       [         CORES-1:0][LLR_TABLE_BITS-1:0] core_tables_table_sel,
     output llr_table_t [         CORES-1:0]                     tables_core_table
@@ -31,7 +31,7 @@ module bal_regs_tables
   logic                                                                      stage_wr_valid;
   stage_field_e                                                              stage_wr_field;
   code_slot_t                                                                stage_code;
-  logic                                                                      stg_ok;
+  logic                                                                      staged_ok;
 
   logic          [    LLR_TABLES-1:0][        REGIONS-1:0][BIT_LLR_BITS-1:0] llr_table_q;
 
@@ -66,7 +66,7 @@ module bal_regs_tables
       .regs_stage_wr_word (regs_tables_wr_sel.word),
       .regs_stage_wr_data (regs_tables_wr_data),
       .stage_regs_code    (stage_code),
-      .stage_regs_ok      (stg_ok)
+      .stage_regs_ok      (staged_ok)
   );
 
   // Recovery ladder
@@ -78,7 +78,7 @@ module bal_regs_tables
       .regs_ladder_index(regs_tables_wr_sel.word),
       .regs_ladder_data(regs_tables_wr_data),
       .regs_ladder_commit_valid(regs_tables_commit_valid && (regs_tables_wr_sel.id == REG_LADDER_COMMIT)),
-      .jt_ladder_busy(jt_tables_recover_busy),
+      .job_table_ladder_busy(job_table_tables_recover_busy),
       .ladder_regs_commit_refused(ladder_refused),
       .ladder_regs_stage_reads(ladder_stage_reads),
       .ladder_regs_stage_table(ladder_stage_table),
@@ -105,7 +105,7 @@ module bal_regs_tables
   end
 
   assign tables_regs_stage_code     = stage_code;
-  assign tables_regs_stage_ok       = stg_ok;
+  assign tables_regs_stage_ok       = staged_ok;
   assign tables_regs_ladder_refused = ladder_refused;
 
   // Table read-back
@@ -147,7 +147,7 @@ module bal_regs_tables
       end
       REG_LADDER_STATUS: begin
         read_value[RUNG_BITS-1:0] = tables_ladder.length;
-        read_value[4]             = jt_tables_recover_busy;
+        read_value[4]             = job_table_tables_recover_busy;
         read_value[10:8]          = ladder_error;
         read_value[14:12]         = ladder_error_rung;
       end

@@ -20,7 +20,7 @@ module bal_ring_fetch
     output logic                                                fetch_regs_error,
     input  logic     [    CODE_SLOTS-1:0]                       code_slot_valid,
     input  logic     [     RUNG_BITS-1:0]                       ladder_length,
-    input  logic     [JOB_COUNT_BITS-1:0]                       jt_fetch_free,
+    input  logic     [JOB_COUNT_BITS-1:0]                       job_table_fetch_free,
     output logic                                                fetch_dma_rd_req_valid,
     input  logic                                                fetch_dma_rd_req_ready,
     output dma_req_t                                            fetch_dma_rd_req,
@@ -32,10 +32,10 @@ module bal_ring_fetch
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                                dma_fetch_rd_last,
     input  logic                                                dma_fetch_rd_error,
-    output logic                                                fetch_jt_desc_valid,
-    input  logic                                                jt_fetch_desc_ready,
-    output desc_t                                               fetch_jt_desc,
-    output logic                                                fetch_jt_desc_invalid
+    output logic                                                fetch_job_table_desc_valid,
+    input  logic                                                job_table_fetch_desc_ready,
+    output desc_t                                               fetch_job_table_desc,
+    output logic                                                fetch_job_table_desc_invalid
 );
 
   localparam int unsigned PAGE_DESCS_BITS = PAGE_BYTE_BITS - DESC_BYTE_BITS;
@@ -123,7 +123,7 @@ module bal_ring_fetch
         next_found = 1'b1;
       end
     end
-    start = (state_q == FETCH_IDLE) && regs_ctrl_enable && !regs_ctrl_halt && (jt_fetch_free != '0) &&
+    start = (state_q == FETCH_IDLE) && regs_ctrl_enable && !regs_ctrl_halt && (job_table_fetch_free != '0) &&
             (stay || next_found);
   end
 
@@ -138,7 +138,7 @@ module bal_ring_fetch
       quota_clip_q   <= clip((RING_INDEX_BITS + 1)'(quota_q));
       end_clip_q     <= clip({1'b0, mask - head} + 1'b1);
       page_clip_q    <= clip((RING_INDEX_BITS + 1)'(7'd64 - {1'b0, page_index}));
-      free_clip_q    <= clip((RING_INDEX_BITS + 1)'(jt_fetch_free));
+      free_clip_q    <= clip((RING_INDEX_BITS + 1)'(job_table_fetch_free));
     end
     if (state_q == FETCH_ADDR) begin
       count_q <= min2(
@@ -186,14 +186,14 @@ module bal_ring_fetch
 
   // Hand over descriptors
   assign current = buf_q[drain_q];
-  assign fetch_jt_desc_valid = (state_q == FETCH_DRAIN);
-  assign fetch_jt_desc = current;
-  assign fetch_jt_desc_invalid = !(current.opcode inside {OP_ENCODE, OP_DECODE_HARD, OP_DECODE_SOFT, OP_RECOVER}) ||
+  assign fetch_job_table_desc_valid = (state_q == FETCH_DRAIN);
+  assign fetch_job_table_desc = current;
+  assign fetch_job_table_desc_invalid = !(current.opcode inside {OP_ENCODE, OP_DECODE_HARD, OP_DECODE_SOFT, OP_RECOVER}) ||
                                  !code_slot_valid[current.code_slot] ||
                                  ((current.opcode == OP_DECODE_SOFT) &&
                                   ((current.reads == '0) || (current.reads > 4'(READS_MAX)))) ||
                                  ((current.opcode == OP_RECOVER) && (current.ladder >= ladder_length));
-  assign desc_fire = fetch_jt_desc_valid && jt_fetch_desc_ready;
+  assign desc_fire = fetch_job_table_desc_valid && job_table_fetch_desc_ready;
 
   // Sequence bursts
   always_ff @(posedge clk or negedge rst_n) begin

@@ -17,12 +17,12 @@ module bal_stats
     input  logic                             cpl_stats_commit_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Only the status and correction counts are counted
-    input  cpl_rec_t                         cpl_stats_commit_rec,
+    input  cpl_record_t                      cpl_stats_commit_record,
     input  job_result_t [         CORES-1:0] core_stats_result,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [         CORES-1:0] core_stats_result_valid,
     input  logic        [         CORES-1:0] core_stats_busy,
-    input  logic                             rec_stats_stale
+    input  logic                             recovery_stats_stale
 );
 
   localparam int unsigned STATUSES = 4;
@@ -70,7 +70,7 @@ module bal_stats
 
   // Read stages
   logic                                                            read_valid_q;
-  logic                                                            read_hist_q;
+  logic                                                            read_histogram_q;
   logic                                                            read_core_q;
   logic    [    STAT_CORES-1:0][     STAT_BITS-1:0]                read_bin_q;
   logic    [     STAT_BITS-1:0]                                    read_scalar_q;
@@ -98,12 +98,12 @@ module bal_stats
     end else begin
       clear_q                    <= regs_stats_clear;
       commit_valid_q             <= cpl_stats_commit_valid;
-      commit_status_q            <= cpl_stats_commit_rec.status;
+      commit_status_q            <= cpl_stats_commit_record.status;
       wide_event_q[ZERO_TO_ONE]  <= cpl_stats_commit_valid;
-      wide_amount_q[ZERO_TO_ONE] <= cpl_stats_commit_rec.zero_to_one;
+      wide_amount_q[ZERO_TO_ONE] <= cpl_stats_commit_record.zero_to_one;
       wide_event_q[ONE_TO_ZERO]  <= cpl_stats_commit_valid;
-      wide_amount_q[ONE_TO_ZERO] <= cpl_stats_commit_rec.one_to_zero;
-      stale_q                    <= rec_stats_stale;
+      wide_amount_q[ONE_TO_ZERO] <= cpl_stats_commit_record.one_to_zero;
+      stale_q                    <= recovery_stats_stale;
       for (int c = 0; c < STAT_CORES; c++) begin
         wide_event_q[CORE_BUSY+c] <= (c < CORES) && core_stats_busy[c%CORES];
         wide_amount_q[CORE_BUSY+c] <= AMOUNT_BITS'(1);
@@ -231,9 +231,9 @@ module bal_stats
 
   always_ff @(posedge clk) begin
     if (regs_stats_rd_valid) begin
-      read_hist_q   <= (regs_stats_rd_sel.group == STAT_GROUP_HIST);
-      read_core_q   <= regs_stats_rd_sel.core;
-      read_scalar_q <= read_scalar;
+      read_histogram_q <= (regs_stats_rd_sel.group == STAT_GROUP_HISTOGRAM);
+      read_core_q      <= regs_stats_rd_sel.core;
+      read_scalar_q    <= read_scalar;
       for (int c = 0; c < STAT_CORES; c++) read_bin_q[c] <= bin_q[c][regs_stats_rd_sel.index];
     end
   end
@@ -246,7 +246,7 @@ module bal_stats
 
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
-      if (read_hist_q) data_q <= read_bin_q[read_core_q];
+      if (read_histogram_q) data_q <= read_bin_q[read_core_q];
       else data_q <= read_scalar_q;
     end
   end

@@ -110,7 +110,7 @@ module bal_top
   logic                                                    cq_holding;
   logic                                                    cq_error;
   logic                                                    commit_valid;
-  cpl_rec_t                                                commit_rec;
+  cpl_record_t                                             commit_record;
   logic                                                    stats_clear;
   logic                                                    stats_rd_request;
   stat_sel_t                                               stats_rd_sel;
@@ -141,33 +141,33 @@ module bal_top
   ladder_t                                                 ladder;
 
   // Job table to recovery sequencer
-  logic                                                    rec_entry_avail;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_entry;
-  logic                                                    rec_take_valid;
-  logic        [       JOB_BITS-1:0]                       rec_take_job;
-  logic                                                    rec_start_valid;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_start_entry;
-  logic        [    RR_DIE_BITS-1:0]                       rec_start_die;
-  logic        [  RR_BLOCK_BITS-1:0]                       rec_start_block;
-  logic        [   RR_PAGE_BITS-1:0]                       rec_start_page;
-  logic                                                    rec_ready_valid;
-  logic                                                    rec_ready_ready;
-  logic        [       JOB_BITS-1:0]                       rec_ready_job;
-  logic                                                    rec_src_valid;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_src_entry;
-  logic        [      READS_MAX-1:0][   AXI_ADDR_BITS-1:0] rec_src;
-  logic                                                    rec_next_valid;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_next_entry;
-  logic        [     RR_ENTRIES-1:0]                       rec_end;
-  logic                                                    rec_fail_valid;
-  logic                                                    rec_fail_ready;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_fail_entry;
-  logic        [       JOB_BITS-1:0]                       rec_fail_job;
-  logic                                                    rec_fail_timeout;
-  logic        [     RR_ENTRIES-1:0]                       rec_failed;
-  logic                                                    rec_req_valid;
-  logic                                                    rec_rsp_ready;
-  logic                                                    rec_rel_valid;
+  logic                                                    recovery_entry_available;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_entry;
+  logic                                                    recovery_take_valid;
+  logic        [       JOB_BITS-1:0]                       recovery_take_job;
+  logic                                                    recovery_start_valid;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_start_entry;
+  logic        [    RR_DIE_BITS-1:0]                       recovery_start_die;
+  logic        [  RR_BLOCK_BITS-1:0]                       recovery_start_block;
+  logic        [   RR_PAGE_BITS-1:0]                       recovery_start_page;
+  logic                                                    recovery_ready_valid;
+  logic                                                    recovery_ready_ready;
+  logic        [       JOB_BITS-1:0]                       recovery_ready_job;
+  logic                                                    recovery_src_valid;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_src_entry;
+  logic        [      READS_MAX-1:0][   AXI_ADDR_BITS-1:0] recovery_src;
+  logic                                                    recovery_next_valid;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_next_entry;
+  logic        [     RR_ENTRIES-1:0]                       recovery_end;
+  logic                                                    recovery_fail_valid;
+  logic                                                    recovery_fail_ready;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_fail_entry;
+  logic        [       JOB_BITS-1:0]                       recovery_fail_job;
+  logic                                                    recovery_fail_timeout;
+  logic        [     RR_ENTRIES-1:0]                       recovery_failed;
+  logic                                                    recovery_req_valid;
+  logic                                                    recovery_rsp_ready;
+  logic                                                    recovery_release_valid;
 
   // Fetch to job table, job table to writer
   logic                                                    desc_valid;
@@ -177,7 +177,7 @@ module bal_top
   logic        [ JOB_COUNT_BITS-1:0]                       free_entries;
   logic                                                    record_valid;
   logic                                                    record_ready;
-  cpl_rec_t                                                record;
+  cpl_record_t                                             record;
 
   // Units
   logic        [          CORES-1:0]                       core_job_valid;
@@ -247,82 +247,82 @@ module bal_top
   assign m_axi_rready  = dma_rready && live_q;
 
   // Keep the re-read port closed in reset and the cycle after
-  assign rr_req_valid  = rec_req_valid && live_q;
-  assign rr_rsp_ready  = rec_rsp_ready && live_q;
-  assign rr_rel_valid  = rec_rel_valid && live_q;
+  assign rr_req_valid  = recovery_req_valid && live_q;
+  assign rr_rsp_ready  = recovery_rsp_ready && live_q;
+  assign rr_rel_valid  = recovery_release_valid && live_q;
 
   bal_regs #(
       .BUILD(BUILD)
   ) u_regs (
-      .clk                  (clk),
-      .rst_n                (rst_n_sync),
-      .s_axil_awvalid       (s_axil_awvalid),
-      .s_axil_awready       (s_axil_awready),
-      .s_axil_awaddr        (s_axil_awaddr),
-      .s_axil_awprot        (s_axil_awprot),
-      .s_axil_wvalid        (s_axil_wvalid),
-      .s_axil_wready        (s_axil_wready),
-      .s_axil_wdata         (s_axil_wdata),
-      .s_axil_wstrb         (s_axil_wstrb),
-      .s_axil_bvalid        (s_axil_bvalid),
-      .s_axil_bready        (s_axil_bready),
-      .s_axil_bresp         (s_axil_bresp),
-      .s_axil_arvalid       (s_axil_arvalid),
-      .s_axil_arready       (s_axil_arready),
-      .s_axil_araddr        (s_axil_araddr),
-      .s_axil_arprot        (s_axil_arprot),
-      .s_axil_rvalid        (s_axil_rvalid),
-      .s_axil_rready        (s_axil_rready),
-      .s_axil_rdata         (s_axil_rdata),
-      .s_axil_rresp         (s_axil_rresp),
-      .irq                  (irq),
-      .regs_ctrl_enable     (ctrl_enable),
-      .regs_ctrl_halt       (ctrl_halt),
-      .dma_regs_idle        (dma_idle),
-      .regs_fetch_sq_base   (sq_base),
-      .regs_fetch_sq_size   (sq_size),
-      .regs_fetch_sq_tail   (sq_tail),
-      .regs_fetch_sq_weight (sq_weight),
-      .regs_fetch_sq_reset  (sq_reset),
-      .regs_fetch_sq_restart(sq_restart),
-      .fetch_regs_sq_head   (sq_head),
-      .fetch_regs_sq_stopped(sq_stopped),
-      .fetch_regs_sq_busy   (sq_busy),
-      .fetch_regs_error     (fetch_error),
-      .regs_cpl_base        (cq_base),
-      .regs_cpl_size        (cq_size),
-      .regs_cpl_head        (cq_head),
-      .regs_cpl_reset       (cq_reset),
-      .regs_cpl_retry       (cq_retry),
-      .cpl_regs_tail        (cq_tail),
-      .cpl_regs_stalled     (cq_stalled),
-      .cpl_regs_holding     (cq_holding),
-      .cpl_regs_error       (cq_error),
-      .regs_jt_abort_valid  (abort_valid),
-      .jt_regs_abort_ready  (abort_ready),
-      .regs_jt_abort_tag    (abort_tag),
-      .regs_jt_hold         (table_hold),
-      .jt_regs_jobs         (jobs),
-      .regs_code_wr_valid   (code_wr_valid),
-      .regs_code_wr_slot    (code_wr_slot),
-      .regs_code_wr_data    (code_wr_data),
-      .code_regs_wr_refused (code_wr_refused),
-      .code_regs_slot_valid (slot_valid),
-      .jt_regs_slot_busy    (slot_busy),
-      .core_regs_table_sel  (table_sel),
-      .regs_core_table      (table_data),
-      .regs_rec_epoch       (rr_epoch),
-      .regs_rec_epoch_write (rr_epoch_write),
-      .regs_rec_timeout     (rr_timeout),
-      .rec_regs_req_offered (rr_offered),
-      .jt_regs_llr_busy     (llr_busy),
-      .jt_regs_recover_busy (recover_busy),
-      .regs_ladder          (ladder),
-      .regs_stats_clear     (stats_clear),
-      .regs_stats_rd_valid  (stats_rd_request),
-      .regs_stats_rd_sel    (stats_rd_sel),
-      .stats_regs_rd_valid  (stats_rd_valid),
-      .stats_regs_rd_data   (stats_rd_data)
+      .clk                        (clk),
+      .rst_n                      (rst_n_sync),
+      .s_axil_awvalid             (s_axil_awvalid),
+      .s_axil_awready             (s_axil_awready),
+      .s_axil_awaddr              (s_axil_awaddr),
+      .s_axil_awprot              (s_axil_awprot),
+      .s_axil_wvalid              (s_axil_wvalid),
+      .s_axil_wready              (s_axil_wready),
+      .s_axil_wdata               (s_axil_wdata),
+      .s_axil_wstrb               (s_axil_wstrb),
+      .s_axil_bvalid              (s_axil_bvalid),
+      .s_axil_bready              (s_axil_bready),
+      .s_axil_bresp               (s_axil_bresp),
+      .s_axil_arvalid             (s_axil_arvalid),
+      .s_axil_arready             (s_axil_arready),
+      .s_axil_araddr              (s_axil_araddr),
+      .s_axil_arprot              (s_axil_arprot),
+      .s_axil_rvalid              (s_axil_rvalid),
+      .s_axil_rready              (s_axil_rready),
+      .s_axil_rdata               (s_axil_rdata),
+      .s_axil_rresp               (s_axil_rresp),
+      .irq                        (irq),
+      .regs_ctrl_enable           (ctrl_enable),
+      .regs_ctrl_halt             (ctrl_halt),
+      .dma_regs_idle              (dma_idle),
+      .regs_fetch_sq_base         (sq_base),
+      .regs_fetch_sq_size         (sq_size),
+      .regs_fetch_sq_tail         (sq_tail),
+      .regs_fetch_sq_weight       (sq_weight),
+      .regs_fetch_sq_reset        (sq_reset),
+      .regs_fetch_sq_restart      (sq_restart),
+      .fetch_regs_sq_head         (sq_head),
+      .fetch_regs_sq_stopped      (sq_stopped),
+      .fetch_regs_sq_busy         (sq_busy),
+      .fetch_regs_error           (fetch_error),
+      .regs_cpl_base              (cq_base),
+      .regs_cpl_size              (cq_size),
+      .regs_cpl_head              (cq_head),
+      .regs_cpl_reset             (cq_reset),
+      .regs_cpl_retry             (cq_retry),
+      .cpl_regs_tail              (cq_tail),
+      .cpl_regs_stalled           (cq_stalled),
+      .cpl_regs_holding           (cq_holding),
+      .cpl_regs_error             (cq_error),
+      .regs_job_table_abort_valid (abort_valid),
+      .job_table_regs_abort_ready (abort_ready),
+      .regs_job_table_abort_tag   (abort_tag),
+      .regs_job_table_hold        (table_hold),
+      .job_table_regs_jobs        (jobs),
+      .regs_code_wr_valid         (code_wr_valid),
+      .regs_code_wr_slot          (code_wr_slot),
+      .regs_code_wr_data          (code_wr_data),
+      .code_regs_wr_refused       (code_wr_refused),
+      .code_regs_slot_valid       (slot_valid),
+      .job_table_regs_slot_busy   (slot_busy),
+      .core_regs_table_sel        (table_sel),
+      .regs_core_table            (table_data),
+      .regs_recovery_epoch        (rr_epoch),
+      .regs_recovery_epoch_write  (rr_epoch_write),
+      .regs_recovery_timeout      (rr_timeout),
+      .recovery_regs_req_offered  (rr_offered),
+      .job_table_regs_llr_busy    (llr_busy),
+      .job_table_regs_recover_busy(recover_busy),
+      .regs_ladder                (ladder),
+      .regs_stats_clear           (stats_clear),
+      .regs_stats_rd_valid        (stats_rd_request),
+      .regs_stats_rd_sel          (stats_rd_sel),
+      .stats_regs_rd_valid        (stats_rd_valid),
+      .stats_regs_rd_data         (stats_rd_data)
   );
 
   // Statistics
@@ -339,11 +339,11 @@ module bal_top
       .stats_regs_rd_valid    (stats_rd_valid),
       .stats_regs_rd_data     (stats_rd_data),
       .cpl_stats_commit_valid (commit_valid),
-      .cpl_stats_commit_rec   (commit_rec),
+      .cpl_stats_commit_record(commit_record),
       .core_stats_result      (core_result),
       .core_stats_result_valid(core_result_fire),
       .core_stats_busy        (core_busy),
-      .rec_stats_stale        (rr_stale)
+      .recovery_stats_stale   (rr_stale)
   );
 
   bal_code_table #(
@@ -364,100 +364,100 @@ module bal_top
   );
 
   bal_ring_fetch u_ring_fetch (
-      .clk                   (clk),
-      .rst_n                 (rst_n_sync),
-      .regs_ctrl_enable      (ctrl_enable),
-      .regs_ctrl_halt        (ctrl_halt),
-      .regs_fetch_sq_base    (sq_base),
-      .regs_fetch_sq_size    (sq_size),
-      .regs_fetch_sq_tail    (sq_tail),
-      .regs_fetch_sq_weight  (sq_weight),
-      .regs_fetch_sq_reset   (sq_reset),
-      .regs_fetch_sq_restart (sq_restart),
-      .fetch_regs_sq_head    (sq_head),
-      .fetch_regs_sq_stopped (sq_stopped),
-      .fetch_regs_sq_busy    (sq_busy),
-      .fetch_regs_error      (fetch_error),
-      .code_slot_valid       (slot_valid),
-      .ladder_length         (ladder.length),
-      .jt_fetch_free         (free_entries),
-      .fetch_dma_rd_req_valid(rd_req_valid[DMA_RD_FETCH]),
-      .fetch_dma_rd_req_ready(rd_req_ready[DMA_RD_FETCH]),
-      .fetch_dma_rd_req      (rd_req[DMA_RD_FETCH]),
-      .dma_fetch_rd_valid    (rd_valid[DMA_RD_FETCH]),
-      .dma_fetch_rd_ready    (rd_ready[DMA_RD_FETCH]),
-      .dma_fetch_rd_data     (rd_data[DMA_RD_FETCH]),
-      .dma_fetch_rd_last     (rd_last[DMA_RD_FETCH]),
-      .dma_fetch_rd_error    (rd_error[DMA_RD_FETCH]),
-      .fetch_jt_desc_valid   (desc_valid),
-      .jt_fetch_desc_ready   (desc_ready),
-      .fetch_jt_desc         (desc),
-      .fetch_jt_desc_invalid (desc_invalid)
+      .clk                         (clk),
+      .rst_n                       (rst_n_sync),
+      .regs_ctrl_enable            (ctrl_enable),
+      .regs_ctrl_halt              (ctrl_halt),
+      .regs_fetch_sq_base          (sq_base),
+      .regs_fetch_sq_size          (sq_size),
+      .regs_fetch_sq_tail          (sq_tail),
+      .regs_fetch_sq_weight        (sq_weight),
+      .regs_fetch_sq_reset         (sq_reset),
+      .regs_fetch_sq_restart       (sq_restart),
+      .fetch_regs_sq_head          (sq_head),
+      .fetch_regs_sq_stopped       (sq_stopped),
+      .fetch_regs_sq_busy          (sq_busy),
+      .fetch_regs_error            (fetch_error),
+      .code_slot_valid             (slot_valid),
+      .ladder_length               (ladder.length),
+      .job_table_fetch_free        (free_entries),
+      .fetch_dma_rd_req_valid      (rd_req_valid[DMA_RD_FETCH]),
+      .fetch_dma_rd_req_ready      (rd_req_ready[DMA_RD_FETCH]),
+      .fetch_dma_rd_req            (rd_req[DMA_RD_FETCH]),
+      .dma_fetch_rd_valid          (rd_valid[DMA_RD_FETCH]),
+      .dma_fetch_rd_ready          (rd_ready[DMA_RD_FETCH]),
+      .dma_fetch_rd_data           (rd_data[DMA_RD_FETCH]),
+      .dma_fetch_rd_last           (rd_last[DMA_RD_FETCH]),
+      .dma_fetch_rd_error          (rd_error[DMA_RD_FETCH]),
+      .fetch_job_table_desc_valid  (desc_valid),
+      .job_table_fetch_desc_ready  (desc_ready),
+      .fetch_job_table_desc        (desc),
+      .fetch_job_table_desc_invalid(desc_invalid)
   );
 
   bal_job_table #(
       .BUILD(BUILD)
   ) u_job_table (
-      .clk                    (clk),
-      .rst_n                  (rst_n_sync),
-      .fetch_jt_desc_valid    (desc_valid),
-      .jt_fetch_desc_ready    (desc_ready),
-      .fetch_jt_desc          (desc),
-      .fetch_jt_desc_invalid  (desc_invalid),
-      .jt_fetch_free          (free_entries),
-      .regs_jt_hold           (table_hold),
-      .regs_jt_abort_valid    (abort_valid),
-      .jt_regs_abort_ready    (abort_ready),
-      .regs_jt_abort_tag      (abort_tag),
-      .jt_regs_jobs           (jobs),
-      .jt_slot_busy           (slot_busy),
-      .code_slot_hard_table   (slot_hard_table),
-      .sched_core_job_valid   (core_job_valid),
-      .sched_core_job_ready   (core_job_ready),
-      .sched_core_job         (core_job),
-      .sched_core_abort_valid (core_abort_valid),
-      .sched_core_abort_job   (core_abort_job),
-      .core_sched_result_valid(core_result_valid),
-      .core_sched_result_ready(core_result_ready),
-      .core_sched_result      (core_result),
-      .sched_enc_job_valid    (enc_job_valid),
-      .sched_enc_job_ready    (enc_job_ready),
-      .sched_enc_job          (enc_job),
-      .sched_enc_abort_valid  (enc_abort_valid),
-      .sched_enc_abort_job    (enc_abort_job),
-      .enc_sched_result_valid (enc_result_valid),
-      .enc_sched_result_ready (enc_result_ready),
-      .enc_sched_result       (enc_result),
-      .jt_cpl_valid           (record_valid),
-      .cpl_jt_ready           (record_ready),
-      .jt_cpl_rec             (record),
-      .regs_ladder            (ladder),
-      .jt_regs_llr_busy       (llr_busy),
-      .jt_regs_recover_busy   (recover_busy),
-      .rec_jt_entry_avail     (rec_entry_avail),
-      .rec_jt_entry           (rec_entry),
-      .jt_rec_take_valid      (rec_take_valid),
-      .jt_rec_take_job        (rec_take_job),
-      .jt_rec_start_valid     (rec_start_valid),
-      .jt_rec_start_entry     (rec_start_entry),
-      .jt_rec_start_die       (rec_start_die),
-      .jt_rec_start_block     (rec_start_block),
-      .jt_rec_start_page      (rec_start_page),
-      .rec_jt_ready_valid     (rec_ready_valid),
-      .jt_rec_ready_ready     (rec_ready_ready),
-      .rec_jt_ready_job       (rec_ready_job),
-      .jt_rec_src_valid       (rec_src_valid),
-      .jt_rec_src_entry       (rec_src_entry),
-      .rec_jt_src             (rec_src),
-      .jt_rec_next_valid      (rec_next_valid),
-      .jt_rec_next_entry      (rec_next_entry),
-      .jt_rec_end             (rec_end),
-      .rec_jt_fail_valid      (rec_fail_valid),
-      .jt_rec_fail_ready      (rec_fail_ready),
-      .rec_jt_fail_entry      (rec_fail_entry),
-      .rec_jt_fail_job        (rec_fail_job),
-      .rec_jt_fail_timeout    (rec_fail_timeout),
-      .rec_jt_failed          (rec_failed)
+      .clk                               (clk),
+      .rst_n                             (rst_n_sync),
+      .fetch_job_table_desc_valid        (desc_valid),
+      .job_table_fetch_desc_ready        (desc_ready),
+      .fetch_job_table_desc              (desc),
+      .fetch_job_table_desc_invalid      (desc_invalid),
+      .job_table_fetch_free              (free_entries),
+      .regs_job_table_hold               (table_hold),
+      .regs_job_table_abort_valid        (abort_valid),
+      .job_table_regs_abort_ready        (abort_ready),
+      .regs_job_table_abort_tag          (abort_tag),
+      .job_table_regs_jobs               (jobs),
+      .job_table_slot_busy               (slot_busy),
+      .code_slot_hard_table              (slot_hard_table),
+      .scheduler_core_job_valid          (core_job_valid),
+      .scheduler_core_job_ready          (core_job_ready),
+      .scheduler_core_job                (core_job),
+      .scheduler_core_abort_valid        (core_abort_valid),
+      .scheduler_core_abort_job          (core_abort_job),
+      .core_scheduler_result_valid       (core_result_valid),
+      .core_scheduler_result_ready       (core_result_ready),
+      .core_scheduler_result             (core_result),
+      .scheduler_enc_job_valid           (enc_job_valid),
+      .scheduler_enc_job_ready           (enc_job_ready),
+      .scheduler_enc_job                 (enc_job),
+      .scheduler_enc_abort_valid         (enc_abort_valid),
+      .scheduler_enc_abort_job           (enc_abort_job),
+      .enc_scheduler_result_valid        (enc_result_valid),
+      .enc_scheduler_result_ready        (enc_result_ready),
+      .enc_scheduler_result              (enc_result),
+      .job_table_cpl_valid               (record_valid),
+      .cpl_job_table_ready               (record_ready),
+      .job_table_cpl_record              (record),
+      .regs_ladder                       (ladder),
+      .job_table_regs_llr_busy           (llr_busy),
+      .job_table_regs_recover_busy       (recover_busy),
+      .recovery_job_table_entry_available(recovery_entry_available),
+      .recovery_job_table_entry          (recovery_entry),
+      .job_table_recovery_take_valid     (recovery_take_valid),
+      .job_table_recovery_take_job       (recovery_take_job),
+      .job_table_recovery_start_valid    (recovery_start_valid),
+      .job_table_recovery_start_entry    (recovery_start_entry),
+      .job_table_recovery_start_die      (recovery_start_die),
+      .job_table_recovery_start_block    (recovery_start_block),
+      .job_table_recovery_start_page     (recovery_start_page),
+      .recovery_job_table_ready_valid    (recovery_ready_valid),
+      .job_table_recovery_ready_ready    (recovery_ready_ready),
+      .recovery_job_table_ready_job      (recovery_ready_job),
+      .job_table_recovery_src_valid      (recovery_src_valid),
+      .job_table_recovery_src_entry      (recovery_src_entry),
+      .recovery_job_table_src            (recovery_src),
+      .job_table_recovery_next_valid     (recovery_next_valid),
+      .job_table_recovery_next_entry     (recovery_next_entry),
+      .job_table_recovery_end            (recovery_end),
+      .recovery_job_table_fail_valid     (recovery_fail_valid),
+      .job_table_recovery_fail_ready     (recovery_fail_ready),
+      .recovery_job_table_fail_entry     (recovery_fail_entry),
+      .recovery_job_table_fail_job       (recovery_fail_job),
+      .recovery_job_table_fail_timeout   (recovery_fail_timeout),
+      .recovery_job_table_failed         (recovery_failed)
   );
 
   bal_recovery u_recovery (
@@ -470,31 +470,31 @@ module bal_top
       .regs_ladder         (ladder),
       .rec_stats_stale     (rr_stale),
       .rec_regs_req_offered(rr_offered),
-      .rec_jt_entry_avail  (rec_entry_avail),
-      .rec_jt_entry        (rec_entry),
-      .jt_rec_take_valid   (rec_take_valid),
-      .jt_rec_take_job     (rec_take_job),
-      .jt_rec_start_valid  (rec_start_valid),
-      .jt_rec_start_entry  (rec_start_entry),
-      .jt_rec_start_die    (rec_start_die),
-      .jt_rec_start_block  (rec_start_block),
-      .jt_rec_start_page   (rec_start_page),
-      .rec_jt_ready_valid  (rec_ready_valid),
-      .jt_rec_ready_ready  (rec_ready_ready),
-      .rec_jt_ready_job    (rec_ready_job),
-      .jt_rec_src_valid    (rec_src_valid),
-      .jt_rec_src_entry    (rec_src_entry),
-      .rec_jt_src          (rec_src),
-      .jt_rec_next_valid   (rec_next_valid),
-      .jt_rec_next_entry   (rec_next_entry),
-      .jt_rec_end          (rec_end),
-      .rec_jt_fail_valid   (rec_fail_valid),
-      .jt_rec_fail_ready   (rec_fail_ready),
-      .rec_jt_fail_entry   (rec_fail_entry),
-      .rec_jt_fail_job     (rec_fail_job),
-      .rec_jt_fail_timeout (rec_fail_timeout),
-      .rec_jt_failed       (rec_failed),
-      .rr_req_valid        (rec_req_valid),
+      .rec_jt_entry_avail  (recovery_entry_available),
+      .rec_jt_entry        (recovery_entry),
+      .jt_rec_take_valid   (recovery_take_valid),
+      .jt_rec_take_job     (recovery_take_job),
+      .jt_rec_start_valid  (recovery_start_valid),
+      .jt_rec_start_entry  (recovery_start_entry),
+      .jt_rec_start_die    (recovery_start_die),
+      .jt_rec_start_block  (recovery_start_block),
+      .jt_rec_start_page   (recovery_start_page),
+      .rec_jt_ready_valid  (recovery_ready_valid),
+      .jt_rec_ready_ready  (recovery_ready_ready),
+      .rec_jt_ready_job    (recovery_ready_job),
+      .jt_rec_src_valid    (recovery_src_valid),
+      .jt_rec_src_entry    (recovery_src_entry),
+      .rec_jt_src          (recovery_src),
+      .jt_rec_next_valid   (recovery_next_valid),
+      .jt_rec_next_entry   (recovery_next_entry),
+      .jt_rec_end          (recovery_end),
+      .rec_jt_fail_valid   (recovery_fail_valid),
+      .jt_rec_fail_ready   (recovery_fail_ready),
+      .rec_jt_fail_entry   (recovery_fail_entry),
+      .rec_jt_fail_job     (recovery_fail_job),
+      .rec_jt_fail_timeout (recovery_fail_timeout),
+      .rec_jt_failed       (recovery_failed),
+      .rr_req_valid        (recovery_req_valid),
       .rr_req_ready        (rr_req_ready && live_q),
       .rr_req_id           (rr_req_id),
       .rr_req_die          (rr_req_die),
@@ -502,76 +502,76 @@ module bal_top
       .rr_req_page         (rr_req_page),
       .rr_req_thresh       (rr_req_thresh),
       .rr_rsp_valid        (rr_rsp_valid && live_q),
-      .rr_rsp_ready        (rec_rsp_ready),
+      .rr_rsp_ready        (recovery_rsp_ready),
       .rr_rsp_id           (rr_rsp_id),
       .rr_rsp_error        (rr_rsp_error),
       .rr_rsp_addr         (rr_rsp_addr),
-      .rr_rel_valid        (rec_rel_valid),
+      .rr_rel_valid        (recovery_release_valid),
       .rr_rel_ready        (rr_rel_ready && live_q),
       .rr_rel_addr         (rr_rel_addr)
   );
 
   bal_cpl_writer u_cpl_writer (
-      .clk                  (clk),
-      .rst_n                (rst_n_sync),
-      .jt_cpl_valid         (record_valid),
-      .cpl_jt_ready         (record_ready),
-      .jt_cpl_rec           (record),
-      .regs_cpl_base        (cq_base),
-      .regs_cpl_size        (cq_size),
-      .regs_cpl_head        (cq_head),
-      .regs_cpl_reset       (cq_reset),
-      .regs_cpl_retry       (cq_retry),
-      .cpl_regs_tail        (cq_tail),
-      .cpl_regs_stalled     (cq_stalled),
-      .cpl_regs_holding     (cq_holding),
-      .cpl_regs_error       (cq_error),
-      .cpl_regs_commit_valid(commit_valid),
-      .cpl_regs_commit_rec  (commit_rec),
-      .cpl_dma_wr_req_valid (wr_req_valid[DMA_WR_COMPLETION]),
-      .cpl_dma_wr_req_ready (wr_req_ready[DMA_WR_COMPLETION]),
-      .cpl_dma_wr_req       (wr_req[DMA_WR_COMPLETION]),
-      .cpl_dma_wr_valid     (wr_valid[DMA_WR_COMPLETION]),
-      .cpl_dma_wr_ready     (wr_ready[DMA_WR_COMPLETION]),
-      .cpl_dma_wr_data      (wr_data[DMA_WR_COMPLETION]),
-      .cpl_dma_wr_last      (wr_last[DMA_WR_COMPLETION]),
-      .dma_cpl_wr_done      (wr_done[DMA_WR_COMPLETION]),
-      .dma_cpl_wr_error     (wr_error[DMA_WR_COMPLETION])
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .job_table_cpl_valid   (record_valid),
+      .cpl_job_table_ready   (record_ready),
+      .job_table_cpl_record  (record),
+      .regs_cpl_base         (cq_base),
+      .regs_cpl_size         (cq_size),
+      .regs_cpl_head         (cq_head),
+      .regs_cpl_reset        (cq_reset),
+      .regs_cpl_retry        (cq_retry),
+      .cpl_regs_tail         (cq_tail),
+      .cpl_regs_stalled      (cq_stalled),
+      .cpl_regs_holding      (cq_holding),
+      .cpl_regs_error        (cq_error),
+      .cpl_regs_commit_valid (commit_valid),
+      .cpl_regs_commit_record(commit_record),
+      .cpl_dma_wr_req_valid  (wr_req_valid[DMA_WR_COMPLETION]),
+      .cpl_dma_wr_req_ready  (wr_req_ready[DMA_WR_COMPLETION]),
+      .cpl_dma_wr_req        (wr_req[DMA_WR_COMPLETION]),
+      .cpl_dma_wr_valid      (wr_valid[DMA_WR_COMPLETION]),
+      .cpl_dma_wr_ready      (wr_ready[DMA_WR_COMPLETION]),
+      .cpl_dma_wr_data       (wr_data[DMA_WR_COMPLETION]),
+      .cpl_dma_wr_last       (wr_last[DMA_WR_COMPLETION]),
+      .dma_cpl_wr_done       (wr_done[DMA_WR_COMPLETION]),
+      .dma_cpl_wr_error      (wr_error[DMA_WR_COMPLETION])
   );
 
   bal_encoder #(
       .BUILD(BUILD)
   ) u_encoder (
-      .clk                   (clk),
-      .rst_n                 (rst_n_sync),
-      .sched_enc_job_valid   (enc_job_valid),
-      .sched_enc_job_ready   (enc_job_ready),
-      .sched_enc_job         (enc_job),
-      .sched_enc_abort_valid (enc_abort_valid),
-      .sched_enc_abort_job   (enc_abort_job),
-      .enc_sched_result_valid(enc_result_valid),
-      .enc_sched_result_ready(enc_result_ready),
-      .enc_sched_result      (enc_result),
-      .enc_code_rd_valid     (code_rd_valid[READER_ENCODER]),
-      .enc_code_rd_slot      (code_rd_slot[READER_ENCODER]),
-      .code_enc_rd_data      (code_rd_data[READER_ENCODER]),
-      .enc_dma_rd_req_valid  (rd_req_valid[DMA_RD_ENCODER]),
-      .enc_dma_rd_req_ready  (rd_req_ready[DMA_RD_ENCODER]),
-      .enc_dma_rd_req        (rd_req[DMA_RD_ENCODER]),
-      .dma_enc_rd_valid      (rd_valid[DMA_RD_ENCODER]),
-      .dma_enc_rd_ready      (rd_ready[DMA_RD_ENCODER]),
-      .dma_enc_rd_data       (rd_data[DMA_RD_ENCODER]),
-      .dma_enc_rd_last       (rd_last[DMA_RD_ENCODER]),
-      .dma_enc_rd_error      (rd_error[DMA_RD_ENCODER]),
-      .enc_dma_wr_req_valid  (wr_req_valid[DMA_WR_ENCODER]),
-      .enc_dma_wr_req_ready  (wr_req_ready[DMA_WR_ENCODER]),
-      .enc_dma_wr_req        (wr_req[DMA_WR_ENCODER]),
-      .enc_dma_wr_valid      (wr_valid[DMA_WR_ENCODER]),
-      .enc_dma_wr_ready      (wr_ready[DMA_WR_ENCODER]),
-      .enc_dma_wr_data       (wr_data[DMA_WR_ENCODER]),
-      .enc_dma_wr_last       (wr_last[DMA_WR_ENCODER]),
-      .dma_enc_wr_done       (wr_done[DMA_WR_ENCODER]),
-      .dma_enc_wr_error      (wr_error[DMA_WR_ENCODER])
+      .clk                       (clk),
+      .rst_n                     (rst_n_sync),
+      .scheduler_enc_job_valid   (enc_job_valid),
+      .scheduler_enc_job_ready   (enc_job_ready),
+      .scheduler_enc_job         (enc_job),
+      .scheduler_enc_abort_valid (enc_abort_valid),
+      .scheduler_enc_abort_job   (enc_abort_job),
+      .enc_scheduler_result_valid(enc_result_valid),
+      .enc_scheduler_result_ready(enc_result_ready),
+      .enc_scheduler_result      (enc_result),
+      .enc_code_rd_valid         (code_rd_valid[READER_ENCODER]),
+      .enc_code_rd_slot          (code_rd_slot[READER_ENCODER]),
+      .code_enc_rd_data          (code_rd_data[READER_ENCODER]),
+      .enc_dma_rd_req_valid      (rd_req_valid[DMA_RD_ENCODER]),
+      .enc_dma_rd_req_ready      (rd_req_ready[DMA_RD_ENCODER]),
+      .enc_dma_rd_req            (rd_req[DMA_RD_ENCODER]),
+      .dma_enc_rd_valid          (rd_valid[DMA_RD_ENCODER]),
+      .dma_enc_rd_ready          (rd_ready[DMA_RD_ENCODER]),
+      .dma_enc_rd_data           (rd_data[DMA_RD_ENCODER]),
+      .dma_enc_rd_last           (rd_last[DMA_RD_ENCODER]),
+      .dma_enc_rd_error          (rd_error[DMA_RD_ENCODER]),
+      .enc_dma_wr_req_valid      (wr_req_valid[DMA_WR_ENCODER]),
+      .enc_dma_wr_req_ready      (wr_req_ready[DMA_WR_ENCODER]),
+      .enc_dma_wr_req            (wr_req[DMA_WR_ENCODER]),
+      .enc_dma_wr_valid          (wr_valid[DMA_WR_ENCODER]),
+      .enc_dma_wr_ready          (wr_ready[DMA_WR_ENCODER]),
+      .enc_dma_wr_data           (wr_data[DMA_WR_ENCODER]),
+      .enc_dma_wr_last           (wr_last[DMA_WR_ENCODER]),
+      .dma_enc_wr_done           (wr_done[DMA_WR_ENCODER]),
+      .dma_enc_wr_error          (wr_error[DMA_WR_ENCODER])
   );
 
   // Decoder cores
@@ -587,41 +587,41 @@ module bal_top
         .BUILD  (BUILD),
         .CORE_ID(c)
     ) u_core (
-        .clk                    (clk),
-        .rst_n                  (rst_n_sync),
-        .sched_core_job_valid   (core_job_valid[c]),
-        .sched_core_job_ready   (core_job_ready[c]),
-        .sched_core_job         (core_job[c]),
-        .sched_core_abort_valid (core_abort_valid[c]),
-        .sched_core_abort_job   (core_abort_job[c]),
-        .core_sched_result_valid(core_result_valid[c]),
-        .core_sched_result_ready(core_result_ready[c]),
-        .core_sched_result      (core_result[c]),
-        .core_code_rd_valid     (code_rd_valid[c]),
-        .core_code_rd_slot      (code_rd_slot[c]),
-        .code_core_rd_data      (code_rd_data[c]),
-        .core_regs_table_sel    (table_sel[c]),
-        .regs_core_table        (table_data[c]),
-        .core_dma_rd_req_valid  (rd_req_valid[DMA_RD_CORE0+c]),
-        .core_dma_rd_req_ready  (rd_req_ready[DMA_RD_CORE0+c]),
-        .core_dma_rd_req        (rd_req[DMA_RD_CORE0+c]),
-        .dma_core_rd_valid      (rd_valid[DMA_RD_CORE0+c]),
-        .dma_core_rd_ready      (rd_ready[DMA_RD_CORE0+c]),
-        .dma_core_rd_data       (rd_data[DMA_RD_CORE0+c]),
-        .dma_core_rd_last       (rd_last[DMA_RD_CORE0+c]),
-        .dma_core_rd_error      (rd_error[DMA_RD_CORE0+c]),
-        .core_dma_wr_req_valid  (wr_req_valid[DMA_WR_CORE0+c]),
-        .core_dma_wr_req_ready  (wr_req_ready[DMA_WR_CORE0+c]),
-        .core_dma_wr_req        (wr_req[DMA_WR_CORE0+c]),
-        .core_dma_wr_valid      (wr_valid[DMA_WR_CORE0+c]),
-        .core_dma_wr_ready      (wr_ready[DMA_WR_CORE0+c]),
-        .core_dma_wr_data       (wr_data[DMA_WR_CORE0+c]),
-        .core_dma_wr_last       (wr_last[DMA_WR_CORE0+c]),
-        .dma_core_wr_done       (wr_done[DMA_WR_CORE0+c]),
-        .dma_core_wr_error      (wr_error[DMA_WR_CORE0+c]),
-        .core_stats_busy        (core_busy[c]),
-        .core_stats_iter_valid  (iter_valid),
-        .core_stats_iterations  (iterations)
+        .clk                        (clk),
+        .rst_n                      (rst_n_sync),
+        .scheduler_core_job_valid   (core_job_valid[c]),
+        .scheduler_core_job_ready   (core_job_ready[c]),
+        .scheduler_core_job         (core_job[c]),
+        .scheduler_core_abort_valid (core_abort_valid[c]),
+        .scheduler_core_abort_job   (core_abort_job[c]),
+        .core_scheduler_result_valid(core_result_valid[c]),
+        .core_scheduler_result_ready(core_result_ready[c]),
+        .core_scheduler_result      (core_result[c]),
+        .core_code_rd_valid         (code_rd_valid[c]),
+        .core_code_rd_slot          (code_rd_slot[c]),
+        .code_core_rd_data          (code_rd_data[c]),
+        .core_regs_table_sel        (table_sel[c]),
+        .regs_core_table            (table_data[c]),
+        .core_dma_rd_req_valid      (rd_req_valid[DMA_RD_CORE0+c]),
+        .core_dma_rd_req_ready      (rd_req_ready[DMA_RD_CORE0+c]),
+        .core_dma_rd_req            (rd_req[DMA_RD_CORE0+c]),
+        .dma_core_rd_valid          (rd_valid[DMA_RD_CORE0+c]),
+        .dma_core_rd_ready          (rd_ready[DMA_RD_CORE0+c]),
+        .dma_core_rd_data           (rd_data[DMA_RD_CORE0+c]),
+        .dma_core_rd_last           (rd_last[DMA_RD_CORE0+c]),
+        .dma_core_rd_error          (rd_error[DMA_RD_CORE0+c]),
+        .core_dma_wr_req_valid      (wr_req_valid[DMA_WR_CORE0+c]),
+        .core_dma_wr_req_ready      (wr_req_ready[DMA_WR_CORE0+c]),
+        .core_dma_wr_req            (wr_req[DMA_WR_CORE0+c]),
+        .core_dma_wr_valid          (wr_valid[DMA_WR_CORE0+c]),
+        .core_dma_wr_ready          (wr_ready[DMA_WR_CORE0+c]),
+        .core_dma_wr_data           (wr_data[DMA_WR_CORE0+c]),
+        .core_dma_wr_last           (wr_last[DMA_WR_CORE0+c]),
+        .dma_core_wr_done           (wr_done[DMA_WR_CORE0+c]),
+        .dma_core_wr_error          (wr_error[DMA_WR_CORE0+c]),
+        .core_stats_busy            (core_busy[c]),
+        .core_stats_iter_valid      (iter_valid),
+        .core_stats_iterations      (iterations)
     );
   end
 

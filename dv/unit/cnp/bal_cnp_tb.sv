@@ -31,7 +31,7 @@ module bal_cnp_tb;
     int in_llr[DPI_MESSAGES];
     int in_sym[DPI_MESSAGES];
     int coef[INPUTS];
-    int cz[INPUTS];
+    int certain_zero[INPUTS];
     int expect_llr[DPI_MESSAGES];
     int expect_sym[DPI_MESSAGES];
     int expect_parity;
@@ -42,7 +42,7 @@ module bal_cnp_tb;
   logic rst_n;
   logic in_start;
   logic [INPUTS-1:0][GF_BITS-1:0] in_coef;
-  logic [INPUTS-1:0] in_cz;
+  logic [INPUTS-1:0] in_certain_zero;
   couple_t [INPUTS-1:0] in_couple;
   logic out_start;
   couple_t [INPUTS-1:0] out_couple;
@@ -55,7 +55,7 @@ module bal_cnp_tb;
     .rst_n(rst_n),
     .in_start(in_start),
     .in_coef(in_coef),
-    .in_cz(in_cz),
+    .in_certain_zero(in_certain_zero),
     .in_couple(in_couple),
     .out_start(out_start),
     .out_couple(out_couple),
@@ -133,7 +133,7 @@ module bal_cnp_tb;
     end
   endfunction
 
-  function automatic bal_cnp_check make_check(int style, int dc, int cz_inside);
+  function automatic bal_cnp_check make_check(int style, int dc, int certain_zero_inside);
     bal_cnp_check c;
     int second;
     int shared_llr[DPI_STRIDE];
@@ -147,7 +147,7 @@ module bal_cnp_tb;
     c.name = $sformatf("style %0d dc %0d", style, dc);
     for (int k = 0; k < INPUTS; k++) begin
       c.coef[k] = $urandom_range(1, 63);
-      c.cz[k] = (k >= dc || (cz_inside != 0 && $urandom_range(5) == 0)) ? 1 : 0;
+      c.certain_zero[k] = (k >= dc || (certain_zero_inside != 0 && $urandom_range(5) == 0)) ? 1 : 0;
     end
 
     // Shared message for identical and padding styles
@@ -191,11 +191,11 @@ module bal_cnp_tb;
         end
         STYLE_TWO_LIVE: begin
           fill_message(c, k, $urandom_range(3), -1);
-          c.cz[k] = (k == live_a || k == live_b) ? 0 : 1;
+          c.certain_zero[k] = (k == live_a || k == live_b) ? 0 : 1;
         end
         default: fill_message(c, k, style, -1);
       endcase
-      if (c.cz[k] != 0 && $urandom_range(1) == 0) fill_junk(c, k);
+      if (c.certain_zero[k] != 0 && $urandom_range(1) == 0) fill_junk(c, k);
     end
     return c;
   endfunction
@@ -203,14 +203,14 @@ module bal_cnp_tb;
   // Model prediction and input checks
   function automatic void predict(bal_cnp_check c);
     int parity;
-    bal_dpi_cnp(NM, c.in_llr, c.in_sym, c.coef, c.cz, c.expect_llr, c.expect_sym, parity);
+    bal_dpi_cnp(NM, c.in_llr, c.in_sym, c.coef, c.certain_zero, c.expect_llr, c.expect_sym, parity);
     c.expect_parity = parity;
   endfunction
 
   task automatic drive_idle();
     @(negedge clk);
     in_start = 1'b0;
-    in_cz = 24'($urandom);
+    in_certain_zero = 24'($urandom);
     for (int k = 0; k < INPUTS; k++) begin
       in_coef[k] = 6'($urandom);
       in_couple[k] = couple_t'(12'($urandom));
@@ -226,7 +226,7 @@ module bal_cnp_tb;
       in_start = (n == 0);
       for (int k = 0; k < INPUTS; k++) begin
         in_coef[k] = (n == 0) ? 6'(c.coef[k]) : 6'($urandom);
-        in_cz[k] = (n == 0) ? c.cz[k][0] : 1'($urandom);
+        in_certain_zero[k] = (n == 0) ? c.certain_zero[k][0] : 1'($urandom);
         in_couple[k].llr = 6'(c.in_llr[k*DPI_STRIDE+n]);
         in_couple[k].sym = 6'(c.in_sym[k*DPI_STRIDE+n]);
       end
@@ -338,7 +338,7 @@ module bal_cnp_tb;
         end
 
         // Padding symbols are the only ones outside the multiples of 4 in this style
-        if (c.style == STYLE_PADDING && c.cz[k] == 0 && gf_mul(6'(observed_sym[index]), 6'(c.coef[k])) % 4 != 0)
+        if (c.style == STYLE_PADDING && c.certain_zero[k] == 0 && gf_mul(6'(observed_sym[index]), 6'(c.coef[k])) % 4 != 0)
           padded_couples++;
         if (n == 0 && observed_llr[index] != 0) broken++;
         if (n > 0 && observed_llr[index] < observed_llr[index-1]) broken++;
@@ -394,7 +394,7 @@ module bal_cnp_tb;
     in_start = 1'b1;
     for (int k = 0; k < INPUTS; k++) begin
       in_coef[k] = 6'(next.coef[k]);
-      in_cz[k] = next.cz[k][0];
+      in_certain_zero[k] = next.certain_zero[k][0];
       in_couple[k].llr = 6'(next.in_llr[k*DPI_STRIDE]);
       in_couple[k].sym = 6'(next.in_sym[k*DPI_STRIDE]);
     end
@@ -444,7 +444,7 @@ module bal_cnp_tb;
     results_seen = 0;
     in_start = 1'b0;
     in_coef = '0;
-    in_cz = '0;
+    in_certain_zero = '0;
     in_couple = '0;
     $display("bal_cnp unit test: NM %0d, T %0d, seed %0d", NM, T, seed);
 

@@ -55,14 +55,14 @@ module bal_core_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Device under test
-  logic                       sched_core_job_valid;
-  logic                       sched_core_job_ready;
-  core_job_t                  sched_core_job;
-  logic                       sched_core_abort_valid;
-  logic [JOB_BITS-1:0]        sched_core_abort_job;
-  logic                       core_sched_result_valid;
-  logic                       core_sched_result_ready;
-  job_result_t                core_sched_result;
+  logic                       scheduler_core_job_valid;
+  logic                       scheduler_core_job_ready;
+  core_job_t                  scheduler_core_job;
+  logic                       scheduler_core_abort_valid;
+  logic [JOB_BITS-1:0]        scheduler_core_abort_job;
+  logic                       core_scheduler_result_valid;
+  logic                       core_scheduler_result_ready;
+  job_result_t                core_scheduler_result;
   logic                       core_code_rd_valid;
   logic [CODE_SLOT_BITS-1:0]  core_code_rd_slot;
   code_slot_t                 code_core_rd_data;
@@ -93,41 +93,41 @@ module bal_core_tb;
       .BUILD  (BUILD),
       .CORE_ID(0)
   ) u_dut (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .sched_core_job_valid   (sched_core_job_valid),
-      .sched_core_job_ready   (sched_core_job_ready),
-      .sched_core_job         (sched_core_job),
-      .sched_core_abort_valid (sched_core_abort_valid),
-      .sched_core_abort_job   (sched_core_abort_job),
-      .core_sched_result_valid(core_sched_result_valid),
-      .core_sched_result_ready(core_sched_result_ready),
-      .core_sched_result      (core_sched_result),
-      .core_code_rd_valid     (core_code_rd_valid),
-      .core_code_rd_slot      (core_code_rd_slot),
-      .code_core_rd_data      (code_core_rd_data),
-      .core_regs_table_sel    (core_regs_table_sel),
-      .regs_core_table        (regs_core_table),
-      .core_dma_rd_req_valid  (core_dma_rd_req_valid),
-      .core_dma_rd_req_ready  (core_dma_rd_req_ready),
-      .core_dma_rd_req        (core_dma_rd_req),
-      .dma_core_rd_valid      (dma_core_rd_valid),
-      .dma_core_rd_ready      (dma_core_rd_ready),
-      .dma_core_rd_data       (dma_core_rd_data),
-      .dma_core_rd_last       (dma_core_rd_last),
-      .dma_core_rd_error      (dma_core_rd_error),
-      .core_dma_wr_req_valid  (core_dma_wr_req_valid),
-      .core_dma_wr_req_ready  (core_dma_wr_req_ready),
-      .core_dma_wr_req        (core_dma_wr_req),
-      .core_dma_wr_valid      (core_dma_wr_valid),
-      .core_dma_wr_ready      (core_dma_wr_ready),
-      .core_dma_wr_data       (core_dma_wr_data),
-      .core_dma_wr_last       (core_dma_wr_last),
-      .dma_core_wr_done       (dma_core_wr_done),
-      .dma_core_wr_error      (dma_core_wr_error),
-      .core_stats_busy        (core_stats_busy),
-      .core_stats_iter_valid  (core_stats_iter_valid),
-      .core_stats_iterations  (core_stats_iterations)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .scheduler_core_job_valid   (scheduler_core_job_valid),
+      .scheduler_core_job_ready   (scheduler_core_job_ready),
+      .scheduler_core_job         (scheduler_core_job),
+      .scheduler_core_abort_valid (scheduler_core_abort_valid),
+      .scheduler_core_abort_job   (scheduler_core_abort_job),
+      .core_scheduler_result_valid(core_scheduler_result_valid),
+      .core_scheduler_result_ready(core_scheduler_result_ready),
+      .core_scheduler_result      (core_scheduler_result),
+      .core_code_rd_valid         (core_code_rd_valid),
+      .core_code_rd_slot          (core_code_rd_slot),
+      .code_core_rd_data          (code_core_rd_data),
+      .core_regs_table_sel        (core_regs_table_sel),
+      .regs_core_table            (regs_core_table),
+      .core_dma_rd_req_valid      (core_dma_rd_req_valid),
+      .core_dma_rd_req_ready      (core_dma_rd_req_ready),
+      .core_dma_rd_req            (core_dma_rd_req),
+      .dma_core_rd_valid          (dma_core_rd_valid),
+      .dma_core_rd_ready          (dma_core_rd_ready),
+      .dma_core_rd_data           (dma_core_rd_data),
+      .dma_core_rd_last           (dma_core_rd_last),
+      .dma_core_rd_error          (dma_core_rd_error),
+      .core_dma_wr_req_valid      (core_dma_wr_req_valid),
+      .core_dma_wr_req_ready      (core_dma_wr_req_ready),
+      .core_dma_wr_req            (core_dma_wr_req),
+      .core_dma_wr_valid          (core_dma_wr_valid),
+      .core_dma_wr_ready          (core_dma_wr_ready),
+      .core_dma_wr_data           (core_dma_wr_data),
+      .core_dma_wr_last           (core_dma_wr_last),
+      .dma_core_wr_done           (dma_core_wr_done),
+      .dma_core_wr_error          (dma_core_wr_error),
+      .core_stats_busy            (core_stats_busy),
+      .core_stats_iter_valid      (core_stats_iter_valid),
+      .core_stats_iterations      (core_stats_iterations)
   );
 
   // Pass and fail bookkeeping
@@ -329,12 +329,12 @@ module bal_core_tb;
     payload.dst = jobs[job].dst;
     for (int r = 0; r < READS; r++) payload.src[r] = jobs[job].src[r];
     @(negedge clk);
-    sched_core_job = payload;
-    sched_core_job_valid = 1'b1;
-    while (!sched_core_job_ready) @(negedge clk);
+    scheduler_core_job = payload;
+    scheduler_core_job_valid = 1'b1;
+    while (!scheduler_core_job_ready) @(negedge clk);
     @(posedge clk);
     @(negedge clk);
-    sched_core_job_valid = 1'b0;
+    scheduler_core_job_valid = 1'b0;
     jobs[job].submitted = 1'b1;
     if (trace) $display("[%0d] submitted job %0d", cycle, job);
   endtask
@@ -453,13 +453,13 @@ module bal_core_tb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      core_sched_result_ready <= 1'b0;
+      core_scheduler_result_ready <= 1'b0;
     end else begin
-      core_sched_result_ready <= ($urandom % 3) != 0;
-      if (core_sched_result_valid && core_sched_result_ready) begin
+      core_scheduler_result_ready <= ($urandom % 3) != 0;
+      if (core_scheduler_result_valid && core_scheduler_result_ready) begin
         int job;
         int errors_before;
-        job = int'(core_sched_result.job);
+        job = int'(core_scheduler_result.job);
         errors_before = failed;
         results_seen++;
         last_progress = cycle;
@@ -467,19 +467,19 @@ module bal_core_tb;
           fail($sformatf("result for job %0d that is not outstanding", job));
         end else begin
           jobs[job].outstanding = 1'b0;
-          if (int'(core_sched_result.status) != jobs[job].status) begin
-            fail($sformatf("job %0d status %0d, model %0d", job, core_sched_result.status, jobs[job].status));
+          if (int'(core_scheduler_result.status) != jobs[job].status) begin
+            fail($sformatf("job %0d status %0d, model %0d", job, core_scheduler_result.status, jobs[job].status));
           end
-          if (int'(core_sched_result.iterations) != jobs[job].iterations) begin
-            fail($sformatf("job %0d iterations %0d, model %0d", job, core_sched_result.iterations,
+          if (int'(core_scheduler_result.iterations) != jobs[job].iterations) begin
+            fail($sformatf("job %0d iterations %0d, model %0d", job, core_scheduler_result.iterations,
                            jobs[job].iterations));
           end
-          if (int'(core_sched_result.corrected_symbols) != jobs[job].corrected
-              || int'(core_sched_result.zero_to_one) != jobs[job].zero_to_one
-              || int'(core_sched_result.one_to_zero) != jobs[job].one_to_zero) begin
+          if (int'(core_scheduler_result.corrected_symbols) != jobs[job].corrected
+              || int'(core_scheduler_result.zero_to_one) != jobs[job].zero_to_one
+              || int'(core_scheduler_result.one_to_zero) != jobs[job].one_to_zero) begin
             fail($sformatf("job %0d corrections %0d/%0d/%0d, model %0d/%0d/%0d", job,
-                           core_sched_result.corrected_symbols, core_sched_result.zero_to_one,
-                           core_sched_result.one_to_zero, jobs[job].corrected, jobs[job].zero_to_one,
+                           core_scheduler_result.corrected_symbols, core_scheduler_result.zero_to_one,
+                           core_scheduler_result.one_to_zero, jobs[job].corrected, jobs[job].zero_to_one,
                            jobs[job].one_to_zero));
           end
           begin
@@ -626,8 +626,8 @@ module bal_core_tb;
   // Print state on a stall
   task automatic dump_state();
     for (int e = 0; e < 4; e++) begin
-      $display("  entry %0d state %0d intr %0d", e, u_dut.u_iter_ctrl.entry_q[e].state,
-               u_dut.u_iter_ctrl.entry_q[e].intr_buf);
+      $display("  entry %0d state %0d intrinsic %0d", e, u_dut.u_iter_ctrl.entry_q[e].state,
+               u_dut.u_iter_ctrl.entry_q[e].intrinsic_buf);
     end
     for (int f = 0; f < 2; f++) begin
       $display("  frame %0d state %0d entry %0d iteration %0d row %0d outstanding %0d", f,
@@ -635,17 +635,17 @@ module bal_core_tb;
                u_dut.u_iter_ctrl.frame_q[f].iteration, u_dut.u_iter_ctrl.frame_q[f].row,
                u_dut.u_iter_ctrl.frame_q[f].outstanding);
     end
-    $display("  issuing %0d in flight %0d intr busy %b", u_dut.u_iter_ctrl.issuing_q,
-             u_dut.u_iter_ctrl.in_flight_q, u_dut.u_iter_ctrl.intr_busy_q);
+    $display("  issuing %0d in flight %0d intrinsic busy %b", u_dut.u_iter_ctrl.issuing_q,
+             u_dut.u_iter_ctrl.in_flight_q, u_dut.u_iter_ctrl.intrinsic_busy_q);
   endtask
 
   // Trace job and frame events
 
   always @(posedge clk) begin
     if (trace && rst_n) begin
-      if (sched_core_job_valid && sched_core_job_ready) $display("[%0d] accept job %0d", cycle, sched_core_job.job);
-      if (u_dut.ctrl_load_valid && u_dut.ctrl_load_ready) $display("[%0d] load job %0d intr %0d dec %0d", cycle,
-          u_dut.ctrl_load.job.job, u_dut.ctrl_load.intr_buf, u_dut.ctrl_load.dec_buf);
+      if (scheduler_core_job_valid && scheduler_core_job_ready) $display("[%0d] accept job %0d", cycle, scheduler_core_job.job);
+      if (u_dut.ctrl_load_valid && u_dut.ctrl_load_ready) $display("[%0d] load job %0d intrinsic %0d dec %0d", cycle,
+          u_dut.ctrl_load.job.job, u_dut.ctrl_load.intrinsic_buf, u_dut.ctrl_load.dec_buf);
       if (u_dut.load_ctrl_done_valid && u_dut.load_ctrl_done_ready) $display("[%0d] loaded job %0d", cycle,
           u_dut.load_ctrl_done.job);
       for (int f = 0; f < 2; f++) begin
@@ -654,8 +654,8 @@ module bal_core_tb;
       end
       if (u_dut.u_iter_ctrl.select_valid) $display("[%0d] row of frame %0d", cycle, u_dut.u_iter_ctrl.select_frame);
       if (u_dut.ctrl_out_valid && u_dut.ctrl_out_ready) $display("[%0d] output job %0d", cycle, u_dut.ctrl_out.job.job);
-      if (core_sched_result_valid && core_sched_result_ready) $display("[%0d] result job %0d", cycle,
-          core_sched_result.job);
+      if (core_scheduler_result_valid && core_scheduler_result_ready) $display("[%0d] result job %0d", cycle,
+          core_scheduler_result.job);
     end
   end
 
@@ -802,10 +802,10 @@ module bal_core_tb;
   // Abort a job by index
   task automatic abort_job(int job);
     @(negedge clk);
-    sched_core_abort_job = JOB_BITS'(job);
-    sched_core_abort_valid = 1'b1;
+    scheduler_core_abort_job = JOB_BITS'(job);
+    scheduler_core_abort_valid = 1'b1;
     @(negedge clk);
-    sched_core_abort_valid = 1'b0;
+    scheduler_core_abort_valid = 1'b0;
     if (trace) $display("[%0d] abort job %0d", cycle, job);
   endtask
 
@@ -857,8 +857,8 @@ module bal_core_tb;
   longint result_cycle[JOBS];
 
   always @(posedge clk) begin
-    if (rst_n && core_sched_result_valid && core_sched_result_ready) begin
-      result_cycle[int'(core_sched_result.job)] = cycle;
+    if (rst_n && core_scheduler_result_valid && core_scheduler_result_ready) begin
+      result_cycle[int'(core_scheduler_result.job)] = cycle;
     end
   end
 
@@ -884,10 +884,10 @@ module bal_core_tb;
       if (waiting && !was_waiting && skip > 0) begin
         skip--;
       end else if (waiting && !was_waiting) begin
-        sched_core_abort_job = JOB_BITS'(job);
-        sched_core_abort_valid = 1'b1;
+        scheduler_core_abort_job = JOB_BITS'(job);
+        scheduler_core_abort_valid = 1'b1;
         @(negedge clk);
-        sched_core_abort_valid = 1'b0;
+        scheduler_core_abort_valid = 1'b0;
         aborted = 1'b1;
         $display("[%0d] %s: job %0d aborted while waiting for %s", cycle, name, job,
                  for_turn ? "its row turn" : "a frame area");
@@ -1020,7 +1020,7 @@ module bal_core_tb;
     if (!rst_n) begin
       job_seen <= 1'b0;
     end else begin
-      if (sched_core_job_valid && sched_core_job_ready) job_seen <= 1'b1;
+      if (scheduler_core_job_valid && scheduler_core_job_ready) job_seen <= 1'b1;
       if (!job_seen && !idle_write_seen && u_dut.u_loader.group_wr_enable) begin
         idle_write_seen <= 1'b1;
         fail("the loader wrote its group RAM before the first job after reset");
@@ -1068,10 +1068,10 @@ module bal_core_tb;
     end
     for (int j = 0; j < JOBS; j++) jobs[j].outstanding = 1'b0;
 
-    sched_core_job_valid = 1'b0;
-    sched_core_job = '0;
-    sched_core_abort_valid = 1'b0;
-    sched_core_abort_job = '0;
+    scheduler_core_job_valid = 1'b0;
+    scheduler_core_job = '0;
+    scheduler_core_abort_valid = 1'b0;
+    scheduler_core_abort_job = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

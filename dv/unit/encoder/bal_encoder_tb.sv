@@ -51,14 +51,14 @@ module bal_encoder_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Device under test
-  logic                             sched_enc_job_valid;
-  logic                             sched_enc_job_ready;
-  enc_job_t                         sched_enc_job;
-  logic                             sched_enc_abort_valid;
-  logic        [      JOB_BITS-1:0] sched_enc_abort_job;
-  logic                             enc_sched_result_valid;
-  logic                             enc_sched_result_ready;
-  job_result_t                      enc_sched_result;
+  logic                             scheduler_enc_job_valid;
+  logic                             scheduler_enc_job_ready;
+  enc_job_t                         scheduler_enc_job;
+  logic                             scheduler_enc_abort_valid;
+  logic        [      JOB_BITS-1:0] scheduler_enc_abort_job;
+  logic                             enc_scheduler_result_valid;
+  logic                             enc_scheduler_result_ready;
+  job_result_t                      enc_scheduler_result;
   logic                             enc_code_rd_valid;
   logic        [CODE_SLOT_BITS-1:0] enc_code_rd_slot;
   code_slot_t                       code_enc_rd_data;
@@ -83,36 +83,36 @@ module bal_encoder_tb;
   bal_encoder #(
       .BUILD(BUILD)
   ) u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .sched_enc_job_valid   (sched_enc_job_valid),
-      .sched_enc_job_ready   (sched_enc_job_ready),
-      .sched_enc_job         (sched_enc_job),
-      .sched_enc_abort_valid (sched_enc_abort_valid),
-      .sched_enc_abort_job   (sched_enc_abort_job),
-      .enc_sched_result_valid(enc_sched_result_valid),
-      .enc_sched_result_ready(enc_sched_result_ready),
-      .enc_sched_result      (enc_sched_result),
-      .enc_code_rd_valid     (enc_code_rd_valid),
-      .enc_code_rd_slot      (enc_code_rd_slot),
-      .code_enc_rd_data      (code_enc_rd_data),
-      .enc_dma_rd_req_valid  (enc_dma_rd_req_valid),
-      .enc_dma_rd_req_ready  (enc_dma_rd_req_ready),
-      .enc_dma_rd_req        (enc_dma_rd_req),
-      .dma_enc_rd_valid      (dma_enc_rd_valid),
-      .dma_enc_rd_ready      (dma_enc_rd_ready),
-      .dma_enc_rd_data       (dma_enc_rd_data),
-      .dma_enc_rd_last       (dma_enc_rd_last),
-      .dma_enc_rd_error      (dma_enc_rd_error),
-      .enc_dma_wr_req_valid  (enc_dma_wr_req_valid),
-      .enc_dma_wr_req_ready  (enc_dma_wr_req_ready),
-      .enc_dma_wr_req        (enc_dma_wr_req),
-      .enc_dma_wr_valid      (enc_dma_wr_valid),
-      .enc_dma_wr_ready      (enc_dma_wr_ready),
-      .enc_dma_wr_data       (enc_dma_wr_data),
-      .enc_dma_wr_last       (enc_dma_wr_last),
-      .dma_enc_wr_done       (dma_enc_wr_done),
-      .dma_enc_wr_error      (dma_enc_wr_error)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .scheduler_enc_job_valid   (scheduler_enc_job_valid),
+      .scheduler_enc_job_ready   (scheduler_enc_job_ready),
+      .scheduler_enc_job         (scheduler_enc_job),
+      .scheduler_enc_abort_valid (scheduler_enc_abort_valid),
+      .scheduler_enc_abort_job   (scheduler_enc_abort_job),
+      .enc_scheduler_result_valid(enc_scheduler_result_valid),
+      .enc_scheduler_result_ready(enc_scheduler_result_ready),
+      .enc_scheduler_result      (enc_scheduler_result),
+      .enc_code_rd_valid         (enc_code_rd_valid),
+      .enc_code_rd_slot          (enc_code_rd_slot),
+      .code_enc_rd_data          (code_enc_rd_data),
+      .enc_dma_rd_req_valid      (enc_dma_rd_req_valid),
+      .enc_dma_rd_req_ready      (enc_dma_rd_req_ready),
+      .enc_dma_rd_req            (enc_dma_rd_req),
+      .dma_enc_rd_valid          (dma_enc_rd_valid),
+      .dma_enc_rd_ready          (dma_enc_rd_ready),
+      .dma_enc_rd_data           (dma_enc_rd_data),
+      .dma_enc_rd_last           (dma_enc_rd_last),
+      .dma_enc_rd_error          (dma_enc_rd_error),
+      .enc_dma_wr_req_valid      (enc_dma_wr_req_valid),
+      .enc_dma_wr_req_ready      (enc_dma_wr_req_ready),
+      .enc_dma_wr_req            (enc_dma_wr_req),
+      .enc_dma_wr_valid          (enc_dma_wr_valid),
+      .enc_dma_wr_ready          (enc_dma_wr_ready),
+      .enc_dma_wr_data           (enc_dma_wr_data),
+      .enc_dma_wr_last           (enc_dma_wr_last),
+      .dma_enc_wr_done           (dma_enc_wr_done),
+      .dma_enc_wr_error          (dma_enc_wr_error)
   );
 
   // Scoreboard counters
@@ -238,20 +238,20 @@ module bal_encoder_tb;
   // Offer to-do jobs
   always @(posedge clk) begin
     begin
-      if (sched_enc_job_valid && sched_enc_job_ready) begin
+      if (scheduler_enc_job_valid && scheduler_enc_job_ready) begin
         if (trace)
           $display(
               "[%0d] accept job %0d serial %0d slot %0d",
               cycle,
-              sched_enc_job.job,
-              jobs[sched_enc_job.job].serial,
-              sched_enc_job.code_slot
+              scheduler_enc_job.job,
+              jobs[scheduler_enc_job.job].serial,
+              scheduler_enc_job.code_slot
           );
-        jobs[sched_enc_job.job].active = 1'b1;
+        jobs[scheduler_enc_job.job].active = 1'b1;
         jobs_sent++;
       end
-      if (!sched_enc_job_valid || sched_enc_job_ready) begin
-        sched_enc_job_valid <= 1'b0;
+      if (!scheduler_enc_job_valid || scheduler_enc_job_ready) begin
+        scheduler_enc_job_valid <= 1'b0;
         if ((todo_slots.size() != 0) && chance(job_valid_pct)) begin
           int index;
           int free  [$];
@@ -276,8 +276,8 @@ module bal_encoder_tb;
             src_job[info.src] = index;
             dst_job[info.dst] = index;
             jobs[index] = info;
-            sched_enc_job_valid <= 1'b1;
-            sched_enc_job <= '{
+            scheduler_enc_job_valid <= 1'b1;
+            scheduler_enc_job <= '{
                 job: 6'(index),
                 code_slot: 4'(slot),
                 src: info.src,
@@ -291,7 +291,7 @@ module bal_encoder_tb;
 
   // Aborts, mostly of jobs in flight and sometimes of idle indices
   always @(posedge clk) begin
-    sched_enc_abort_valid <= 1'b0;
+    scheduler_enc_abort_valid <= 1'b0;
     if (rst_n && (abort_permille != 0) && (($urandom % 1000) < abort_permille)) begin
       int index;
       int held  [$];
@@ -299,8 +299,8 @@ module bal_encoder_tb;
       for (int j = 0; j < JOBS; j++) if (jobs[j].active) held.push_back(j);
       index = $urandom % JOBS;
       if ((held.size() != 0) && chance(80)) index = held[$urandom%held.size()];
-      sched_enc_abort_valid <= 1'b1;
-      sched_enc_abort_job   <= 6'(index);
+      scheduler_enc_abort_valid <= 1'b1;
+      scheduler_enc_abort_job   <= 6'(index);
       if (jobs[index].active && !jobs[index].abort_sent) begin
         jobs[index].abort_sent  = 1'b1;
         jobs[index].abort_cycle = cycle + 1;
@@ -620,28 +620,28 @@ module bal_encoder_tb;
   // Result port
   always @(posedge clk) begin
     if (!rst_n) begin
-      enc_sched_result_ready <= 1'b0;
+      enc_scheduler_result_ready <= 1'b0;
     end else begin
-      if (enc_sched_result_valid && enc_sched_result_ready) begin
+      if (enc_scheduler_result_valid && enc_scheduler_result_ready) begin
         if (trace)
           $display(
               "[%0d] result job %0d status %0d",
               cycle,
-              enc_sched_result.job,
-              enc_sched_result.status
+              enc_scheduler_result.job,
+              enc_scheduler_result.status
           );
-        if (!jobs[enc_sched_result.job].active) begin
-          fail($sformatf("result for job %0d, which is not in flight", enc_sched_result.job));
+        if (!jobs[enc_scheduler_result.job].active) begin
+          fail($sformatf("result for job %0d, which is not in flight", enc_scheduler_result.job));
         end else begin
-          check_result(enc_sched_result);
-          status_count[enc_sched_result.status]++;
-          if (enc_sched_result.invalid) invalid_count++;
-          jobs[enc_sched_result.job].active = 1'b0;
+          check_result(enc_scheduler_result);
+          status_count[enc_scheduler_result.status]++;
+          if (enc_scheduler_result.invalid) invalid_count++;
+          jobs[enc_scheduler_result.job].active = 1'b0;
           jobs_done++;
           result_cycle.push_back(cycle);
         end
       end
-      enc_sched_result_ready <= chance(result_ready_pct);
+      enc_scheduler_result_ready <= chance(result_ready_pct);
     end
   end
 
@@ -650,8 +650,8 @@ module bal_encoder_tb;
 
   always @(posedge clk) begin
     if (!rst_n || !reset_seen) begin
-      if (sched_enc_job_ready || dma_enc_rd_ready || enc_dma_rd_req_valid || enc_dma_wr_req_valid
-          || enc_dma_wr_valid || enc_sched_result_valid || enc_code_rd_valid) begin
+      if (scheduler_enc_job_ready || dma_enc_rd_ready || enc_dma_rd_req_valid || enc_dma_wr_req_valid
+          || enc_dma_wr_valid || enc_scheduler_result_valid || enc_code_rd_valid) begin
         fail("port active in reset or in the first cycle after it");
       end
     end
@@ -662,7 +662,7 @@ module bal_encoder_tb;
   task automatic wait_idle(int limit);
     longint start;
     start = cycle;
-    while ((todo_slots.size() != 0 || jobs_done + jobs_lost < jobs_sent || sched_enc_job_valid)
+    while ((todo_slots.size() != 0 || jobs_done + jobs_lost < jobs_sent || scheduler_enc_job_valid)
            && cycle - start < limit) begin
       @(posedge clk);
     end
@@ -713,7 +713,7 @@ module bal_encoder_tb;
     for (int n = 0; n < refill; n++) todo_slots.push_back($urandom % CODE_SLOTS);
     job_valid_pct = 100;
     repeat (2) @(posedge clk);
-    if (!sched_enc_job_valid) fail("no job offered across the reset release");
+    if (!scheduler_enc_job_valid) fail("no job offered across the reset release");
     rst_n <= 1'b1;
   endtask
 
@@ -814,10 +814,10 @@ module bal_encoder_tb;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     $display("encoder: seed %0d", seed);
-    sched_enc_job_valid = 1'b0;
-    sched_enc_job = '0;
-    sched_enc_abort_valid = 1'b0;
-    sched_enc_abort_job = '0;
+    scheduler_enc_job_valid = 1'b0;
+    scheduler_enc_job = '0;
+    scheduler_enc_abort_valid = 1'b0;
+    scheduler_enc_abort_job = '0;
     make_codes();
 
     // Offer a job in reset

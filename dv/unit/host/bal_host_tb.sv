@@ -66,11 +66,11 @@ module bal_host_tb
     return 16'(16'h0100 + 16'h20 * ring + offset);
   endfunction
 
-  function automatic logic [15:0] stg_shift(int row, int word);
+  function automatic logic [15:0] staged_shift(int row, int word);
     return 16'(16'h1040 + 16'h20 * row + 4 * word);
   endfunction
 
-  function automatic logic [15:0] stg_coef(int row, int word);
+  function automatic logic [15:0] staged_coef(int row, int word);
     return 16'(16'h1080 + 16'h20 * row + 4 * word);
   endfunction
 
@@ -157,7 +157,7 @@ module bal_host_tb
   logic                                                    cq_holding;
   logic                                                    cq_error;
   logic                                                    commit_valid;
-  cpl_rec_t                                                commit_rec;
+  cpl_record_t                                             commit_record;
   logic                                                    stats_clear;
   logic                                                    stats_rd_request;
   stat_sel_t                                               stats_rd_sel;
@@ -189,7 +189,7 @@ module bal_host_tb
   logic        [ JOB_COUNT_BITS-1:0]                       free_entries;
   logic                                                    record_valid;
   logic                                                    record_ready;
-  cpl_rec_t                                                record;
+  cpl_record_t                                             record;
 
   logic                                                    fetch_req_valid;
   logic                                                    fetch_req_ready;
@@ -236,30 +236,30 @@ module bal_host_tb
   logic        [     LLR_TABLES-1:0]                       llr_busy;
   logic                                                    recover_busy;
   ladder_t                                                 ladder;
-  logic                                                    rec_entry_avail;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_entry;
-  logic                                                    rec_take_valid;
-  logic        [       JOB_BITS-1:0]                       rec_take_job;
-  logic                                                    rec_start_valid;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_start_entry;
-  logic        [    RR_DIE_BITS-1:0]                       rec_start_die;
-  logic        [  RR_BLOCK_BITS-1:0]                       rec_start_block;
-  logic        [   RR_PAGE_BITS-1:0]                       rec_start_page;
-  logic                                                    rec_ready_valid;
-  logic                                                    rec_ready_ready;
-  logic        [       JOB_BITS-1:0]                       rec_ready_job;
-  logic                                                    rec_src_valid;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_src_entry;
-  logic        [      READS_MAX-1:0][   AXI_ADDR_BITS-1:0] rec_src;
-  logic                                                    rec_next_valid;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_next_entry;
-  logic        [     RR_ENTRIES-1:0]                       rec_end;
-  logic                                                    rec_fail_valid;
-  logic                                                    rec_fail_ready;
-  logic        [  RR_ENTRY_BITS-1:0]                       rec_fail_entry;
-  logic        [       JOB_BITS-1:0]                       rec_fail_job;
-  logic                                                    rec_fail_timeout;
-  logic        [     RR_ENTRIES-1:0]                       rec_failed;
+  logic                                                    recovery_entry_available;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_entry;
+  logic                                                    recovery_take_valid;
+  logic        [       JOB_BITS-1:0]                       recovery_take_job;
+  logic                                                    recovery_start_valid;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_start_entry;
+  logic        [    RR_DIE_BITS-1:0]                       recovery_start_die;
+  logic        [  RR_BLOCK_BITS-1:0]                       recovery_start_block;
+  logic        [   RR_PAGE_BITS-1:0]                       recovery_start_page;
+  logic                                                    recovery_ready_valid;
+  logic                                                    recovery_ready_ready;
+  logic        [       JOB_BITS-1:0]                       recovery_ready_job;
+  logic                                                    recovery_src_valid;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_src_entry;
+  logic        [      READS_MAX-1:0][   AXI_ADDR_BITS-1:0] recovery_src;
+  logic                                                    recovery_next_valid;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_next_entry;
+  logic        [     RR_ENTRIES-1:0]                       recovery_end;
+  logic                                                    recovery_fail_valid;
+  logic                                                    recovery_fail_ready;
+  logic        [  RR_ENTRY_BITS-1:0]                       recovery_fail_entry;
+  logic        [       JOB_BITS-1:0]                       recovery_fail_job;
+  logic                                                    recovery_fail_timeout;
+  logic        [     RR_ENTRIES-1:0]                       recovery_failed;
   logic                                                    rr_req_valid;
   logic                                                    rr_req_ready;
   logic        [     RR_ID_BITS-1:0]                       rr_req_id;
@@ -290,75 +290,75 @@ module bal_host_tb
   bal_regs #(
       .BUILD(BUILD)
   ) u_regs (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .s_axil_awvalid       (s_axil_awvalid),
-      .s_axil_awready       (s_axil_awready),
-      .s_axil_awaddr        (s_axil_awaddr),
-      .s_axil_awprot        (3'b000),
-      .s_axil_wvalid        (s_axil_wvalid),
-      .s_axil_wready        (s_axil_wready),
-      .s_axil_wdata         (s_axil_wdata),
-      .s_axil_wstrb         (s_axil_wstrb),
-      .s_axil_bvalid        (s_axil_bvalid),
-      .s_axil_bready        (s_axil_bready),
-      .s_axil_bresp         (s_axil_bresp),
-      .s_axil_arvalid       (s_axil_arvalid),
-      .s_axil_arready       (s_axil_arready),
-      .s_axil_araddr        (s_axil_araddr),
-      .s_axil_arprot        (3'b000),
-      .s_axil_rvalid        (s_axil_rvalid),
-      .s_axil_rready        (s_axil_rready),
-      .s_axil_rdata         (s_axil_rdata),
-      .s_axil_rresp         (s_axil_rresp),
-      .irq                  (irq),
-      .regs_ctrl_enable     (ctrl_enable),
-      .regs_ctrl_halt       (ctrl_halt),
-      .dma_regs_idle        (dma_idle),
-      .regs_fetch_sq_base   (sq_base),
-      .regs_fetch_sq_size   (sq_size),
-      .regs_fetch_sq_tail   (sq_tail),
-      .regs_fetch_sq_weight (sq_weight),
-      .regs_fetch_sq_reset  (sq_reset),
-      .regs_fetch_sq_restart(sq_restart),
-      .fetch_regs_sq_head   (sq_head),
-      .fetch_regs_sq_stopped(sq_stopped),
-      .fetch_regs_sq_busy   (sq_busy),
-      .fetch_regs_error     (fetch_error),
-      .regs_cpl_base        (cq_base),
-      .regs_cpl_size        (cq_size),
-      .regs_cpl_head        (cq_head),
-      .regs_cpl_reset       (cq_reset),
-      .regs_cpl_retry       (cq_retry),
-      .cpl_regs_tail        (cq_tail),
-      .cpl_regs_stalled     (cq_stalled),
-      .cpl_regs_holding     (cq_holding),
-      .cpl_regs_error       (cq_error),
-      .regs_jt_abort_valid  (abort_valid),
-      .jt_regs_abort_ready  (abort_ready),
-      .regs_jt_abort_tag    (abort_tag),
-      .regs_jt_hold         (table_hold),
-      .jt_regs_jobs         (jobs),
-      .regs_code_wr_valid   (code_wr_valid),
-      .regs_code_wr_slot    (code_wr_slot),
-      .regs_code_wr_data    (code_wr_data),
-      .code_regs_wr_refused (code_wr_refused),
-      .code_regs_slot_valid (slot_valid),
-      .jt_regs_slot_busy    (slot_busy),
-      .core_regs_table_sel  (table_sel),
-      .regs_core_table      (table_data),
-      .regs_rec_epoch       (rr_epoch),
-      .regs_rec_epoch_write (rr_epoch_write),
-      .regs_rec_timeout     (rr_timeout),
-      .rec_regs_req_offered (rr_offered),
-      .jt_regs_llr_busy     (llr_busy),
-      .jt_regs_recover_busy (recover_busy),
-      .regs_ladder          (ladder),
-      .regs_stats_clear     (stats_clear),
-      .regs_stats_rd_valid  (stats_rd_request),
-      .regs_stats_rd_sel    (stats_rd_sel),
-      .stats_regs_rd_valid  (stats_rd_valid),
-      .stats_regs_rd_data   (stats_rd_data)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .s_axil_awvalid              (s_axil_awvalid),
+      .s_axil_awready              (s_axil_awready),
+      .s_axil_awaddr               (s_axil_awaddr),
+      .s_axil_awprot               (3'b000),
+      .s_axil_wvalid               (s_axil_wvalid),
+      .s_axil_wready               (s_axil_wready),
+      .s_axil_wdata                (s_axil_wdata),
+      .s_axil_wstrb                (s_axil_wstrb),
+      .s_axil_bvalid               (s_axil_bvalid),
+      .s_axil_bready               (s_axil_bready),
+      .s_axil_bresp                (s_axil_bresp),
+      .s_axil_arvalid              (s_axil_arvalid),
+      .s_axil_arready              (s_axil_arready),
+      .s_axil_araddr               (s_axil_araddr),
+      .s_axil_arprot               (3'b000),
+      .s_axil_rvalid               (s_axil_rvalid),
+      .s_axil_rready               (s_axil_rready),
+      .s_axil_rdata                (s_axil_rdata),
+      .s_axil_rresp                (s_axil_rresp),
+      .irq                         (irq),
+      .regs_ctrl_enable            (ctrl_enable),
+      .regs_ctrl_halt              (ctrl_halt),
+      .dma_regs_idle               (dma_idle),
+      .regs_fetch_sq_base          (sq_base),
+      .regs_fetch_sq_size          (sq_size),
+      .regs_fetch_sq_tail          (sq_tail),
+      .regs_fetch_sq_weight        (sq_weight),
+      .regs_fetch_sq_reset         (sq_reset),
+      .regs_fetch_sq_restart       (sq_restart),
+      .fetch_regs_sq_head          (sq_head),
+      .fetch_regs_sq_stopped       (sq_stopped),
+      .fetch_regs_sq_busy          (sq_busy),
+      .fetch_regs_error            (fetch_error),
+      .regs_cpl_base               (cq_base),
+      .regs_cpl_size               (cq_size),
+      .regs_cpl_head               (cq_head),
+      .regs_cpl_reset              (cq_reset),
+      .regs_cpl_retry              (cq_retry),
+      .cpl_regs_tail               (cq_tail),
+      .cpl_regs_stalled            (cq_stalled),
+      .cpl_regs_holding            (cq_holding),
+      .cpl_regs_error              (cq_error),
+      .regs_job_table_abort_valid  (abort_valid),
+      .job_table_regs_abort_ready  (abort_ready),
+      .regs_job_table_abort_tag    (abort_tag),
+      .regs_job_table_hold         (table_hold),
+      .job_table_regs_jobs         (jobs),
+      .regs_code_wr_valid          (code_wr_valid),
+      .regs_code_wr_slot           (code_wr_slot),
+      .regs_code_wr_data           (code_wr_data),
+      .code_regs_wr_refused        (code_wr_refused),
+      .code_regs_slot_valid        (slot_valid),
+      .job_table_regs_slot_busy    (slot_busy),
+      .core_regs_table_sel         (table_sel),
+      .regs_core_table             (table_data),
+      .regs_recovery_epoch         (rr_epoch),
+      .regs_recovery_epoch_write   (rr_epoch_write),
+      .regs_recovery_timeout       (rr_timeout),
+      .recovery_regs_req_offered   (rr_offered),
+      .job_table_regs_llr_busy     (llr_busy),
+      .job_table_regs_recover_busy (recover_busy),
+      .regs_ladder                 (ladder),
+      .regs_stats_clear            (stats_clear),
+      .regs_stats_rd_valid         (stats_rd_request),
+      .regs_stats_rd_sel           (stats_rd_sel),
+      .stats_regs_rd_valid         (stats_rd_valid),
+      .stats_regs_rd_data          (stats_rd_data)
   );
 
   // Statistics
@@ -367,19 +367,19 @@ module bal_host_tb
   bal_stats #(
       .BUILD(BUILD)
   ) u_stats (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .regs_stats_clear       (stats_clear),
-      .regs_stats_rd_valid    (stats_rd_request),
-      .regs_stats_rd_sel      (stats_rd_sel),
-      .stats_regs_rd_valid    (stats_rd_valid),
-      .stats_regs_rd_data     (stats_rd_data),
-      .cpl_stats_commit_valid (commit_valid),
-      .cpl_stats_commit_rec   (commit_rec),
-      .core_stats_result      (core_result),
-      .core_stats_result_valid(core_result_fire),
-      .core_stats_busy        (core_busy),
-      .rec_stats_stale        (rr_stale)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_stats_clear        (stats_clear),
+      .regs_stats_rd_valid     (stats_rd_request),
+      .regs_stats_rd_sel       (stats_rd_sel),
+      .stats_regs_rd_valid     (stats_rd_valid),
+      .stats_regs_rd_data      (stats_rd_data),
+      .cpl_stats_commit_valid  (commit_valid),
+      .cpl_stats_commit_record (commit_record),
+      .core_stats_result       (core_result),
+      .core_stats_result_valid (core_result_fire),
+      .core_stats_busy         (core_busy),
+      .recovery_stats_stale    (rr_stale)
   );
 
   bal_code_table #(
@@ -400,100 +400,100 @@ module bal_host_tb
   );
 
   bal_ring_fetch u_ring_fetch (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .regs_ctrl_enable      (ctrl_enable),
-      .regs_ctrl_halt        (ctrl_halt),
-      .regs_fetch_sq_base    (sq_base),
-      .regs_fetch_sq_size    (sq_size),
-      .regs_fetch_sq_tail    (sq_tail),
-      .regs_fetch_sq_weight  (sq_weight),
-      .regs_fetch_sq_reset   (sq_reset),
-      .regs_fetch_sq_restart (sq_restart),
-      .fetch_regs_sq_head    (sq_head),
-      .fetch_regs_sq_stopped (sq_stopped),
-      .fetch_regs_sq_busy    (sq_busy),
-      .fetch_regs_error      (fetch_error),
-      .code_slot_valid       (slot_valid),
-      .ladder_length         (ladder.length),
-      .jt_fetch_free         (free_entries),
-      .fetch_dma_rd_req_valid(fetch_req_valid),
-      .fetch_dma_rd_req_ready(fetch_req_ready),
-      .fetch_dma_rd_req      (fetch_req),
-      .dma_fetch_rd_valid    (fetch_rd_valid),
-      .dma_fetch_rd_ready    (fetch_rd_ready),
-      .dma_fetch_rd_data     (fetch_rd_data),
-      .dma_fetch_rd_last     (fetch_rd_last),
-      .dma_fetch_rd_error    (fetch_rd_error),
-      .fetch_jt_desc_valid   (desc_valid),
-      .jt_fetch_desc_ready   (desc_ready),
-      .fetch_jt_desc         (desc),
-      .fetch_jt_desc_invalid (desc_invalid)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .regs_ctrl_enable             (ctrl_enable),
+      .regs_ctrl_halt               (ctrl_halt),
+      .regs_fetch_sq_base           (sq_base),
+      .regs_fetch_sq_size           (sq_size),
+      .regs_fetch_sq_tail           (sq_tail),
+      .regs_fetch_sq_weight         (sq_weight),
+      .regs_fetch_sq_reset          (sq_reset),
+      .regs_fetch_sq_restart        (sq_restart),
+      .fetch_regs_sq_head           (sq_head),
+      .fetch_regs_sq_stopped        (sq_stopped),
+      .fetch_regs_sq_busy           (sq_busy),
+      .fetch_regs_error             (fetch_error),
+      .code_slot_valid              (slot_valid),
+      .ladder_length                (ladder.length),
+      .job_table_fetch_free         (free_entries),
+      .fetch_dma_rd_req_valid       (fetch_req_valid),
+      .fetch_dma_rd_req_ready       (fetch_req_ready),
+      .fetch_dma_rd_req             (fetch_req),
+      .dma_fetch_rd_valid           (fetch_rd_valid),
+      .dma_fetch_rd_ready           (fetch_rd_ready),
+      .dma_fetch_rd_data            (fetch_rd_data),
+      .dma_fetch_rd_last            (fetch_rd_last),
+      .dma_fetch_rd_error           (fetch_rd_error),
+      .fetch_job_table_desc_valid   (desc_valid),
+      .job_table_fetch_desc_ready   (desc_ready),
+      .fetch_job_table_desc         (desc),
+      .fetch_job_table_desc_invalid (desc_invalid)
   );
 
   bal_job_table #(
       .BUILD(BUILD)
   ) u_job_table (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .fetch_jt_desc_valid    (desc_valid),
-      .jt_fetch_desc_ready    (desc_ready),
-      .fetch_jt_desc          (desc),
-      .fetch_jt_desc_invalid  (desc_invalid),
-      .jt_fetch_free          (free_entries),
-      .regs_jt_hold           (table_hold),
-      .regs_jt_abort_valid    (abort_valid),
-      .jt_regs_abort_ready    (abort_ready),
-      .regs_jt_abort_tag      (abort_tag),
-      .jt_regs_jobs           (jobs),
-      .jt_slot_busy           (slot_busy),
-      .code_slot_hard_table   (slot_hard_table),
-      .sched_core_job_valid   (core_job_valid),
-      .sched_core_job_ready   (core_job_ready),
-      .sched_core_job         (core_job),
-      .sched_core_abort_valid (core_abort_valid),
-      .sched_core_abort_job   (core_abort_job),
-      .core_sched_result_valid(core_result_valid),
-      .core_sched_result_ready(core_result_ready),
-      .core_sched_result      (core_result),
-      .sched_enc_job_valid    (enc_job_valid),
-      .sched_enc_job_ready    (enc_job_ready),
-      .sched_enc_job          (enc_job),
-      .sched_enc_abort_valid  (enc_abort_valid),
-      .sched_enc_abort_job    (enc_abort_job),
-      .enc_sched_result_valid (enc_result_valid),
-      .enc_sched_result_ready (enc_result_ready),
-      .enc_sched_result       (enc_result),
-      .jt_cpl_valid           (record_valid),
-      .cpl_jt_ready           (record_ready),
-      .jt_cpl_rec             (record),
-      .regs_ladder            (ladder),
-      .jt_regs_llr_busy       (llr_busy),
-      .jt_regs_recover_busy   (recover_busy),
-      .rec_jt_entry_avail     (rec_entry_avail),
-      .rec_jt_entry           (rec_entry),
-      .jt_rec_take_valid      (rec_take_valid),
-      .jt_rec_take_job        (rec_take_job),
-      .jt_rec_start_valid     (rec_start_valid),
-      .jt_rec_start_entry     (rec_start_entry),
-      .jt_rec_start_die       (rec_start_die),
-      .jt_rec_start_block     (rec_start_block),
-      .jt_rec_start_page      (rec_start_page),
-      .rec_jt_ready_valid     (rec_ready_valid),
-      .jt_rec_ready_ready     (rec_ready_ready),
-      .rec_jt_ready_job       (rec_ready_job),
-      .jt_rec_src_valid       (rec_src_valid),
-      .jt_rec_src_entry       (rec_src_entry),
-      .rec_jt_src             (rec_src),
-      .jt_rec_next_valid      (rec_next_valid),
-      .jt_rec_next_entry      (rec_next_entry),
-      .jt_rec_end             (rec_end),
-      .rec_jt_fail_valid      (rec_fail_valid),
-      .jt_rec_fail_ready      (rec_fail_ready),
-      .rec_jt_fail_entry      (rec_fail_entry),
-      .rec_jt_fail_job        (rec_fail_job),
-      .rec_jt_fail_timeout    (rec_fail_timeout),
-      .rec_jt_failed          (rec_failed)
+      .clk                                (clk),
+      .rst_n                              (rst_n),
+      .fetch_job_table_desc_valid         (desc_valid),
+      .job_table_fetch_desc_ready         (desc_ready),
+      .fetch_job_table_desc               (desc),
+      .fetch_job_table_desc_invalid       (desc_invalid),
+      .job_table_fetch_free               (free_entries),
+      .regs_job_table_hold                (table_hold),
+      .regs_job_table_abort_valid         (abort_valid),
+      .job_table_regs_abort_ready         (abort_ready),
+      .regs_job_table_abort_tag           (abort_tag),
+      .job_table_regs_jobs                (jobs),
+      .job_table_slot_busy                (slot_busy),
+      .code_slot_hard_table               (slot_hard_table),
+      .scheduler_core_job_valid           (core_job_valid),
+      .scheduler_core_job_ready           (core_job_ready),
+      .scheduler_core_job                 (core_job),
+      .scheduler_core_abort_valid         (core_abort_valid),
+      .scheduler_core_abort_job           (core_abort_job),
+      .core_scheduler_result_valid        (core_result_valid),
+      .core_scheduler_result_ready        (core_result_ready),
+      .core_scheduler_result              (core_result),
+      .scheduler_enc_job_valid            (enc_job_valid),
+      .scheduler_enc_job_ready            (enc_job_ready),
+      .scheduler_enc_job                  (enc_job),
+      .scheduler_enc_abort_valid          (enc_abort_valid),
+      .scheduler_enc_abort_job            (enc_abort_job),
+      .enc_scheduler_result_valid         (enc_result_valid),
+      .enc_scheduler_result_ready         (enc_result_ready),
+      .enc_scheduler_result               (enc_result),
+      .job_table_cpl_valid                (record_valid),
+      .cpl_job_table_ready                (record_ready),
+      .job_table_cpl_record               (record),
+      .regs_ladder                        (ladder),
+      .job_table_regs_llr_busy            (llr_busy),
+      .job_table_regs_recover_busy        (recover_busy),
+      .recovery_job_table_entry_available (recovery_entry_available),
+      .recovery_job_table_entry           (recovery_entry),
+      .job_table_recovery_take_valid      (recovery_take_valid),
+      .job_table_recovery_take_job        (recovery_take_job),
+      .job_table_recovery_start_valid     (recovery_start_valid),
+      .job_table_recovery_start_entry     (recovery_start_entry),
+      .job_table_recovery_start_die       (recovery_start_die),
+      .job_table_recovery_start_block     (recovery_start_block),
+      .job_table_recovery_start_page      (recovery_start_page),
+      .recovery_job_table_ready_valid     (recovery_ready_valid),
+      .job_table_recovery_ready_ready     (recovery_ready_ready),
+      .recovery_job_table_ready_job       (recovery_ready_job),
+      .job_table_recovery_src_valid       (recovery_src_valid),
+      .job_table_recovery_src_entry       (recovery_src_entry),
+      .recovery_job_table_src             (recovery_src),
+      .job_table_recovery_next_valid      (recovery_next_valid),
+      .job_table_recovery_next_entry      (recovery_next_entry),
+      .job_table_recovery_end             (recovery_end),
+      .recovery_job_table_fail_valid      (recovery_fail_valid),
+      .job_table_recovery_fail_ready      (recovery_fail_ready),
+      .recovery_job_table_fail_entry      (recovery_fail_entry),
+      .recovery_job_table_fail_job        (recovery_fail_job),
+      .recovery_job_table_fail_timeout    (recovery_fail_timeout),
+      .recovery_job_table_failed          (recovery_failed)
   );
 
   bal_recovery u_recovery (
@@ -506,30 +506,30 @@ module bal_host_tb
       .regs_ladder         (ladder),
       .rec_stats_stale     (rr_stale),
       .rec_regs_req_offered(rr_offered),
-      .rec_jt_entry_avail  (rec_entry_avail),
-      .rec_jt_entry        (rec_entry),
-      .jt_rec_take_valid   (rec_take_valid),
-      .jt_rec_take_job     (rec_take_job),
-      .jt_rec_start_valid  (rec_start_valid),
-      .jt_rec_start_entry  (rec_start_entry),
-      .jt_rec_start_die    (rec_start_die),
-      .jt_rec_start_block  (rec_start_block),
-      .jt_rec_start_page   (rec_start_page),
-      .rec_jt_ready_valid  (rec_ready_valid),
-      .jt_rec_ready_ready  (rec_ready_ready),
-      .rec_jt_ready_job    (rec_ready_job),
-      .jt_rec_src_valid    (rec_src_valid),
-      .jt_rec_src_entry    (rec_src_entry),
-      .rec_jt_src          (rec_src),
-      .jt_rec_next_valid   (rec_next_valid),
-      .jt_rec_next_entry   (rec_next_entry),
-      .jt_rec_end          (rec_end),
-      .rec_jt_fail_valid   (rec_fail_valid),
-      .jt_rec_fail_ready   (rec_fail_ready),
-      .rec_jt_fail_entry   (rec_fail_entry),
-      .rec_jt_fail_job     (rec_fail_job),
-      .rec_jt_fail_timeout (rec_fail_timeout),
-      .rec_jt_failed       (rec_failed),
+      .rec_jt_entry_avail  (recovery_entry_available),
+      .rec_jt_entry        (recovery_entry),
+      .jt_rec_take_valid   (recovery_take_valid),
+      .jt_rec_take_job     (recovery_take_job),
+      .jt_rec_start_valid  (recovery_start_valid),
+      .jt_rec_start_entry  (recovery_start_entry),
+      .jt_rec_start_die    (recovery_start_die),
+      .jt_rec_start_block  (recovery_start_block),
+      .jt_rec_start_page   (recovery_start_page),
+      .rec_jt_ready_valid  (recovery_ready_valid),
+      .jt_rec_ready_ready  (recovery_ready_ready),
+      .rec_jt_ready_job    (recovery_ready_job),
+      .jt_rec_src_valid    (recovery_src_valid),
+      .jt_rec_src_entry    (recovery_src_entry),
+      .rec_jt_src          (recovery_src),
+      .jt_rec_next_valid   (recovery_next_valid),
+      .jt_rec_next_entry   (recovery_next_entry),
+      .jt_rec_end          (recovery_end),
+      .rec_jt_fail_valid   (recovery_fail_valid),
+      .jt_rec_fail_ready   (recovery_fail_ready),
+      .rec_jt_fail_entry   (recovery_fail_entry),
+      .rec_jt_fail_job     (recovery_fail_job),
+      .rec_jt_fail_timeout (recovery_fail_timeout),
+      .rec_jt_failed       (recovery_failed),
       .rr_req_valid        (rr_req_valid),
       .rr_req_ready        (rr_req_ready),
       .rr_req_id           (rr_req_id),
@@ -548,31 +548,31 @@ module bal_host_tb
   );
 
   bal_cpl_writer u_cpl_writer (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .jt_cpl_valid         (record_valid),
-      .cpl_jt_ready         (record_ready),
-      .jt_cpl_rec           (record),
-      .regs_cpl_base        (cq_base),
-      .regs_cpl_size        (cq_size),
-      .regs_cpl_head        (cq_head),
-      .regs_cpl_reset       (cq_reset),
-      .regs_cpl_retry       (cq_retry),
-      .cpl_regs_tail        (cq_tail),
-      .cpl_regs_stalled     (cq_stalled),
-      .cpl_regs_holding     (cq_holding),
-      .cpl_regs_error       (cq_error),
-      .cpl_regs_commit_valid(commit_valid),
-      .cpl_regs_commit_rec  (commit_rec),
-      .cpl_dma_wr_req_valid (cpl_req_valid),
-      .cpl_dma_wr_req_ready (cpl_req_ready),
-      .cpl_dma_wr_req       (cpl_req),
-      .cpl_dma_wr_valid     (cpl_wr_valid),
-      .cpl_dma_wr_ready     (cpl_wr_ready),
-      .cpl_dma_wr_data      (cpl_wr_data),
-      .cpl_dma_wr_last      (cpl_wr_last),
-      .dma_cpl_wr_done      (cpl_wr_done),
-      .dma_cpl_wr_error     (cpl_wr_error)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .job_table_cpl_valid    (record_valid),
+      .cpl_job_table_ready    (record_ready),
+      .job_table_cpl_record   (record),
+      .regs_cpl_base          (cq_base),
+      .regs_cpl_size          (cq_size),
+      .regs_cpl_head          (cq_head),
+      .regs_cpl_reset         (cq_reset),
+      .regs_cpl_retry         (cq_retry),
+      .cpl_regs_tail          (cq_tail),
+      .cpl_regs_stalled       (cq_stalled),
+      .cpl_regs_holding       (cq_holding),
+      .cpl_regs_error         (cq_error),
+      .cpl_regs_commit_valid  (commit_valid),
+      .cpl_regs_commit_record (commit_record),
+      .cpl_dma_wr_req_valid   (cpl_req_valid),
+      .cpl_dma_wr_req_ready   (cpl_req_ready),
+      .cpl_dma_wr_req         (cpl_req),
+      .cpl_dma_wr_valid       (cpl_wr_valid),
+      .cpl_dma_wr_ready       (cpl_wr_ready),
+      .cpl_dma_wr_data        (cpl_wr_data),
+      .cpl_dma_wr_last        (cpl_wr_last),
+      .dma_cpl_wr_done        (cpl_wr_done),
+      .dma_cpl_wr_error       (cpl_wr_error)
   );
 
   assign table_sel = '0;
@@ -590,14 +590,14 @@ module bal_host_tb
   longint unsigned exp_status[4];
   longint unsigned exp_zero_to_one;
   longint unsigned exp_one_to_zero;
-  int unsigned exp_hist[2][64];
+  int unsigned exp_histogram[2][64];
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < CORES; c++) begin
         if (core_result_valid[c] && core_result_ready[c]) begin
-          if (core_result[c].status == STATUS_OK) exp_hist[c][core_result[c].iterations]++;
-          else if (core_result[c].status == STATUS_UNCORRECTABLE) exp_hist[c][0]++;
+          if (core_result[c].status == STATUS_OK) exp_histogram[c][core_result[c].iterations]++;
+          else if (core_result[c].status == STATUS_UNCORRECTABLE) exp_histogram[c][0]++;
         end
       end
     end
@@ -609,7 +609,7 @@ module bal_host_tb
     exp_one_to_zero = 0;
     for (int c = 0; c < 2; c++) begin
       busy_cycles[c%CORES] = 0;
-      for (int b = 0; b < 64; b++) exp_hist[c][b] = 0;
+      for (int b = 0; b < 64; b++) exp_histogram[c][b] = 0;
     end
   endtask
   assign code_rd_valid = '0;
@@ -1031,11 +1031,11 @@ module bal_host_tb
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (rec_take_valid) entry_of_job[rec_take_job] = int'(rec_entry);
+      if (recovery_take_valid) entry_of_job[recovery_take_job] = int'(recovery_entry);
       if (rr_rsp_valid && rr_rsp_ready && !rr_rsp_error) answer_cycle[rr_rsp_id[11:7]] = cycle;
-      if (rec_ready_valid && rec_ready_ready) begin
+      if (recovery_ready_valid && recovery_ready_ready) begin
         int latency;
-        latency = cycle - answer_cycle[entry_of_job[rec_ready_job]];
+        latency = cycle - answer_cycle[entry_of_job[recovery_ready_job]];
         if (latency > join_latency_run_max) join_latency_run_max = latency;
         if (join_watch) begin
           join_count++;
@@ -1124,7 +1124,7 @@ module bal_host_tb
         aim_held = 1'b0;
       end else if (aim_held) begin
         aim_hold_cycles++;
-        if (aim_countdown < 0 && rec_end[aim_entry]) aim_countdown = aim_delay;
+        if (aim_countdown < 0 && recovery_end[aim_entry]) aim_countdown = aim_delay;
         if (aim_countdown == 0 || aim_hold_cycles > 400) begin
           rr_req_ready = 1'b1;
           aim_held     = 1'b0;
@@ -1313,13 +1313,13 @@ module bal_host_tb
     write_ok(STG_DECODE, 32'd20 | (32'd3 << 8) | (32'(hard_table) << 16));
     for (int r = 0; r < 2; r++) begin
       for (int w = 0; w < 6; w++) begin
-        write_ok(stg_shift(r, w), {
+        write_ok(staged_shift(r, w), {
                  8'((4 * w + 3 + r) % z),
                  8'((4 * w + 2 + r) % z),
                  8'((4 * w + 1 + r) % z),
                  8'((4 * w + r) % z)
                  });
-        write_ok(stg_coef(r, w), {
+        write_ok(staged_coef(r, w), {
                  8'(1 + (4 * w + 3 + r) % 63),
                  8'(1 + (4 * w + 2 + r) % 63),
                  8'(1 + (4 * w + 1 + r) % 63),
@@ -1645,11 +1645,11 @@ module bal_host_tb
     write_ok(STG_DECODE, 32'd20 | (32'd3 << 8) | (32'd9 << 16));
     for (int r = 0; r < 2; r++) begin
       for (int w = 0; w < 6; w++) begin
-        write_ok(stg_shift(r, w), 32'h0302_0100 + 32'(w));
-        write_ok(stg_coef(r, w), 32'h0102_0304);
+        write_ok(staged_shift(r, w), 32'h0302_0100 + 32'(w));
+        write_ok(staged_coef(r, w), 32'h0102_0304);
       end
     end
-    read_expect(stg_shift(1, 5), 32'h0000_0105);
+    read_expect(staged_shift(1, 5), 32'h0000_0105);
     read_expect(STG_GEOMETRY, 32'h0064_1840);
     write_ok(SLOT_COMMIT, 32'd5);
     read_expect(SLOT_VALID, 32'h0000_0020);
@@ -1662,16 +1662,16 @@ module bal_host_tb
     write_ok(STG_GEOMETRY, 32'(128) | (32'(12) << 8) | (32'(1280) << 16));
     write_refused(SLOT_COMMIT, 32'd7);
     write_ok(STG_GEOMETRY, 32'(16) | (32'(12) << 8));
-    write_ok(stg_shift(0, 2), 32'h0302_0110);
+    write_ok(staged_shift(0, 2), 32'h0302_0110);
     write_refused(SLOT_COMMIT, 32'd7);
     write_ok(STG_GEOMETRY, 32'(32) | (32'(12) << 8));
     write_ok(SLOT_COMMIT, 32'd8);
     write_ok(SLOT_COMMIT, 32'h0000_0108);
-    write_ok(stg_shift(0, 2), 32'h0302_0102);
+    write_ok(staged_shift(0, 2), 32'h0302_0102);
     write_ok(STG_GEOMETRY, 32'(64) | (32'(11) << 8));
     write_refused(SLOT_COMMIT, 32'd7);
     write_ok(STG_GEOMETRY, 32'(64) | (32'(20) << 8));
-    write_ok(stg_coef(1, 4), 32'h0000_0001);
+    write_ok(staged_coef(1, 4), 32'h0000_0001);
     write_refused(SLOT_COMMIT, 32'd7);
     write_ok(STG_GEOMETRY, 32'(64) | (32'(17) << 8));
     write_ok(SLOT_COMMIT, 32'd7);
@@ -1956,7 +1956,7 @@ module bal_host_tb
       for (int b = 0; b < 64; b++) begin
         read_reg(16'(STAT_HIST + 'h100 * c + 4 * b), word);
         expect_eq($sformatf("%s: histogram bin %0d of core %0d", what, b, c), word,
-                  (c < CORES) ? exp_hist[c][b] : 0);
+                  (c < CORES) ? exp_histogram[c][b] : 0);
       end
     end
     if (no_stale) begin
@@ -1999,7 +1999,7 @@ module bal_host_tb
     wait_cycles(8);
     check_statistics("after traffic", 1);
     total = 0;
-    for (int c = 0; c < CORES; c++) for (int b = 0; b < 64; b++) total += exp_hist[c][b];
+    for (int c = 0; c < CORES; c++) for (int b = 0; b < 64; b++) total += exp_histogram[c][b];
     checks++;
     if (total < 20) fail($sformatf("only %0d decode results reached the histograms", total));
 
@@ -2535,14 +2535,14 @@ module bal_host_tb
     place(2, OP_RECOVER, 0, 0, 16'hE500, STATUS_OK, 1'b0, 0, 0);
     doorbell(2);
     waited = 0;
-    while (!(rec_fail_valid && !rec_fail_ready) && waited < 2000) begin
+    while (!(recovery_fail_valid && !recovery_fail_ready) && waited < 2000) begin
       wait_cycles(1);
       waited++;
     end
-    expect_eq("failed ladder waiting for a record slot", rec_fail_valid && !rec_fail_ready, 1);
+    expect_eq("failed ladder waiting for a record slot", recovery_fail_valid && !recovery_fail_ready, 1);
     write_ok(ABORT, 32'h0000_E500);
     wait_cycles(20);
-    expect_eq("failed ladder still waiting after the abort", rec_fail_valid, 1);
+    expect_eq("failed ladder still waiting after the abort", recovery_fail_valid, 1);
     drain_all("recover abort decided");
     expect_eq("decided job recorded", db[id].recorded, 1);
     setup_cq(5);
@@ -2574,11 +2574,11 @@ module bal_host_tb
     place(2, OP_RECOVER, 0, 0, 16'hE580, STATUS_OK, 1'b0, 0, -1, 0);
     doorbell(2);
     waited = 0;
-    while (!(rec_fail_valid && !rec_fail_ready) && waited < 2000) begin
+    while (!(recovery_fail_valid && !recovery_fail_ready) && waited < 2000) begin
       wait_cycles(1);
       waited++;
     end
-    expect_eq("timed-out ladder waiting for a record slot", rec_fail_valid && !rec_fail_ready, 1);
+    expect_eq("timed-out ladder waiting for a record slot", recovery_fail_valid && !recovery_fail_ready, 1);
 
     // Wait for the late answer while the failure is still held
     waited = 0;
@@ -2588,7 +2588,7 @@ module bal_host_tb
     end
     checks++;
     if (!flash_rsp_cycle.exists(buffer_addr(id, 0))) fail("late timeout: the late answer was never taken");
-    expect_eq("timed-out ladder still waiting after its late answer", rec_fail_valid, 1);
+    expect_eq("timed-out ladder still waiting after its late answer", recovery_fail_valid, 1);
     read_reg(RR_STALE, stale_after);
     expect_eq("late timeout: stale answers", stale_after - stale_before, 1);
 
@@ -3136,8 +3136,8 @@ module bal_host_tb
     read_expect(STG_DECODE, 32'd17 | (32'd5 << 8) | (32'd21 << 16));
     for (int r = 0; r < 2; r++) begin
       for (int w = 0; w < 6; w++) begin
-        write_ok(stg_coef(r, w), {8'(6'h3F - 6'(w)), 8'(6'(r + 1)), 8'(6'(w + 9)), 8'(6'(8 * r + w + 1))});
-        read_expect(stg_coef(r, w), {8'(6'h3F - 6'(w)), 8'(6'(r + 1)), 8'(6'(w + 9)), 8'(6'(8 * r + w + 1))});
+        write_ok(staged_coef(r, w), {8'(6'h3F - 6'(w)), 8'(6'(r + 1)), 8'(6'(w + 9)), 8'(6'(8 * r + w + 1))});
+        read_expect(staged_coef(r, w), {8'(6'h3F - 6'(w)), 8'(6'(r + 1)), 8'(6'(w + 9)), 8'(6'(8 * r + w + 1))});
       end
     end
 

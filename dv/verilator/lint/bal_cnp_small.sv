@@ -7,7 +7,7 @@ module bal_cnp_small
     input  logic                               rst_n,
     input  logic                               in_start,
     input  logic    [ DC_MAX-1:0][GF_BITS-1:0] in_coef,
-    input  logic    [ DC_MAX-1:0]              in_cz,
+    input  logic    [ DC_MAX-1:0]              in_certain_zero,
     input  couple_t [ DC_MAX-1:0]              in_couple,
     output logic                               out_start,
     output couple_t [ DC_MAX-1:0]              out_couple,
@@ -17,7 +17,7 @@ module bal_cnp_small
   // Drive every output from every input, so no port reads as unused
   logic parity;
 
-  assign parity     = ^{clk, rst_n, in_start, in_coef, in_cz, in_couple};
+  assign parity     = ^{clk, rst_n, in_start, in_coef, in_certain_zero, in_couple};
   assign out_start  = parity;
   assign out_couple = {$bits(out_couple) {parity}};
   assign out_parity = {GF_BITS{parity}};
