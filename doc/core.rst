@@ -172,7 +172,7 @@ Decoding frame area      2       from the start of decoding to its end
 Slot context             8       from slot request to last write-back
 =======================  ======  ===============================================
 
-A job is accepted (``sched_core_job_ready``) when a decision buffer and an
+A job is accepted (``scheduler_core_job_ready``) when a decision buffer and an
 intrinsic buffer are free and no other job is loading. The engine then reads
 the code slot, sends the load command and waits for the loader's answer. A
 loaded job takes a decoding frame area as soon as one is free, and gives its

@@ -51,18 +51,20 @@ a rung, attempt handed over, or ladder ended by a failure) and constrains
 the ports only by what the interface specification requires of the
 sequencer (sections Running a ladder, Re-read port and Abort):
 
-* the entry offered on ``rec_jt_entry`` is held by no job, and
-  ``rec_jt_entry_avail`` is free in every cycle
-* a job waits on re-reads from its take (``jt_rec_take_valid``), or from
-  ``jt_rec_next_valid`` for its entry, and holds its entry until
-  ``jt_rec_end`` names it or the table takes its failure
-* an attempt (``rec_jt_ready_valid``) is offered only for a job that waits
-  on re-reads, from the cycle after the take on, and the offer need not hold
+* the entry offered on ``recovery_job_table_entry`` is held by no job, and
+  ``recovery_job_table_entry_available`` is free in every cycle
+* a job waits on re-reads from its take (``job_table_recovery_take_valid``), or
+  from ``job_table_recovery_next_valid`` for its entry, and holds its entry
+  until ``job_table_recovery_end`` names it or the table takes its failure
+* an attempt (``recovery_job_table_ready_valid``) is offered only for a job
+  that waits on re-reads, from the cycle after the take on, and the offer need
+  not hold
 * a re-read error or timeout can end a waiting job's ladder in any cycle in
-  which its attempt is not offered. From then on ``rec_jt_failed`` marks its
-  entry, and the failure (``rec_jt_fail_valid`` with the job, its entry and a
-  free timeout flag) can be offered
-* the buffer addresses (``rec_jt_src``) and the ladder table are free.
+  which its attempt is not offered. From then on ``recovery_job_table_failed``
+  marks its entry, and the failure (``recovery_job_table_fail_valid`` with the
+  job, its entry and a free timeout flag) can be offered
+* the buffer addresses (``recovery_job_table_src``) and the ladder table are
+  free.
 
 The rules look at no state of ``bal_recovery``, so a pass holds for any
 sequencer that keeps them, whatever its re-read latency, and attempts and
@@ -113,9 +115,9 @@ Attempt queued                              an attempt the sequencer hands over 
 Failure recorded                            a failure the table takes is recorded,
                                             and an abort never ends a ladder that a
                                             failure has ended
-Next rung                                   ``jt_rec_next_entry`` names the entry of
+Next rung                                   ``job_table_recovery_next_entry`` names the entry of
                                             the job whose attempt failed
-Entry given back                            ``jt_rec_end`` names exactly the entries
+Entry given back                            ``job_table_recovery_end`` names exactly the entries
                                             of the jobs whose status a result or an
                                             abort sets in that cycle, and no free
                                             table entry holds a waiting entry
@@ -170,35 +172,35 @@ that fail at step 2, in its induction step for the others). The first four
 rows are the faults of the earlier proof, which tied the recovery ports
 off, run again against this harness.
 
-===================  =====================================================  ========================  ====
-Property             Planted fault (old text, new text)                     Assertion that failed     Step
-===================  =====================================================  ========================  ====
-Not lost             ``first_set(free_entries)`` to                         watched entry allocated   2
-                     ``first_set(~free_entries)`` in ``alloc``              again
-One terminal status  ``(state_q[abort_pick] == JOB_QUEUED)`` to             an abort and a re-read    5
-                     ``(state_q[abort_pick] inside {JOB_QUEUED,             failure end one job in
-                     JOB_RUNNING})`` in ``abort_hit_queued``                one cycle
-One record           ``record_due_q[emit_job_q] <= 1'b0`` to ``<= 1'b1``    record queued without a   8
-                                                                            terminal status
-Record delivered     the record queue's ``.pop_ready (cpl_jt_ready)`` to    watched record behind     5
-                     ``.pop_ready (1'b0)``                                  the queue's count
-Record fields        ``record.rung = rung_q[rec_jt_fail_job]`` to           RUNG                      4
-                     ``last_q[rec_jt_fail_job]``
-Record fields        ``record.rr_error = !rec_jt_fail_timeout`` to          RR_ERROR                  4
+===================  ========================================================================  ==========================  ====
+Property             Planted fault (old text, new text)                                        Assertion that failed       Step
+===================  ========================================================================  ==========================  ====
+Not lost             ``first_set(free_entries)`` to                                            watched entry allocated     2
+                     ``first_set(~free_entries)`` in ``alloc``                                 again
+One terminal status  ``(state_q[abort_pick] == JOB_QUEUED)`` to                                an abort and a re-read      5
+                     ``(state_q[abort_pick] inside {JOB_QUEUED,                                failure end one job in
+                     JOB_RUNNING})`` in ``abort_hit_queued``                                   one cycle
+One record           ``record_due_q[emit_job_q] <= 1'b0`` to ``<= 1'b1``                       record queued without a     8
+                                                                                               terminal status
+Record delivered     the record queue's ``.pop_ready (cpl_job_table_ready)`` to                watched record behind       5
+                     ``.pop_ready (1'b0)``                                                     the queue's count
+Record fields        ``record.rung = rung_q[recovery_job_table_fail_job]`` to                  RUNG                        4
+                     ``last_q[recovery_job_table_fail_job]``
+Record fields        ``record.rr_error = !recovery_job_table_fail_timeout`` to                 RR_ERROR                    4
                      ``1'b1``
-Entry take           ``rec_jt_entry_avail &&`` removed from ``rec_take``    take without an offer     2
-Entry take           ``jt_rec_start_entry = entry_q[rec_start_job_q]`` to   start entry               3
-                     ``rec_jt_entry``
-Attempt queued       ``!(abort_hit_waiting && abort_pick ==                 attempt not queued        6
-                     rec_jt_ready_job)`` to ``!abort_hit_waiting``
-Failure recorded     ``abort_on_recovery && !(entry_valid_q[abort_pick] &&  abort of a failed ladder  5
-                     rec_jt_failed[entry_q[abort_pick]])`` to
+Entry take           ``recovery_job_table_entry_available &&`` removed from ``recovery_take``  take without an offer       2
+Entry take           ``job_table_recovery_start_entry = entry_q[recovery_start_job_q]`` to     start entry                 3
+                     ``recovery_job_table_entry``
+Attempt queued       ``!(abort_hit_waiting && abort_pick ==                                    attempt not queued          6
+                     recovery_job_table_ready_job)`` to ``!abort_hit_waiting``
+Failure recorded     ``abort_on_recovery && !(entry_valid_q[abort_pick] &&                     abort of a failed ladder    5
+                     recovery_job_table_failed[entry_q[abort_pick]])`` to
                      ``abort_on_recovery``
-Next rung            ``jt_rec_next_entry = entry_q[result_job]`` to         next rung entry           8
-                     ``entry_q[rec_head]``
-Entry given back     ``if (abort_hit_queued || abort_hit_waiting)`` to      ``jt_rec_end``            5
+Next rung            ``job_table_recovery_next_entry = entry_q[result_job]`` to                next rung entry             8
+                     ``entry_q[recovery_head]``
+Entry given back     ``if (abort_hit_queued || abort_hit_waiting)`` to                         ``job_table_recovery_end``  5
                      ``if (abort_hit_waiting)`` before ``abort_end``
-===================  =====================================================  ========================  ====
+===================  ========================================================================  ==========================  ====
 
 The one terminal status and failure recorded faults both let an abort end a
 ladder that a re-read failure ends, and each fails the one terminal status,
@@ -453,25 +455,25 @@ its module, and give eqy the two modules as gold and gate, each read with
 ``read_slang`` and followed by ``prep`` and ``memory_map``.
 
 eqy matches the stage registers by name (``list_s2`` to ``list_s9``,
-``mag_s1`` to ``mag_s7``, ``hard_s1``, ``hard_s2``, ``saturated_s3``,
-``picks_s9`` and ``message_q``), and each register bus is collected into one
-partition. The valid pipeline is left unmatched (``gold-nomatch`` and
-``gate-nomatch``), so every partition holds both copies of it and sees that
-a stage loads only after the stage before it. With the pipeline as a cut
-point, the ``picks_s9`` partition could not be proved, because its
-intermediate pick registers are named differently in the two versions and
-stay inside it. Each partition is proved with the ``sat`` strategy, which
-runs temporal induction up to 12 steps. At both ``NM = 12`` and ``NM = 16``,
-eqy proved 21 of the 24 partitions: every list, magnitude and hard-bit
-stage, ``message_q`` and ``picks_s9`` (induction length 9). Its ``sat`` run
-on the ``saturated_s3`` partition (the subset sums and the saturation marks)
-had not finished after more than 20 minutes on a loaded host, so that
-partition and the two output partitions, queued behind it, were proved with
-the SymbiYosys file that eqy writes for each partition, with ``async2sync``
-added after ``proc`` because the valid pipeline has an asynchronous reset.
-Its ``abc pdr`` engine returned PASS for ``out_valid`` and ``out_message``
-at both sizes and for ``saturated_s3`` at ``NM = 12`` (371 s) and
-``NM = 16`` (140 s). So all 24 partitions are proved at both sizes. Nothing
+``magnitude_s1`` to ``magnitude_s7``, ``hard_s1``, ``hard_s2``,
+``saturated_s3``, ``picks_s9`` and ``message_q``), and each register bus is
+collected into one partition. The valid pipeline is left unmatched
+(``gold-nomatch`` and ``gate-nomatch``), so every partition holds both copies
+of it and sees that a stage loads only after the stage before it. With the
+pipeline as a cut point, the ``picks_s9`` partition could not be proved,
+because its intermediate pick registers are named differently in the two
+versions and stay inside it. Each partition is proved with the ``sat``
+strategy, which runs temporal induction up to 12 steps. At both ``NM = 12`` and
+``NM = 16``, eqy proved 21 of the 24 partitions: every list, magnitude and
+hard-bit stage, ``message_q`` and ``picks_s9`` (induction length 9). Its
+``sat`` run on the ``saturated_s3`` partition (the subset sums and the
+saturation marks) had not finished after more than 20 minutes on a loaded host,
+so that partition and the two output partitions, queued behind it, were proved
+with the SymbiYosys file that eqy writes for each partition, with
+``async2sync`` added after ``proc`` because the valid pipeline has an
+asynchronous reset. Its ``abc pdr`` engine returned PASS for ``out_valid`` and
+``out_message`` at both sizes and for ``saturated_s3`` at ``NM = 12`` (371 s)
+and ``NM = 16`` (140 s). So all 24 partitions are proved at both sizes. Nothing
 was found not equivalent.
 
 The merge networks were then moved into one parameterized module,

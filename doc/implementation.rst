@@ -243,18 +243,17 @@ wire loads.
 Paths across unit boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A unit timed alone sees 30 % of the period outside each of its ports. A
-path from one unit's output to another unit's input is therefore covered by
-the two runs only if the driver's logic after its last register and the
-receiver's logic before its first register fit in one period together. The
-constraint file lets each side take up to 70 %, 140 % in all, so the
-budgets prove nothing on their own. Not every boundary is registered at
-one end either. Several units have paths from an input straight to an
-output (in the results below, ``bal_job_table`` from
-``enc_sched_result_valid`` to ``jt_rec_next_entry``, ``bal_recovery`` from
-``regs_rec_epoch`` to ``rec_jt_failed`` and ``bal_code_table`` from
-``regs_code_wr_slot`` to ``code_regs_wr_refused``), and these chain through
-the top.
+A unit timed alone sees 30 % of the period outside each of its ports. A path
+from one unit's output to another unit's input is therefore covered by the two
+runs only if the driver's logic after its last register and the receiver's
+logic before its first register fit in one period together. The constraint file
+lets each side take up to 70 %, 140 % in all, so the budgets prove nothing on
+their own. Not every boundary is registered at one end either. Several units
+have paths from an input straight to an output (in the results below,
+``bal_job_table`` from ``enc_scheduler_result_valid`` to
+``job_table_recovery_next_entry``, ``bal_recovery`` from ``regs_rec_epoch`` to
+``rec_jt_failed`` and ``bal_code_table`` from ``regs_code_wr_slot`` to
+``code_regs_wr_refused``), and these chain through the top.
 
 So ``make synth`` ends by timing each unit that holds others (``bal_cnp``,
 ``bal_core`` and ``bal_top``) a second time with every held unit replaced
@@ -621,40 +620,40 @@ still unknown.
 ==================  ==========================================================
 Unit                Control outputs checked
 ==================  ==========================================================
-bal_cpl_writer      ``cpl_jt_ready``, ``cpl_regs_tail``, ``cpl_regs_stalled``,
+bal_cpl_writer      ``cpl_job_table_ready``, ``cpl_regs_tail``, ``cpl_regs_stalled``,
                     ``cpl_regs_holding``, ``cpl_regs_error``,
                     ``cpl_regs_commit_valid``, ``cpl_dma_wr_req_valid``,
                     ``cpl_dma_wr_valid``
-bal_ecn_*           ``out_cz``, ``out_couple.valid`` (bit 12)
+bal_ecn_*           ``out_certain_zero``, ``out_couple.valid`` (bit 12)
 bal_vnp             ``out_start``
 bal_ring_fetch      ``fetch_regs_sq_head``, ``fetch_regs_sq_stopped``,
                     ``fetch_regs_sq_busy``, ``fetch_regs_error``,
                     ``fetch_dma_rd_req_valid``, ``dma_fetch_rd_ready``,
-                    ``fetch_jt_desc_valid``
-bal_job_table_8     ``jt_fetch_desc_ready``, ``jt_fetch_free``,
-                    ``jt_regs_abort_ready``, ``jt_regs_jobs``, ``jt_slot_busy``,
-                    ``sched_core_job_valid``, ``sched_core_abort_valid``,
-                    ``core_sched_result_ready``, ``sched_enc_job_valid``,
-                    ``sched_enc_abort_valid``, ``enc_sched_result_ready``,
-                    ``jt_cpl_valid``, ``jt_regs_llr_busy``,
-                    ``jt_regs_recover_busy``, ``jt_rec_take_valid``,
-                    ``jt_rec_start_valid``, ``jt_rec_ready_ready``,
-                    ``jt_rec_src_valid``, ``jt_rec_next_valid``, ``jt_rec_end``,
-                    ``jt_rec_fail_ready``
+                    ``fetch_job_table_desc_valid``
+bal_job_table_8     ``job_table_fetch_desc_ready``, ``job_table_fetch_free``,
+                    ``job_table_regs_abort_ready``, ``job_table_regs_jobs``, ``job_table_slot_busy``,
+                    ``scheduler_core_job_valid``, ``scheduler_core_abort_valid``,
+                    ``core_scheduler_result_ready``, ``scheduler_enc_job_valid``,
+                    ``scheduler_enc_abort_valid``, ``enc_scheduler_result_ready``,
+                    ``job_table_cpl_valid``, ``job_table_regs_llr_busy``,
+                    ``job_table_regs_recover_busy``, ``job_table_recovery_take_valid``,
+                    ``job_table_recovery_start_valid``, ``job_table_recovery_ready_ready``,
+                    ``job_table_recovery_src_valid``, ``job_table_recovery_next_valid``, ``job_table_recovery_end``,
+                    ``job_table_recovery_fail_ready``
 bal_regs            the AXI-Lite ready and valid outputs, ``irq``,
                     ``regs_ctrl_enable``, ``regs_ctrl_halt``,
                     ``regs_fetch_sq_tail``, ``regs_fetch_sq_reset``,
                     ``regs_fetch_sq_restart``, ``regs_cpl_head``,
                     ``regs_cpl_reset``, ``regs_cpl_retry``,
-                    ``regs_jt_abort_valid``, ``regs_jt_hold``,
-                    ``regs_code_wr_valid``, ``regs_rec_epoch_write``,
+                    ``regs_job_table_abort_valid``, ``regs_job_table_hold``,
+                    ``regs_code_wr_valid``, ``regs_recovery_epoch_write``,
                     ``regs_stats_clear``, ``regs_stats_rd_valid``
 bal_encoder_*       ``out_valid`` (setup), ``beat_ready``, ``frame_done``,
                     ``group_valid`` (unpack), ``active``, ``info_done``,
                     ``out_valid`` (output), ``release_valid``,
                     ``parity_ready`` (chain)
 bal_output          ``ctrl_out_ready``, ``out_ctrl_done_valid``,
-                    ``out_dec_rd_valid``, ``out_chd_rd_valid``,
+                    ``out_dec_rd_valid``, ``out_channel_hd_rd_valid``,
                     ``core_dma_wr_req_valid``, ``core_dma_wr_valid``
 bal_loader_fetch    ``fetch_done``, ``fetch_error``, ``core_dma_rd_req_valid``,
                     ``dma_core_rd_ready``, ``count_rd_enable``,
@@ -664,7 +663,7 @@ bal_loader_fetch    ``fetch_done``, ``fetch_error``, ``core_dma_rd_req_valid``,
 A qualifier that is read only together with a handshake valid is not
 checked. ``cpl_dma_wr_last`` qualifies a write beat and stays unknown until
 the first batch, because it is computed from the batch size register, which
-has no reset. ``fetch_jt_desc_invalid`` qualifies a descriptor and is
+has no reset. ``fetch_job_table_desc_invalid`` qualifies a descriptor and is
 computed from the descriptor buffer, which has no reset either. Both
 were in the first list and were taken out after the first runs showed them
 unknown, so the bench names them among the unknown outputs. The elementary
@@ -791,25 +790,25 @@ were still unknown 16 cycles after the release.
 Unit             Result  Unchecked outputs still unknown 16 cycles after reset
 ===============  ======  ==============================================================
 bal_cpl_writer   pass    ``cpl_dma_wr_data``, ``cpl_dma_wr_last``, ``cpl_dma_wr_req``,
-                         ``cpl_regs_commit_rec``
+                         ``cpl_regs_commit_record``
 bal_ecn_1x1      pass    none
 bal_ecn_1x2      pass    none
 bal_ecn_2x2      pass    none
 bal_vnp          pass    ``out_couple``, ``out_decision``
-bal_ring_fetch   pass    ``fetch_dma_rd_req``, ``fetch_jt_desc``,
-                         ``fetch_jt_desc_invalid``
-bal_job_table_8  pass    ``jt_cpl_rec``, ``jt_rec_src_entry``, ``jt_rec_start_die``,
-                         ``jt_rec_start_block``, ``jt_rec_start_page``,
-                         ``jt_rec_take_job``, ``sched_core_job``, ``sched_enc_job``
+bal_ring_fetch   pass    ``fetch_dma_rd_req``, ``fetch_job_table_desc``,
+                         ``fetch_job_table_desc_invalid``
+bal_job_table_8  pass    ``job_table_cpl_record``, ``job_table_recovery_src_entry``, ``job_table_recovery_start_die``,
+                         ``job_table_recovery_start_block``, ``job_table_recovery_start_page``,
+                         ``job_table_recovery_take_job``, ``scheduler_core_job``, ``scheduler_enc_job``
 bal_regs         pass    ``regs_code_wr_data``, ``regs_code_wr_slot``,
-                         ``regs_jt_abort_tag``, ``regs_stats_rd_sel``,
+                         ``regs_job_table_abort_tag``, ``regs_stats_rd_sel``,
                          ``s_axil_rdata``, ``s_axil_rresp``
 ===============  ======  ==============================================================
 
 ==================  ======  ===========================================================
 Unit                Result  Unchecked outputs still unknown 16 cycles after reset
 ==================  ======  ===========================================================
-bal_encoder_setup   pass    ``out_const``, ``out_geom``, ``out_row_scale``,
+bal_encoder_setup   pass    ``out_const``, ``out_geometry``, ``out_row_scale``,
                             ``out_singular``
 bal_encoder_unpack  pass    ``group_buffer``, ``group_row_scale``, ``group_word``,
                             ``group_z16``
@@ -817,7 +816,7 @@ bal_encoder_chain   pass    ``parity``, ``read_buffer``
 bal_encoder_output  pass    ``buffer``, ``out_data``, ``out_last``
 bal_loader_fetch    pass    ``count_wr_addr``, ``count_wr_data``
 bal_output          pass    ``core_dma_wr_data``, ``core_dma_wr_last``,
-                            ``core_dma_wr_req``, ``out_chd_rd_buf``, ``out_ctrl_done``,
+                            ``core_dma_wr_req``, ``out_channel_hd_rd_buf``, ``out_ctrl_done``,
                             ``out_dec_rd_buf``
 ==================  ======  ===========================================================
 
@@ -1162,34 +1161,34 @@ Worst paths
 ~~~~~~~~~~~
 
 Most worst paths are port paths, so they depend on the budgets of the
-constraint file. The closest unit is ``bal_job_table``, whose worst path
-runs from a record source's valid through the record arbiter and the result
-selection to ``jt_rec_next_entry`` (small build) or ``jt_rec_end`` (large
-build). Each record source's release is decoded from its own result beside
-the arbiter, and the grant only selects among the decoded vectors, which
-removed an earlier miss of 153 ps on that path. The worst path of each unit
-in the small build:
+constraint file. The closest unit is ``bal_job_table``, whose worst path runs
+from a record source's valid through the record arbiter and the result
+selection to ``job_table_recovery_next_entry`` (small build) or
+``job_table_recovery_end`` (large build). Each record source's release is
+decoded from its own result beside the arbiter, and the grant only selects
+among the decoded vectors, which removed an earlier miss of 153 ps on that
+path. The worst path of each unit in the small build:
 
-==============  ==========================  =============================  =========
-Unit            Start                       End                            Slack
-==============  ==========================  =============================  =========
-bal_ecn_2x2     ``in_start``                ``pass_delayed`` registers     +338 ps
-bal_ecn_1x2     ``in_start``                ``queue_q`` registers          +467 ps
-bal_ecn_1x1     ``in_start``                ``pass_delayed`` registers     +506 ps
-bal_vnp         ``in_start``                ``merge_shared_q`` registers   +1,064 ps
-bal_cnp         ``start_q`` registers       compaction ``queue_q``         +1,079 ps
-bal_llr_gen     ``list_s8`` registers       ``list_s9`` registers          +1,366 ps
-bal_dma         ``halt``                    read plan FIFO                 +1,174 ps
-bal_encoder     ``sched_enc_job_valid``     ``enc_code_rd_valid``          +936 ps
-bal_regs        ``cpl_regs_tail``           ``regs_stats_clear``           +517 ps
-bal_job_table   ``fetch_jt_desc_valid``     ``jt_rec_next_entry``          +134 ps
-bal_recovery    ``regs_rec_epoch``          ``rec_jt_failed``              +610 ps
-bal_ring_fetch  ``ladder_length``           ``fetch_jt_desc_invalid``      +869 ps
-bal_cpl_writer  ``dma_cpl_wr_done``         ``cpl_regs_error``             +1,030 ps
-bal_code_table  ``regs_code_wr_slot``       ``code_regs_wr_refused``       +815 ps
-bal_core        ``u_iter_ctrl`` register    ``u_addr_gen`` ``offset_s1``   +1,256 ps
-bal_top         reset synchronizer          ``m_axi_arvalid``              +1,746 ps
-==============  ==========================  =============================  =========
+==============  ==============================  =================================  =========
+Unit            Start                           End                                Slack
+==============  ==============================  =================================  =========
+bal_ecn_2x2     ``in_start``                    ``pass_delayed`` registers         +338 ps
+bal_ecn_1x2     ``in_start``                    ``queue_q`` registers              +467 ps
+bal_ecn_1x1     ``in_start``                    ``pass_delayed`` registers         +506 ps
+bal_vnp         ``in_start``                    ``merge_shared_q`` registers       +1,064 ps
+bal_cnp         ``start_q`` registers           compaction ``queue_q``             +1,079 ps
+bal_llr_gen     ``list_s8`` registers           ``list_s9`` registers              +1,366 ps
+bal_dma         ``halt``                        read plan FIFO                     +1,174 ps
+bal_encoder     ``scheduler_enc_job_valid``     ``enc_code_rd_valid``              +936 ps
+bal_regs        ``cpl_regs_tail``               ``regs_stats_clear``               +517 ps
+bal_job_table   ``fetch_job_table_desc_valid``  ``job_table_recovery_next_entry``  +134 ps
+bal_recovery    ``regs_rec_epoch``              ``rec_jt_failed``                  +610 ps
+bal_ring_fetch  ``ladder_length``               ``fetch_job_table_desc_invalid``   +869 ps
+bal_cpl_writer  ``dma_cpl_wr_done``             ``cpl_regs_error``                 +1,030 ps
+bal_code_table  ``regs_code_wr_slot``           ``code_regs_wr_refused``           +815 ps
+bal_core        ``u_iter_ctrl`` register        ``u_addr_gen`` ``offset_s1``       +1,256 ps
+bal_top         reset synchronizer              ``m_axi_arvalid``                  +1,746 ps
+==============  ==============================  =================================  =========
 
 Every RAM wrapper and rotator shape of the core has at least +924 ps in the
 small build and +828 ps in the large build. The RAM wrappers were checked in

@@ -114,7 +114,7 @@ Port                Direction  Type                         Meaning
 clk, rst_n          in         logic                        clock and reset
 in_start            in         logic                        first cycle of a check
 in_coef             in         logic [23:0][5:0]            edge coefficients, valid with in_start
-in_cz               in         logic [23:0]                 certain-zero inputs, valid with in_start
+in_certain_zero     in         logic [23:0]                 certain-zero inputs, valid with in_start
 in_couple           in         couple_t [23:0]              couple n of every input on cycle n of the check
 out_start           out        logic                        first cycle of a result
 out_couple          out        couple_t [23:0]              couple n of every output on cycle n of the result
@@ -133,44 +133,44 @@ bal_core
 
 Parameters ``BUILD`` (``build_e``) and ``CORE_ID``.
 
-=========================  =========  =============  ==========================================
-Port                       Direction  Type           Meaning
-=========================  =========  =============  ==========================================
-clk, rst_n                 in         logic          clock and reset
-sched_core_job_valid       in         logic          decode job offered
-sched_core_job_ready       out        logic          a load buffer is free
-sched_core_job             in         core_job_t     the job
-sched_core_abort_valid     in         logic          abort request, one cycle
-sched_core_abort_job       in         [5:0]          job index to abort
-core_sched_result_valid    out        logic          job result
-core_sched_result_ready    in         logic          result taken
-core_sched_result          out        job_result_t   the result
-core_code_rd_valid         out        logic          code slot read request
-core_code_rd_slot          out        [3:0]          slot to read
-code_core_rd_data          in         code_slot_t    slot contents, one cycle after the request
-core_regs_table_sel        out        [4:0]          LLR table to read
-regs_core_table            in         llr_table_t    table contents, same cycle
-core_dma_rd_req_valid      out        logic          DMA read request
-core_dma_rd_req_ready      in         logic
-core_dma_rd_req            out        dma_req_t
-dma_core_rd_valid          in         logic          DMA read beat
-dma_core_rd_ready          out        logic
-dma_core_rd_data           in         [255:0]
-dma_core_rd_last           in         logic
-dma_core_rd_error          in         logic
-core_dma_wr_req_valid      out        logic          DMA write request
-core_dma_wr_req_ready      in         logic
-core_dma_wr_req            out        dma_req_t
-core_dma_wr_valid          out        logic          DMA write beat
-core_dma_wr_ready          in         logic
-core_dma_wr_data           out        [255:0]
-core_dma_wr_last           out        logic
-dma_core_wr_done           in         logic          all responses of a write request arrived
-dma_core_wr_error          in         logic          with done, a response was not OKAY
-core_stats_busy            out        logic          the core holds at least one job
-core_stats_iter_valid      out        logic          a frame finished decoding
-core_stats_iterations      out        [5:0]          its iteration count
-=========================  =========  =============  ==========================================
+===========================  =========  =============  ==========================================
+Port                         Direction  Type           Meaning
+===========================  =========  =============  ==========================================
+clk, rst_n                   in         logic          clock and reset
+scheduler_core_job_valid     in         logic          decode job offered
+scheduler_core_job_ready     out        logic          a load buffer is free
+scheduler_core_job           in         core_job_t     the job
+scheduler_core_abort_valid   in         logic          abort request, one cycle
+scheduler_core_abort_job     in         [5:0]          job index to abort
+core_scheduler_result_valid  out        logic          job result
+core_scheduler_result_ready  in         logic          result taken
+core_scheduler_result        out        job_result_t   the result
+core_code_rd_valid           out        logic          code slot read request
+core_code_rd_slot            out        [3:0]          slot to read
+code_core_rd_data            in         code_slot_t    slot contents, one cycle after the request
+core_regs_table_sel          out        [4:0]          LLR table to read
+regs_core_table              in         llr_table_t    table contents, same cycle
+core_dma_rd_req_valid        out        logic          DMA read request
+core_dma_rd_req_ready        in         logic
+core_dma_rd_req              out        dma_req_t
+dma_core_rd_valid            in         logic          DMA read beat
+dma_core_rd_ready            out        logic
+dma_core_rd_data             in         [255:0]
+dma_core_rd_last             in         logic
+dma_core_rd_error            in         logic
+core_dma_wr_req_valid        out        logic          DMA write request
+core_dma_wr_req_ready        in         logic
+core_dma_wr_req              out        dma_req_t
+core_dma_wr_valid            out        logic          DMA write beat
+core_dma_wr_ready            in         logic
+core_dma_wr_data             out        [255:0]
+core_dma_wr_last             out        logic
+dma_core_wr_done             in         logic          all responses of a write request arrived
+dma_core_wr_error            in         logic          with done, a response was not OKAY
+core_stats_busy              out        logic          the core holds at least one job
+core_stats_iter_valid        out        logic          a frame finished decoding
+core_stats_iterations        out        [5:0]          its iteration count
+===========================  =========  =============  ==========================================
 
 The core's result for a decode job carries OK or UNCORRECTABLE with the
 iteration count and correction counts, AXI_ERROR when a DMA request of the
@@ -259,10 +259,11 @@ decision buffer's index. It then answers on ``load_ctrl_done_valid``/
 beat. Its issued DMA reads are drained before the done answer.
 
 ``bal_intr_mem`` has three buffers of 24 banks. The engine reads it with
-``eng_intr_rd_valid``, ``eng_intr_rd_buf``, a per-bank enable
-``eng_intr_rd_bank_en`` and a per-bank word address ``eng_intr_rd_addr``.
-``intr_eng_rd_data`` (24 banks of P couples) follows one cycle later. The
-loader writes only a buffer that the engine does not read.
+``engine_intrinsic_rd_valid``, ``engine_intrinsic_rd_buf``, a per-bank enable
+``engine_intrinsic_rd_bank_en`` and a per-bank word address
+``engine_intrinsic_rd_addr``. ``intrinsic_engine_rd_data`` (24 banks of P
+couples) follows one cycle later. The loader writes only a buffer that the
+engine does not read.
 
 An output command (``ctrl_out_valid``/``ready``) carries the job, the code
 slot contents, the decision buffer, the status and the iteration count. The
@@ -275,13 +276,13 @@ write client, counts corrections over all stored symbols and answers on
 write's done pulse. The engine then frees the decision buffer and returns
 the job result.
 
-The loader writes the intrinsic banks on ``load_intr_wr_valid``,
-``load_intr_wr_buf``, ``load_intr_wr_bank_en``, ``load_intr_wr_addr`` and
-``load_intr_wr_data``, and the channel hard symbols on the
-``load_chd_wr_*`` port. Only the output writer reads ``bal_chd_mem``, on
-``out_chd_rd_*``. The output writer names
-the decision buffer it reads on ``out_dec_rd_buf``. A load answer can carry
-both ``error`` and ``aborted``.
+The loader writes the intrinsic banks on ``load_intrinsic_wr_valid``,
+``load_intrinsic_wr_buf``, ``load_intrinsic_wr_bank_en``,
+``load_intrinsic_wr_addr`` and ``load_intrinsic_wr_data``, and the channel hard
+symbols on the ``load_chd_wr_*`` port. Only the output writer reads
+``bal_chd_mem``, on ``out_chd_rd_*``. The output writer names the decision
+buffer it reads on ``out_dec_rd_buf``. A load answer can carry both ``error``
+and ``aborted``.
 
 ``bal_llr_gen`` turns the bit LLRs of eight symbols a cycle into their
 intrinsic messages. It takes ``in_valid`` and ``in_bit_llr`` (eight symbols

@@ -33,8 +33,8 @@ run.sh                 build and run script
 
 The testbench looks inside ``bal_top`` in one place only. A probe module is
 bound into every ``bal_core`` and watches the ports that the microarchitecture
-documents for it: the job handshake (``sched_core_job_valid``,
-``sched_core_job_ready`` and the job's destination address) and the
+documents for it: the job handshake (``scheduler_core_job_valid``,
+``scheduler_core_job_ready`` and the job's destination address) and the
 statistics outputs ``core_stats_busy``, ``core_stats_iter_valid`` and
 ``core_stats_iterations``. It records which core took each job and when,
 the cycles in which each core held a job, and the finish cycle and
@@ -237,7 +237,7 @@ waiting for dispatch                    no unit of the job's kind is ready, or a
 held by a core or the encoder           every cycle until the unit offers the result (D)
 result offered, failure offered, or     the record channel to the completion writer is busy (W)
 terminal status waiting for its record
-any                                     an ABORT write is in progress, or ``regs_jt_hold`` is set
+any                                     an ABORT write is in progress, or ``regs_job_table_hold`` is set
 ======================================  ==========================================================
 
 The other cycles are the table's own, and they must stay within
@@ -350,16 +350,16 @@ Two deliberate test bugs were applied to copies of ``bal_job_table.sv``
 outside ``rtl/``, and the host bench was built against each copy for the
 small build (seed 1), and against the second also for the large build:
 
-* ``|| !jt_cpl_valid`` appended to the right side of ``assign ready_blocked``,
-  so a ready attempt joins the dispatch queue only while a record is offered
-  to the completion writer, and a RECOVER with no other record behind it
-  waits. The bench fails at cycle 17,779, in its ``recover`` test, on the
-  bound assertion. No other check of the bench had failed by then, and its
-  drain wait would have ended only after 60,000 cycles.
-* ``&& 1'b0`` appended to the right side of ``assign enc_sched_result_ready``,
-  so no encoder result is taken. The bench fails at cycle 1,248 on the
-  checker's older assertion that a terminal status is set once, before the
-  bound assertion can see the lost completion.
+* ``|| !job_table_cpl_valid`` appended to the right side of ``assign
+  ready_blocked``, so a ready attempt joins the dispatch queue only while a
+  record is offered to the completion writer, and a RECOVER with no other
+  record behind it waits. The bench fails at cycle 17,779, in its ``recover``
+  test, on the bound assertion. No other check of the bench had failed by then,
+  and its drain wait would have ended only after 60,000 cycles.
+* ``&& 1'b0`` appended to the right side of ``assign
+  enc_scheduler_result_ready``, so no encoder result is taken. The bench fails
+  at cycle 1,248 on the checker's older assertion that a terminal status is set
+  once, before the bound assertion can see the lost completion.
 
 The faults that hold ready attempts while core 0 is offered a job, and that
 delay a continuing result at the record arbiter, are listed in the unit

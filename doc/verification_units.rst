@@ -246,22 +246,22 @@ reset                         the reset sequence in mid-traffic, reset values, t
 Aborts during re-read issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The case that this test must reach is an abort that ends a ladder in the
-cycle in which ``bal_recovery`` loads that ladder's next request. An abort
-written after a random wait rarely meets it. With waits of 10 to 400 cycles,
-seeds 2 and 3 met it in none of 40 rounds. Each round therefore places 24
-RECOVER jobs with two tags, and the flash model holds back one offered
-request of a ladder with the tag to be aborted whose rung still has a read
-to request, drawn at random among the first four such requests. The test
-then writes ABORT. The flash model keeps ``rr_req_ready`` low until the job
-table ends that ladder on ``jt_rec_end``, and takes the request in that
-cycle in half of the rounds and one or two cycles later in the others, so
-the sequencer loads the next request in the cycle of the end or just after
-it. A held request is let go after 400 cycles in any case.
+The case that this test must reach is an abort that ends a ladder in the cycle
+in which ``bal_recovery`` loads that ladder's next request. An abort written
+after a random wait rarely meets it. With waits of 10 to 400 cycles, seeds 2
+and 3 met it in none of 40 rounds. Each round therefore places 24 RECOVER jobs
+with two tags, and the flash model holds back one offered request of a ladder
+with the tag to be aborted whose rung still has a read to request, drawn at
+random among the first four such requests. The test then writes ABORT. The
+flash model keeps ``rr_req_ready`` low until the job table ends that ladder on
+``job_table_recovery_end``, and takes the request in that cycle in half of the
+rounds and one or two cycles later in the others, so the sequencer loads the
+next request in the cycle of the end or just after it. A held request is let go
+after 400 cycles in any case.
 
-The bench counts the cycles in which the sequencer loads a request for an
-entry that ``jt_rec_end`` ends in the same cycle, and the test fails when no
-round met one. The count reads two signals inside ``bal_recovery``
+The bench counts the cycles in which the sequencer loads a request for an entry
+that ``job_table_recovery_end`` ends in the same cycle, and the test fails when
+no round met one. The count reads two signals inside ``bal_recovery``
 (``req_load`` and ``issue_pick``). They are the bench's only look inside a
 unit, and only this count uses them.
 
@@ -294,31 +294,31 @@ The faults below are deliberate test bugs. Each was applied to a copy of
 the design, and the bench was built against the copy for both builds with
 seed 1. A cycle is the bench's clock cycle.
 
-================================================  ===================================================
-Planted fault (new text)                          Result
-================================================  ===================================================
-``&& !sched_core_job_valid[0]`` appended to       small build only: fails in ``recover`` (cycle
-``assign jt_rec_ready_ready = !ready_blocked``    18,417) on the checker's assertion that an
-                                                  attempt handed over is queued, because the table
-                                                  still queues the attempt without the handshake
-``|| sched_core_job_valid[0]`` appended to        fails in ``recover offer held`` on the ladder bound
-``assign ready_blocked``, so an attempt is        assertion (small cycle 208,199, large cycle
-neither taken nor queued while core 0 is          190,019)
+==========================================================  ===================================================
+Planted fault (new text)                                    Result
+==========================================================  ===================================================
+``&& !scheduler_core_job_valid[0]`` appended to             small build only: fails in ``recover`` (cycle
+``assign job_table_recovery_ready_ready = !ready_blocked``  18,417) on the checker's assertion that an
+                                                            attempt handed over is queued, because the table
+                                                            still queues the attempt without the handshake
+``|| scheduler_core_job_valid[0]`` appended to              fails in ``recover offer held`` on the ladder bound
+``assign ready_blocked``, so an attempt is                  assertion (small cycle 208,199, large cycle
+neither taken nor queued while core 0 is                    190,019)
 offered a job
-``dec_can_go`` of ``bal_job_dispatch`` also       equivalent, not run. The dispatch stage launches
-needs the head not to be a RECOVER attempt        only from its idle state, and a job is offered to
-(``jt_dispatch_recover``) while                   core 0 only in its offer state, so the new term
-``sched_core_job_valid[0]`` is high, so queued    never changes a launch. Yosys proved every output
-attempts are not launched to any unit while       and register of the copy equal to the design's
-core 0 is offered a job                           (``equiv_make``, ``equiv_simple -seq 2``,
-                                                  ``equiv_induct``, ``ENTRIES = 4``, two cores)
-a core's result that continues its ladder is      fails in ``recover`` (small cycle 18,024, large
-not put to the record arbiter until it has        cycle 17,352) on the next rung assertion of
-waited 6 cycles (a 3-bit counter per core,        ``bal_job_table_chk``. With the small run
-``delay_q``, holds ``source_request`` of the      continued past assertion failures, that assertion
-core low while ``core_continue`` is set and       failed in 6,225 cycles and no other assertion or
-the counter is below 6)                           check of the bench failed
-================================================  ===================================================
+``dec_can_go`` of ``bal_job_dispatch`` also                 equivalent, not run. The dispatch stage launches
+needs the head not to be a RECOVER attempt                  only from its idle state, and a job is offered to
+(``job_table_dispatch_recover``) while                      core 0 only in its offer state, so the new term
+``scheduler_core_job_valid[0]`` is high, so queued          never changes a launch. Yosys proved every output
+attempts are not launched to any unit while                 and register of the copy equal to the design's
+core 0 is offered a job                                     (``equiv_make``, ``equiv_simple -seq 2``,
+                                                            ``equiv_induct``, ``ENTRIES = 4``, two cores)
+a core's result that continues its ladder is                fails in ``recover`` (small cycle 18,024, large
+not put to the record arbiter until it has                  cycle 17,352) on the next rung assertion of
+waited 6 cycles (a 3-bit counter per core,                  ``bal_job_table_chk``. With the small run
+``delay_q``, holds ``source_request`` of the                continued past assertion failures, that assertion
+core low while ``core_continue`` is set and                 failed in 6,225 cycles and no other assertion or
+the counter is below 6)                                     check of the bench failed
+==========================================================  ===================================================
 
 The first fault once passed the host bench. The checker's assertion on the
 attempt handshake now catches it in the ``recover`` test.
