@@ -8,6 +8,7 @@ seed=${SEED:-1}
 test=${TEST:-all}
 out=${OUT:-build}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
+export JOBS=$jobs
 case $out in
   /*) ;;
   *) out=$root/$out ;;

@@ -5,6 +5,7 @@ set -u
 build=${1:?usage: run.sh BUILD_DIR [SEED]}
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -43,7 +44,7 @@ for clients in ${CLIENTS:-4 3}; do
   # elsewhere leaves alone.
   # Lint warnings are off because the RTL is linted on its own and the bench
   # drives with blocking assignments on the falling edge.
-  if ! (cd "$root" && verilator --binary --timing --timescale 1ns/1ps --assert "${cover[@]}" -Wno-lint -Wno-style -j 4 --output-groups 0 \
+  if ! (cd "$root" && verilator --binary --timing --timescale 1ns/1ps --assert "${cover[@]}" -Wno-lint -Wno-style -j "$jobs" --output-groups 0 \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       --top-module bal_dma_tb -GCLIENTS="$clients" -Mdir "$dir" -o sim \
       "${sources[@]#"$root"/}") > "$dir.build.log" 2>&1; then

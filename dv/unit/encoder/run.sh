@@ -5,6 +5,7 @@ set -u
 build_name=${1:-large}
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 build=${3:-$root/build/enc_unit}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
@@ -64,7 +65,7 @@ coverage_file "unit_encoder_$build_name.dat"
 # reuses the objects of a build in another copy of the tree. The simulation
 # takes seconds, so the C++ is compiled without optimization.
 echo "encoder: building testbench for the $build_name build in $dir"
-if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
+if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
     --x-assign unique --x-initial unique "${cover[@]}" \
     --top-module bal_encoder_tb -GBUILD="$build_param" -Mdir "$dir" -o sim \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lm \

@@ -5,6 +5,7 @@ set -u
 build=${1:?usage: run.sh BUILD_DIR [SEED]}
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -52,7 +53,7 @@ for build_param in ${BUILDS:-1 0}; do
   # Skip Verilator's gate optimization, which took two thirds of this bench's
   # conversion time, while a whole run without it was no slower
   echo "host: building testbench with BUILD=$build_param in $dir"
-  if ! (cd "$root" && verilator --binary --timing --assert --timescale 1ns/1ps -fno-gate "${cover[@]}" -Wno-fatal -Wno-lint -Wno-style -j 4 --output-groups 0 \
+  if ! (cd "$root" && verilator --binary --timing --assert --timescale 1ns/1ps -fno-gate "${cover[@]}" -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --output-groups 0 \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --top-module bal_host_tb -GBUILD="$build_param" -Mdir "$dir" -o sim \
       "${sources[@]#"$root"/}") > "$dir.build.log" 2>&1; then
     grep -m 20 '%Error' "$dir.build.log" || tail -20 "$dir.build.log"

@@ -3,6 +3,7 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 build=${BUILD:-large}
 seed=${SEED:-1}
 out=""
@@ -58,7 +59,7 @@ echo "== verilator, BUILD=$build NM=$nm"
 # takes seconds, so the C++ is compiled without optimization.
 cd "$root"
 verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique "${cover[@]}" \
-  -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir "$out/obj" --top-module bal_vnp_tb -GNM=$nm \
+  -j "$jobs" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir "$out/obj" --top-module bal_vnp_tb -GNM=$nm \
   -y "rtl/core" -y "rtl/common" -y "rtl/macros" \
   "rtl/pkg/bal_pkg.sv" "${packages[@]#"$root"/}" "rtl/core/bal_vnp.sv" "${checkers[@]#"$root"/}" \
   "dv/model/bal_model_dpi_pkg.sv" "dv/unit/vnp/bal_vnp_tb.sv" \
