@@ -238,6 +238,38 @@ order head past tail          CQ_HEAD written three past CQ_TAIL on an eight-ent
                               reads back as written, IRQ_STATUS.CPL is set with no new record,
                               two records are written and the third waits for the next
                               CQ_HEAD write
+order abort accept            an ABORT write for the tag of one descriptor, whose acceptance is
+                              moved from two cycles before the write's handshake to the
+                              effect cycle: a descriptor accepted up to the handshake completes
+                              ABORTED and is never dispatched, and one offered in the effect
+                              cycle is accepted no earlier than the response and runs normally
+order recover accept          LADDER_COMMIT and RR_EPOCH writes with a RECOVER descriptor
+                              accepted two or one cycles before the handshake, in it, or
+                              offered in the effect cycle: the write is refused with cause 4
+                              and the job runs the old ladder and epoch when the job was
+                              accepted up to the handshake, and otherwise the write is taken
+                              and the job runs rung 1 with the new ladder's three reads or
+                              requests with the new epoch
+order timeout answer          read 1 of a rung times out while read 2 of the same job is
+                              answered, one trial for each cycle from four before RR_TIMEOUT to
+                              eleven after it: an answer below RR_TIMEOUT is taken and one past
+                              RR_TIMEOUT + 8 is stale, taken and stale answers are split by one
+                              cut, the last answer taken delays the timeout's failure offer
+                              against the other trials, a taken answer's buffer is released
+                              after the failure, and every record has RR_TIMEOUT
+order enable burst            ENABLE cleared with the first of three bursts of ring 0 ending
+                              from eleven cycles before the handshake to two after it: a burst
+                              in flight in the effect cycle is the last one, otherwise at most
+                              one more is offered, every burst offered runs to its end, HEAD
+                              moves past its descriptors and they run once ENABLE is set
+order error cycles            ERR_STATUS.FETCH cleared, SQ_ERROR written to a running ring and
+                              CQ_ERROR written to a running writer with a new error of the cause
+                              reported from the handshake cycle to the cycle after the effect
+                              cycle: FETCH reads 1 and IRQ_STATUS.ERR is set when the error is in
+                              the effect cycle or later, the ring is restarted and the record
+                              retried at its entry when the error is in the effect cycle or
+                              earlier, a later error leaves the ring stopped or the writer
+                              stalled, and ERR_STATUS keeps the cause
 register readback             ring, interrupt enable and staging registers, HI counter words
 reset                         the reset sequence in mid-traffic, reset values, then traffic
                               and a full completion ring
@@ -286,6 +318,43 @@ while core 0's offer waits. In the large build it was 0 with seeds 1 and 7.
 A fault that holds ready attempts back while core 0 is offered a job fails
 this test (section Deliberate test bugs in the job table below).
 
+Ordering tests at exact cycles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``order`` tests drive two requests into one cycle through the bench's
+own drivers and the unit ports, without ``force``. A test offers its
+register write from a chosen cycle, takes the response in the cycle it is
+offered and logs the unit ports at every falling edge. The handshake cycle
+is the cycle in which the write's address and data are both taken, and the
+effect cycle is the one after it. The models have exact modes: the fetch
+model takes a burst request only in the cycles a test gives and holds a
+burst's last beat until a given cycle, the completion model answers a record
+write in a given cycle, and the flash model answers a read in its due cycle.
+Each test first measures the cycles from the model's event to the port it
+aims at (the last beat to the acceptance on ``jt_fetch_desc_ready``, the
+failing last beat to ``fetch_regs_error``, the failing write response to
+``cpl_regs_error``), and then places the event so that it lands in the
+aimed cycle. Every trial is judged by the cycles that were seen, and a test
+fails when a meeting that it aims at was never reached.
+
+Some rules name a cycle that is not seen at the unit ports, and the tests
+read them as follows:
+
+* An error is in the cycle of its report to the registers, as in ``order
+  error clear``.
+* The fetcher's own start of a burst is not seen, so ``order enable burst``
+  allows one burst to be offered after the effect cycle when none was in
+  flight in it. In the design the next burst was offered up to four cycles
+  after the handshake, after a previous burst had ended before the effect
+  cycle.
+* A descriptor that waits through an abort may be accepted in the cycle in
+  which the write response is offered. In the design it was accepted in
+  exactly that cycle, four cycles after the handshake.
+* ``order timeout answer`` cannot see the cycle in which a timeout is
+  applied. It takes the failure offer on ``rec_jt_fail_valid`` as that
+  cycle's mark and requires the failure of the trial whose answer met the
+  timeout to come later than in the other trials, which must all agree.
+
 Deliberate test bugs in the job table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -329,7 +398,9 @@ Running the host testbench
 ``make test BUILD=small TEST=host SEED=2`` runs the bench of one build
 through ``dv/unit/host/run.sh``, which you can also call with the build
 folder and the seed (``BUILDS=0`` for the small build, ``BUILDS=1`` for the
-large build, both by default). Every run has the bound checkers on, and a
+large build, both by default). ``JOBS`` sets the Verilator and compiler jobs
+of this and every other unit bench script (the number of CPUs by default),
+and ``make test`` hands its own ``JOBS`` down. Every run has the bound checkers on, and a
 failed assertion fails the run.
 
 .. code-block:: text

@@ -650,6 +650,19 @@ module bal_host_tb
 
   assign dma_idle = !dma_busy_fetch && !dma_busy_cpl;
 
+  // Exact timing for the ordering tests: the fetch model takes a request only in the cycles given
+  // and holds a burst's last beat until its cycle, and the completion model answers in its cycle
+  bit fetch_exact = 1'b0;
+  int fetch_accept_at = -1;
+  int fetch_accept_from = -1;
+  int fetch_last_at = -1;
+  bit fetch_last_held = 1'b0;
+  bit fetch_fail_next = 1'b0;
+  bit cpl_exact = 1'b0;
+  int cpl_done_at = -1;
+  bit cpl_done_held = 1'b0;
+  bit cpl_fail_next = 1'b0;
+
   function automatic logic [7:0] mem_read(longint unsigned addr);
     return mem.exists(addr) ? mem[addr] : 8'h00;
   endfunction
@@ -698,18 +711,22 @@ module bal_host_tb
         fetch_rd_error = 1'b0;
         taken          = 1'b0;
       end
-      fetch_req_ready = rst_n && (phase == 0) && ($urandom % 3 != 0);
+      fetch_req_ready = rst_n && (phase == 0) &&
+                        (fetch_exact ? (cycle == fetch_accept_at || (fetch_accept_from >= 0 && cycle >= fetch_accept_from)) :
+                         ($urandom % 3 != 0));
       if (phase == 1) begin
         if (delay == 0) phase = 2;
         else delay--;
       end
-      if (phase == 2 && !fetch_rd_valid && ($urandom % 4 != 0)) begin
+      if (phase == 2 && !fetch_rd_valid &&
+          (fetch_exact ? (beat < beats - 1 || (fetch_last_at >= 0 && cycle >= fetch_last_at)) : ($urandom % 4 != 0))) begin
         for (int b = 0; b < 32; b++) fetch_rd_data[8*b+:8] = mem_read(request.addr + 32 * beat + b);
         fetch_rd_valid = 1'b1;
         fetch_rd_last  = (beat == beats - 1);
         fetch_rd_error = (beat == beats - 1) && failed;
       end
       dma_busy_fetch = (phase != 0);
+      fetch_last_held = fetch_exact && phase == 2 && !fetch_rd_valid && beat == beats - 1;
       @(negedge clk);
       if (phase == 0 && fetch_req_valid && fetch_req_ready) begin
         request = fetch_req;
@@ -717,7 +734,8 @@ module bal_host_tb
         delay = $urandom_range(1, 20);
         beat = 0;
         beats = (int'(request.bytes) + 31) / 32;
-        failed = overlaps(request.addr, int'(request.bytes), fetch_error_lo, fetch_error_hi);
+        failed = overlaps(request.addr, int'(request.bytes), fetch_error_lo, fetch_error_hi) || fetch_fail_next;
+        fetch_fail_next = 1'b0;
         dma_busy_fetch = 1'b1;
         fetch_burst_ring.push_back(int'((request.addr - SQ_BASE) / SQ_STRIDE));
         fetch_burst_count.push_back(int'(request.bytes) / DESC_BYTES);
@@ -754,20 +772,22 @@ module bal_host_tb
       cpl_req_ready = rst_n && (phase == 0) && ($urandom % 3 != 0);
       cpl_wr_ready  = (phase == 1) && ($urandom % 4 != 0);
       if (phase == 2) begin
-        if (delay != 0) begin
-          delay--;
+        if (cpl_exact ? !(cpl_done_at >= 0 && cycle >= cpl_done_at) : (delay != 0)) begin
+          if (!cpl_exact) delay--;
         end else begin
-          if (!overlaps(request.addr, int'(request.bytes), cpl_error_lo, cpl_error_hi)) begin
+          if (!overlaps(request.addr, int'(request.bytes), cpl_error_lo, cpl_error_hi) && !cpl_fail_next) begin
             for (int b = 0; b < int'(request.bytes); b++)
             mem[request.addr+b] = data[b/32][8*(b%32)+:8];
           end else begin
-            cpl_wr_error = 1'b1;
+            cpl_wr_error  = 1'b1;
+            cpl_fail_next = 1'b0;
           end
           cpl_wr_done = 1'b1;
           phase       = 0;
         end
       end
       dma_busy_cpl = (phase != 0) || cpl_wr_done;
+      cpl_done_held = cpl_exact && phase == 2;
       @(negedge clk);
       if (phase == 0 && cpl_req_valid && cpl_req_ready) begin
         request = cpl_req;
@@ -1063,6 +1083,7 @@ module bal_host_tb
   int flash_slow_cycles = 0;
   bit flash_error_pair = 1'b0;
   bit flash_refuse = 1'b0;
+  bit flash_exact = 1'b0;
   int flash_accept_cycle = -1;
   logic [15:0] flash_req_id[int];
   int flash_req_cycle[int];
@@ -1143,7 +1164,7 @@ module bal_host_tb
       if (!rr_rsp_valid) begin
         pick = -1;
         foreach (flash_queue[i]) begin
-          if (pick < 0 && flash_queue[i].due <= cycle && (flash_error_pair || $urandom % 2 == 0)) pick = i;
+          if (pick < 0 && flash_queue[i].due <= cycle && (flash_error_pair || flash_exact || $urandom % 2 == 0)) pick = i;
         end
         if (pick >= 0) begin
           rr_rsp_valid = 1'b1;
@@ -2253,9 +2274,7 @@ module bal_host_tb
     timeout = 9000;
     write_ok(RR_TIMEOUT, 32'(timeout));
     flash_slow_cycles = 8000;
-    flash_req_id.delete();
-    flash_req_cycle.delete();
-    flash_rsp_cycle.delete();
+    clear_flash_log();
 
     // Hold 31 of the 32 waiting entries with slow answers, the first one at the queue head
     head = next_id;
@@ -2316,9 +2335,7 @@ module bal_host_tb
     write_ok(RR_TIMEOUT, 32'd0);
     flash_slow_cycles = 4500;
     flash_late_cycles = 3500;
-    flash_req_id.delete();
-    flash_req_cycle.delete();
-    flash_rsp_cycle.delete();
+    clear_flash_log();
 
     // Hold 31 of the 32 waiting entries with slow answers that never time out
     for (int i = 0; i < RR_ENTRIES - 1; i++) begin
@@ -2657,6 +2674,13 @@ module bal_host_tb
     expect_eq("buffers not released after the halt test", flash_held.size(), 0);
   endtask
 
+  // Forget the requests and answers that the flash model logged
+  task automatic clear_flash_log();
+    flash_req_id.delete();
+    flash_req_cycle.delete();
+    flash_rsp_cycle.delete();
+  endtask
+
   // Let the flash model answer a held read in the next cycles
   task automatic answer_now(logic [15:0] id);
     foreach (flash_queue[i]) if (flash_queue[i].id == id) flash_queue[i].due = cycle;
@@ -2686,9 +2710,7 @@ module bal_host_tb
     start = cycle;
     counts = '{1, 0, 0, 0, 0, 0, 0};
     load_ladder(counts);
-    flash_req_id.delete();
-    flash_req_cycle.delete();
-    flash_rsp_cycle.delete();
+    clear_flash_log();
 
     // Time out one read and hold its answer until after the reset
     write_ok(RR_TIMEOUT, 32'd50);
@@ -2711,9 +2733,7 @@ module bal_host_tb
     write_ok(RR_EPOCH, 32'(new_epoch));
     fw_epoch = new_epoch;
     bring_up();
-    flash_req_id.delete();
-    flash_req_cycle.delete();
-    flash_rsp_cycle.delete();
+    clear_flash_log();
     flash_late_cycles = 0;
     flash_slow_cycles = 40000;
 
@@ -3106,6 +3126,789 @@ module bal_host_tb
     setup_cq(5);
   endtask
 
+  // Port events of the ordering tests, sampled at the falling edge
+  bit order_log = 1'b0;
+  int log_accept[$];
+  int log_offer[$];
+  int log_fetch_offer[$];
+  int log_fetch_req[$];
+  int log_fetch_last[$];
+  int log_fetch_error[$];
+  int log_cpl_done[$];
+  int log_cpl_error[$];
+  int log_fail[$];
+  int log_rr_req[int];
+  int log_rr_rsp[int];
+  int log_rr_rel[longint unsigned];
+  bit fetch_offer_seen = 1'b0;
+  bit fetch_error_seen = 1'b0;
+  bit cpl_error_seen = 1'b0;
+  bit fail_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && order_log) begin
+      if (desc_valid && desc_ready) log_accept.push_back(cycle);
+      if (desc_valid && !desc_ready) log_offer.push_back(cycle);
+      if (fetch_req_valid && !fetch_offer_seen) log_fetch_offer.push_back(cycle);
+      if (fetch_req_valid && fetch_req_ready) log_fetch_req.push_back(cycle);
+      if (fetch_rd_valid && fetch_rd_ready && fetch_rd_last) log_fetch_last.push_back(cycle);
+      if (fetch_error && !fetch_error_seen) log_fetch_error.push_back(cycle);
+      if (cpl_wr_done) log_cpl_done.push_back(cycle);
+      if (cq_error && !cpl_error_seen) log_cpl_error.push_back(cycle);
+      if (rec_fail_valid && !fail_seen) log_fail.push_back(cycle);
+      if (rr_req_valid && rr_req_ready) log_rr_req[int'(rr_req_id)] = cycle;
+      if (rr_rsp_valid && rr_rsp_ready) log_rr_rsp[int'(rr_rsp_id)] = cycle;
+      if (rr_rel_valid && rr_rel_ready) log_rr_rel[rr_rel_addr] = cycle;
+    end
+    fetch_offer_seen = fetch_req_valid && !fetch_req_ready;
+    fetch_error_seen = fetch_error;
+    cpl_error_seen   = cq_error;
+    fail_seen        = rec_fail_valid;
+  end
+
+  // Forget the logged port events
+  task automatic clear_order_log();
+    log_accept.delete();
+    log_offer.delete();
+    log_fetch_offer.delete();
+    log_fetch_req.delete();
+    log_fetch_last.delete();
+    log_fetch_error.delete();
+    log_cpl_done.delete();
+    log_cpl_error.delete();
+    log_fail.delete();
+    log_rr_req.delete();
+    log_rr_rsp.delete();
+    log_rr_rel.delete();
+  endtask
+
+  function automatic bit logged(int events[$], int at);
+    foreach (events[i]) if (events[i] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Offer a register write from the drive phase of cycle start and take its response in the cycle
+  // it is offered. The handshake is returned as seen, so the caller checks the cycle it aimed at
+  task automatic timed_write(logic [15:0] addr, logic [31:0] data, int start, output int handshake,
+                             output int response, output logic [1:0] resp);
+    do drive_phase(); while (cycle < start);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hF;
+    s_axil_bready  = 1'b1;
+    handshake      = -1;
+    response       = -1;
+    resp           = SLVERR;
+    for (int step = 0; step < 200 && response < 0; step++) begin
+      @(negedge clk);
+      if (handshake < 0 && s_axil_awready && s_axil_wready) handshake = cycle;
+      if (handshake >= 0 && s_axil_bvalid) begin
+        response = cycle;
+        resp     = s_axil_bresp;
+      end
+      drive_phase();
+      if (handshake >= 0) begin
+        s_axil_awvalid = 1'b0;
+        s_axil_wvalid  = 1'b0;
+      end
+    end
+    s_axil_bready = 1'b0;
+    checks++;
+    if (response < 0) fail($sformatf("timed write at 0x%0h got no response", addr));
+  endtask
+
+  // Ring the doorbell and wait until the fetch model holds the burst's last beat
+  task automatic hold_fetch(int ring, string rule);
+    int since;
+    fetch_last_at = -1;
+    doorbell(ring);
+    since = cycle;
+    while (!fetch_last_held && cycle - since < 2000) wait_cycles(1);
+    checks++;
+    if (!fetch_last_held) fail($sformatf("%s: no fetch burst held at its last beat", rule));
+  endtask
+
+  // Measure the cycles from the held last beat of the descriptor just placed on ring 0 to its
+  // acceptance into the job table
+  task automatic measure_accept(string rule, output int latency);
+    int since;
+    hold_fetch(0, rule);
+    clear_order_log();
+    fetch_last_at = cycle + 2;
+    since = cycle;
+    while (log_accept.size() == 0 && cycle - since < 400) wait_cycles(1);
+    latency = 0;
+    checks++;
+    if (log_accept.size() == 0 || log_fetch_last.size() == 0) fail($sformatf("%s: no acceptance to measure", rule));
+    else latency = log_accept[0] - log_fetch_last[0];
+    fetch_last_at = -1;
+    $display("%s: descriptor accepted %0d cycles after its last beat", rule, latency);
+  endtask
+
+  // Fetch the descriptor just placed on ring 0 and let its last beat go so that it is accepted lead
+  // cycles after the handshake of a register write. The write starts in the cycle aimed at for its
+  // handshake, and the cycles are returned as seen
+  task automatic write_at_accept(string rule, logic [15:0] addr, logic [31:0] data, int latency, int lead,
+                                 output int handshake, output int response, output logic [1:0] resp,
+                                 output int accepted);
+    int release_at;
+    int since;
+    hold_fetch(0, rule);
+    clear_order_log();
+    release_at    = cycle + 4;
+    fetch_last_at = release_at;
+    timed_write(addr, data, release_at + latency - lead, handshake, response, resp);
+    since = cycle;
+    while (log_accept.size() == 0 && cycle - since < 400) wait_cycles(1);
+    fetch_last_at = -1;
+    accepted = (log_accept.size() != 0) ? log_accept[0] : -1;
+    checks++;
+    if (accepted < 0) fail($sformatf("%s: descriptor never accepted", rule));
+  endtask
+
+  // Let the units take jobs until one descriptor has its record
+  task automatic run_until_recorded(int id);
+    int since;
+    units_enabled = 1'b1;
+    since = cycle;
+    while (!db[id].recorded && cycle - since < TIMEOUT) drain_some();
+  endtask
+
+  // Test: a descriptor accepted in the cycle of an ABORT write for its tag, and one cycle before
+  // and after. Jobs wait for dispatch, so an abort that reaches them ends them at once
+  task automatic test_order_abort_accept();
+    string rule;
+    int id;
+    int latency;
+    int lead;
+    int handshake;
+    int response;
+    int accepted;
+    int hits_before;
+    int hits_same;
+    int hits_effect;
+    bit aborted;
+    logic [15:0] tag;
+    logic [1:0] resp;
+    rule = "ABORT write meets a descriptor acceptance";
+    $display("test order abort accept: %s", rule);
+    hits_before = 0;
+    hits_same = 0;
+    hits_effect = 0;
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    order_log = 1'b1;
+    units_enabled = 1'b0;
+
+    // Measure the path from the last beat to the job table
+    id = next_id;
+    place(0, OP_DECODE_HARD, 0, 1, 16'hA580, STATUS_OK);
+    measure_accept(rule, latency);
+    run_until_recorded(id);
+    units_enabled = 1'b0;
+
+    // Move the acceptance from two cycles before the handshake to two after it
+    for (int trial = 0; trial < 5; trial++) begin
+      lead = trial - 2;
+      tag  = 16'(16'hA581 + trial);
+      id   = next_id;
+      place(0, OP_DECODE_HARD, 0, 1, tag, STATUS_OK);
+      write_at_accept(rule, ABORT, 32'(tag), latency, lead, handshake, response, resp, accepted);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      if (accepted < 0) break;
+
+      // Accepted up to the handshake, the job is aborted, and otherwise it waits for the response
+      aborted = accepted <= handshake;
+      db[id].abort_requested = aborted;
+      if (accepted == handshake - 1) hits_before++;
+      if (accepted == handshake) hits_same++;
+      if (logged(log_offer, handshake + 1)) hits_effect++;
+      if (!aborted) begin
+        checks++;
+        if (accepted < response)
+          fail($sformatf("%s: descriptor accepted %0d cycles after the handshake, before the response %0d cycles after it",
+                         rule, accepted - handshake, response - handshake));
+      end
+      $display("order abort accept: descriptor accepted %0d cycles after the handshake, response after %0d, %s",
+               accepted - handshake, response - handshake, aborted ? "must be aborted" : "must run");
+      run_until_recorded(id);
+      units_enabled = 1'b0;
+      expect_eq($sformatf("%s: record of the descriptor accepted %0d cycles after the handshake", rule,
+                          accepted - handshake), db[id].recorded, 1);
+      expect_eq($sformatf("%s: ABORTED for the descriptor accepted %0d cycles after the handshake", rule,
+                          accepted - handshake), db[id].recorded_aborted, aborted);
+      expect_eq($sformatf("%s: dispatch of the descriptor accepted %0d cycles after the handshake", rule,
+                          accepted - handshake), db[id].dispatched, !aborted);
+    end
+    checks++;
+    if (hits_before == 0 || hits_same == 0 || hits_effect == 0)
+      fail($sformatf("%s: accepted the cycle before %0d times, in the cycle %0d times, offered in the effect cycle %0d times",
+                     rule, hits_before, hits_same, hits_effect));
+    units_enabled = 1'b1;
+    order_log = 1'b0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
+    drain_all("order abort accept");
+  endtask
+
+  // Test: LADDER_COMMIT and RR_EPOCH writes in the cycle of a RECOVER acceptance, and one cycle
+  // before and after. The new ladder has three reads at rung 1 where the old one has two, and the
+  // flash model holds every request until the bench knows the epoch they must carry
+  task automatic test_order_recover_accept();
+    string rule;
+    int old_counts[RUNGS];
+    int new_counts[RUNGS];
+    int id;
+    int latency;
+    int lead;
+    int handshake;
+    int response;
+    int accepted;
+    int hits_before[2];
+    int hits_same[2];
+    int hits_effect[2];
+    bit epoch_write;
+    bit in_table;
+    logic [3:0] old_epoch;
+    logic [3:0] new_epoch;
+    logic [15:0] tag;
+    logic [1:0] resp;
+    $display("test order recover accept: LADDER_COMMIT and RR_EPOCH writes meet a RECOVER acceptance");
+    old_counts = '{1, 2, 0, 0, 0, 0, 0};
+    new_counts = '{1, 3, 0, 0, 0, 0, 0};
+    load_ladder(old_counts);
+    write_ok(RR_TIMEOUT, 32'd0);
+    for (int w = 0; w < 2; w++) begin
+      hits_before[w] = 0;
+      hits_same[w]   = 0;
+      hits_effect[w] = 0;
+    end
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    order_log = 1'b1;
+    units_enabled = 1'b0;
+
+    // Measure the path from the last beat to the job table
+    id = next_id;
+    place(0, OP_RECOVER, 0, 1, 16'hA590, STATUS_OK, 1'b0, 1);
+    measure_accept("RECOVER acceptance", latency);
+    run_until_recorded(id);
+    units_enabled = 1'b0;
+
+    for (int trial = 0; trial < 10; trial++) begin
+      epoch_write = trial >= 5;
+      lead = trial % 5 - 2;
+      rule = epoch_write ? "RR_EPOCH write meets a RECOVER acceptance" :
+             "LADDER_COMMIT write meets a RECOVER acceptance";
+      tag = 16'(16'hA591 + trial);
+
+      // Commit the old ladder and stage the new one
+      load_ladder(old_counts);
+      stage_ladder(new_counts);
+      old_epoch = fw_epoch;
+      new_epoch = fw_epoch + 4'h1;
+
+      // Write as the RECOVER descriptor is accepted, with its requests held
+      flash_refuse = 1'b1;
+      id = next_id;
+      place(0, OP_RECOVER, 0, 1, tag, STATUS_OK, 1'b0, 1);
+      write_at_accept(rule, epoch_write ? RR_EPOCH : LADDER_COMMIT, epoch_write ? 32'(new_epoch) : 32'h0,
+                      latency, lead, handshake, response, resp, accepted);
+      if (accepted < 0) break;
+      in_table = accepted <= handshake;
+      if (accepted == handshake - 1) hits_before[epoch_write]++;
+      if (accepted == handshake) hits_same[epoch_write]++;
+      if (logged(log_offer, handshake + 1)) hits_effect[epoch_write]++;
+      $display("order recover accept: %s, RECOVER accepted %0d cycles after the handshake, %s", rule,
+               accepted - handshake, in_table ? "must be refused" : "must be taken");
+
+      // A job accepted before the effect cycle refuses the write, and a later one sees its value
+      checks++;
+      if (!in_table && accepted == handshake + 1) fail($sformatf("%s: RECOVER accepted in the effect cycle", rule));
+      expect_eq($sformatf("%s: response with the RECOVER accepted %0d cycles after the handshake", rule,
+                          accepted - handshake), resp, in_table ? SLVERR : OKAY);
+      if (epoch_write) begin
+        read_expect(RR_EPOCH, 32'(in_table ? old_epoch : new_epoch));
+        if (!in_table) fw_epoch = new_epoch;
+      end else begin
+        read_expect(LADDER_STATUS, in_table ? 32'h0000_0412 : 32'h0000_0012);
+        read_expect(ladder_rung(1), 32'(in_table ? old_counts[1] : new_counts[1]) | 32'h0000_0400);
+        if (!in_table) for (int k = 0; k < RUNGS; k++) fw_ladder_reads[k] = new_counts[k];
+      end
+
+      // The job runs its ladder with the rung 1 reads and the epoch it must have seen
+      flash_refuse = 1'b0;
+      run_until_recorded(id);
+      units_enabled = 1'b0;
+      expect_eq($sformatf("%s: record of the RECOVER accepted %0d cycles after the handshake", rule,
+                          accepted - handshake), db[id].recorded, 1);
+      expect_eq($sformatf("%s: attempts of the RECOVER accepted %0d cycles after the handshake", rule,
+                          accepted - handshake), db[id].attempts, 2);
+    end
+    for (int w = 0; w < 2; w++) begin
+      checks++;
+      if (hits_before[w] == 0 || hits_same[w] == 0 || hits_effect[w] == 0)
+        fail($sformatf("%s write meets a RECOVER acceptance: accepted the cycle before %0d times, in the cycle %0d times, offered in the effect cycle %0d times",
+                       (w != 0) ? "RR_EPOCH" : "LADDER_COMMIT", hits_before[w], hits_same[w], hits_effect[w]));
+    end
+    flash_refuse = 1'b0;
+    units_enabled = 1'b1;
+    order_log = 1'b0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
+    drain_all("order recover accept");
+    wait_cycles(200);
+    expect_eq("buffers not released after the RECOVER acceptance test", flash_held.size(), 0);
+  endtask
+
+  // Test: a re-read timeout and another read's answer of the same job in one cycle. Read 1 of
+  // rung 1 times out and read 2 is answered from four cycles before RR_TIMEOUT to eleven after it,
+  // one trial per cycle, measured from read 1's acceptance
+  task automatic test_order_timeout_answer();
+    localparam int TRIALS = 16;
+    string rule;
+    int counts[RUNGS];
+    int timeout;
+    int id;
+    int since;
+    int first_accept;
+    int offsets[TRIALS];
+    int fails[TRIALS];
+    bit taken[TRIALS];
+    int meeting;
+    int baseline;
+    logic [15:0] read_id;
+    logic [15:0] answer_id;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    rule = "re-read timeout meets another read's answer";
+    $display("test order timeout answer: %s", rule);
+    counts = '{1, 3, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    timeout = 100;
+    write_ok(RR_TIMEOUT, 32'(timeout));
+    flash_late_cycles = 300;
+    flash_slow_cycles = 1000000;
+    flash_exact = 1'b1;
+    order_log = 1'b1;
+    clear_flash_log();
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      offsets[trial] = -1;
+      fails[trial] = -1;
+      taken[trial] = 1'b0;
+
+      // Rung 0 fails, read 1 of rung 1 comes late and read 2 waits for its cycle
+      clear_order_log();
+      read_reg(RR_STALE, stale_before);
+      id = next_id;
+      place(0, OP_RECOVER, 0, 1, 16'(16'hA5A0 + trial), STATUS_OK, 1'b0, 1, -1, 1);
+      db[id].slow_read = 2;
+      doorbell(0);
+      since = cycle;
+      while (!(flash_req_id.exists(id) && flash_req_id[id][6:4] == 3'd2) && cycle - since < 4000) wait_cycles(1);
+      checks++;
+      if (!flash_req_id.exists(id) || flash_req_id[id][6:4] != 3'd2) begin
+        fail($sformatf("%s: rung 1 of trial %0d requested no read 2", rule, trial));
+        break;
+      end
+      answer_id = flash_req_id[id];
+      read_id = answer_id;
+      read_id[6:4] = 3'd1;
+      wait_cycles(1);
+      first_accept = log_rr_req.exists(int'(read_id)) ? log_rr_req[int'(read_id)] : -1;
+      checks++;
+      if (first_accept < 0) begin
+        fail($sformatf("%s: read 1 of trial %0d not seen", rule, trial));
+        break;
+      end
+      foreach (flash_queue[i]) if (flash_queue[i].id == answer_id) flash_queue[i].due = first_accept + timeout + trial - 4;
+
+      // Wait for the record and for read 1's late answer
+      run_until_recorded(id);
+      while (cycle < first_accept + flash_late_cycles + 20) wait_cycles(1);
+      read_reg(RR_STALE, stale_after);
+      expect_eq($sformatf("%s: record of trial %0d", rule, trial), db[id].recorded, 1);
+      if (log_rr_rsp.exists(int'(answer_id))) offsets[trial] = log_rr_rsp[int'(answer_id)] - first_accept;
+      foreach (log_fail[i]) if (fails[trial] < 0 && log_fail[i] > first_accept) fails[trial] = log_fail[i] - first_accept;
+      taken[trial] = (stale_after - stale_before) == 1;
+      checks++;
+      if (stale_after - stale_before < 1 || stale_after - stale_before > 2)
+        fail($sformatf("%s: %0d stale answers in trial %0d, expected 1 or 2", rule, stale_after - stale_before, trial));
+      $display("order timeout answer: read 2 answered %0d cycles after read 1's acceptance, %s, failure offered after %0d",
+               offsets[trial], taken[trial] ? "taken" : "stale", fails[trial]);
+
+      // An answer before RR_TIMEOUT is taken, and one after RR_TIMEOUT + 8 is stale
+      checks++;
+      if (offsets[trial] != timeout + trial - 4) fail($sformatf("%s: read 2 answered after %0d cycles, aimed at %0d",
+                                                               rule, offsets[trial], timeout + trial - 4));
+      if (offsets[trial] < timeout) expect_eq($sformatf("%s: answer %0d cycles after read 1 taken", rule, offsets[trial]),
+                                              taken[trial], 1);
+      if (offsets[trial] > timeout + 8) expect_eq($sformatf("%s: answer %0d cycles after read 1 taken", rule,
+                                                            offsets[trial]), taken[trial], 0);
+
+      // A taken answer's buffer is released with the job's other buffers
+      if (taken[trial]) begin
+        checks++;
+        if (!log_rr_rel.exists(buffer_addr(id, 2)) || log_rr_rel[buffer_addr(id, 2)] < first_accept + fails[trial])
+          fail($sformatf("%s: taken answer %0d cycles after read 1 released before the failure", rule, offsets[trial]));
+      end
+    end
+
+    // The last taken answer met the timeout, so the timeout applies later than in the other trials
+    meeting = -1;
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      checks++;
+      if (trial > 0 && taken[trial] && !taken[trial-1])
+        fail($sformatf("%s: answer %0d cycles after read 1 taken after a stale one", rule, offsets[trial]));
+      if (taken[trial]) meeting = trial;
+    end
+    baseline = (meeting > 0) ? fails[0] : -1;
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      if (trial != meeting && fails[trial] != baseline) baseline = -1;
+    end
+    checks++;
+    if (meeting < 0 || meeting == TRIALS - 1 || baseline < 0) begin
+      fail($sformatf("%s: no single cut between taken and stale answers with a steady failure time", rule));
+    end else begin
+      $display("order timeout answer: last answer taken %0d cycles after read 1, failure after %0d against %0d",
+               offsets[meeting], fails[meeting], baseline);
+      checks++;
+      if (fails[meeting] <= baseline)
+        fail($sformatf("%s: answer %0d cycles after read 1 taken, and the timeout applied as without it (%0d cycles)",
+                       rule, offsets[meeting], fails[meeting]));
+    end
+    drain_all("order timeout answer");
+    wait_cycles(200);
+    expect_eq("buffers not released after the timeout answer test", flash_held.size(), 0);
+    write_ok(RR_TIMEOUT, 32'd0);
+    flash_exact = 1'b0;
+    flash_late_cycles = 0;
+    flash_slow_cycles = 0;
+    order_log = 1'b0;
+  endtask
+
+  // Test: ENABLE cleared as fetch bursts are offered to the DMA or in flight. Ring 0 is emptied by
+  // a size write before each trial, so it holds three bursts of eight at the same places. The first
+  // burst's last beat is let go so that the second is offered from the cycle before the write's
+  // handshake to two cycles after the effect cycle, or so that the first is still in flight after
+  // the effect cycle. The fetcher's own start of a burst is not seen at its ports, so a burst
+  // offered after the effect cycle is allowed once, and only when no burst was in flight in the
+  // effect cycle
+  task automatic test_order_enable_burst();
+    localparam int TRIALS = 7;
+    string rule;
+    int first;
+    int start;
+    int handshake;
+    int response;
+    int late;
+    int first_count;
+    int fetched;
+    int hits_inflight;
+    int hits_before;
+    int hits_same;
+    int hits_effect;
+    int hits_late;
+    int latency;
+    bit in_flight;
+    logic [31:0] head_before;
+    logic [1:0] resp;
+    rule = "ENABLE cleared meets a fetch burst";
+    $display("test order enable burst: %s", rule);
+    hits_inflight = 0;
+    hits_before = 0;
+    hits_same = 0;
+    hits_effect = 0;
+    hits_late = 0;
+    write_ok(sq_reg(0, 'h14), 32'd8);
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    order_log = 1'b1;
+
+    latency = 0;
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      // Hold the first burst at its last beat
+      write_ok(sq_reg(0, 'h08), 32'd6);
+      fw_sq_tail[0] = 0;
+      first = next_id;
+      for (int i = 0; i < 24; i++) place(0, OP_DECODE_HARD, 0, 1, 16'(16'hA5C0 + i), STATUS_OK);
+      read_reg(sq_reg(0, 'h0C), head_before);
+      write_ok(CTRL, 32'h1);
+      hold_fetch(0, rule);
+      first_count = fetch_burst_count[$];
+      clear_order_log();
+      fetch_burst_count.delete();
+      fetch_burst_ring.delete();
+
+      // Measure the cycles to the next offer in the first trial, then aim the offer at one or two
+      // cycles before the effect cycle, at it and at the two after it, and keep the first burst in
+      // flight past it
+      start = cycle + 40;
+      fetch_last_at = (trial == 0) ? start - 30 : (trial == TRIALS - 1) ? start + 3 : start + trial - 3 - latency;
+      timed_write(CTRL, 32'h0, start, handshake, response, resp);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      wait_cycles(200);
+
+      if (trial == 0 && log_fetch_offer.size() != 0 && log_fetch_last.size() != 0)
+        latency = log_fetch_offer[0] - log_fetch_last[0];
+
+      // A burst in flight in the effect cycle is the last, otherwise one more may be offered
+      in_flight = log_fetch_last.size() != 0 && log_fetch_last[0] > handshake + 1;
+      late = 0;
+      fetched = first_count;
+      foreach (log_fetch_offer[i]) begin
+        if (log_fetch_offer[i] > handshake + 1) late++;
+        if (i < fetch_burst_count.size()) fetched += fetch_burst_count[i];
+        if (log_fetch_offer[i] == handshake - 1) hits_before++;
+        if (log_fetch_offer[i] == handshake) hits_same++;
+        if (log_fetch_offer[i] == handshake + 1) hits_effect++;
+        if (i < log_fetch_last.size() - 1 && log_fetch_offer[i] <= handshake + 1 && log_fetch_last[i+1] > handshake + 1) in_flight = 1'b1;
+      end
+      if (in_flight) hits_inflight++;
+      if (late != 0) hits_late++;
+      $display("order enable burst: first burst's last beat %0d cycles after the handshake, next bursts offered %s, %0d descriptors",
+               (log_fetch_last.size() != 0) ? log_fetch_last[0] - handshake : -1,
+               (log_fetch_offer.size() == 0) ? "none" : $sformatf("first %0d cycles after the handshake, %0d in all",
+               log_fetch_offer[0] - handshake, log_fetch_offer.size()), fetched);
+      checks++;
+      if (late > (in_flight ? 0 : 1))
+        fail($sformatf("%s: %0d bursts offered after the effect cycle, %s", rule, late,
+                       in_flight ? "with a burst in flight in it" : "at most one allowed"));
+
+      // Every burst offered runs to its end and hands its descriptors over
+      expect_eq({rule, ": bursts taken"}, log_fetch_req.size(), log_fetch_offer.size());
+      expect_eq({rule, ": bursts ended"}, log_fetch_last.size(), log_fetch_offer.size() + 1);
+      expect_eq({rule, ": descriptors accepted"}, log_accept.size(), fetched);
+      read_expect(sq_reg(0, 'h0C), 32'((int'(head_before) + fetched) % fw_sq_size[0]));
+
+      // Set ENABLE again and every descriptor runs once
+      write_ok(CTRL, 32'h1);
+      drain_all("order enable burst");
+      for (int id = first; id < next_id; id++) expect_eq({rule, ": job recorded once"}, db[id].recorded, 1);
+    end
+    $display("order enable burst: %0d trials with a burst in flight in the effect cycle, next burst offered the cycle before %0d times, in the handshake cycle %0d times, in the effect cycle %0d times, later %0d times",
+             hits_inflight, hits_before, hits_same, hits_effect, hits_late);
+    checks++;
+    if (hits_inflight == 0 || hits_before == 0 || hits_same == 0 || hits_effect == 0)
+      fail({rule, ": the burst in flight or the offer before, in or at the effect cycle was not reached"});
+    write_ok(sq_reg(0, 'h14), 32'd1);
+    order_log = 1'b0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
+    fetch_last_at = -1;
+  endtask
+
+  // Fetch the descriptor just placed on ring 2 with an error response on its last beat, and hold
+  // that beat
+  task automatic hold_failing_fetch(string rule);
+    fetch_fail_next = 1'b1;
+    hold_fetch(2, rule);
+    fetch_fail_next = 1'b0;
+  endtask
+
+  // Test: ERR_STATUS.FETCH cleared, SQ_ERROR written and CQ_ERROR written around a new error of
+  // their cause. Errors are placed by their report to the registers (fetch_regs_error and
+  // cpl_regs_error), from the cycle before the handshake to the cycle after the effect cycle
+  task automatic test_order_error_cycles();
+    string rule;
+    int id;
+    int latency;
+    int start;
+    int handshake;
+    int response;
+    int error;
+    int since;
+    int hits[3][4];
+    bit kept;
+    logic [31:0] value;
+    logic [31:0] head_before;
+    logic [31:0] tail_before;
+    logic [1:0] resp;
+    $display("test order error cycles: ERR_STATUS, SQ_ERROR and CQ_ERROR writes around a new error");
+    for (int w = 0; w < 3; w++) for (int d = 0; d < 4; d++) hits[w][d] = 0;
+    write_ok(ERR_STATUS, 32'h3);
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    order_log = 1'b1;
+
+    // Measure the path from a failing last beat to the error report
+    rule = "descriptor fetch error";
+    id = next_id;
+    place(2, OP_DECODE_HARD, 0, 1, 16'hA600, STATUS_OK);
+    hold_failing_fetch(rule);
+    clear_order_log();
+    fetch_last_at = cycle + 2;
+    wait_cycles(40);
+    latency = 0;
+    checks++;
+    if (log_fetch_error.size() == 0 || log_fetch_last.size() == 0) fail({rule, ": no error report to measure"});
+    else latency = log_fetch_error[0] - log_fetch_last[0];
+    $display("order error cycles: fetch error reported %0d cycles after its last beat", latency);
+    write_ok(ERR_STATUS, 32'h1);
+    write_ok(sq_reg(2, 'h18), 32'h1);
+    run_until_recorded(id);
+
+    // Clear FETCH with the error from the cycle before the handshake to the cycle after the effect cycle
+    rule = "ERR_STATUS clear meets a descriptor fetch error";
+    for (int trial = 0; trial < 4; trial++) begin
+      id = next_id;
+      place(2, OP_DECODE_HARD, 0, 1, 16'(16'hA601 + trial), STATUS_OK);
+      hold_failing_fetch(rule);
+      clear_order_log();
+      start = cycle + 6;
+      fetch_last_at = start + trial - 1 - latency;
+      timed_write(ERR_STATUS, 32'h1, start, handshake, response, resp);
+      wait_cycles(8);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      error = (log_fetch_error.size() != 0) ? log_fetch_error[0] : -1;
+      checks++;
+      if (error < 0) begin
+        fail($sformatf("%s: trial %0d error never reported", rule, trial));
+        break;
+      end
+      if (error - handshake >= -1 && error - handshake <= 2) hits[0][error-handshake+1]++;
+
+      // The bit reads 1 when the error is in the effect cycle or later, and 0 when it is earlier
+      kept = error > handshake;
+      read_reg(ERR_STATUS, value);
+      $display("order error cycles: fetch error %0d cycles after the ERR_STATUS handshake, FETCH reads %0d",
+               error - handshake, value[0]);
+      expect_eq($sformatf("%s: FETCH with the error %0d cycles after the handshake", rule, error - handshake),
+                value[0], kept);
+      read_reg(IRQ_STATUS, value);
+      expect_eq($sformatf("%s: IRQ_STATUS.ERR with the error %0d cycles after the handshake", rule,
+                          error - handshake), value[1], kept);
+      read_expect(sq_reg(2, 'h18), 32'h1);
+      write_ok(ERR_STATUS, 32'h1);
+      write_ok(sq_reg(2, 'h18), 32'h1);
+      run_until_recorded(id);
+    end
+
+    // Restart a running ring with the error from the cycle before the handshake to the cycle after
+    // the effect cycle
+    rule = "SQ_ERROR write meets a descriptor fetch error";
+    for (int trial = 0; trial < 4; trial++) begin
+      id = next_id;
+      place(2, OP_DECODE_HARD, 0, 1, 16'(16'hA610 + trial), STATUS_OK);
+      hold_failing_fetch(rule);
+      read_reg(sq_reg(2, 'h0C), head_before);
+      clear_order_log();
+      start = cycle + 6;
+      fetch_last_at = start + trial - 1 - latency;
+      timed_write(sq_reg(2, 'h18), 32'h1, start, handshake, response, resp);
+      wait_cycles(80);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      error = (log_fetch_error.size() != 0) ? log_fetch_error[0] : -1;
+      checks++;
+      if (error < 0) begin
+        fail($sformatf("%s: trial %0d error never reported", rule, trial));
+        break;
+      end
+      if (error - handshake >= -1 && error - handshake <= 2) hits[1][error-handshake+1]++;
+
+      // An error up to the effect cycle is restarted, and a later one leaves the ring stopped
+      kept = error > handshake + 1;
+      read_reg(sq_reg(2, 'h18), value);
+      $display("order error cycles: fetch error %0d cycles after the SQ_ERROR handshake, STOPPED reads %0d",
+               error - handshake, value[0]);
+      expect_eq($sformatf("%s: STOPPED with the error %0d cycles after the handshake", rule, error - handshake),
+                value[0], kept);
+      expect_eq($sformatf("%s: descriptors accepted with the error %0d cycles after the handshake", rule,
+                          error - handshake), log_accept.size(), !kept);
+      read_expect(sq_reg(2, 'h0C), kept ? head_before : 32'(fw_sq_tail[2]));
+      read_expect(ERR_STATUS, 32'h1);
+      if (kept) write_ok(sq_reg(2, 'h18), 32'h1);
+      write_ok(ERR_STATUS, 32'h1);
+      run_until_recorded(id);
+    end
+
+    // Measure the path from a failing completion write to the error report
+    rule = "completion write error";
+    cpl_exact = 1'b1;
+    cpl_done_at = -1;
+    id = next_id;
+    submit(3, OP_DECODE_HARD, 0, 1, 16'hA620, STATUS_OK);
+    since = cycle;
+    while (!cpl_done_held && cycle - since < 4000) wait_cycles(1);
+    clear_order_log();
+    cpl_fail_next = 1'b1;
+    cpl_done_at = cycle + 2;
+    wait_cycles(40);
+    latency = 0;
+    checks++;
+    if (log_cpl_error.size() == 0 || log_cpl_done.size() == 0) fail({rule, ": no error report to measure"});
+    else latency = log_cpl_error[0] - log_cpl_done[0];
+    $display("order error cycles: completion write error reported %0d cycles after its response", latency);
+    write_ok(CQ_ERROR, 32'h1);
+    run_until_recorded(id);
+
+    // Retry with the writer running and the error from the cycle before the handshake to the cycle
+    // after the effect cycle
+    rule = "CQ_ERROR write meets a completion write error";
+    for (int trial = 0; trial < 4; trial++) begin
+      cpl_done_at = -1;
+      id = next_id;
+      submit(3, OP_DECODE_HARD, 0, 1, 16'(16'hA621 + trial), STATUS_OK);
+      since = cycle;
+      while (!cpl_done_held && cycle - since < 4000) wait_cycles(1);
+      checks++;
+      if (!cpl_done_held) begin
+        fail($sformatf("%s: trial %0d record write never held", rule, trial));
+        break;
+      end
+      read_reg(CQ_TAIL, tail_before);
+      clear_order_log();
+      cpl_fail_next = 1'b1;
+      start = cycle + 6;
+      cpl_done_at = start + trial - 1 - latency;
+      timed_write(CQ_ERROR, 32'h1, start, handshake, response, resp);
+      wait_cycles(60);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      error = (log_cpl_error.size() != 0) ? log_cpl_error[0] : -1;
+      checks++;
+      if (error < 0) begin
+        fail($sformatf("%s: trial %0d error never reported", rule, trial));
+        break;
+      end
+      if (error - handshake >= -1 && error - handshake <= 2) hits[2][error-handshake+1]++;
+
+      // An error up to the effect cycle is retried at the same entry, and a later one stalls the writer
+      kept = error > handshake + 1;
+      read_reg(CQ_ERROR, value);
+      $display("order error cycles: completion write error %0d cycles after the CQ_ERROR handshake, STALLED reads %0d",
+               error - handshake, value[0]);
+      expect_eq($sformatf("%s: STALLED with the error %0d cycles after the handshake", rule, error - handshake),
+                value[0], kept);
+      read_expect(CQ_TAIL, kept ? tail_before : 32'((int'(tail_before) + 1) % fw_cq_size));
+      read_expect(ERR_STATUS, 32'h2);
+      if (kept) write_ok(CQ_ERROR, 32'h1);
+      write_ok(ERR_STATUS, 32'h2);
+      run_until_recorded(id);
+      expect_eq($sformatf("%s: record with the error %0d cycles after the handshake", rule, error - handshake),
+                db[id].recorded, 1);
+    end
+
+    // Every write must have met its error in the cycle before, in and after its effect cycle
+    for (int w = 0; w < 3; w++) begin
+      checks++;
+      if (hits[w][1] == 0 || hits[w][2] == 0 || hits[w][3] == 0)
+        fail($sformatf("order error cycles: %s met the error %0d, %0d and %0d times in the handshake cycle, the effect cycle and the cycle after",
+                       (w == 0) ? "ERR_STATUS" : (w == 1) ? "SQ_ERROR" : "CQ_ERROR", hits[w][1], hits[w][2], hits[w][3]));
+    end
+    cpl_exact = 1'b0;
+    cpl_done_at = -1;
+    order_log = 1'b0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
+    fetch_last_at = -1;
+    drain_all("order error cycles");
+    write_ok(ERR_STATUS, 32'h3);
+    read_expect(ERR_STATUS, 32'h0);
+  endtask
+
   // Test: read back the ring, interrupt and staging registers
   task automatic test_register_readback();
     logic [31:0] saved;
@@ -3216,6 +4019,11 @@ module bal_host_tb
     test_order_idle_restart();
     test_order_timeout_write();
     test_order_head_past_tail();
+    test_order_abort_accept();
+    test_order_recover_accept();
+    test_order_timeout_answer();
+    test_order_enable_burst();
+    test_order_error_cycles();
     test_register_readback();
 
     // Reset under traffic after the halt sequence
