@@ -335,7 +335,9 @@ aims at (the last beat to the acceptance on ``jt_fetch_desc_ready``, the
 failing last beat to ``fetch_regs_error``, the failing write response to
 ``cpl_regs_error``), and then places the event so that it lands in the
 aimed cycle. Every trial is judged by the cycles that were seen, and a test
-fails when a meeting that it aims at was never reached.
+fails when a meeting that it aims at was never reached. The five tests
+lengthen the small build's run with seed 7 from 251,098 to 271,066 cycles
+and its simulation from 10.7 to 13.1 CPU-seconds.
 
 Some rules name a cycle that is not seen at the unit ports, and the tests
 read them as follows:
@@ -354,6 +356,48 @@ read them as follows:
   applied. It takes the failure offer on ``rec_jt_fail_valid`` as that
   cycle's mark and requires the failure of the trial whose answer met the
   timeout to come later than in the other trials, which must all agree.
+
+Deliberate test bugs of the ordering tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each fault below is a deliberate test bug, applied to a copy of the named
+file outside ``rtl/``, never to the design. The small build's bench was
+built against the copy and run with seed 7. A cycle is the bench's clock
+cycle.
+
+========================  ==============================================  ==================================================
+Test                      Planted fault                                   Result
+========================  ==============================================  ==================================================
+order abort accept        ``bal_job_table.sv``: ``assign accept_open``    fails at cycle 244,441 with the descriptor
+                          set to ``1'b1``, so descriptors are accepted    accepted one cycle after the handshake, before
+                          during an ABORT write and the other holds       the response five cycles after it, and then on
+                                                                          its ABORTED record. ``order recover accept``
+                                                                          fails too, and the tests before them pass
+order recover accept      ``bal_job_table.sv``: ``!regs_jt_hold &&``      fails at cycle 246,536 with the RECOVER accepted
+                          removed from ``assign accept_open``             in the effect cycle of LADDER_COMMIT and at
+                                                                          248,323 in that of RR_EPOCH. No other test fails
+order timeout answer      ``bal_recovery.sv``: ``assign tq_suppress``     fails at cycle 256,863. The answer 99 cycles after
+                          set to ``1'b0``, so a timeout is applied in     read 1 is taken and the failure is offered 101
+                          the cycle in which the job takes another        cycles after read 1, as in the trials without a
+                          read's answer                                   meeting. No other test fails
+order enable burst        ``bal_ring_fetch.sv``: ``regs_ctrl_enable &&``  fails in every trial from cycle 258,096, with
+                          removed from the start of a burst               bursts offered after the effect cycle behind a
+                                                                          burst in flight. ``weights``, which clears
+                                                                          ENABLE while it places descriptors, fails too
+order error cycles        ``bal_regs.sv``: ERR_STATUS takes the new       fails at cycle 262,552 with FETCH and
+(ERR_STATUS clear)        errors before the clear, so a clear also        IRQ_STATUS.ERR reading 0 after an error in the
+                          removes an error of its effect cycle            effect cycle. ``order error clear`` fails the same
+                                                                          way for CPL
+order error cycles        ``bal_ring_fetch.sv``: a restart takes          fails at cycle 263,357. An error one cycle after
+(SQ_ERROR write)          priority over a failing burst in the same       the effect cycle leaves the ring running, and
+                          cycle                                           the descriptor is fetched again. No other test
+                                                                          fails
+========================  ==============================================  ==================================================
+
+Removing only ``!regs_jt_abort_valid && (abort_q == ABORT_IDLE)`` from
+``assign accept_open`` was tried first and did not fail ``order abort
+accept``: the descriptor offered in the effect cycle was still accepted in
+the cycle of the write response, as in the design.
 
 Deliberate test bugs in the job table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4051,8 +4051,8 @@ module bal_host_tb
     $finish;
   end
 
-  // End a hung run after 800,000 cycles, over three times the longest whole run
-  // (246,392 cycles, small build, seed 7)
+  // End a hung run after 800,000 cycles, almost three times the longest whole run
+  // (271,066 cycles, small build, seed 7)
   initial begin
     #(2 * 800000);
     $display("ERROR: global timeout");

@@ -176,7 +176,7 @@ on an eight-core machine shared with other runs.
 | `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed | 23 min 54 s, two jobs on two cores |
 | `make test BUILD=small FORM=short SEED=7 TEST=top` | 37 of 37 passed, 571 records checked against the ladder bound | 7 min 27 s, two jobs |
 | `make test BUILD=large FORM=short SEED=7 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort` | 4 of 4 passed | 2 min 58 s, two jobs |
-| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 108,482 and 106,846 checks | 187 s and 129 s with the build |
+| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 112,098 and 110,520 checks | 199 s and 184 s with the build, two jobs |
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 21 min 32 s |
 | `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist | 7 min 52 s synthesis, 32 min build, 11 s run |
@@ -346,15 +346,18 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
     coverage data file (`tb_<test>.dat`). Runs of `dv/tb/run.sh` side by
     side in one `OUT` otherwise keep their own logs and results, each in a
     folder of its own under the testbench folder.
-15. Four rules of the interface chapter's Ordering table were written
-    from the RTL's behaviour and no test or assertion checks them: a
-    descriptor accepted in the cycle of an ABORT write, LADDER_COMMIT or
-    RR_EPOCH meeting a RECOVER acceptance, a timeout and another read's
-    answer of one job in one cycle, and ENABLE cleared during a fetch
-    burst. The host tests `order error clear` and `order idle restart`
-    check the ERR_STATUS clear only for the CPL cause and the restart and
-    retry writes only away from an error. The abort and AXI error row is
-    checked only for the encoder, with the abort first. A decode job or
-    RECOVER attempt in a core reports AXI_ERROR when any read of its frame
-    load fails, even after an abort has reached it, and no test combines
-    the two there.
+15. The host tests `order abort accept`, `order recover accept`, `order
+    timeout answer`, `order enable burst` and `order error cycles` check
+    the Ordering table's rows for a descriptor accepted around an ABORT
+    write, LADDER_COMMIT and RR_EPOCH writes around a RECOVER acceptance,
+    a timeout and another read's answer of one job in one cycle, ENABLE
+    cleared around a fetch burst, and the ERR_STATUS clear, SQ_ERROR and
+    CQ_ERROR writes around a new error. The fetcher's own start of a burst
+    is not seen at its ports, so `order enable burst` allows one burst to
+    be offered after the effect cycle when none was in flight in it, and
+    the cycle in which a timeout is applied is seen only through the
+    failure offer to the job table (unit verification chapter, Ordering
+    tests at exact cycles). The abort and AXI error row is checked only for
+    the encoder, with the abort first. A decode job or RECOVER attempt in
+    a core reports AXI_ERROR when any read of its frame load fails, even
+    after an abort has reached it, and no test combines the two there.
