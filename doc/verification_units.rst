@@ -392,6 +392,10 @@ order error cycles        ``bal_ring_fetch.sv``: a restart takes          fails 
 (SQ_ERROR write)          priority over a failing burst in the same       the effect cycle leaves the ring running, and
                           cycle                                           the descriptor is fetched again. No other test
                                                                           fails
+order error cycles        ``bal_cpl_writer.sv``: a retry in the first     fails at cycle 264,274 with the writer still
+(CQ_ERROR write)          cycle of the stall is ignored, so an error in   stalled after an error in the effect cycle, and
+                          the effect cycle is not retried                 the record is never written. No test before it
+                                                                          fails
 ========================  ==============================================  ==================================================
 
 Removing only ``!regs_jt_abort_valid && (abort_q == ABORT_IDLE)`` from
