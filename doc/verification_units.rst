@@ -337,7 +337,8 @@ failing last beat to ``fetch_regs_error``, the failing write response to
 aimed cycle. Every trial is judged by the cycles that were seen, and a test
 fails when a meeting that it aims at was never reached. The five tests
 lengthen the small build's run with seed 7 from 251,098 to 271,066 cycles
-and its simulation from 10.7 to 13.1 CPU-seconds.
+and its simulation from 10.7 CPU-seconds to 11.4 and 13.1 in two runs on
+a loaded machine.
 
 Some rules name a cycle that is not seen at the unit ports, and the tests
 read them as follows:

@@ -176,7 +176,7 @@ on an eight-core machine shared with other runs.
 | `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed | 23 min 54 s, two jobs on two cores |
 | `make test BUILD=small FORM=short SEED=7 TEST=top` | 37 of 37 passed, 571 records checked against the ladder bound | 7 min 27 s, two jobs |
 | `make test BUILD=large FORM=short SEED=7 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort` | 4 of 4 passed | 2 min 58 s, two jobs |
-| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 112,098 and 110,520 checks | 199 s and 184 s with the build, two jobs |
+| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 112,098 and 110,520 checks | 176 s and 184 s with the build, two jobs |
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 21 min 32 s |
 | `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist | 7 min 52 s synthesis, 32 min build, 11 s run |
