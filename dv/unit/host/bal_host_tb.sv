@@ -3155,7 +3155,7 @@ module bal_host_tb
       if (fetch_error && !fetch_error_seen) log_fetch_error.push_back(cycle);
       if (cpl_wr_done) log_cpl_done.push_back(cycle);
       if (cq_error && !cpl_error_seen) log_cpl_error.push_back(cycle);
-      if (rec_fail_valid && !fail_seen) log_fail.push_back(cycle);
+      if (recovery_fail_valid && !fail_seen) log_fail.push_back(cycle);
       if (rr_req_valid && rr_req_ready) log_rr_req[int'(rr_req_id)] = cycle;
       if (rr_rsp_valid && rr_rsp_ready) log_rr_rsp[int'(rr_rsp_id)] = cycle;
       if (rr_rel_valid && rr_rel_ready) log_rr_rel[rr_rel_addr] = cycle;
@@ -3163,7 +3163,7 @@ module bal_host_tb
     fetch_offer_seen = fetch_req_valid && !fetch_req_ready;
     fetch_error_seen = fetch_error;
     cpl_error_seen   = cq_error;
-    fail_seen        = rec_fail_valid;
+    fail_seen        = recovery_fail_valid;
   end
 
   // Forget the logged port events
