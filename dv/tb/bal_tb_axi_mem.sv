@@ -90,6 +90,10 @@ module bal_tb_axi_mem
     return ({1'b0, addr[11:5], 5'd0} + 13'(32 * (int'(len) + 1))) > 13'd4096;
   endfunction
 
+  function automatic longint unsigned next_beat(read_burst_t burst);
+    return {burst.addr[63:5], 5'd0} + 64'(32 * burst.beat);
+  endfunction
+
   // Pick a random ready ID
   function automatic int pick_read();
     int heads[$];
@@ -98,7 +102,8 @@ module bal_tb_axi_mem
     for (int i = 0; i < read_queue.size(); i++) begin
       if (!seen[read_queue[i].id]) begin
         seen[read_queue[i].id] = 1;
-        if (read_queue[i].ready_cycle <= longint'(cycle)) heads.push_back(i);
+        if (read_queue[i].ready_cycle <= longint'(cycle) && !beat_held(next_beat(read_queue[i])))
+          heads.push_back(i);
       end
     end
     if (heads.size() == 0) return -1;
@@ -240,6 +245,7 @@ module bal_tb_axi_mem
       if (m_axi_rvalid && m_axi_rready) begin
         int index;
         index = find_read(read_current);
+        if (m_axi_rresp == RESP_SLVERR) read_error_beats++;
         if (index >= 0) begin
           read_queue[index].beat++;
           if (read_queue[index].beat > read_queue[index].len) read_queue.delete(index);
@@ -291,6 +297,8 @@ module bal_tb_axi_mem
       m_axi_wready <= chance(mem_cfg.w_ready_pct) && (write_beats.size() < W_BUFFER_BEATS);
 
       reads_outstanding = read_queue.size();
+      reads_held = 0;
+      foreach (read_queue[i]) if (beat_held(next_beat(read_queue[i]))) reads_held++;
       writes_outstanding = write_wait.size() + write_done.size();
     end
   end

@@ -727,10 +727,11 @@ package bal_tb_env_pkg;
     endfunction
 
     // Cycles that the bench itself holds up: reset, HALT or ENABLE clear, a
-    // stopped ring, unacknowledged records, held re-read answers
+    // stopped ring, unacknowledged records, held read data, held re-read answers
     function automatic bit bound_hold();
       if (ring_error_set()) bound_ring_stall = 1;
-      return !vif.rst_n || bound_halt || bound_ring_stall || !cq_auto_ack || flash_stalled;
+      return !vif.rst_n || bound_halt || bound_ring_stall || !cq_auto_ack || read_hold_hi > read_hold_lo ||
+          flash_stalled;
     endfunction
 
     // Start the bound of every job of the ring that the doorbell covers. Jobs

@@ -135,6 +135,13 @@ package bal_tb_pkg;
   longint unsigned write_error_hi[RANGES];
   int unsigned read_errors_given;
   int unsigned write_errors_given;
+  int unsigned read_error_beats;
+
+  // Read data held back by address, inclusive low and exclusive high, and the
+  // bursts whose next beat is held
+  longint unsigned read_hold_lo;
+  longint unsigned read_hold_hi;
+  int unsigned reads_held;
 
   // Shared run state
   longint unsigned cycle;
@@ -254,6 +261,20 @@ package bal_tb_pkg;
   function automatic void set_write_error(int index, longint unsigned lo, longint unsigned bytes);
     write_error_lo[index] = lo;
     write_error_hi[index] = lo + bytes;
+  endfunction
+
+  function automatic void hold_reads(longint unsigned lo, longint unsigned bytes);
+    read_hold_lo = lo;
+    read_hold_hi = lo + bytes;
+  endfunction
+
+  function automatic void release_reads();
+    read_hold_lo = 0;
+    read_hold_hi = 0;
+  endfunction
+
+  function automatic bit beat_held(longint unsigned beat_addr);
+    return beat_addr < read_hold_hi && read_hold_lo < beat_addr + 32;
   endfunction
 
   function automatic bit range_hit(bit is_write, longint unsigned lo, longint unsigned hi);
