@@ -30,6 +30,8 @@ module bal_tb_flash
     longint      delay;
   } read_request_t;
 
+  localparam int unsigned RR_ID_READ_SHIFT = 4;
+
   read_request_t requests[$];
 
   // Pick a request whose answer is due and not held, or -1
@@ -105,6 +107,16 @@ module bal_tb_flash
           rr_rsp_error <= tb_rr_request_error(requests[pick].request) != 0;
           rr_rsp_addr <= 64'(addr);
           if (pick != 0) cover_hit("re-read answered out of order");
+
+          // Arm the failing read's buffer before the subsystem can take it
+          if (flash_fail_page >= 0 && !tb_rr_request_error(requests[pick].request) &&
+              tb_rr_request_page(requests[pick].request) == flash_fail_page &&
+              int'(requests[pick].id[RR_ID_READ_SHIFT+:3]) == flash_fail_read) begin
+            set_read_error(0, longint'(addr), longint'(flash_fail_bytes));
+            if (flash_fail_hold) hold_reads(longint'(addr), longint'(flash_fail_bytes));
+            flash_fail_addr = addr;
+            cover_hit("re-read buffer answering SLVERR");
+          end
           requests.delete(pick);
         end else begin
           cover_hit("re-read waits for a free buffer");

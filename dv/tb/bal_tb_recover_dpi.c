@@ -546,6 +546,11 @@ int tb_rr_request_id(int request)
     return request >= 0 ? requests[request].id : 0;
 }
 
+int tb_rr_request_page(int request)
+{
+    return request >= 0 ? requests[request].page : -1;
+}
+
 int tb_rr_request_error(int request)
 {
     return request >= 0 ? requests[request].error : 0;
