@@ -53,6 +53,7 @@ package bal_tb_recover_pkg;
   import "DPI-C" function int tb_rr_request_held(input int request);
   import "DPI-C" function int tb_rr_answer(input int request, output longint addr);
   import "DPI-C" function int tb_rr_request_error(input int request);
+  import "DPI-C" function int tb_rr_request_page(input int request);
   import "DPI-C" function void tb_rr_delivered(input longint addr);
   import "DPI-C" function int tb_rr_release(input longint addr);
   import "DPI-C" function int tb_rr_held();
@@ -71,6 +72,14 @@ package bal_tb_recover_pkg;
   int unsigned flash_rel_ready_pct = 70;
   bit          flash_in_order = 0;
   bit          flash_hold = 0;
+
+  // Read of a page whose buffer answers the frame load with SLVERR, armed as
+  // the answer is presented, and held back as well when flash_fail_hold is set
+  int          flash_fail_page = -1;
+  int          flash_fail_read = 0;
+  int          flash_fail_bytes = 0;
+  bit          flash_fail_hold = 0;
+  longint      flash_fail_addr = 0;
 
   // Flash model counts
   int unsigned flash_requests;
@@ -112,6 +121,7 @@ package bal_tb_recover_tests_pkg;
     int flags;
     int last_rung;
     int abort_rung;
+    int error_rung;
     longint submit_cycle;
   } recover_job_t;
 
@@ -144,6 +154,7 @@ package bal_tb_recover_tests_pkg;
         "table_busy": test_table_busy();
         "recover_mid_soft": test_recover_mid_soft();
         "recover_timeouts": test_recover_timeouts();
+        "abort_slverr_recover": test_abort_slverr_recover();
         default: known = 0;
       endcase
     endtask
@@ -179,6 +190,14 @@ package bal_tb_recover_tests_pkg;
       if (record.status == STATUS_ABORTED && job.abort_rung >= 0 && record.rung != job.abort_rung)
         fail($sformatf("tag 0x%04h: ABORTED at rung %0d, the abort reached it at rung %0d", record.tag, record.rung,
                        job.abort_rung));
+
+      // A failed load ends the ladder at its own rung, and below the last rung nothing is written
+      if (record.status == STATUS_AXI_ERROR && job.error_rung >= 0 && record.rung != job.error_rung)
+        fail($sformatf("tag 0x%04h: AXI_ERROR at rung %0d, the failed load was rung %0d's", record.tag, record.rung,
+                       job.error_rung));
+      if (record.status == STATUS_AXI_ERROR && record.rung < job.last_rung && tb_job_dst_written(job.handle) != 0)
+        fail($sformatf("tag 0x%04h: AXI_ERROR at rung %0d below its last rung %0d, %0d destination bytes written",
+                       record.tag, record.rung, job.last_rung, tb_job_dst_written(job.handle)));
 
       // A finished ladder read exactly the reads of the rung it reached
       if (job.exact_reads && record.status <= STATUS_UNCORRECTABLE &&
@@ -311,7 +330,7 @@ package bal_tb_recover_tests_pkg;
       else handle = tb_recover_job(page, slot_of(code), last_rung, random_align());
       tag = new_tag();
       recover_jobs[tag] = '{page: page, handle: handle, exact_reads: exact_reads && flags == 0, flags: flags,
-                            last_rung: last_rung, abort_rung: -1, submit_cycle: longint'(cycle)};
+                            last_rung: last_rung, abort_rung: -1, error_rung: -1, submit_cycle: longint'(cycle)};
       submit_full(ring, handle, tb_const("OP_RECOVER"), slot_of(code), tag, accept, 0, 0, last_rung, page);
     endtask
 
@@ -822,6 +841,80 @@ package bal_tb_recover_tests_pkg;
       for (int rung = 0; rung < 3; rung++)
         submit_recover(draw_page(nominal, LADDER_RUNGS - 1, rung, 1), nominal, LADDER_RUNGS - 1, rung, handle, tag);
       finish_phase("after the mid-decode events");
+      check_flash_quiet();
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // An abort and a load read error meeting in a RECOVER attempt
+
+    // The attempt of the rung loads read `read` from a buffer that answers
+    // SLVERR. The flash model arms the range when it presents that read's
+    // answer, before the subsystem can take the address.
+    task automatic recover_abort_meets_error(bit abort_first, int rung, int read, int ring);
+      int page;
+      int handle;
+      int tag;
+      int follower;
+      int core;
+      int bytes;
+      bytes = tb_code_frame_bytes(nominal);
+      page = draw_page(nominal, LADDER_RUNGS - 1, 2, 1);
+      clear_errors();
+      read_errors_given = 0;
+      read_error_beats = 0;
+      flash_fail_page = page;
+      flash_fail_read = read;
+      flash_fail_bytes = bytes;
+      flash_fail_hold = abort_first;
+      flash_fail_addr = 0;
+      submit_recover(page, nominal, LADDER_RUNGS - 1, ring, handle, tag, 1 << STATUS_AXI_ERROR, 0);
+      recover_jobs[tag].error_rung = rung;
+      watch_tag = tag;
+      watch_count = 0;
+      $display("[%0d] RECOVER tag 0x%04h: rung %0d loads read %0d from a failing buffer, %s", cycle, tag, rung, read,
+               abort_first ? "abort, then SLVERR" : "SLVERR, then abort");
+      $fflush();
+
+      // The failing read is answered once the rungs below have run
+      for (int i = 0; i < 200000 && flash_fail_addr == 0; i++) @(vif.cb);
+      if (flash_fail_addr == 0) fail($sformatf("tag 0x%04h: read %0d was never answered", tag, read));
+      abort_meets_read_error(handle, tag, abort_first, flash_fail_addr, bytes, ring, follower, core);
+      finish_phase(abort_first ? "abort before the read error" : "read error before the abort");
+      flash_fail_page = -1;
+      clear_errors();
+      if (read_error_beats == 0) fail("no SLVERR beat was handed over");
+      expect_axi_error_record(tag, ring, rung);
+      watch_tag = -1;
+      if (tb_page_requests(page) != tb_ladder_reads(rung))
+        fail($sformatf("tag 0x%04h: %0d re-reads requested, an AXI_ERROR at rung %0d ends the ladder after %0d",
+                       tag, tb_page_requests(page), rung, tb_ladder_reads(rung)));
+      for (int i = 0; i < 2000 && tb_rr_held() != 0; i++) @(vif.cb);
+      if (tb_rr_held() != 0) fail($sformatf("tag 0x%04h: %0d re-read buffers still held after its record", tag,
+                                            tb_rr_held()));
+
+      // The next job on the same core sees none of the drained beats
+      if (!follower_on_core(follower, core)) decode_on_core(core, ring, "after the drained load");
+    endtask
+
+    task automatic test_abort_slverr_recover();
+      int codes[$];
+      int handle;
+      int tag;
+      mem_fast();
+      clear_errors();
+      release_reads();
+      recover_codes(codes);
+      recover_start(default_setup(), codes);
+
+      // Rung 1 fails on its new read, and in the full form rung 0 on its only read
+      for (int order = 0; order < 2; order++) recover_abort_meets_error(order == 0, 1, 1, order);
+      if (!short_form) for (int order = 0; order < 2; order++) recover_abort_meets_error(order == 0, 0, 0, 2 + order);
+
+      // Later ladders run normally
+      for (int rung = 0; rung < 2; rung++)
+        submit_recover(draw_page(nominal, LADDER_RUNGS - 1, rung, 1), nominal, LADDER_RUNGS - 1, rung, handle, tag);
+      finish_phase("after the failed loads");
       check_flash_quiet();
       check_quiet();
     endtask

@@ -11,10 +11,15 @@ package bal_tb_tests_pkg;
     int stat_cores;
     int stat_hist[CORES_MAX][64];
     bit short_form;
+    int watch_tag;
+    int watch_count;
+    longint released_cycle;
+    record_t watch_record;
 
     function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
       super.new(vif, is_large, cases_dir);
       short_form = $test$plusargs("SHORT");
+      watch_tag = -1;
     endfunction
 
     // Pick a count by form (+SHORT for the short form that continuous integration runs)
@@ -39,6 +44,7 @@ package bal_tb_tests_pkg;
         "abort_queued": test_abort_queued();
         "abort_decode": test_abort_decode();
         "abort_full_ring": test_abort_full_ring();
+        "abort_slverr_decode": test_abort_slverr_decode();
         "tag_reuse": test_tag_reuse();
         "slot_busy": test_slot_busy();
         "reset_traffic": test_reset_traffic();
@@ -63,6 +69,10 @@ package bal_tb_tests_pkg;
     // Helpers
 
     virtual function void process_record(record_t record);
+      if (record.tag == watch_tag) begin
+        watch_record = record;
+        watch_count++;
+      end
       if (expect_codeword && (record.status != STATUS_OK || record.iterations != 1 || record.corrected != 0 ||
                               record.zero_to_one != 0 || record.one_to_zero != 0))
         fail($sformatf("codeword tag 0x%04h: status %0d iterations %0d corrected %0d counts %0d %0d", record.tag,
@@ -553,6 +563,146 @@ package bal_tb_tests_pkg;
       finish_phase("full ring");
       if (status_count[STATUS_ABORTED] != 1)
         fail($sformatf("%0d ABORTED records, expected 1", status_count[STATUS_ABORTED]));
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // An abort and a load read error meeting in a core
+
+    // Bring the abort of a job in a core and an SLVERR on its frame load
+    // together in one order, with the job's load read data at lo held or
+    // about to be held. With abort_first the data was held from before the
+    // first erroring burst, so the abort is answered before any SLVERR beat.
+    // Otherwise the data is held as soon as the first SLVERR beat has been
+    // handed over, so the abort comes while the rest of the load is still
+    // outstanding. A later job is submitted while the load is held, so it can
+    // queue behind the drained beats on the same core.
+    task automatic abort_meets_read_error(int handle, int tag, bit abort_first, longint lo, int bytes, int ring,
+                                          output int follower, output int core);
+      for (int i = 0; i < 200000; i++) begin
+        if (abort_first ? read_errors_given > 0 : read_error_beats > 0) break;
+        @(vif.cb);
+      end
+      if (!abort_first) hold_reads(lo, bytes);
+      if (read_errors_given == 0) fail($sformatf("tag 0x%04h: no read of its frame load was answered SLVERR", tag));
+      $display("[%0d] tag 0x%04h: %0d erroring bursts issued, %0d SLVERR beats handed over, read data held", cycle, tag,
+               read_errors_given, read_error_beats);
+      $fflush();
+
+      // Let the loader issue what it can, then check the job is still loading
+      wait_cycles(32);
+      core = tb_job_core(handle);
+      if (core < 0) fail($sformatf("tag 0x%04h: its load reads were issued, but no core took it", tag));
+      if (reads_held == 0) fail($sformatf("tag 0x%04h: no read of its load is outstanding before the abort", tag));
+      if (abort_first && read_error_beats != 0)
+        fail($sformatf("tag 0x%04h: an SLVERR beat was handed over before the abort", tag));
+      reg_write("ABORT", tag);
+      $display("[%0d] tag 0x%04h: abort answered with %0d SLVERR beats handed over and %0d bursts held", cycle, tag,
+               read_error_beats, reads_held);
+      $fflush();
+
+      // A job completes only after its issued reads have drained
+      submit_decode(nominal, ring, 5, random_align(), random_align(), follower);
+      wait_cycles(400);
+      if (tb_job_record_addr(handle) >= 0)
+        fail($sformatf("tag 0x%04h: record written while reads of its load were still held", tag));
+      if (reads_held == 0) fail($sformatf("tag 0x%04h: the held reads drained while held", tag));
+      release_reads();
+      released_cycle = longint'(cycle);
+    endtask
+
+    // Whether the job submitted during the hold ran on the aborted job's core
+    function automatic bit follower_on_core(int follower, int core);
+      longint dispatched;
+      dispatched = tb_job_dispatch_cycle(follower);
+      $display("[%0d] later job: core %0d, taken at cycle %0d, held reads released at cycle %0d", cycle,
+               tb_job_core(follower), dispatched, released_cycle);
+      $fflush();
+      if (tb_job_core(follower) != core) return 0;
+      cover_hit(dispatched < released_cycle ? "job taken by a core while an aborted load was held" :
+                                              "job taken by a core after an aborted load drained");
+      return 1;
+    endfunction
+
+    // The record of a job whose load failed, field by field
+    function automatic void expect_axi_error_record(int tag, int ring, int rung);
+      record_t r;
+      r = watch_record;
+      if (watch_count != 1) begin
+        fail($sformatf("tag 0x%04h: %0d records, expected 1", tag, watch_count));
+        return;
+      end
+      if (r.status != STATUS_AXI_ERROR)
+        fail($sformatf("tag 0x%04h: status %0d, expected AXI_ERROR (%0d) after an error response to a load read",
+                       tag, r.status, STATUS_AXI_ERROR));
+      if (r.invalid || r.iterations != 0 || r.corrected != 0 || r.zero_to_one != 0 || r.one_to_zero != 0)
+        fail($sformatf("tag 0x%04h: INVALID %0d, iterations %0d, corrected %0d, counts %0d %0d, expected all 0", tag,
+                       r.invalid, r.iterations, r.corrected, r.zero_to_one, r.one_to_zero));
+      if (r.rung != rung) fail($sformatf("tag 0x%04h: RUNG %0d, expected %0d", tag, r.rung, rung));
+      if (r.ring != ring) fail($sformatf("tag 0x%04h: RING %0d, expected %0d", tag, r.ring, ring));
+    endfunction
+
+    // Decode jobs until one has run on the core, each held to the model
+    task automatic decode_on_core(int core, int ring, string label);
+      for (int round = 0; round < 4; round++) begin
+        int handles[$];
+        for (int i = 0; i < (is_large ? 2 : 1); i++) begin
+          int handle;
+          submit_decode(nominal, ring, 5, random_align(), random_align(), handle);
+          handles.push_back(handle);
+        end
+        finish_phase(label);
+        foreach (handles[i]) if (tb_job_core(handles[i]) == core) return;
+      end
+      fail($sformatf("no later job reached core %0d", core));
+    endtask
+
+    task automatic test_abort_slverr_decode();
+      int codes[$];
+      mem_fast();
+      clear_errors();
+      release_reads();
+      codes = '{nominal};
+      start(default_setup(), codes);
+
+      for (int round = 0; round < count_of(2, 1); round++) begin
+        for (int order = 0; order < 2; order++) begin
+          bit abort_first;
+          int victim;
+          int follower;
+          int core;
+          int ring;
+          longint src;
+          int bytes;
+          abort_first = order == 0;
+          ring = (2 * round + order) % RINGS;
+
+          // Every read of the frame answers SLVERR
+          victim = make_decode(nominal, 6, round == 0 ? 32 : 1, random_align());
+          src = tb_job_src(victim);
+          bytes = tb_job_src_bytes(victim);
+          clear_errors();
+          set_read_error(0, src, bytes);
+          if (abort_first) hold_reads(src, bytes);
+          read_errors_given = 0;
+          read_error_beats = 0;
+          submit_job(ring, victim, nominal, 0, 1 << STATUS_AXI_ERROR);
+          watch_tag = next_tag;
+          watch_count = 0;
+          $display("[%0d] DECODE_HARD tag 0x%04h: %s", cycle, watch_tag,
+                   abort_first ? "abort, then SLVERR" : "SLVERR, then abort");
+          $fflush();
+          abort_meets_read_error(victim, watch_tag, abort_first, src, bytes, ring, follower, core);
+          finish_phase(abort_first ? "abort before the read error" : "read error before the abort");
+          if (read_error_beats == 0) fail("no SLVERR beat was handed over");
+          expect_axi_error_record(watch_tag, ring, 0);
+          watch_tag = -1;
+
+          // The next job on the same core sees none of the drained beats
+          clear_errors();
+          if (!follower_on_core(follower, core)) decode_on_core(core, ring, "after the drained load");
+        end
+      end
       check_quiet();
     endtask
 
