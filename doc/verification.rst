@@ -56,7 +56,10 @@ interleaved beat by beat. Responses of one ID stay in order. The ready and
 valid signals of all five channels are randomized by per-channel
 percentages. An address range can be armed to answer SLVERR, separately for
 reads and writes. A read with SLVERR returns random data, and a write with
-SLVERR changes nothing.
+SLVERR changes nothing. A test can also hold back the read data of an
+address range. A burst whose next beat lies in the range is not answered
+until the range is released, and the later bursts of its ID wait behind it,
+while other IDs go on.
 
 Write data is committed to memory when its write response is handed over,
 not when it arrives. A completion record that is issued before the responses
@@ -191,6 +194,8 @@ HALT set or ENABLE clear               the bench wrote CTRL so
 error range on a ring                  from an error range over a submission or completion ring
                                        until the bench writes SQ_ERROR or CQ_ERROR
 records not acknowledged               the bench holds CQ_HEAD back (``abort_full_ring``)
+read data held                         the memory model holds the read data of an address range
+                                       (``abort_slverr_decode``, ``abort_slverr_recover``)
 re-read answers held                   the flash model holds an answer for a test, or waits for a
                                        free buffer of its pool
 =====================================  =========================================================
@@ -622,6 +627,10 @@ abort_decode            aborts while decoding, loading and encoding give ABORTED
                         untouched destination, and the next jobs on the same unit are correct
 abort_full_ring         aborts of jobs whose records wait on a full completion ring are ignored,
                         a decoding job is aborted, and every tag completes exactly once
+abort_slverr_decode     an abort and an SLVERR on the frame load of a DECODE_HARD job in a core,
+                        in both orders, described below
+abort_slverr_recover    the same for the attempt of a RECOVER job, loading from a re-read buffer
+                        that answers SLVERR, at rung 1 and (full form) at rung 0
 tag_reuse               tags reused after completion, several jobs in flight with one tag, and
                         an abort that hits every job with a shared tag
 slot_busy               SLOT_COMMIT and CLEAR on a busy slot answer SLVERR and change nothing,
@@ -697,11 +706,42 @@ one core alternating between dc 12 and dc 24        mixed_dc
 ties between second LLRs during pre-sorting         ``cnp`` unit suite, cover point
                                                     ``bal_cnp_presort_chk.second_llr_tie``
 a re-read error or abort arriving mid soft decode   recover_mid_soft
+an abort and a load read error of one job in a      abort_slverr_decode, abort_slverr_recover
+core, in either order
 a frame that is already a codeword                  codeword
 an AXI error on the completion write after the      slverr_cpl
 data has landed
 both cores busy at once                             dual_core (one core in the small build)
 ==================================================  ==========================================
+
+Abort meeting a load error
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job in a core completes AXI_ERROR when a read of its frame load has an
+error response, also when the response arrives after the abort has reached
+the job (interface specification, section Abort). The two tests arm SLVERR
+on the job's load buffer, the source of a DECODE_HARD job or one re-read
+buffer of a RECOVER attempt, and bring the abort and the error to the ports
+in a fixed order:
+
+* Abort first. The buffer's read data is held from the start, so the
+  loader's bursts are issued and answered by nothing. Once an erroring burst
+  has been issued, ABORT is written, and its response comes before any
+  SLVERR beat.
+* Error first. The data flows until the first SLVERR beat has been handed
+  over, and the rest of the buffer is then held before ABORT is written.
+
+In both orders the test checks that reads of the load are still held when
+ABORT is written, submits a DECODE_HARD job while they are held, so that it
+can queue on the same core behind the drained beats, and checks that the
+aborted job writes no record for 400 cycles while its reads stay held. The
+data is then released. The record must have STATUS AXI_ERROR, INVALID, RR_ERROR
+and RR_TIMEOUT clear, zero counts, the job's ring and RUNG 0 for DECODE_HARD
+or the failing attempt's rung for RECOVER. A RECOVER ladder must request no
+read beyond that rung, write nothing to its destination and release every
+buffer. The later job, and more jobs until one has run on the aborted job's
+core, are held to the model. The flash model arms the failing re-read buffer
+as it presents the answer, before the subsystem can take the address.
 
 Throughput
 ~~~~~~~~~~
