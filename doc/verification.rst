@@ -743,6 +743,19 @@ buffer. The later job, and more jobs until one has run on the aborted job's
 core, are held to the model. The flash model arms the failing re-read buffer
 as it presents the answer, before the subsystem can take the address.
 
+On the design both tests pass (small build, seed 7, full and short form).
+In every phase the core took the later job only after the held reads had
+been released, so no job queued behind the drained beats.
+
+As a deliberate test bug, the load answer's status in a copy of
+``bal_iter_ctrl.sv`` outside ``rtl/`` was changed from
+``load_ctrl_done.error ? STATUS_AXI_ERROR : STATUS_ABORTED`` to
+``(load_ctrl_done.error && !entry_q[e].abort_requested) ? STATUS_AXI_ERROR :
+STATUS_ABORTED``, so an abort hides a load error. Both tests failed in all
+four of their phases, each with ``status 3, expected AXI_ERROR (2) after an
+error response to a load read``, while ``slverr_read`` and ``abort_decode``
+passed on the same copy.
+
 Throughput
 ~~~~~~~~~~
 
