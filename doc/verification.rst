@@ -743,9 +743,12 @@ buffer. The later job, and more jobs until one has run on the aborted job's
 core, are held to the model. The flash model arms the failing re-read buffer
 as it presents the answer, before the subsystem can take the address.
 
-On the design both tests pass (small build, seed 7, full and short form).
-In every phase the core took the later job only after the held reads had
-been released, so no job queued behind the drained beats.
+On the design both tests pass with seed 7 in the small build (full and
+short form) and in the large build (full form). In the small build the core
+took the later job only after the held reads had been released, in every
+phase, so no job queued behind the drained beats. In the large build the
+other core took it, and the jobs that followed reached the aborted job's
+core after the drain.
 
 As a deliberate test bug, the load answer's status in a copy of
 ``bal_iter_ctrl.sv`` outside ``rtl/`` was changed from
@@ -755,6 +758,16 @@ STATUS_ABORTED``, so an abort hides a load error. Both tests failed in all
 four of their phases, each with ``status 3, expected AXI_ERROR (2) after an
 error response to a load read``, while ``slverr_read`` and ``abort_decode``
 passed on the same copy.
+
+A second deliberate test bug, in a copy of ``bal_loader_fetch.sv``, let the
+fetch stage finish as soon as it was stopped, with ``|| stop_q`` added to
+``completed_q == issued_q`` in ``assign finished``, so an aborted load is
+answered before its issued reads drain. Both tests failed in every phase on
+the assertion at line 75 of ``bal_loader_chk`` and on their own checks: the
+record was written while the load's reads were held, its status was
+ABORTED, and the later DECODE_HARD job, which the core now took during the
+hold, completed AXI_ERROR on the drained SLVERR beats. ``abort_decode`` fails
+on the same assertion.
 
 Throughput
 ~~~~~~~~~~
