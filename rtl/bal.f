@@ -65,6 +65,9 @@ rtl/host/bal_job_table.sv
 rtl/host/bal_job_usage.sv
 rtl/host/bal_ladder_table.sv
 rtl/host/bal_recovery.sv
+rtl/host/bal_recovery_entry.sv
+rtl/host/bal_recovery_release.sv
+rtl/host/bal_recovery_timeout.sv
 rtl/host/bal_regs.sv
 rtl/host/bal_regs_tables.sv
 rtl/host/bal_ring_fetch.sv
