@@ -3,7 +3,8 @@
 module bal_code_table
   import bal_pkg::*;
 #(
-    parameter int unsigned READERS = 3
+    parameter int unsigned READERS = 3,
+    parameter int unsigned SLOTS   = CODE_SLOTS
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -11,25 +12,25 @@ module bal_code_table
     input  logic       [CODE_SLOT_BITS-1:0]                     regs_code_wr_slot,
     input  code_slot_t                                          regs_code_wr_data,
     output logic                                                code_regs_wr_refused,
-    input  logic       [    CODE_SLOTS-1:0]                     jt_code_slot_busy,
-    output logic       [    CODE_SLOTS-1:0]                     code_slot_valid,
-    output logic       [    CODE_SLOTS-1:0][LLR_TABLE_BITS-1:0] code_slot_hard_table,
+    input  logic       [         SLOTS-1:0]                     job_table_code_slot_busy,
+    output logic       [         SLOTS-1:0]                     code_slot_valid,
+    output logic       [         SLOTS-1:0][LLR_TABLE_BITS-1:0] code_slot_hard_table,
     input  logic       [       READERS-1:0]                     rd_valid,
     input  logic       [       READERS-1:0][CODE_SLOT_BITS-1:0] rd_slot,
     output code_slot_t [       READERS-1:0]                     rd_data
 );
 
-  code_slot_t [CODE_SLOTS-1:0] slots;
-  logic       [CODE_SLOTS-1:0] slot_valid;
-  logic                        wr_enable;
+  code_slot_t [SLOTS-1:0] slots;
+  logic       [SLOTS-1:0] slot_valid;
+  logic                   wr_enable;
 
   // Refuse writes to a slot that a live job names
-  assign code_regs_wr_refused = jt_code_slot_busy[regs_code_wr_slot];
+  assign code_regs_wr_refused = job_table_code_slot_busy[regs_code_wr_slot];
   assign wr_enable            = regs_code_wr_valid && !code_regs_wr_refused;
 
   // Write each slot on its own decoded enable
   // Slot contents need no reset because the valid bits gate every use.
-  for (genvar s = 0; s < CODE_SLOTS; s++) begin : g_slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
 
     logic       write;
     code_slot_t entry_q;
@@ -46,14 +47,14 @@ module bal_code_table
       else if (write) entry_valid_q <= regs_code_wr_data.valid;
     end
 
-    assign slots[s]  = entry_q;
+    assign slots[s]      = entry_q;
     assign slot_valid[s] = entry_valid_q;
 
   end
 
   assign code_slot_valid = slot_valid;
 
-  for (genvar s = 0; s < CODE_SLOTS; s++) begin : g_hard_table
+  for (genvar s = 0; s < SLOTS; s++) begin : g_hard_table
     assign code_slot_hard_table[s] = slots[s].hard_table;
   end
 

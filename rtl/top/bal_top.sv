@@ -349,18 +349,18 @@ module bal_top
   bal_code_table #(
       .READERS(READERS)
   ) u_code_table (
-      .clk                 (clk),
-      .rst_n               (rst_n_sync),
-      .regs_code_wr_valid  (code_wr_valid),
-      .regs_code_wr_slot   (code_wr_slot),
-      .regs_code_wr_data   (code_wr_data),
-      .code_regs_wr_refused(code_wr_refused),
-      .jt_code_slot_busy   (slot_busy),
-      .code_slot_valid     (slot_valid),
-      .code_slot_hard_table(slot_hard_table),
-      .rd_valid            (code_rd_valid),
-      .rd_slot             (code_rd_slot),
-      .rd_data             (code_rd_data)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .regs_code_wr_valid      (code_wr_valid),
+      .regs_code_wr_slot       (code_wr_slot),
+      .regs_code_wr_data       (code_wr_data),
+      .code_regs_wr_refused    (code_wr_refused),
+      .job_table_code_slot_busy(slot_busy),
+      .code_slot_valid         (slot_valid),
+      .code_slot_hard_table    (slot_hard_table),
+      .rd_valid                (code_rd_valid),
+      .rd_slot                 (code_rd_slot),
+      .rd_data                 (code_rd_data)
   );
 
   bal_ring_fetch u_ring_fetch (
