@@ -31,7 +31,8 @@ Module                 Contents
 bal_encoder            job stages, abort handling, result queues, DMA requests
 bal_encoder_setup      per-job constants from GF(64) log tables, five cycles
 bal_encoder_unpack     beat-to-word realignment, column and block counters, lookups
-bal_encoder_accum      coefficient weighting, rotation, two check-sum buffers
+bal_encoder_accum      group data and stage control shared by the two check rows
+bal_encoder_accum_row  one check row: weighting, rotation, two check-sum buffers
 bal_encoder_chain      look-ahead staircase chain and the parity register
 bal_encoder_output     user-data store, frame assembly, output queue
 bal_encoder_pkg        encoder types and the GF(64) log and antilog tables

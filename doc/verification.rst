@@ -1504,7 +1504,8 @@ unpacker half:
 
    python3 dv/mutants/bal_mutants.py prove --id 17 --harness dv/mutants/bal_emit_formal.sv \
        --top bal_emit_unpack_formal --top bal_emit_accum_formal \
-       rtl/pkg/bal_pkg.sv rtl/enc/bal_encoder_pkg.sv rtl/enc/bal_encoder_accum.sv
+       rtl/pkg/bal_pkg.sv rtl/enc/bal_encoder_pkg.sv rtl/enc/bal_encoder_accum.sv \
+       rtl/enc/bal_encoder_accum_row.sv
 
 Mutant results
 ~~~~~~~~~~~~~~

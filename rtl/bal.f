@@ -54,6 +54,7 @@ rtl/dma/bal_dma_wr.sv
 rtl/dma/bal_dma_wr_align.sv
 rtl/enc/bal_encoder.sv
 rtl/enc/bal_encoder_accum.sv
+rtl/enc/bal_encoder_accum_row.sv
 rtl/enc/bal_encoder_chain.sv
 rtl/enc/bal_encoder_output.sv
 rtl/enc/bal_encoder_setup.sv

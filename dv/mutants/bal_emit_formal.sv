@@ -283,6 +283,11 @@ module bal_emit_accum_formal
   logic               s3_empty;
   logic               s2_match;
   logic               s3_match;
+  logic [ROWS-1:0]    row_s2_empty;
+  logic [ROWS-1:0]    row_s3_empty;
+  logic [ROWS-1:0]    row_s2_match;
+  logic [ROWS-1:0]    row_s3_match;
+  logic [ROWS-1:0]    row_sum_match;
 
   // Note the buffers cleared since reset, since reset leaves the sums undefined
   always_ff @(posedge clk or negedge rst_n) begin
@@ -290,27 +295,41 @@ module bal_emit_accum_formal
     else if (clear_valid) cleared_q[clear_buffer] <= 1'b1;
   end
 
-  // Compare data-carrying placements
-  always_comb begin
-    s2_empty = 1'b1;
-    s3_empty = 1'b1;
-    s2_match = 1'b1;
-    s3_match = 1'b1;
-    for (int w = 0; w < GROUP_WORDS; w++) begin
-      for (int r = 0; r < ROWS; r++) begin
-        if (u_mutant.place_s2[w][r].valid) s2_empty = 1'b0;
-        if (u_mutant.place_s3[w][r].valid) s3_empty = 1'b0;
-        if (u_mutant.place_s2[w][r].valid != u_gold.place_s2[w][r].valid) s2_match = 1'b0;
-        if (u_mutant.place_s3[w][r].valid != u_gold.place_s3[w][r].valid) s3_match = 1'b0;
-        if (u_gold.place_s2[w][r].valid && ((u_mutant.place_s2[w][r] != u_gold.place_s2[w][r])
+  // Compare data-carrying placements of each row
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    always_comb begin
+      row_s2_empty[r]  = 1'b1;
+      row_s3_empty[r]  = 1'b1;
+      row_s2_match[r]  = 1'b1;
+      row_s3_match[r]  = 1'b1;
+      row_sum_match[r] = 1'b1;
+      for (int w = 0; w < GROUP_WORDS; w++) begin
+        if (u_mutant.g_row[r].u_row.placement_s2[w].valid) row_s2_empty[r] = 1'b0;
+        if (u_mutant.g_row[r].u_row.placement_s3[w].valid) row_s3_empty[r] = 1'b0;
+        if (u_mutant.g_row[r].u_row.placement_s2[w].valid != u_gold.g_row[r].u_row.placement_s2[w].valid)
+          row_s2_match[r] = 1'b0;
+        if (u_mutant.g_row[r].u_row.placement_s3[w].valid != u_gold.g_row[r].u_row.placement_s3[w].valid)
+          row_s3_match[r] = 1'b0;
+        if (u_gold.g_row[r].u_row.placement_s2[w].valid &&
+            ((u_mutant.g_row[r].u_row.placement_s2[w] != u_gold.g_row[r].u_row.placement_s2[w])
             || (u_mutant.data_s2[w] != u_gold.data_s2[w])))
-          s2_match = 1'b0;
-        if (u_gold.place_s3[w][r].valid && ((u_mutant.place_s3[w][r] != u_gold.place_s3[w][r])
-            || (u_mutant.rotated_s3[w][r] != u_gold.rotated_s3[w][r])))
-          s3_match = 1'b0;
+          row_s2_match[r] = 1'b0;
+        if (u_gold.g_row[r].u_row.placement_s3[w].valid &&
+            ((u_mutant.g_row[r].u_row.placement_s3[w] != u_gold.g_row[r].u_row.placement_s3[w])
+            || (u_mutant.g_row[r].u_row.rotated_s3[w] != u_gold.g_row[r].u_row.rotated_s3[w])))
+          row_s3_match[r] = 1'b0;
+      end
+      for (int f = 0; f < BUFFERS; f++) begin
+        if (cleared_q[f] && (u_gold.g_row[r].u_row.sum_q[f] != u_mutant.g_row[r].u_row.sum_q[f]))
+          row_sum_match[r] = 1'b0;
       end
     end
   end
+
+  assign s2_empty = &row_s2_empty;
+  assign s3_empty = &row_s3_empty;
+  assign s2_match = &row_s2_match;
+  assign s3_match = &row_s3_match;
 
   // Check outputs, sums and stages
   always_comb begin
@@ -319,7 +338,7 @@ module bal_emit_accum_formal
       assert (gold_update_valid == mutant_update_valid);
       assert (!gold_update_valid || (gold_update_buffer == mutant_update_buffer));
       assert (!cleared_q[read_buffer] || (gold_read_data == mutant_read_data));
-      for (int f = 0; f < BUFFERS; f++) assert (!cleared_q[f] || (u_gold.sum_q[f] == u_mutant.sum_q[f]));
+      assert (&row_sum_match);
       assert (!u_gold.valid_s2 || u_mutant.valid_s2);
       assert (!u_gold.valid_s2 || (u_gold.end_s2 == u_mutant.end_s2));
       assert (!u_gold.valid_s2 || (u_gold.buffer_s2 == u_mutant.buffer_s2));

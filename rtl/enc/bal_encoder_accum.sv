@@ -22,43 +22,11 @@ module bal_encoder_accum
     output logic      [       ROWS-1:0][WORD_SYMBOLS-1:0][GF_BITS-1:0] read_data
 );
 
-  // Word placement in a row
-  typedef struct packed {
-    logic                   valid;
-    logic [GF_BITS-1:0]     coef;
-    logic [BLOCK_BITS-1:0]  block_high;
-    logic [BLOCK_BITS-1:0]  block_low;
-    logic [ROTATE_BITS-1:0] rotate;
-  } placement_t;
-
-  // Scale and find target blocks
-  logic                                                        valid_s2;
-  logic                                                        end_s2;
-  logic                                                        buffer_s2;
-  logic       [GROUP_WORDS-1:0][WORD_SYMBOLS-1:0][GF_BITS-1:0] data_s2;
-  placement_t [GROUP_WORDS-1:0][        ROWS-1:0]              place_s2;
-  placement_t [GROUP_WORDS-1:0][        ROWS-1:0]              place_next;
-  logic       [     Z_BITS-1:0]                                z_size;
-
-  assign z_size = Z_BITS'(group_z16) << 4;
-
-  always_comb begin
-    for (int w = 0; w < GROUP_WORDS; w++) begin
-      for (int r = 0; r < ROWS; r++) begin
-        logic [    Z_BITS-1:0] target;
-        logic [BLOCK_BITS-1:0] block_next;
-        target = Z_BITS'({group_word[w].block, 4'b0}) - Z_BITS'(group_word[w].shift[r]);
-        if (Z_BITS'({group_word[w].block, 4'b0}) < Z_BITS'(group_word[w].shift[r]))
-          target = target + z_size;
-        block_next                  = target[ROTATE_BITS+:BLOCK_BITS] + BLOCK_BITS'(1);
-        place_next[w][r].valid      = group_word[w].valid;
-        place_next[w][r].coef       = gf_mul(group_word[w].coef[r], group_row_scale[r]);
-        place_next[w][r].block_high = target[ROTATE_BITS+:BLOCK_BITS];
-        place_next[w][r].block_low  = (Z16_BITS'(block_next) == group_z16) ? '0 : block_next;
-        place_next[w][r].rotate     = target[ROTATE_BITS-1:0];
-      end
-    end
-  end
+  // Register the group shared by the rows
+  logic                                                  valid_s2;
+  logic                                                  end_s2;
+  logic                                                  buffer_s2;
+  logic [GROUP_WORDS-1:0][WORD_SYMBOLS-1:0][GF_BITS-1:0] data_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s2 <= 1'b0;
@@ -69,31 +37,13 @@ module bal_encoder_accum
     if (group_valid) begin
       end_s2    <= group_end;
       buffer_s2 <= group_buffer;
-      place_s2  <= place_next;
       for (int w = 0; w < GROUP_WORDS; w++) data_s2[w] <= group_word[w].data;
     end
   end
 
-  // Weight and rotate into check order
-  logic                                                                  valid_s3;
-  logic                                                                  end_s3;
-  logic                                                                  buffer_s3;
-  placement_t [GROUP_WORDS-1:0][ROWS-1:0]                                place_s3;
-  logic       [GROUP_WORDS-1:0][ROWS-1:0][WORD_SYMBOLS-1:0][GF_BITS-1:0] rotated_s3;
-  logic       [GROUP_WORDS-1:0][ROWS-1:0][WORD_SYMBOLS-1:0][GF_BITS-1:0] rotated_next;
-
-  always_comb begin
-    for (int w = 0; w < GROUP_WORDS; w++) begin
-      for (int r = 0; r < ROWS; r++) begin
-        logic [WORD_SYMBOLS-1:0][GF_BITS-1:0] weighted;
-        for (int i = 0; i < WORD_SYMBOLS; i++)
-        weighted[i] = gf_mul(place_s2[w][r].coef, data_s2[w][i]);
-        for (int y = 0; y < WORD_SYMBOLS; y++) begin
-          rotated_next[w][r][y] = weighted[ROTATE_BITS'(y)-place_s2[w][r].rotate];
-        end
-      end
-    end
-  end
+  logic valid_s3;
+  logic end_s3;
+  logic buffer_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s3 <= 1'b0;
@@ -102,53 +52,56 @@ module bal_encoder_accum
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      end_s3     <= end_s2;
-      buffer_s3  <= buffer_s2;
-      place_s3   <= place_s2;
-      rotated_s3 <= rotated_next;
+      end_s3    <= end_s2;
+      buffer_s3 <= buffer_s2;
     end
   end
 
-  // Add both pieces of every word into its two blocks
-  logic [BUFFERS-1:0][  ROWS-1:0][      BLOCKS-1:0][WORD_SYMBOLS-1:0][GF_BITS-1:0] sum_q;
-  logic [   ROWS-1:0][BLOCKS-1:0][WORD_SYMBOLS-1:0][     GF_BITS-1:0]              contribution;
-  logic                                                                            any_word_s3;
+  // Accumulate each check row on its own
+  logic [ROWS-1:0] placed_s3;
 
-  always_comb begin
-    contribution = '0;
-    any_word_s3  = 1'b0;
-    for (int w = 0; w < GROUP_WORDS; w++) begin
-      for (int r = 0; r < ROWS; r++) begin
-        if (place_s3[w][r].valid) any_word_s3 = 1'b1;
-        for (int b = 0; b < BLOCKS; b++) begin
-          for (int y = 0; y < WORD_SYMBOLS; y++) begin
-            logic wrapped;
-            logic hit;
-            wrapped = ROTATE_BITS'(y) < place_s3[w][r].rotate;
-            hit = wrapped ? (place_s3[w][r].block_low == BLOCK_BITS'(b))
-                          : (place_s3[w][r].block_high == BLOCK_BITS'(b));
-            if (place_s3[w][r].valid && hit) contribution[r][b][y] ^= rotated_s3[w][r][y];
-          end
-        end
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+
+    logic [GROUP_WORDS-1:0]                 word_valid;
+    logic [GROUP_WORDS-1:0][BLOCK_BITS-1:0] word_block;
+    logic [GROUP_WORDS-1:0][   GF_BITS-1:0] word_coefficient;
+    logic [GROUP_WORDS-1:0][SHIFT_BITS-1:0] word_shift;
+
+    // Take the row's lookups of each word
+    always_comb begin
+      for (int w = 0; w < GROUP_WORDS; w++) begin
+        word_valid[w]       = group_word[w].valid;
+        word_block[w]       = group_word[w].block;
+        word_coefficient[w] = group_word[w].coef[r];
+        word_shift[w]       = group_word[w].shift[r];
       end
     end
+
+    bal_encoder_accum_row u_row (
+        .clk                   (clk),
+        .group_valid           (group_valid),
+        .group_word_valid      (word_valid),
+        .group_word_block      (word_block),
+        .group_word_coefficient(word_coefficient),
+        .group_word_shift      (word_shift),
+        .group_row_scale       (group_row_scale[r]),
+        .group_z16             (group_z16),
+        .valid_s2              (valid_s2),
+        .data_s2               (data_s2),
+        .valid_s3              (valid_s3),
+        .buffer_s3             (buffer_s3),
+        .placed_s3             (placed_s3[r]),
+        .clear_valid           (clear_valid),
+        .clear_buffer          (clear_buffer),
+        .read_buffer           (read_buffer),
+        .read_block            (read_block),
+        .read_data             (read_data[r])
+    );
+
   end
 
-  assign update_valid  = valid_s3 && any_word_s3;
+  assign update_valid  = valid_s3 && (placed_s3 != '0);
   assign update_buffer = buffer_s3;
   assign end_done      = valid_s3 && end_s3;
-
-  // Clear on frame start
-  always_ff @(posedge clk) begin
-    for (int f = 0; f < BUFFERS; f++) begin
-      if (clear_valid && (clear_buffer == 1'(f))) sum_q[f] <= '0;
-      else if (update_valid && (buffer_s3 == 1'(f))) sum_q[f] <= sum_q[f] ^ contribution;
-    end
-  end
-
-  // Chain read port
-  always_comb begin
-    for (int r = 0; r < ROWS; r++) read_data[r] = sum_q[read_buffer][r][read_block];
-  end
 
 endmodule

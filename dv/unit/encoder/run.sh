@@ -24,6 +24,7 @@ sources=(
   "$root/rtl/enc/bal_encoder_setup.sv"
   "$root/rtl/enc/bal_encoder_unpack.sv"
   "$root/rtl/enc/bal_encoder_accum.sv"
+  "$root/rtl/enc/bal_encoder_accum_row.sv"
   "$root/rtl/enc/bal_encoder_chain.sv"
   "$root/rtl/enc/bal_encoder_output.sv"
   "$root/rtl/enc/bal_encoder.sv"
