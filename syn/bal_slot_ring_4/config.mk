@@ -1,0 +1,12 @@
+# Slot context ring at 4 tags
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME = bal_slot_ring
+export VERILOG_TOP_PARAMS = BUILD $(BAL_BUILD_ENUM) TAGS 4
+
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+
+# Declare the flow's peak memory for the layout runner
+BAL_PEAK_GB = 8
