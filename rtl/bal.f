@@ -54,6 +54,7 @@ rtl/dma/bal_dma_wr.sv
 rtl/dma/bal_dma_wr_align.sv
 rtl/enc/bal_encoder.sv
 rtl/enc/bal_encoder_accum.sv
+rtl/enc/bal_encoder_accum_row.sv
 rtl/enc/bal_encoder_chain.sv
 rtl/enc/bal_encoder_output.sv
 rtl/enc/bal_encoder_setup.sv
@@ -65,6 +66,9 @@ rtl/host/bal_job_table.sv
 rtl/host/bal_job_usage.sv
 rtl/host/bal_ladder_table.sv
 rtl/host/bal_recovery.sv
+rtl/host/bal_recovery_entry.sv
+rtl/host/bal_recovery_release.sv
+rtl/host/bal_recovery_timeout.sv
 rtl/host/bal_regs.sv
 rtl/host/bal_regs_tables.sv
 rtl/host/bal_ring_fetch.sv

@@ -56,7 +56,9 @@ case $bench in
     sources=(rtl/pkg/bal_pkg.sv rtl/host/bal_host_pkg.sv rtl/host/bal_regs_pkg.sv rtl/common/bal_fifo.sv
              rtl/common/bal_ram_1r1w.sv rtl/macros/*.sv rtl/host/bal_code_stage.sv rtl/host/bal_ladder_table.sv
              rtl/host/bal_regs_tables.sv rtl/host/bal_job_dispatch.sv rtl/host/bal_job_usage.sv
-             rtl/host/bal_job_table.sv rtl/host/bal_recovery.sv rtl/host/bal_stats.sv rtl/top/bal_code_table.sv
+             rtl/host/bal_job_table.sv rtl/host/bal_recovery.sv rtl/host/bal_recovery_entry.sv
+             rtl/host/bal_recovery_release.sv rtl/host/bal_recovery_timeout.sv rtl/host/bal_stats.sv
+             rtl/top/bal_code_table.sv
              rtl/check/bal_fifo_chk.sv rtl/check/bal_stats_chk.sv rtl/check/bal_job_queue_model.sv
              rtl/check/bal_job_table_chk.sv
              rtl/check/bal_recovery_chk.sv dv/unit/host/bal_host_tb.sv)
@@ -66,7 +68,8 @@ case $bench in
     parameters=(-GBUILD=$build_value)
     units=(bal_encoder_setup bal_encoder_unpack bal_encoder_output bal_encoder_chain)
     sources=(rtl/pkg/bal_pkg.sv rtl/enc/bal_encoder_pkg.sv rtl/common/bal_fifo.sv rtl/common/bal_ram_1r1w.sv
-             rtl/macros/*.sv rtl/enc/bal_encoder_accum.sv rtl/enc/bal_encoder.sv rtl/check/bal_fifo_chk.sv
+             rtl/macros/*.sv rtl/enc/bal_encoder_accum.sv rtl/enc/bal_encoder_accum_row.sv rtl/enc/bal_encoder.sv
+             rtl/check/bal_fifo_chk.sv
              dv/unit/encoder/bal_encoder_tb.sv)
     dpi=(dv/unit/encoder/bal_encoder_dpi.c)
     # Leave out bal_encoder_chk, because it probes nets inside the output
