@@ -251,8 +251,8 @@ lets each side take up to 70 %, 140 % in all, so the budgets prove nothing on
 their own. Not every boundary is registered at one end either. Several units
 have paths from an input straight to an output (in the results below,
 ``bal_job_table`` from ``enc_scheduler_result_valid`` to
-``job_table_recovery_next_entry``, ``bal_recovery`` from ``regs_rec_epoch`` to
-``rec_jt_failed`` and ``bal_code_table`` from ``regs_code_wr_slot`` to
+``job_table_recovery_next_entry``, ``bal_recovery`` from ``regs_recovery_epoch`` to
+``recovery_job_table_failed`` and ``bal_code_table`` from ``regs_code_wr_slot`` to
 ``code_regs_wr_refused``), and these chain through the top.
 
 So ``make synth`` ends by timing each unit that holds others (``bal_cnp``,
@@ -1132,7 +1132,7 @@ goes into ABC's choice computation, which the flow's script runs six times
 (``&dch`` once and ``&synch2`` in each of its five rounds). On a machine
 loaded to 26 to 40 the whole script once took longer than the 60-minute
 limit, so the unit runs last with the long limit. Its worst path runs from
-``regs_rec_epoch`` through the response match to the ``rec_jt_failed``
+``regs_recovery_epoch`` through the response match to the ``recovery_job_table_failed``
 output, an input-to-output path with 40 % of the period.
 
 Symbol LLR generator and core
@@ -1182,7 +1182,7 @@ bal_dma         ``halt``                        read plan FIFO                  
 bal_encoder     ``scheduler_enc_job_valid``     ``enc_code_rd_valid``              +936 ps
 bal_regs        ``cpl_regs_tail``               ``regs_stats_clear``               +517 ps
 bal_job_table   ``fetch_job_table_desc_valid``  ``job_table_recovery_next_entry``  +134 ps
-bal_recovery    ``regs_rec_epoch``              ``rec_jt_failed``                  +610 ps
+bal_recovery    ``regs_recovery_epoch``         ``recovery_job_table_failed``      +610 ps
 bal_ring_fetch  ``ladder_length``               ``fetch_job_table_desc_invalid``   +869 ps
 bal_cpl_writer  ``dma_cpl_wr_done``             ``cpl_regs_error``                 +1,030 ps
 bal_code_table  ``regs_code_wr_slot``           ``code_regs_wr_refused``           +815 ps

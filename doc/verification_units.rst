@@ -354,7 +354,7 @@ read them as follows:
   which the write response is offered. In the design it was accepted in
   exactly that cycle, four cycles after the handshake.
 * ``order timeout answer`` cannot see the cycle in which a timeout is
-  applied. It takes the failure offer on ``rec_jt_fail_valid`` as that
+  applied. It takes the failure offer on ``recovery_job_table_fail_valid`` as that
   cycle's mark and requires the failure of the trial whose answer met the
   timeout to come later than in the other trials, which must all agree.
 
