@@ -184,8 +184,10 @@ Abort
 ~~~~~
 
 An abort names a job index. A job that is loading gets a
-``ctrl_load_abort`` pulse, and its result is ABORTED after the loader's
-answer. A loaded job that has not started decoding returns ABORTED at once.
+``ctrl_load_abort`` pulse, and its result follows the loader's answer, which
+comes once the load's issued reads have drained. It is AXI_ERROR when any of
+those reads had an error response, also one after the abort, and ABORTED
+otherwise. A loaded job that has not started decoding returns ABORTED at once.
 A decoding job issues no further slot, and returns ABORTED once its issued
 slots have written back. An abort for a job whose verdict has been taken, or
 whose output has begun, is ignored.
