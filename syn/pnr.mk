@@ -1,15 +1,22 @@
 # Unit-by-unit layout with OpenROAD-flow-scripts
 
-# Units of the layout table that route clean
-PNR_UNITS ?= bal_cpl_writer bal_ecn_1x1 bal_ecn_1x2 bal_ecn_2x2 bal_vnp bal_encoder_setup bal_encoder_unpack \
-             bal_output bal_ring_fetch bal_regs bal_job_table_8 bal_encoder_output
-
-# Units of the layout table that miss, kept for PNR_UNITS and make gls
-PNR_MISSED = bal_loader_fetch bal_encoder_chain
+# Lay out every run of the layout table
+# A hierarchical run names its blocks as parent/block, each before its
+# parent. The standalone configurations of bal_llr_gen and of the three
+# bal_ram_1r1w shapes are left out, because the sweep, the slot stages and
+# the decision memories harden the same shapes as their blocks.
+PNR_UNITS ?= bal_ecn_1x1 bal_ecn_1x2 bal_ecn_2x2 bal_vnp bal_cnp_presort bal_cnp_compact \
+             bal_loader_fetch bal_loader_gather bal_loader_sweep/bal_llr_gen bal_loader_sweep \
+             bal_output bal_iter_ctrl bal_addr_gen bal_slot_read bal_slot_decide \
+             bal_slot_write/bal_ram_1r1w bal_slot_write bal_slot_align/bal_ram_1r1w bal_slot_align \
+             bal_dec_mem/bal_ram_1r1w bal_dec_mem bal_chd_mem/bal_ram_1r1w bal_chd_mem bal_c2v_mem bal_intr_mem \
+             bal_regs bal_ring_fetch bal_job_table_8 bal_job_dispatch bal_job_usage bal_cpl_writer \
+             bal_stats bal_dma_1 bal_encoder_setup bal_encoder_unpack bal_encoder_output bal_encoder_chain
 PNR_CORES ?= 2
-PNR_MEMORY_GB ?= 20
+PNR_MEMORY_GB ?= 18
 PNR_WORK = $(abspath $(OUT))/pnr
-PNR_RESULTS = $(foreach unit,$(PNR_UNITS),$(PNR_WORK)/reports/asap7/$(unit)_$(BUILD)/base/bal_pnr_result.txt)
+PNR_RUN = $(if $(findstring /,$(1)),$(subst /,_$(BUILD)_,$(1)),$(1)_$(BUILD))
+PNR_RESULTS = $(foreach unit,$(PNR_UNITS),$(PNR_WORK)/reports/asap7/$(call PNR_RUN,$(unit))/base/bal_pnr_result.txt)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_WORK) \
            BAL_BUILD=$(BUILD) NUM_CORES=$(PNR_CORES)
 
@@ -18,8 +25,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR
 # Lay out every unit, several at once, then report them
 # Each configuration declares its flow's peak memory (BAL_PEAK_GB), and a
 # unit starts only while the declared peaks of the running ones stay within
-# PNR_MEMORY_GB. A unit whose flow fails leaves no result file, so the
-# summary fails it.
+# PNR_MEMORY_GB. A parent starts once its blocks have written their
+# abstracts. A unit whose flow fails leaves no result file, so the summary
+# fails it.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)

@@ -45,19 +45,41 @@ def tree_rss_kb(root_pid):
     return total
 
 
+def run_name(unit, build):
+    """Return the flow's name of a unit's run.
+
+    A block of a hierarchical run (parent/block) is named as the flow's
+    Makefile looks for it, after its parent's run.
+    """
+    parent, _, block = unit.rpartition("/")
+    return f"{parent}_{build}_{block}" if parent else f"{unit}_{build}"
+
+
 def unit_command(unit, args):
-    """Return the shell command that lays out one unit and reports it."""
+    """Return the shell command that lays out one unit and reports it.
+
+    A block also writes its abstract for the parent. The command fails when
+    the flow or the abstract fails, so the parent is not started.
+    """
     config = f"{args.syn}/{unit}/config.mk"
-    log = f"{args.work}/{unit}_{args.build}.log"
-    usage = f"{args.work}/{unit}_{args.build}.time"
+    name = run_name(unit, args.build)
+    log = f"{args.work}/{name}.log"
+    usage = f"{args.work}/{name}.time"
     flow = f"{args.flow} DESIGN_CONFIG={shlex.quote(config)}"
     report = f"{flow} run RUN_SCRIPT={shlex.quote(args.syn)}/pnr_report.tcl RUN_LOG_NAME_STEM=bal_pnr_report"
+    abstract = ""
+    if "/" in unit:
+        abstract = (
+            f"echo 'pnr: {unit} writing its abstract'; "
+            f"{flow} generate_abstract >> {log} 2>&1 || {{ echo 'pnr: {unit} abstract failed'; exit 1; }}; "
+        )
     return (
         f"rm -f {usage}; "
-        f"if /usr/bin/time -f 'wall_s=%e peak_kb=%M' -o {usage} {flow} > {log} 2>&1; then "
+        f"if ! /usr/bin/time -f 'wall_s=%e peak_kb=%M' -o {usage} {flow} > {log} 2>&1; then "
+        f"echo 'pnr: {unit} flow failed'; exit 1; fi; "
         f"echo 'pnr: {unit} routed, reading timing at WC and BC'; "
         f"{report} >> {log} 2>&1 || echo 'pnr: {unit} report failed'; "
-        f"else echo 'pnr: {unit} flow failed'; fi"
+        f"{abstract}"
     )
 
 
@@ -78,7 +100,9 @@ def main():
         print(f"pnr: {error}")
         return 1
     waiting = sorted(args.units, key=lambda unit: -estimates[unit])
+    blocks = {unit: [block for block in args.units if block.startswith(f"{unit}/")] for unit in args.units}
     running = {}
+    failed = set()
     start = time.time()
     peak_kb = 0
 
@@ -86,10 +110,18 @@ def main():
     while waiting or running:
         reserved = sum(estimates[unit] for unit in running)
         for unit in list(waiting):
+            # Start a parent once its blocks have written their abstracts
+            if any(block in failed for block in blocks[unit]):
+                print(f"pnr: {unit} not started, a block failed", flush=True)
+                failed.add(unit)
+                waiting.remove(unit)
+                continue
+            if any(block in waiting or block in running for block in blocks[unit]):
+                continue
             if running and reserved + estimates[unit] > args.memory_gb:
                 continue
             print(f"pnr: {unit} BUILD={args.build} started ({estimates[unit]:g} GB declared), "
-                  f"log in {args.work}/{unit}_{args.build}.log", flush=True)
+                  f"log in {args.work}/{run_name(unit, args.build)}.log", flush=True)
             running[unit] = subprocess.Popen(unit_command(unit, args), shell=True, env=dict(os.environ, TMPDIR="/tmp"))
             reserved += estimates[unit]
             waiting.remove(unit)
@@ -97,6 +129,8 @@ def main():
         peak_kb = max(peak_kb, sum(tree_rss_kb(process.pid) for process in running.values()))
         for unit, process in list(running.items()):
             if process.poll() is not None:
+                if process.returncode != 0:
+                    failed.add(unit)
                 del running[unit]
 
     # Report the run as a whole
