@@ -8,7 +8,7 @@ build=$2
 results=$3
 out=$4
 root=$(cd "$(dirname "$0")/../.." && pwd)
-libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_*.lib* | tr '\n' ' ')
+source "$root/dv/gls/bal_gls_flatten.sh"
 macros=$(ls "$root"/rtl/macros/*.sv | tr '\n' ' ')
 seed=${SEED:-1}
 mkdir -p "$out"
@@ -124,10 +124,8 @@ for unit in "${units[@]}"; do
     netlists+=("$out/$unit.v")
     continue
   fi
-  script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog -sv -lib $macros" -p "read_verilog $netlist"
-          -p "hierarchy -top $module" -p "flatten" -p "opt_clean" -p "rename $module $name"
-          -p "write_verilog -noattr $out/$unit.v")
-  if ! yosys -q "${script[@]}" > "$out/$unit.yosys.log" 2>&1; then
+  gls_flatten_script "$netlist" "$module" "$name" "$out/$unit.v" keep "$macros"
+  if ! yosys -q "${gls_script[@]}" > "$out/$unit.yosys.log" 2>&1; then
     echo "bal_gls_bench: $unit did not flatten, see $out/$unit.yosys.log"
     exit 3
   fi

@@ -15,7 +15,7 @@ timeout=${BAL_TB_TIMEOUT:-14400}
 lock=${BAL_GLS_LOCK:-}
 flat=${FLAT:-$out/flat}
 cap=${BAL_GLS_CAP_KB:-}
-libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_*.lib* | tr '\n' ' ')
+source "$root/dv/gls/bal_gls_flatten.sh"
 
 case $build in
   large) defines="" ;;
@@ -141,12 +141,8 @@ echo "== netlists: ${units:-none}"
 # Flatten one netlist file over the cells' Liberty functions
 flatten_whole() {
   local unit=$1 netlist=$2 top=$3 name=$4 output=$5 base=$6
-  local rename=()
-  [ "$top" != "$name" ] && rename=(-p "rename $top $name")
-  local script=(-p "read_liberty -ignore_miss_func $libs" -p "read_verilog $netlist" -p "hierarchy -top $top"
-                -p "rename -hide w:* c:*" -p "flatten" -p "rename -hide w:* c:*" -p "opt_clean -purge"
-                "${rename[@]}" -p "write_verilog -noattr $output")
-  if ! heavy /usr/bin/time -v -o "$base.time" yosys -q -l "$base.yosys.log" "${script[@]}" > /dev/null; then
+  gls_flatten_script "$netlist" "$top" "$name" "$output" hide
+  if ! heavy /usr/bin/time -v -o "$base.time" yosys -q -l "$base.yosys.log" "${gls_script[@]}" > /dev/null; then
     echo "bal_gls_top: $unit did not flatten, see $base.yosys.log"
     exit 3
   fi
