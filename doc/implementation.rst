@@ -299,9 +299,10 @@ Layout
 ------
 
 ``make pnr BUILD=small`` runs the units listed in ``PNR_UNITS``, each with
-its own ``syn/<unit>/config.mk``, which includes ``syn/common.mk``. A run is named after its configuration folder, so one
-module can be laid out in several shapes (the three elementary check node
-shapes are all ``bal_ecn``). The shared settings are:
+its own ``syn/<unit>/config.mk``, which includes ``syn/common.mk``. A run is
+named after its configuration folder, so one module can be laid out in
+several shapes (the three elementary check node shapes are all
+``bal_ecn``). The shared settings are:
 
 * the slang frontend, with unit parameters passed as ``VERILOG_TOP_PARAMS``
 * ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``, because the
@@ -310,31 +311,141 @@ shapes are all ``bal_ecn``). The shared settings are:
   Liberty files added to both)
 * the macro LEF and Liberty files of the wrappers, ``MACRO_PLACE_HALO = 2 2``
   and ``GDS_ALLOW_EMPTY = fake.*``
-* ``HOLD_SLACK_MARGIN = 60`` (ps) and a hold repair buffer limit of 50 %
-  of the instances, see below.
+* ``HOLD_SLACK_MARGIN = 20`` (ps) with the hold repair's default buffer
+  limit, see Routing and hold.
 
-``PNR_UNITS`` holds by default the 12 units that routed clean in the run
-below, among them the job table at a reduced size and three parts of the
-encoder. ``PNR_MISSED`` names the two units of the layout table that did
-not (``bal_loader_fetch`` and ``bal_encoder_chain``), so you can add them
-to ``PNR_UNITS``, and ``make gls`` checks all 14. Every one is laid out at a placement density of 0.50 and, unless
-its configuration says otherwise, at 30 % utilization.
+By default ``PNR_UNITS`` holds every run of the README's Layout table, 37
+in all, among them the units that missed under earlier constraints
+(``bal_encoder_chain``, ``bal_loader_fetch`` and ``bal_iter_ctrl``) and
+the blocks and parents of five hierarchical runs. The standalone
+configurations of ``bal_llr_gen`` and of the three RAM shapes are not in
+the list, because the sweep, the slot stages and the decision memories
+harden the same shapes as their blocks. ``make gls`` takes the same list.
+Every unit is laid out at a placement density of 0.50 and, unless its
+configuration says otherwise, at 30 % utilization.
 
-==================  =============  ==================================
-Unit                Module         Parameters (small)
-==================  =============  ==================================
-bal_cpl_writer      own name       none
-bal_ecn_1x1         bal_ecn        T = 16, 1 x 1 bubbles
-bal_ecn_1x2         bal_ecn        T = 16, 1 x 2 bubbles
-bal_ecn_2x2         bal_ecn        T = 16, 2 x 2 bubbles
-bal_vnp             own name       NM = 12
-bal_ring_fetch      own name       none
-bal_job_table_8     bal_job_table  BUILD small, ENTRIES = 8
-bal_regs            own name       BUILD small
-bal_encoder_*       own name       none (setup, unpack, output, chain)
-bal_output          own name       BUILD small
-bal_loader_fetch    own name       WORDS = 36, at 15 % utilization
-==================  =============  ==================================
+=======================  ================  ==========================================
+Unit                     Module            Parameters (small)
+=======================  ================  ==========================================
+bal_ecn_1x1              bal_ecn           T = 16, 1 x 1 bubbles
+bal_ecn_1x2              bal_ecn           T = 16, 1 x 2 bubbles
+bal_ecn_2x2              bal_ecn           T = 16, 2 x 2 bubbles
+bal_vnp                  own name          NM = 12
+bal_cnp_presort          own name          none
+bal_cnp_compact          own name          NM = 12
+bal_llr_gen              own name          NM = 12, SYMS = 1
+bal_loader_fetch         own name          WORDS = 36, at 15 % utilization
+bal_loader_gather        own name          BUILD small
+bal_loader_sweep         own name          BUILD small, four bal_llr_gen blocks
+bal_output               own name          BUILD small
+bal_iter_ctrl            own name          BUILD small
+bal_addr_gen             own name          BUILD small
+bal_slot_read            own name          BUILD small
+bal_slot_decide          own name          BUILD small, at 20 % and a density of 0.35
+bal_slot_write           own name          BUILD small, 24 bal_ram_1r1w blocks
+bal_slot_align           own name          BUILD small, 24 bal_ram_1r1w blocks
+bal_ram_1r1w_48x64       bal_ram_1r1w      WIDTH = 48, DEPTH = 64
+bal_ram_1r1w_24x64       bal_ram_1r1w      WIDTH = 24, DEPTH = 64
+bal_ram_1r1w_24x16       bal_ram_1r1w      WIDTH = 24, DEPTH = 16
+bal_dec_mem              own name          BUILD small, 96 bal_ram_1r1w blocks
+bal_chd_mem              own name          BUILD small, 24 bal_ram_1r1w blocks
+bal_c2v_mem              own name          BUILD small
+bal_intr_mem             own name          BUILD small
+bal_regs                 own name          BUILD small
+bal_ring_fetch           own name          none
+bal_job_table_8          bal_job_table     BUILD small, ENTRIES = 8
+bal_job_dispatch         own name          BUILD small, ENTRIES = 64
+bal_job_usage            own name          none
+bal_cpl_writer           own name          none
+bal_stats                own name          BUILD small
+bal_dma_1                bal_dma           CLIENTS = 1
+bal_encoder_*            own name          none (setup, unpack, output, chain)
+=======================  ================  ==========================================
+
+The RAM shapes take their parameters from their instances: 48 x 64 is the
+delay buffer of each of the 24 columns of the slot write and align stages,
+24 x 64 a bank of the channel hard decision memory and 24 x 16 a bank of
+the decision memory. A block configuration, for example
+``syn/bal_slot_write/bal_ram_1r1w/config.mk``, includes the shape's own
+configuration.
+
+Hierarchical runs
+~~~~~~~~~~~~~~~~~
+
+A unit that is past 40,000 cells because of its repeated submodules is laid
+out in the flow's hierarchical mode. Its configuration names the submodule in
+``BLOCKS``, and the submodule is laid out once on its own, ends in the
+flow's ``generate_abstract`` step (a LEF view and a Liberty timing model
+per corner), and is placed in the parent as a macro wherever the parent
+instantiates it. In this version of the flow a block works as follows:
+
+* The block is named after its module, and its configuration is the file
+  ``<block>/config.mk`` in the parent's configuration folder.
+* The parent's flow takes the abstract from the results of the run named
+  ``<parent run>_<block>`` (``bal_slot_write_small_bal_ram_1r1w``), so
+  ``syn/abstract.mk`` names the block's run that way.
+* The flow's Makefile makes the parent's synthesized database depend on the
+  block's LEF and ``<block>_typ.lib``, and lays the block out itself when
+  either is missing. With ``CORNERS`` set the abstract step writes
+  ``<block>_WC.lib`` and ``<block>_BC.lib`` instead, so ``syn/abstract.mk``
+  adds a third corner named ``typ`` with the WC libraries in that step.
+* The platform's block grid (``BLOCK_grid_strategy.tcl``) rings a block on
+  M4 and M5 and gives its power pins on M5, and the parent's grid
+  (``BLOCKS_grid_strategy.tcl``, picked by the platform when ``BLOCKS`` is
+  set) connects its M6 stripes to them. A block therefore routes on M2 to
+  M5 only (``MAX_ROUTING_LAYER = M5``).
+
+``syn/blocks.mk``, which each parent includes after ``BLOCKS``, sets the
+parent's libraries. Each corner reads the block's model of that corner. The
+flow passes every Liberty cell to the slang frontend as a blackbox, and
+slang then gives each instance all of its module's parameters, local ones
+and genvars included, which a Liberty cell does not declare, so elaboration
+stops. The block's Liberty model is therefore kept out of synthesis
+(``LIB_FILES``), the block is named in ``SYNTH_BLACKBOXES`` instead, and
+``syn/blocks_params.tcl`` removes the parameters from its instances after
+elaboration (``SYNTH_CANONICALIZE_TCL``), because OpenROAD's netlist reader
+stops at parameters on an instance (STA-0171).
+
+``make pnr`` lists a block as ``parent/block`` in ``PNR_UNITS``, before
+its parent. ``syn/pnr_run.py`` runs the block's flow and report like any
+unit, then its abstract step, and starts the parent only when all of its
+listed blocks have written their abstracts. A block whose flow or abstract
+fails keeps its parent from starting, and both then have no result. The
+slot write and align stages each harden their own copy of the 48 x 64 RAM,
+because the parent's flow looks for the abstract under its own run name.
+
+None of these runs has been laid out. Each parent was put through the
+flow's synthesis step with placeholder abstracts of its blocks, and the
+sweep and the align stage through floorplan, which places the blocks as
+macros and builds the power grid over them. The placeholders were written
+by the abstract step from the block's floorplan
+(``ABSTRACT_SOURCE=2_floorplan``), and for floorplan from its placement
+(``3_place``), because a floorplan abstract has no pin shapes and no power
+pins, and the parent's grid then found nothing to connect to (PDN-0233).
+The parent's cells are those of its own logic in the flow's synthesis,
+with each block as one instance, and the block's are those of its own run.
+
+==================  ==========  =====================  ===========  ======  ==============================
+Parent              Own cells   Block                  Block cells  Copies  Checked
+==================  ==========  =====================  ===========  ======  ==============================
+bal_loader_sweep    39,788      bal_llr_gen            25,375       4       synthesis, floorplan
+bal_slot_write      25,736      bal_ram_1r1w 48 x 64   16,142       24      synthesis
+bal_slot_align      13,075      bal_ram_1r1w 48 x 64   16,142       24      synthesis, floorplan
+bal_dec_mem         10,139      bal_ram_1r1w 24 x 16   2,123        96      synthesis
+bal_chd_mem         1,231       bal_ram_1r1w 24 x 64   8,104        24      synthesis
+==================  ==========  =====================  ===========  ======  ==============================
+
+A parent's die is drawn at 30 % of its cell and macro area, like any
+unit's, and the blocks bring their own free space, so the parent's own
+cells fill little of it. The sweep's floorplan took 459 s and at most
+0.5 GB, with a die 414 um square, four generators of 106 um square and its
+own cells on 5 % of the core. The align stage's took 227 s and 0.7 GB,
+with a die 822 um square, 24 RAMs of 91 um square and its own cells on
+0.3 % of the core. A higher utilization for the parents has not been
+tried.
+
+Reduced sizes and parts
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The job table holds 64 entries in the design and synthesizes to about
 59,000 cells. ``bal_job_table_8`` lays it out with ``ENTRIES = 8``, its own
@@ -344,6 +455,9 @@ cells, because below 32 entries the 163-bit dispatch payload RAM stays in
 flops (4,096 bits or less), so neither size is much smaller than 40,000
 cells. The completion record queue (``CPL_QUEUE_DEPTH``) and the dispatch
 registers of each unit do not depend on ``ENTRIES`` and keep their size.
+The dispatch queues (``bal_job_dispatch``, 5,162 cells and three register
+file macros at 64 entries) and the usage counters (``bal_job_usage``,
+3,271 cells) are also laid out alone at full size.
 
 The encoder synthesizes to about 104,000 cells and has no size parameter,
 so it is laid out as its submodules. Its job setup (``bal_encoder_setup``,
@@ -351,15 +465,16 @@ about 6,800 cells in ``make synth``), input unpacker (7,400), frame output
 (14,300, with the info RAM's four register file macros) and staircase
 chain (18,200) each have a configuration of their own. Its check-sum
 accumulator (``bal_encoder_accum``, about 46,000 cells) has no parameter
-and no submodule, and its own logic outside these parts is about 5,200
-cells. Neither has been laid out.
+and no submodule. The encoder's own logic outside these parts is 5,801
+cells with 1,584 flip-flops in the flow's synthesis, and would need a
+hierarchical run with all five parts as blocks. Neither has been laid out.
 
 The core is laid out as its own units below ``bal_core``, each whole at
 the small build's parameters as ``bal_core`` and ``bal_loader`` give them
 (``BUILD`` small, and the default ``WORDS`` of 36 for the loader's fetch
-and gather). The flow's synthesis step, run alone with the configuration
-that ``make pnr BUILD=small PNR_UNITS=<unit>`` uses, gives these cell
-counts:
+and gather). ``bal_core``'s own logic is wiring between its 41 instances.
+The flow's synthesis step, run alone with the configuration that ``make
+pnr BUILD=small PNR_UNITS=<unit>`` uses, gives these cell counts:
 
 =====================  =========  ==============================
 Unit                   Cells      Layout
@@ -369,11 +484,10 @@ Unit                   Cells      Layout
 ``bal_slot_decide``    14,284     no finished run
 ``bal_addr_gen``       20,561     not run yet
 ``bal_slot_read``      23,514     not run yet
+``bal_llr_gen``        25,375     not run yet
 ``bal_loader_gather``  33,767     not run yet
 ``bal_iter_ctrl``      37,668     missed, see below
 ``bal_slot_ring``      43,311     past 40,000 cells
-``bal_loader_sweep``   137,073    past 40,000 cells
-``bal_slot_write``     439,119    past 40,000 cells
 =====================  =========  ==============================
 
 ``bal_iter_ctrl`` failed in both of its runs. At 30 % utilization the
@@ -391,31 +505,40 @@ passed, and the repair after global routing then worked on the outputs for
 more than 50 minutes and was stopped (Layout results).
 
 ``bal_slot_ring`` has no parameter besides ``BUILD`` and no submodule, so
-it has no smaller shape. ``bal_slot_write`` holds a 64-entry delay buffer
-for each of its 24 columns, 48 bits wide at four lanes, so each buffer
-(3,072 bits) stays in flops and the unit holds about 76,000 flip-flops.
-``bal_slot_align`` holds the same 24 delay buffers and was not put through
-the flow's synthesis for that reason. Both could only be laid out as their
-own logic apart from the buffers, which needs a configuration per buffer
-shape and has not been done. ``bal_loader_sweep`` holds four symbol LLR
-generators (``bal_llr_gen`` with ``SYMS = 1``), whose configuration gives
-25,375 cells in the flow's synthesis. The generator has not been laid out,
-and the sweep's own logic has no configuration.
+it has no smaller shape. The slot write and align stages hold a 64-entry
+delay buffer for each of their 24 columns, 48 bits wide at four lanes, so
+each buffer (3,072 bits) stays in flops, and ``bal_slot_write`` whole gave
+439,119 cells in the flow's synthesis. The memories of the core hold their
+RAM wrappers in one shape each. The decision and channel hard decision
+memories keep their banks in flops and are laid out with the banks as
+blocks. The check-to-variable and intrinsic memories map their banks to
+register file and SRAM macros and are laid out whole with 144 and 432
+macros. The loader's own logic (2,684 cells) is not laid out, because its
+run would hold the sweep, itself a hierarchical run, as a block, and the
+configurations do not nest.
 
 The other units are too large to lay out whole, so ``make synth`` covers
 them. ``bal_cnp`` with its 66 elementary check nodes synthesizes to about
 495,000 cells in the small build, so its three elementary check node
-shapes are laid out in its place. Its own logic is about 80,000 cells
-(``make synth``). Its one parameter is ``NM``, and it has none for the
-check degree, so it has no reduced shape. Its presort, switch, compact and
-phase stages are modules of their own, but none has a configuration. ``bal_core`` of the small build,
-with its 96 VNP lanes and four check node processors, synthesizes to about
-4.6 million cells.
+shapes are laid out in its place. Its pre-sorter (``bal_cnp_presort``,
+7,941 cells) and the compaction of one input (``bal_cnp_compact``, 447
+cells, 24 in a processor) are laid out alone. The rest of its own logic is
+not: the processor's weighting, division and context FIFO (18,652 cells),
+its two switches (19,407 cells, combinational, with no clock of their own),
+its four phase counters (29 cells each) and the network's delay lines
+(20,353 cells, flip-flops only). The network holds its 66 nodes as one
+module in three shapes, and the flow's hierarchical mode hardens one
+abstract per module name, so neither the network nor the processor can
+take the nodes as blocks. ``bal_core`` of the small build, with its 96 VNP
+lanes and four check node processors, synthesizes to about 4.6 million
+cells.
 
-``bal_dma`` synthesizes to about 96,000 cells with three clients.
-``bal_dma_1`` sets ``CLIENTS`` to 1, the smallest value, at which the
-arbiter keeps a one-bit index, and the flow's synthesis gives 36,524 cells
-and 12 register file macros. It has not been laid out.
+``bal_dma`` synthesizes to about 96,000 cells with three clients, and its
+read and write engines gave 54,367 and 39,772 cells in the flow's
+synthesis. ``bal_dma_1`` sets ``CLIENTS`` to 1, the smallest value, at
+which the arbiter keeps a one-bit index, and the flow's synthesis gives
+36,524 cells and 12 register file macros. Every per-client part of the DMA
+is in it once at full size.
 
 ``bal_recovery`` (166,000 cells) and ``bal_code_table`` (73,000) have no
 reduced shape. The recovery sequencer's size is set by the 32 re-read
@@ -432,6 +555,9 @@ entries) and ``bal_encoder`` are kept, so you can name them in
 ``PNR_UNITS``, but they are left out of the default list because each is
 past 40,000 cells.
 
+Running and reporting
+~~~~~~~~~~~~~~~~~~~~~
+
 After each unit is routed, ``syn/pnr_report.tcl`` loads the final database
 with its extracted parasitics and records cells (without fill, decap and
 tap cells), macros, area, utilization of the core area, the worst and total
@@ -445,10 +571,14 @@ is unrouted or the router reports a violation.
 ``syn/pnr_run.py`` runs several flows at once. Each configuration declares
 the peak memory of its flow (``BAL_PEAK_GB``), and a unit starts only while
 the declared peaks of the running units leave room within
-``PNR_MEMORY_GB`` (20 GB by default), largest first, so the small units
+``PNR_MEMORY_GB`` (18 GB by default), largest first, so the small units
 fill in at the end. Each flow runs with ``PNR_CORES`` threads (2 by
 default). The runner prints the total wall time and the peak resident
-memory of the flows together, sampled every 10 seconds.
+memory of the flows together, sampled every 10 seconds. The configurations
+that have not been run declare peaks from the measured ones in Layout
+results, about 3 GB at 7,000 cells after routing and 11 GB at 48,000, and
+allow for hold buffers, which took some units to more than twice their
+synthesized cells.
 
 Routing and hold
 ~~~~~~~~~~~~~~~~
@@ -463,8 +593,9 @@ time was close to its wall time with three threads on a machine loaded to
 about 25 on eight cores, so it ran at about one core's speed, and the
 detailed routing of those 6,500 cells took 25 minutes.
 
-Every output has a minimum delay of -5 % of the period from ``clk_ports``,
-so a flop that drives an output must hold its value until 294 ps after the
+Under the constraint file of the runs below, every output had a minimum
+delay of -5 % of the period from ``clk_ports``, so a flop that drives an
+output must hold its value until 294 ps after the
 ideal clock edge (the 135 ps latency of the neighbours' tree, 139 ps and
 the 20 ps uncertainty). The unit's own tree brings its flops to about the
 same latency, so the flop, the output wire and the hold buffers after it
@@ -478,16 +609,18 @@ after global routing added up to 2,700 more hold buffers in a unit.
 The repair works from the parasitics estimated after placement and after
 global routing, and the wires extracted after detailed routing come out
 faster. With a 30 ps margin ``bal_ring_fetch`` and ``bal_job_table_8``
-routed but missed hold at BC by 10.8 and 19.1 ps on such chains, so
-``HOLD_SLACK_MARGIN = 60`` makes the repair overfix by 60 ps. At that
-margin the chains asked for more buffers than the repair's default limit of
-20 % of the instances (``RSZ-0060``) in ten of the units. The flow sources
-``syn/repair_limit.tcl`` before its clock tree and global route steps
-(``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``), the two steps that repair
-timing, and the script passes ``-max_buffer_percent`` with
-``BAL_MAX_BUFFER_PERCENT`` (50) to each repair. Only the buffer limit
-changes. The constraints are those of the constraint file, and there are
-no timing exceptions.
+routed but missed hold at BC by 10.8 and 19.1 ps on such chains, so the
+runs below used ``HOLD_SLACK_MARGIN = 60``. At that margin the chains asked
+for more buffers than the repair's default limit of 20 % of the instances
+(``RSZ-0060``) in ten of the units, and the runs below sourced a script
+before the clock tree and global route steps that raised the limit to 50 %
+(``-max_buffer_percent``).
+
+The constraint file now splits each port's hold budget at 0.005 of the
+period, so a registered output needs few or no hold buffers, and the
+repair runs with a 20 ps margin and its default buffer limit. No result in
+this chapter was taken under these settings. There are no timing
+exceptions.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -598,7 +731,7 @@ Gate-level checks
 -----------------
 
 ``make gls BUILD=small`` checks the synthesized netlist of every unit in
-``GLS_UNITS`` (by default the 14 units of ``PNR_UNITS``). The netlist is the
+``GLS_UNITS`` (by default every run of ``PNR_UNITS``). The netlist is the
 flow's own synthesis result (``1_2_yosys.v``), from which the layout
 starts, and ``make gls`` runs the flow's synthesis step first, which reuses
 an earlier result in the same build folder. Two checks follow, a reset
@@ -606,6 +739,15 @@ check of every unit and the unit benches of ``GLS_BENCHES`` on the
 netlists. The target fails if a unit has no netlist or no list of control
 outputs, or if a bench prints no result line, and it ends with a list of
 the units and benches that passed and failed.
+
+A parent of a hierarchical run is reset with its blocks' netlists in place
+of the blocks. Its synthesis needs the blocks' abstracts (Hierarchical
+runs), so ``make gls`` fails such a parent unless ``make pnr`` has written
+them in the same ``OUT``, rather than lay the blocks out itself. A unit
+whose outputs are all data has ``none`` as its list: the RAM shapes, the
+four memories of the core, the pre-sorter (whose ranks the processor reads
+by its own phase) and the compaction. Such a unit is only synthesized, and
+``make gls`` lists it apart from the units that passed.
 
 The reset check runs in Icarus with the platform's cell models (the
 ``*RVT*.v`` files and ``empty.v`` of ``platforms/asap7/verilog/stdcell``)
@@ -659,6 +801,34 @@ bal_output          ``ctrl_out_ready``, ``out_ctrl_done_valid``,
 bal_loader_fetch    ``fetch_done``, ``fetch_error``, ``core_dma_rd_req_valid``,
                     ``dma_core_rd_ready``, ``count_rd_enable``,
                     ``count_wr_enable``
+bal_loader_gather   ``gather_done``, ``count_rd_enable``, ``group_wr_enable``
+bal_llr_gen         ``out_valid`` (the sweep's block)
+bal_loader_sweep    ``sweep_done``, ``group_rd_enable``, ``load_intr_wr_valid``,
+                    ``load_intr_wr_bank_en``, ``load_chd_wr_valid``
+bal_iter_ctrl       ``sched_core_job_ready``, ``core_sched_result_valid``,
+                    ``core_code_rd_valid``, ``ctrl_load_valid``,
+                    ``ctrl_load_abort``, ``load_ctrl_done_ready``,
+                    ``ctrl_out_valid``, ``out_ctrl_done_ready``,
+                    ``ctrl_addr_req_valid``, ``core_stats_busy``,
+                    ``core_stats_iter_valid``
+bal_addr_gen        ``addr_slot_valid``
+bal_slot_read       ``read_busy``, ``eng_intr_rd_valid``,
+                    ``eng_intr_rd_bank_en``, ``eng_c2v_rd_bank_en``,
+                    ``read_vnp_start``
+bal_slot_decide     ``eng_dec_rd_bank_en``, ``eng_dec_wr_bank_en``,
+                    ``decide_ctrl_valid``
+bal_slot_write      ``eng_c2v_wr_bank_en``, ``write_ctrl_done``,
+                    ``write_ctrl_release``, ``write_ctrl_parity_valid``
+bal_slot_align      ``align_cnp_start``
+bal_job_dispatch    ``dispatch_jt_idle``, ``dispatch_jt_launch_dec``,
+                    ``dispatch_jt_launch_enc``, ``sched_core_job_valid``,
+                    ``sched_enc_job_valid``
+bal_job_usage       ``jt_slot_busy``, ``jt_regs_llr_busy``,
+                    ``jt_regs_recover_busy``
+bal_stats           ``stats_regs_rd_valid``
+bal_dma_1           ``idle``, ``rd_req_ready``, ``rd_valid``, ``wr_req_ready``,
+                    ``wr_ready``, ``wr_done``, and the AXI valid and ready
+                    outputs
 ==================  ==========================================================
 
 A qualifier that is read only together with a handshake valid is not
@@ -674,8 +844,8 @@ couple is checked.
 The unit benches then run on the netlists in Verilator
 (``dv/gls/bal_gls_bench.sh``). Each bench is built from the RTL with the
 netlists in place of the RTL of their units, and runs from random initial
-state with seed 1. Every unit of the layout table except the job table is
-covered.
+state with seed 1. The units below are covered, and the other runs of the
+layout table have no bench that takes their netlists.
 
 ==================  =======  =========================================
 Unit                Bench    Other netlists in the bench
@@ -712,7 +882,9 @@ the processor picks a node by its bubble shape.
 
 For these runs Yosys first flattens each netlist over the functions of the
 cells' Liberty files, with the RAM macros left as instances of their models
-in ``rtl/macros``. The platform's Verilog cell models are not used in
+in ``rtl/macros``. The Liberty file list and the Yosys commands are in
+``dv/gls/bal_gls_flatten.sh``, which the subsystem test on netlists uses
+too. The platform's Verilog cell models are not used in
 Verilator, because Verilator 5.052 schedules the sequential UDP of the flop
 with asynchronous set and reset (``DFFASRHQNx1_ASAP7_75t_R``, UDP
 ``altos_dff_sr_0``) wrongly. When the set or reset input is a signal rather

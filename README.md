@@ -56,8 +56,8 @@ There are two builds with the same ports, register map and 16 code slots.
 | `make test BUILD=large TEST=throughput_hard SEED=7 THROUGHPUT_JOBS=500` | target 2 over 500 jobs, and likewise with `BUILD=small` (without `THROUGHPUT_JOBS`, `throughput_hard` runs 16 jobs) |
 | `make formal` | SymbiYosys proofs of the check node pre-sort and switches, of the job table with its recovery ports free (k-induction) and with the recovery sequencer (bounded), and of the statistics counters |
 | `make synth` | Yosys synthesis of every distinct unit of both builds (each elementary check node shape, LLR generator lane and core RAM shape once), timed at the slow corner with OpenSTA, then `bal_cnp`, `bal_core` and `bal_top` timed again with their units as extracted timing models |
-| `make pnr BUILD=small` | the stock OpenROAD flow on the units of `PNR_UNITS`, several at once while their declared peak memory stays within `PNR_MEMORY_GB` (20 GB), each with `PNR_CORES` threads (2), and a table of their figures (implementation chapter, Layout) |
-| `make gls BUILD=small` | the flow's synthesized netlists of the 14 units of the layout configurations: a reset check from X in Icarus with the ASAP7 cell models, and the variable node, check node processor, host, encoder and core benches on the netlists in Verilator |
+| `make pnr BUILD=small` | the stock OpenROAD flow on every run of the Layout table (`PNR_UNITS`), each block of a hierarchical run before its parent, several at once while their declared peak memory stays within `PNR_MEMORY_GB` (18 GB), each with `PNR_CORES` threads (2), and a table of their figures (implementation chapter, Layout) |
+| `make gls BUILD=small` | the flow's synthesized netlists of every run of the Layout table: a reset check from X in Icarus with the ASAP7 cell models for each unit with a control output (a parent with its blocks' netlists, after `make pnr` in the same `OUT`), and the variable node, check node processor, host, encoder and core benches on the netlists in Verilator |
 | `dv/gls/bal_gls_top.sh small UNIT...` | `smoke_decode_hard` with the named units' `make synth` netlists in place of their RTL (implementation chapter, Subsystem test on netlists) |
 | `make ci` | what continuous integration runs |
 
@@ -119,41 +119,75 @@ of the units it covers.
 Every module of the small build that holds logic of its own, and the run
 that lays it out. Cells are from `make synth` (small build) unless marked
 "flow", which is the flow's own synthesis of the layout configuration. A
-module not named here is a submodule of the unit above it and is laid out
-with it, or is a wrapper of macros or a column of lanes with no logic of
-its own. The results of `make pnr BUILD=small` are in the implementation
-chapter (Layout results).
+module's own cells leave out the modules that have rows of their own. A run
+written as parent/block hardens a block of a hierarchical run, which is laid
+out before its parent and placed in it as a macro (implementation chapter,
+Layout). A module not named here is a submodule laid out with the unit that
+holds it (`bal_fifo`, `bal_llr_merge`, `bal_cnp_count`, `bal_dma_funnel`,
+`bal_dma_arbiter`), or a wrapper or column of lanes with no logic of its own
+(`bal_cnp_small`, `bal_cnp_large`, `bal_vnp_column_small`,
+`bal_vnp_column_large`). The results of `make pnr BUILD=small` are in the
+implementation chapter (Layout results).
 
 | Module | Cells | Layout run and size | State |
 |--------|-------|---------------------|-------|
 | `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | routed clean (`make pnr BUILD=small`) |
 | `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean (`make pnr BUILD=small`) |
-| `bal_cnp` own logic (pre-sort, switch, compaction, phase, delay) | 80,377 | none | no shape under 40,000 cells |
-| `bal_llr_gen`, one symbol a cycle as the loader holds it | 25,375 flow | `bal_llr_gen`, `SYMS = 1` | configured, not run |
+| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | configured, not run |
+| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | configured, not run |
+| `bal_cnp` own logic (weighting, division, context FIFO), its two switches (`bal_cnp_switch`) and four phase counters (`bal_cnp_phase`) | 18,652, 19,407 and 116 flow | none | not laid out, see the note below |
+| `bal_cnp_network` own logic, its delay lines (`bal_cnp_delay`) | 20,353 flow | none | not laid out, see the note below |
+| `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | configured, not run |
 | `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | missed twice (known issue 4) |
 | `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | configured, not run |
-| `bal_loader_sweep` own logic | 137,073 flow with four LLR generators | none | no shape under 40,000 cells |
+| `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
+| `bal_loader` own logic (load sequencer and RAM ports), with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 2,684 flow, and 1 and 283 | none | not configured, see the note below |
 | `bal_output` | 12,260 flow | `bal_output`, whole | routed clean (`make pnr BUILD=small`) |
 | `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | missed twice under the earlier constraints, not run under these (known issue 4) |
 | `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | configured, not run |
 | `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole | configured, not run |
 | `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | stopped in routing under the earlier constraints, not run under these |
 | `bal_slot_ring` | 43,311 flow | none | no shape under 40,000 cells |
-| `bal_slot_write`, `bal_slot_align`, with their 24 delay RAMs each (`bal_ram_1r1w`, 48 x 64 in flops, 16,142 cells) | 439,119 flow (write) | none | no shape under 40,000 cells, hierarchical mode not configured |
-| core RAM wrappers in flops (`bal_ram_1r1w` 24 x 64 and 24 x 16) and lane rotators (`bal_rotate`) | 8,104, 2,123, 267 | none | not configured |
-| `bal_regs` with its tables | 22,695 | `bal_regs`, whole | routed clean (`make pnr BUILD=small`) |
+| `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | configured, through synthesis |
+| `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | configured, through floorplan with placeholder abstracts of its blocks |
+| `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | configured, not run |
+| `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | configured, through synthesis |
+| `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | configured, not run |
+| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | configured, through synthesis |
+| `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | configured, not run |
+| `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | configured, through synthesis |
+| `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | configured, through synthesis |
+| `bal_core` own logic | 0 flow (41 instances) | none | wiring only |
+| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,695 | `bal_regs`, whole | routed clean (`make pnr BUILD=small`) |
 | `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | routed clean (`make pnr BUILD=small`) |
 | `bal_job_table` with its dispatch and usage logic | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean (`make pnr BUILD=small`) |
+| `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | configured, not run |
+| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | configured, not run |
 | `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean (`make pnr BUILD=small`) |
 | `bal_recovery` | 161,603 | none | no shape under 40,000 cells |
 | `bal_code_table` | 73,514 | none | no shape under 40,000 cells |
-| `bal_dma` | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | configured, not run |
+| `bal_stats` | 16,082 flow | `bal_stats`, whole | configured, not run |
+| `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | configured, not run |
 | `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean (`make pnr BUILD=small`) |
 | `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean (`make pnr BUILD=small`) |
 | `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | missed twice (known issue 4) |
 | `bal_encoder_accum` | about 46,000 | none | no shape under 40,000 cells |
-| `bal_encoder` own logic | about 5,200 | none | not configured |
-| `bal_top` own logic (statistics, reset synchronizer, glue) | 16,086 | none | not configured |
+| `bal_encoder` own logic (job registers, result FIFOs) | 5,801 flow | none | not configured, see the note below |
+| `bal_top` own logic (reset synchronizer `bal_rst_sync`, one enable register, glue) | 35 flow, 3 flip-flops | none | wiring and a few registers |
+
+`bal_dma_1` holds one copy of every per-client part of the DMA
+(`bal_dma_rd_split`, `bal_dma_rd_align`, `bal_dma_wr_align` and their
+funnels) at its full size, and the engines and arbiters at one client. The
+DMA's own logic outside its engines is 33 cells (flow).
+
+Three parents are not laid out. The flow's hierarchical mode names a block
+after its module and hardens one abstract per block, and the check node
+processor's network holds its 66 elementary nodes as one module in three
+shapes, so neither the network nor `bal_cnp` can take them as blocks, and
+the network with its nodes is far past 40,000 cells. The loader would take
+its sweep as a block that is itself a hierarchical run, and the
+configurations do not nest. The encoder would take its accumulator as a
+block, which has no shape under 40,000 cells yet.
 
 ## Runs of this revision
 
