@@ -513,7 +513,14 @@ RAM wrappers in one shape each. The decision and channel hard decision
 memories keep their banks in flops and are laid out with the banks as
 blocks. The check-to-variable and intrinsic memories map their banks to
 register file and SRAM macros and are laid out whole with 144 and 432
-macros. The loader's own logic (2,684 cells) is not laid out, because its
+macros. The check-to-variable memory went through floorplan in 243 s, its
+macros placed in a die 376 um square.
+The intrinsic memory's floorplan failed. At 30 % utilization the macro
+placer found no valid placement for its 432 macros (MPL-0040), whose halos
+double their area. At 20 % (``CORE_UTILIZATION=20`` on the command line)
+the macros were placed, and the power grid could not fit a rail in a
+channel left beside them (PDN-0179). The configuration keeps 30 %, and a
+placement of the macros in rows or a larger channel has not been tried. The loader's own logic (2,684 cells) is not laid out, because its
 run would hold the sweep, itself a hierarchical run, as a block, and the
 configurations do not nest.
 
@@ -995,6 +1002,21 @@ bal_output          pass    ``core_dma_wr_data``, ``core_dma_wr_last``,
 
 Judged from the port lists, each output in the last column is a payload
 that is sampled only with a valid or start output of its unit.
+
+The runs added to ``PNR_UNITS`` since then have not been through one
+``make gls`` command. Their reset checks ran with ``make gls`` on groups
+of units (``GLS_UNITS``, no benches), on netlists of this revision. The
+parents were synthesized against placeholder abstracts of their blocks
+(Hierarchical runs) and reset with the blocks' netlists. Every
+check passed: ``bal_iter_ctrl``, ``bal_slot_decide``, ``bal_addr_gen``,
+``bal_slot_read``, ``bal_loader_gather``, ``bal_dma_1``, ``bal_llr_gen``
+(the sweep's block), ``bal_loader_sweep``, ``bal_slot_write``,
+``bal_slot_align``, ``bal_job_dispatch``, ``bal_job_usage`` and
+``bal_stats``. The three RAM blocks, the four memories, the pre-sorter and
+the compaction were synthesized and have no control output. The reset
+checks of ``bal_cpl_writer`` and ``bal_vnp`` and the ``vnp`` bench (4,467
+messages passed, 0 failed) also passed again with the shared flattening
+script.
 
 Subsystem test on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

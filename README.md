@@ -155,8 +155,8 @@ implementation chapter (Layout results).
 | `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | configured, not run |
 | `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | configured, through synthesis |
 | `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | configured, not run |
-| `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | configured, through synthesis |
-| `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | configured, through synthesis |
+| `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | configured, through floorplan |
+| `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | configured, through synthesis, its floorplan failed (implementation chapter, Reduced sizes and parts) |
 | `bal_core` own logic | 0 flow (41 instances) | none | wiring only |
 | `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,695 | `bal_regs`, whole | routed clean (`make pnr BUILD=small`) |
 | `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | routed clean (`make pnr BUILD=small`) |
