@@ -76,9 +76,9 @@ clock uncertainty          20 ps on both clocks
 port clock ``clk_ports``   virtual, 2,780 ps, source latency 135 ps
 ``clk`` before its tree    ideal, latency 135 ps
 input delay, maximum       30 % of the period (834 ps)
-input delay, minimum       5 % of the period (139 ps)
+input delay, minimum       0.5 % of the period (13.9 ps)
 output delay, maximum      30 % of the period (834 ps)
-output delay, minimum      -5 % of the period (-139 ps)
+output delay, minimum      -0.5 % of the period (-13.9 ps)
 input driver               BUFx2_ASAP7_75t_R
 =========================  ========================================
 
@@ -110,12 +110,21 @@ bal_job_table_8     172 to 211         264 to 312
 The mean of the six units' mid-points is 136.5 ps at BC, rounded down to
 135 ps. At the slow corner the same trees are about 75 ps longer, so there
 the inputs arrive about 75 ps early and the outputs are required about 75
-ps early, compared with a neighbour whose tree matches the unit's own. The
-shift moves the port hold burden from the inputs to the outputs. A flop
-that drives an output at the end of a 135 ps tree must now hold its value
-until 294 ps after the ideal edge (latency, 139 ps and the uncertainty),
-so the hold repair buffers the output paths instead of the input
-registers. Until its tree is built, the unit's own clock carries the same
+ps early, compared with a neighbour whose tree matches the unit's own.
+
+The hold budget of a port is split at one point, 0.5 % of the period
+(13.9 ps) after the neighbours' edge. A driving unit must hold its outputs
+that long, and a receiving unit may assume its inputs hold that long, so
+the two sides of a unit-to-unit path agree. The figure is the fastest
+clock-to-output delay of a DFFHQNx1 at BC (about 34 ps with a light load)
+less the 20 ps uncertainty. A flop at the end of a 135 ps tree that drives
+an output therefore meets the output's hold requirement (169 ps after the
+ideal edge) with no buffer, and an input that goes straight to a flop at
+that latency keeps about 14 ps against a hold time of at most 5 ps. A unit
+whose own tree is shorter or longer than 135 ps moves the difference onto
+its outputs or its inputs (Layout under the split hold budget).
+
+Until its tree is built, the unit's own clock carries the same
 latency as ideal network latency, so synthesis and placement see the ports
 where they will be. The flow makes the clock propagated after clock tree
 synthesis, which replaces that latency with the tree's own. The insertion
@@ -463,10 +472,13 @@ so it is laid out as its submodules. Its job setup (``bal_encoder_setup``,
 about 6,800 cells in ``make synth``), input unpacker (7,400), frame output
 (14,300, with the info RAM's four register file macros) and staircase
 chain (18,200) each have a configuration of their own. Its check-sum
-accumulator (``bal_encoder_accum``, about 46,000 cells) has no parameter
-and no submodule. The encoder's own logic outside these parts is 5,801
-cells with 1,584 flip-flops in the flow's synthesis, and would need a
-hierarchical run with all five parts as blocks. Neither has been laid out.
+accumulator holds one lane per check row (``bal_encoder_accum_row``,
+22,452 cells in the flow's synthesis, two in the accumulator), and each
+row is laid out alone. The accumulator's own logic (the shared word data
+and stage control) and the encoder's own logic outside its parts (5,801
+cells with 1,584 flip-flops in the flow's synthesis) would need
+hierarchical runs with their parts as blocks, and neither has been
+configured.
 
 The core is laid out as its own units below ``bal_core``, each whole at
 the small build's parameters as ``bal_core`` and ``bal_loader`` give them
@@ -486,7 +498,7 @@ Unit                   Cells      Layout
 ``bal_llr_gen``        25,375     not run yet
 ``bal_loader_gather``  33,767     not run yet
 ``bal_iter_ctrl``      37,668     missed, see below
-``bal_slot_ring``      43,311     past 40,000 cells
+``bal_slot_ring``      43,311     at 8 tags, laid out at 4
 =====================  =========  ==============================
 
 ``bal_iter_ctrl`` failed in both of its runs. At 30 % utilization the
@@ -503,8 +515,9 @@ the port delays taken from the neighbours' tree, its clock tree step
 passed, and the repair after global routing then worked on the outputs for
 more than 50 minutes and was stopped (Layout results).
 
-``bal_slot_ring`` has no parameter besides ``BUILD`` and no submodule, so
-it has no smaller shape. The slot write and align stages hold a 64-entry
+``bal_slot_ring`` holds the context of every slot in flight, one per slot
+tag, and ``bal_slot_ring_4`` lays it out with ``TAGS = 4`` (21,021 cells)
+in place of the design's 8. The slot write and align stages hold a 64-entry
 delay buffer for each of their 24 columns, 48 bits wide at four lanes, so
 each buffer (3,072 bits) stays in flops, and ``bal_slot_write`` whole gave
 439,119 cells in the flow's synthesis. The memories of the core hold their
@@ -546,15 +559,20 @@ which the arbiter keeps a one-bit index, and the flow's synthesis gives
 36,524 cells and 12 register file macros. Every per-client part of the DMA
 is in it once at full size.
 
-``bal_recovery`` (166,000 cells) and ``bal_code_table`` (73,000) have no
-reduced shape. The recovery sequencer's size is set by the 32 re-read
-entries of the host package, not by a parameter of its own, and its only
-submodules are its timeout and release FIFOs (``bal_fifo``), so nearly
-all of its cells are its own logic. The code table's one parameter is
-``READERS`` (2 in the small build). Its 16 slots of about 700 bits each
-are flops, and going from three readers to two took off about 19,000
-cells in ``make synth``, so one reader can be expected to leave about
-55,000 cells.
+The recovery sequencer (about 161,600 cells in ``make synth`` before it
+was split) holds its 32 waiting entries, a deadline queue and the buffer
+banks with their release engine as modules of their own, and its own
+logic keeps the entry selection and the request and response stages. Each
+part is laid out alone: one entry (``bal_recovery_entry``, 1,647 cells),
+the deadline queue (``bal_recovery_timeout``, 18,335 cells, most of them
+its 64-deep FIFO) and the release engine at 8 of its 32 entries
+(``bal_recovery_release_8``, 27,372 cells, against 81,781 at 32). The
+sequencer's ``ENTRIES`` parameter sizes all of them. Its own logic has no
+configuration. The whole sequencer at 4 entries gave 43,971 cells.
+
+The code table holds 16 slots of about 700 bits in flops and gave about
+73,500 cells in ``make synth``. ``bal_code_table_8`` lays it out with
+``SLOTS = 8`` and its two readers (36,356 cells).
 
 The configurations of ``bal_dma`` (three clients), ``bal_job_table`` (64
 entries) and ``bal_encoder`` are kept, so you can name them in
@@ -622,11 +640,66 @@ for more buffers than the repair's default limit of 20 % of the instances
 before the clock tree and global route steps that raised the limit to 50 %
 (``-max_buffer_percent``).
 
-The constraint file now splits each port's hold budget at 0.005 of the
-period, so a registered output needs few or no hold buffers, and the
-repair runs with a 20 ps margin and its default buffer limit. No result in
-this chapter was taken under these settings. There are no timing
-exceptions.
+The constraint file now splits each port's hold budget at 0.5 % of the
+period, and the repair runs with a 20 ps margin and its default buffer
+limit of 20 % of the instances (Layout under the split hold budget). There
+are no timing exceptions.
+
+Layout under the split hold budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units that had never finished a layout were laid out first under the
+split budget, with ``make pnr BUILD=small`` on a copy of commit 1e725ee
+(the RTL before the renames and the splits of this revision), pinned to
+six cores, with ``PNR_MEMORY_GB=18`` and ``PNR_CORES=2``. The hold budget
+works as intended only where a unit's own clock tree is about as long as
+the 135 ps that the port clock assumes. The trees are not. A small unit's
+tree reaches its flops in 65 to 76 ps at BC (``bal_loader_fetch``), so its
+outputs must be held up to 60 ps longer and its inputs have that much to
+spare. A large unit's tree is two or three times the assumed figure, so
+its inputs arrive 60 to 200 ps too early for the flops that register them.
+
+=====================  ==================  ===========================================
+Unit                   Clock tree (ps)     First attempt under the split budget
+=====================  ==================  ===========================================
+``bal_loader_fetch``   65 to 76 at BC      routed, every net, no router violation,
+                                           hold at BC -4.6 ps on one output chain
+``bal_iter_ctrl``      196 to 340          clock tree step, hold buffer limit
+                                           (RSZ-0060) after 8,373 buffers, 5,044
+                                           endpoints, worst -157 ps
+``bal_dma_1``          273 to 474          clock tree step, hold buffer limit after
+                                           7,894 buffers, worst -286 ps
+``bal_loader_gather``  not read            clock tree step passed with 5,963 hold
+                                           buffers on 1,784 endpoints
+``bal_slot_decide``    not read            clock tree step passed with 2,048 hold
+                                           buffers, stopped in detailed routing with
+                                           11,135 violations after 65 minutes
+=====================  ==================  ===========================================
+
+The tree figures are ``report_clock_latency`` on the clock tree step's
+database with the placement parasitics estimated, from the earliest flop
+at BC to the latest at WC, and for ``bal_loader_fetch`` the clock paths of
+its routed hold reports at BC. ``bal_dma_1``'s register tree is delayed to
+match the clock insertion of its register file macros. The 37 hold buffers
+of ``bal_loader_fetch`` compare with 3,360 under the earlier budget, where
+its clock tree step stopped at the buffer limit. Its one failing path runs
+from a flop through a hold buffer and an XNOR gate to ``count_wr_data``,
+and the extracted wires after detailed routing made it 24.6 ps faster than
+the repair's estimate. ``bal_slot_decide`` was stopped to free memory for
+a CI run, as it had been stopped in routing under the earlier
+constraints. In ``bal_iter_ctrl`` the failing endpoints are the job and
+code descriptor registers, which take their inputs straight from the
+ports. Moving the split to its limit of 5 % of the period would give
+them 125 ps more, still 32 ps short at the worst, and would take the same
+125 ps from every output.
+
+As a check of the cause, and not as a committed setting, the clock tree
+step of ``bal_iter_ctrl`` and ``bal_dma_1`` was repeated with the port
+clock's source latency set, before the repair, to the unit's own earliest
+insertion delay plus 30 ps (226 and 303 ps), which is what a neighbour
+would see if the subsystem's clock tree balanced every unit's flops to one
+insertion delay. The repair then met hold with its 20 ps margin using
+2,601 and 7,130 buffers, within the default limit.
 
 Layout results
 ~~~~~~~~~~~~~~

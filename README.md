@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`, `bal_encoder_output`, `bal_job_table_8` and `bal_regs` routed with no router violation and no negative setup or hold slack at WC and BC, in one command that passed, with the port delays taken from the neighbours' clock tree. `bal_encoder_chain` and `bal_loader_fetch` missed twice, `bal_iter_ctrl` has no finished run under these constraints, and the other units are not laid out (known issue 4, Layout table) | `make pnr BUILD=small` |
+| Layout at 360 MHz on ASAP7 | not run | no unit clean under this revision's constraint file. Under the earlier port hold budget, twelve units routed with no router violation and no negative setup or hold slack at WC and BC in one command that passed (known issue 4, Layout table) | `make pnr BUILD=small` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.5 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -131,23 +131,23 @@ implementation chapter (Layout results).
 
 | Module | Cells | Layout run and size | State |
 |--------|-------|---------------------|-------|
-| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | routed clean (`make pnr BUILD=small`) |
-| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean (`make pnr BUILD=small`) |
+| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | configured, not run |
 | `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | configured, not run |
 | `bal_cnp` own logic (weighting, division, context FIFO), its two switches (`bal_cnp_switch`) and four phase counters (`bal_cnp_phase`) | 18,652, 19,407 and 116 flow | none | not laid out, see the note below |
 | `bal_cnp_network` own logic, its delay lines (`bal_cnp_delay`) | 20,353 flow | none | not laid out, see the note below |
 | `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | configured, not run |
-| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | missed twice (known issue 4) |
-| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | configured, not run |
+| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | missed twice under the earlier budget, hold at BC -4.6 ps in its first run under this one (known issue 4) |
+| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | first run under this budget in progress at this writing (known issue 4) |
 | `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
 | `bal_loader` own logic (load sequencer and RAM ports), with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 2,684 flow, and 1 and 283 | none | not configured, see the note below |
-| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean (`make pnr BUILD=small`) |
-| `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | missed twice under the earlier constraints, not run under these (known issue 4) |
+| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | stopped at the hold buffer limit in its first run under this budget (known issue 4) |
 | `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | configured, not run |
 | `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole | configured, not run |
-| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | stopped in routing under the earlier constraints, not run under these |
-| `bal_slot_ring` | 43,311 flow | none | no shape under 40,000 cells |
+| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | stopped in detailed routing under both budgets (known issue 4) |
+| `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | configured, not run |
 | `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | configured, through synthesis |
 | `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | configured, through floorplan with placeholder abstracts of its blocks |
 | `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | configured, not run |
@@ -158,20 +158,24 @@ implementation chapter (Layout results).
 | `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | configured, through floorplan |
 | `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | configured, through synthesis, its floorplan failed (implementation chapter, Reduced sizes and parts) |
 | `bal_core` own logic | 0 flow (41 instances) | none | wiring only |
-| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,695 | `bal_regs`, whole | routed clean (`make pnr BUILD=small`) |
-| `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | routed clean (`make pnr BUILD=small`) |
-| `bal_job_table` with its dispatch and usage logic | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean (`make pnr BUILD=small`) |
+| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,695 | `bal_regs`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_job_table` with its dispatch and usage logic | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | configured, not run |
 | `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | configured, not run |
-| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean (`make pnr BUILD=small`) |
-| `bal_recovery` | 161,603 | none | no shape under 40,000 cells |
-| `bal_code_table` | 73,514 | none | no shape under 40,000 cells |
+| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | configured, not run |
+| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | configured, not run |
+| `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | configured, not run |
+| `bal_recovery` own logic (entry selection, request and response stages) | not measured at 32 entries | none | not configured |
+| `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | configured, not run |
 | `bal_stats` | 16,082 flow | `bal_stats`, whole | configured, not run |
-| `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | configured, not run |
-| `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean (`make pnr BUILD=small`) |
-| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean (`make pnr BUILD=small`) |
-| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | missed twice (known issue 4) |
-| `bal_encoder_accum` | about 46,000 | none | no shape under 40,000 cells |
+| `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | stopped at the hold buffer limit in its first run under this budget (known issue 4) |
+| `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | missed twice under the earlier budget, not run under this one |
+| `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | `bal_encoder_accum_row`, whole | configured, not run |
+| `bal_encoder_accum` own logic (word data and stage control) | not measured | none | not configured |
 | `bal_encoder` own logic (job registers, result FIFOs) | 5,801 flow | none | not configured, see the note below |
 | `bal_top` own logic (reset synchronizer `bal_rst_sync`, one enable register, glue) | 35 flow, 3 flip-flops | none | wiring and a few registers |
 
@@ -191,15 +195,17 @@ block, which has no shape under 40,000 cells yet.
 
 ## Runs of this revision
 
-The design's RTL (everything under `rtl/` but the bound checkers in
-`rtl/check/`) has not changed since commit e85e20e but in its comments:
-`verilator -E -P` gives the same text for every file of `rtl/` and
-`include/` at df71bce and at this revision. The first five runs below were
-made on e85e20e or on earlier commits with the same RTL, before the
-checkers, the subsystem scoreboard, the host bench and the test runner
-changed, and the other runs are on this revision's code or, where a commit
-is named, on that commit. Every run had every checker of its commit bound,
-on an eight-core machine shared with other runs.
+This revision renames the RTL's abbreviated signals to whole words and
+splits four units into parts that can be laid out: the recovery sequencer
+into its waiting entries, deadline queue and buffer release, and the
+encoder's check-sum accumulator into one lane per check row, while the code
+table and the slot ring take their slot and tag counts as parameters. For
+the 48 renamed files, `verilator -E -P` of each file at the previous
+revision, with the rename map applied to its tokens, gives the same token
+stream as at this revision. The splits change the RTL. Runs marked with a
+commit were made on that commit, before these changes, and have not been
+repeated. The others are on this revision. Every run had every checker of
+its commit bound, on an eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
@@ -207,16 +213,16 @@ on an eight-core machine shared with other runs.
 | `make test BUILD=small SEED=7` | 57 of 57 passed (e85e20e) | 21 min 51 s, two jobs on two cores |
 | `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed (e85e20e) | 22 min 46 s on two cores |
 | `make fer BUILD=large FRAMES=2000` | 6 of 6 checks passed (9224752) | 27 min, 21 of them in the RTL part |
-| `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed | 23 min 54 s, two jobs on two cores |
-| `make test BUILD=small FORM=short SEED=7 TEST=top` | 37 of 37 passed, 571 records checked against the ladder bound | 7 min 27 s, two jobs |
-| `make test BUILD=large FORM=short SEED=7 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort` | 4 of 4 passed | 2 min 58 s, two jobs |
+| `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed (53d19b4) | 23 min 54 s, two jobs on two cores |
+| `make test BUILD=small FORM=short SEED=7 TEST=top` | 37 of 37 passed, 571 records checked against the ladder bound (53d19b4) | 7 min 27 s, two jobs |
+| `make test BUILD=large FORM=short SEED=7 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort` | 4 of 4 passed (53d19b4) | 2 min 58 s, two jobs |
 | `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 112,098 and 110,520 checks | 176 s and 184 s with the build, two jobs |
-| `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found | 72 s; 3 min 9 s |
-| `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists | 21 min 32 s |
-| `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist | 7 min 52 s synthesis, 32 min build, 11 s run |
+| `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found (53d19b4) | 72 s; 3 min 9 s |
+| `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists (53d19b4) | 21 min 32 s |
+| `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist (53d19b4) | 7 min 52 s synthesis, 32 min build, 11 s run |
 | `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
 | `make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3` over 14 units (6d25cec) | 12 routed clean, two failed, so it failed (known issue 4) | 3 h 32 min on six cores, 19.5 GB peak |
-| `.ci/run` under `taskset -c 0,1` (5735834) | passed | 51 min 50 s on two cores (known issue 8) |
+| `.ci/run` under `taskset -c 0,1` | passed (5735834) | 51 min 50 s on two cores (known issue 8) |
 
 ## Known issues
 
@@ -245,64 +251,61 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    figures before placement, with an ideal clock and no wire load, and only
    the units of the layout table have been timed after routing (known
    issue 4).
-4. Layout is not complete. `make pnr BUILD=small PNR_MEMORY_GB=23
-   PNR_CORES=3` passed as one command on six cores in 3 h 26 min, the
-   flows together at most 19.4 GB: its twelve units, `bal_ecn_1x1`,
-   `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`,
-   `bal_cpl_writer`, `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`,
-   `bal_encoder_output`, `bal_job_table_8` and `bal_regs`, routed with
-   every net routed, no router violation and no negative setup or hold
-   slack at WC and BC, with the port delays taken from the neighbours'
-   clock tree (implementation chapter, Layout results). The command with
-   its own defaults (20 GB, two threads a flow) was not run. The units
-   below are outside the command, and one command over every unit has not
-   been run, because the twelve alone took over three hours here.
-   Every output must hold its value about 130 ps longer than its flop
-   gives, and the hold repair's delay chains raise each unit's area by 13
-   to 63 %. Misses after two attempts under this constraint file:
-   - `bal_encoder_chain` (18,500 cells after synthesis): with the 60 ps
-     hold margin it stopped in the clock tree step at the repair's default
-     buffer limit, and with the limit raised its hold buffers took it from
-     30 to 46 % utilization and global routing failed on congestion. It
-     routed clean under the earlier constraints (20,420 cells, hold +1.4 ps
-     at BC). A lower utilization has not been tried.
-   - `bal_loader_fetch` (3,909 cells): its 1,143 outputs, mostly the count
-     RAM's write data, need more hold buffers than half its instance count,
-     and the clock tree step stopped at the buffer limit both times. It
-     routed clean under the earlier constraints (6,950 cells, hold +6 ps at
-     BC).
-   - `bal_iter_ctrl` (37,668 cells) failed twice under the earlier
-     constraints. Under these its clock tree step passed, and the repair
-     after global routing ran for more than 50 minutes on its output
-     endpoints and was stopped. It is not in `PNR_UNITS`.
+4. Layout is not complete, and no unit has a clean run under the
+   constraint file of this revision. The file now splits each port's hold
+   budget at 0.5 % of the period after the neighbours' edge, in place of
+   the earlier -5 % output and +5 % input minimum delays, and the repair
+   runs with a 20 ps margin and its default buffer limit. Under the
+   earlier budget, twelve units (`bal_ecn_1x1`, `bal_ecn_1x2`,
+   `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`,
+   `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`,
+   `bal_encoder_output`, `bal_job_table_8` and `bal_regs`) routed clean in
+   one passing command (`make pnr BUILD=small PNR_MEMORY_GB=23
+   PNR_CORES=3` on df71bce, 3 h 26 min), and they must be laid out again.
+   The first attempts under the split budget, on the RTL before this
+   revision's renames and splits (implementation chapter, Layout under the
+   split hold budget):
+   - `bal_loader_fetch` routed with every net routed and no router
+     violation, and missed hold at BC by 4.6 ps on one output chain that
+     came out faster after detailed routing than the repair estimated
+     (37 hold buffers, against 3,360 under the earlier budget).
+   - `bal_iter_ctrl` and `bal_dma_1` stopped in the clock tree step at the
+     hold buffer limit. Their clock trees reach their flops in 196 to 474
+     ps, far later than the 135 ps that the port clock assumes, so their
+     inputs arrive up to 157 ps (`bal_iter_ctrl`) and 286 ps (`bal_dma_1`)
+     too early for the flops that register them. A small unit's tree
+     (65 to 76 ps in `bal_loader_fetch`) has the opposite problem on its
+     outputs. No split point up to 5 % of the period serves both kinds of
+     unit. With the port clock's latency set after clock tree synthesis to
+     the unit's own earliest insertion delay plus 30 ps, the two units met
+     hold in the clock tree step within the default buffer limit (2,601
+     and 7,130 buffers), which points at a per-unit port latency as the
+     fix. That setting is not in the constraint file.
+   - `bal_loader_gather` and `bal_slot_decide` passed the clock tree step.
+     `bal_slot_decide` was stopped in detailed routing with 11,135
+     violations after 65 minutes, as under the earlier constraints.
 
-   `bal_slot_decide` (at 20 % utilization), `bal_addr_gen`,
-   `bal_slot_read`, `bal_loader_gather`, `bal_llr_gen` with one symbol a
-   cycle and `bal_dma` with one client are configured under 40,000 cells
-   but have no finished run. `bal_slot_ring`, `bal_slot_write`,
-   `bal_slot_align`, `bal_loader_sweep`, `bal_recovery`, `bal_code_table`,
-   the encoder's check-sum accumulator and the check node processor's own
-   logic have no shape under 40,000 cells by their own parameters or
-   modules, and the flow's hierarchical mode has not been configured for
-   them (Layout table above). `make gls BUILD=small` passed as one command
-   in 21 min 32 s: every reset check of the 14 units, and the variable
-   node, check node processor, host, encoder and core benches on the
-   netlists of 13 of them, all but `bal_job_table_8`, whose host bench
-   needs the 64 entries. The gate-level benches use models made from the
-   Liberty cell functions, because Verilator 5.052 schedules the platform's
-   sequential UDP of `DFFASRHQNx1_ASAP7_75t_R` wrongly, so one flop samples
-   another's new value at the same clock edge (`dv/gls/bal_udp_order.sh`,
-   implementation chapter, Gate-level checks). `smoke_decode_hard` passed
-   with the netlists of `bal_regs`, `bal_ring_fetch`, `bal_cpl_writer`,
-   `bal_job_table`, `bal_encoder`, `bal_code_table`, `bal_dma`, `bal_top`'s
-   own logic, `bal_cnp` with its elementary check nodes, `bal_vnp` and
-   `bal_llr_gen` in four groups and `bal_recovery` alone at gate level
-   (`dv/gls/bal_gls_top.sh`), and `bal_core`'s own netlist (277,603
-   cells, with its RAM wrapper and rotator shapes) in a run of its own
-   (built in 32 minutes, at most 4.3 GB), so every unit's netlist has run
-   in the test. The whole netlist (4.9 million cells) was not built as one
-   bench, for lack of time beside the layout run (implementation chapter,
-   Subsystem test on netlists).
+   `bal_intr_mem`'s floorplan fails (no macro placement at 30 %
+   utilization, MPL-0040, and no power grid at 20 %, PDN-0179), so `make
+   pnr BUILD=small` with its default list fails on it. The units of the
+   layout table that have no finished run are marked there, and these
+   have no layout configuration: `bal_cnp`'s own logic, its switches and
+   its network's delay lines, `bal_loader`'s own logic, `bal_encoder`'s
+   own logic, `bal_encoder_accum`'s own logic and `bal_recovery`'s own
+   logic. The hierarchical runs passed synthesis and some passed
+   floorplan with placeholder abstracts, and none has been laid out.
+   `make gls BUILD=small` over the whole table has not been run, because
+   its parents need the abstracts that `make pnr` writes. It passed on
+   53d19b4 over the 14 units of that revision's configurations in 21 min
+   32 s, with the variable node, check node processor, host, encoder and
+   core benches on the netlists. The gate-level benches use models made
+   from the Liberty cell functions, because Verilator 5.052 schedules the
+   platform's sequential UDP of `DFFASRHQNx1_ASAP7_75t_R` wrongly
+   (`dv/gls/bal_udp_order.sh`, implementation chapter, Gate-level checks).
+   `smoke_decode_hard` passed on 53d19b4 with every unit's `make synth`
+   netlist, unit by unit in six groups (`dv/gls/bal_gls_top.sh`), and the
+   whole netlist (4.9 million cells) was never built as one bench
+   (implementation chapter, Subsystem test on netlists).
 
 5. The proofs are partial (formal chapter, Not covered). The pre-sort
    proof is split into a count lemma, an order lemma and the rank and
@@ -391,7 +394,11 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
     be offered after the effect cycle when none was in flight in it, and
     the cycle in which a timeout is applied is seen only through the
     failure offer to the job table (unit verification chapter, Ordering
-    tests at exact cycles). The abort and AXI error row is checked only for
-    the encoder, with the abort first. A decode job or RECOVER attempt in
-    a core reports AXI_ERROR when any read of its frame load fails, even
-    after an abort has reached it, and no test combines the two there.
+    tests at exact cycles). The subsystem tests `abort_slverr_decode` and
+    `abort_slverr_recover` check the abort and AXI error row for a
+    DECODE_HARD job and a RECOVER attempt in a core, in both orders. In
+    them the aborted job's core took its next job only after the drained
+    load had ended, so a job loading on that core while an aborted load
+    drains has been seen only on a planted copy (verification chapter,
+    Abort meeting a load error). For the encoder the row is checked with
+    the abort first only.
