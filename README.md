@@ -252,9 +252,9 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    the units of the layout table have been timed after routing (known
    issue 4). `make synth` has not been run since this revision renamed the
    RTL's signals and split the recovery sequencer, the encoder's check-sum
-   accumulator, the code table and the slot ring, so its figures and the
-   path names of the implementation chapter's synthesis results are those
-   of the earlier RTL.
+   accumulator, the code table and the slot ring, so its figures are those
+   of the earlier RTL, whose signals the implementation chapter cites by
+   their new names.
 4. Layout is not complete, and no unit has a clean run under the
    constraint file of this revision. The file now splits each port's hold
    budget at 0.5 % of the period after the neighbours' edge, in place of
