@@ -670,7 +670,9 @@ Unit                   Clock tree (ps)     First attempt under the split budget
 ``bal_dma_1``          273 to 474          clock tree step, hold buffer limit after
                                            7,894 buffers, worst -286 ps
 ``bal_loader_gather``  not read            clock tree step passed with 5,963 hold
-                                           buffers on 1,784 endpoints
+                                           buffers on 1,784 endpoints, stopped in
+                                           detailed routing with 17,369 violations
+                                           after 58 minutes, at 14.5 GB
 ``bal_slot_decide``    not read            clock tree step passed with 2,048 hold
                                            buffers, stopped in detailed routing with
                                            11,135 violations after 65 minutes
@@ -687,7 +689,8 @@ from a flop through a hold buffer and an XNOR gate to ``count_wr_data``,
 and the extracted wires after detailed routing made it 24.6 ps faster than
 the repair's estimate. ``bal_slot_decide`` was stopped to free memory for
 a CI run, as it had been stopped in routing under the earlier
-constraints. In ``bal_iter_ctrl`` the failing endpoints are the job and
+constraints, and ``bal_loader_gather`` because its router's memory kept
+growing while its violations did not fall. In ``bal_iter_ctrl`` the failing endpoints are the job and
 code descriptor registers, which take their inputs straight from the
 ports. Moving the split to its limit of 5 % of the period would give
 them 125 ps more, still 32 ps short at the worst, and would take the same

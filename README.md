@@ -139,7 +139,7 @@ implementation chapter (Layout results).
 | `bal_cnp_network` own logic, its delay lines (`bal_cnp_delay`) | 20,353 flow | none | not laid out, see the note below |
 | `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | configured, not run |
 | `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | missed twice under the earlier budget, hold at BC -4.6 ps in its first run under this one (known issue 4) |
-| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | first run under this budget in progress at this writing (known issue 4) |
+| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | stopped in detailed routing in its first run under this budget (known issue 4) |
 | `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
 | `bal_loader` own logic (load sequencer and RAM ports), with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 2,684 flow, and 1 and 283 | none | not configured, see the note below |
 | `bal_output` | 12,260 flow | `bal_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
@@ -285,9 +285,10 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
      hold in the clock tree step within the default buffer limit (2,601
      and 7,130 buffers), which points at a per-unit port latency as the
      fix. That setting is not in the constraint file.
-   - `bal_loader_gather` and `bal_slot_decide` passed the clock tree step.
-     `bal_slot_decide` was stopped in detailed routing with 11,135
-     violations after 65 minutes, as under the earlier constraints.
+   - `bal_loader_gather` and `bal_slot_decide` passed the clock tree step
+     and were stopped in detailed routing, with 17,369 and 11,135
+     violations after about an hour, `bal_slot_decide` as under the
+     earlier constraints. Both may need a lower placement density.
 
    `bal_intr_mem`'s floorplan fails (no macro placement at 30 %
    utilization, MPL-0040, and no power grid at 20 %, PDN-0179), so `make
