@@ -319,7 +319,7 @@ several shapes (the three elementary check node shapes are all
   Liberty files added to both)
 * the macro LEF and Liberty files of the wrappers, ``MACRO_PLACE_HALO = 2 2``
   and ``GDS_ALLOW_EMPTY = fake.*``
-* ``HOLD_SLACK_MARGIN = 20`` (ps) with the hold repair's default buffer
+* ``HOLD_SLACK_MARGIN = 40`` (ps) with the hold repair's default buffer
   limit, see Routing and hold.
 
 By default ``PNR_UNITS`` holds every run of the README's Layout table, 37
@@ -641,9 +641,11 @@ before the clock tree and global route steps that raised the limit to 50 %
 (``-max_buffer_percent``).
 
 The constraint file now splits each port's hold budget at 0.5 % of the
-period, and the repair runs with a 20 ps margin and its default buffer
-limit of 20 % of the instances (Layout under the split hold budget). There
-are no timing exceptions.
+period, and the repair runs with its default buffer limit of 20 % of the
+instances and a 40 ps margin. The first runs under the split budget had a
+20 ps margin, and two of them routed with hold at BC a few picoseconds
+short on paths that lost about 25 ps after detailed routing (Layout under
+the split hold budget). There are no timing exceptions.
 
 Layout under the split hold budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -651,7 +653,8 @@ Layout under the split hold budget
 The units that had never finished a layout were laid out first under the
 split budget, with ``make pnr BUILD=small`` on a copy of commit 1e725ee
 (the RTL before the renames and the splits of this revision), pinned to
-six cores, with ``PNR_MEMORY_GB=18`` and ``PNR_CORES=2``. The hold budget
+six cores, with ``PNR_MEMORY_GB=18``, ``PNR_CORES=2`` and the repair's
+20 ps margin of that commit. The hold budget
 works as intended only where a unit's own clock tree is about as long as
 the 135 ps that the port clock assumes. The trees are not. A small unit's
 tree reaches its flops in 65 to 76 ps at BC (``bal_loader_fetch``), so its
@@ -664,6 +667,9 @@ Unit                   Clock tree (ps)     First attempt under the split budget
 =====================  ==================  ===========================================
 ``bal_loader_fetch``   65 to 76 at BC      routed, every net, no router violation,
                                            hold at BC -4.6 ps on one output chain
+``bal_llr_gen``        not read            routed, every net, no router violation,
+                                           hold at BC -2.9 ps (total -51.6 ps),
+                                           100 hold buffers, 24,364 cells, 52 min
 ``bal_iter_ctrl``      196 to 340          clock tree step, hold buffer limit
                                            (RSZ-0060) after 8,373 buffers, 5,044
                                            endpoints, worst -157 ps

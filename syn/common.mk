@@ -49,9 +49,9 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 
-# Overfix hold by 20 ps in clock tree and global route repair
+# Overfix hold by 40 ps in clock tree and global route repair
 # The repair works from estimated parasitics, and the wires extracted after
-# detailed routing come out faster. On the long hold chains of an earlier
-# constraint file that error reached 50 ps, and the short chains of this one
-# are given 20 ps.
-export HOLD_SLACK_MARGIN ?= 20
+# detailed routing come out faster. Under the split port budget with a 20 ps
+# margin, bal_loader_fetch and bal_llr_gen routed with hold at BC 4.6 and
+# 2.9 ps short, so each path lost about 25 ps after detailed routing.
+export HOLD_SLACK_MARGIN ?= 40

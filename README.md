@@ -137,7 +137,7 @@ implementation chapter (Layout results).
 | `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | configured, not run |
 | `bal_cnp` own logic (weighting, division, context FIFO), its two switches (`bal_cnp_switch`) and four phase counters (`bal_cnp_phase`) | 18,652, 19,407 and 116 flow | none | not laid out, see the note below |
 | `bal_cnp_network` own logic, its delay lines (`bal_cnp_delay`) | 20,353 flow | none | not laid out, see the note below |
-| `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | configured, not run |
+| `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | hold at BC -2.9 ps in its first run under this budget, laid out alone (known issue 4) |
 | `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | missed twice under the earlier budget, hold at BC -4.6 ps in its first run under this one (known issue 4) |
 | `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | stopped in detailed routing in its first run under this budget (known issue 4) |
 | `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
@@ -259,7 +259,7 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    constraint file of this revision. The file now splits each port's hold
    budget at 0.5 % of the period after the neighbours' edge, in place of
    the earlier -5 % output and +5 % input minimum delays, and the repair
-   runs with a 20 ps margin and its default buffer limit. Under the
+   runs with a 40 ps margin and its default buffer limit. Under the
    earlier budget, twelve units (`bal_ecn_1x1`, `bal_ecn_1x2`,
    `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`,
    `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`,
@@ -269,10 +269,12 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    The first attempts under the split budget, on the RTL before this
    revision's renames and splits (implementation chapter, Layout under the
    split hold budget):
-   - `bal_loader_fetch` routed with every net routed and no router
-     violation, and missed hold at BC by 4.6 ps on one output chain that
-     came out faster after detailed routing than the repair estimated
-     (37 hold buffers, against 3,360 under the earlier budget).
+   - `bal_loader_fetch` and `bal_llr_gen` (one symbol a cycle) routed
+     with every net routed and no router violation, and missed hold at BC
+     by 4.6 and 2.9 ps on paths that came out about 25 ps faster after
+     detailed routing than the repair estimated with its 20 ps margin
+     (37 and 100 hold buffers, against 3,360 in `bal_loader_fetch` under
+     the earlier budget). The margin is now 40 ps.
    - `bal_iter_ctrl` and `bal_dma_1` stopped in the clock tree step at the
      hold buffer limit. Their clock trees reach their flops in 196 to 474
      ps, far later than the 135 ps that the port clock assumes, so their
