@@ -112,7 +112,7 @@ of the units it covers.
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
 | Layout at 360 MHz on ASAP7 | not run | no unit clean under this revision's constraint file. Under the earlier port hold budget, twelve units routed with no router violation and no negative setup or hold slack at WC and BC in one command that passed (known issue 4, Layout table) | `make pnr BUILD=small` |
-| Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.5 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
+| Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.6 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
 
@@ -204,12 +204,13 @@ the 48 renamed files, `verilator -E -P` of each file at the previous
 revision, with the rename map applied to its tokens, gives the same token
 stream as at this revision. The splits change the RTL. Runs marked with a
 commit were made on that commit, before these changes, and have not been
-repeated. The others are on this revision. Every run had every checker of
+repeated. The others are on this revision, whose last change to code,
+tests or CI scripts is commit cf46fb6. Every run had every checker of
 its commit bound, on an eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
-| `make test BUILD=large SEED=7` | 57 of 57 passed (e85e20e) | 37 min 26 s, two jobs on two cores |
+| `make test BUILD=large SEED=7` | 59 of 59 passed | about 48 min, two jobs on six shared cores |
 | `make test BUILD=small SEED=7` | 57 of 57 passed (e85e20e) | 21 min 51 s, two jobs on two cores |
 | `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed (e85e20e) | 22 min 46 s on two cores |
 | `make fer BUILD=large FRAMES=2000` | 6 of 6 checks passed (9224752) | 27 min, 21 of them in the RTL part |
@@ -222,7 +223,7 @@ its commit bound, on an eight-core machine shared with other runs.
 | `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist (53d19b4) | 7 min 52 s synthesis, 32 min build, 11 s run |
 | `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
 | `make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3` over 14 units (6d25cec) | 12 routed clean, two failed, so it failed (known issue 4) | 3 h 32 min on six cores, 19.5 GB peak |
-| `.ci/run` under `taskset -c 0,1` | passed (5735834) | 51 min 50 s on two cores (known issue 8) |
+| `.ci/run` under `taskset -c 0,1` | passed, coverage 2,478 of 2,510 lines, 1,840 of 1,867 branches, 45 of 45 cover points, mutants 28 killed, 1 proved, 1 waived | 58 min 7 s on two cores (known issue 8) |
 
 ## Known issues
 
@@ -335,18 +336,19 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    a proof). Of the other rows, 28 are killed and row 13 is proved
    equivalent by eqy in both builds (`make mutants`).
 8. CI fits on two cores with little room. `.ci/run` on a clean clone with
-   an empty HOME under `taskset -c 0,1` passed on commit 5735834, the last
-   that changes code, tests or CI scripts, in 51 minutes 50 seconds of wall
-   time and 101 CPU-minutes, while a layout run held the machine's other
-   six cores. Its steps took: lint 112 s, elab 151 s, formal 812 s and the
-   large build's four tests 1,429 s in one chain, and the small build's
-   instrumented tests 1,603 s, the coverage report 2 s and the mutants
-   1,501 s (2,282 CPU-seconds) in the other, which set the wall time. An
-   earlier run of this stop, before the ordering tests, took 48 minutes 39
-   seconds, and one of the previous revision 55 minutes 4 seconds, both
-   beside layout runs. Its largest process held 1.7 GB, and `.ci/run` stops
-   at once when less than 4 GB of disk is free. The requirements aim at 30
-   minutes, which this does not meet.
+   an empty HOME under `taskset -c 0,1` passed on commit cf46fb6, the last
+   that changes code, tests or CI scripts, in 58 minutes 7 seconds of wall
+   time, while the machine's other six cores ran two layout flows and the
+   large build's full `make test`. Its steps took: lint 131 s, elab 144 s,
+   formal 1,136 s and the large build's four tests 2,067 s in one chain,
+   which set the wall time, and the small build's instrumented tests
+   1,825 s, the coverage report 2 s and the mutants 1,348 s (2,322
+   CPU-seconds) in the other. The previous revision's run took 51 minutes
+   50 seconds beside one layout run, with formal at 812 s and the large
+   tests at 1,429 s. How much of the difference is the heavier load and
+   how much the split recovery sequencer's proofs and the two new tests was
+   not measured apart. `.ci/run` stops at once when less than 4 GB of disk
+   is free. The requirements aim at 30 minutes, which this does not meet.
 9. Target 3 on the hardware rests on the model beyond the 100 RTL frames
    of each point. `make fer` takes 23 to 27 minutes per build (Runs of
    this revision), so CI runs `fer_rtl` with one frame a point.
