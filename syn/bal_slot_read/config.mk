@@ -5,7 +5,10 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
 export DESIGN_NAME = bal_slot_read
 export VERILOG_TOP_PARAMS = BUILD $(BAL_BUILD_ENUM)
 
-export CORE_UTILIZATION = 30
+# Size the die for the pins
+# At 30 % the die edge has 4,572 pin positions for the unit's 5,702 pins
+# (PPL-0024), so the core is drawn at 18 %.
+export CORE_UTILIZATION = 18
 export PLACE_DENSITY = 0.50
 
 # Declare the flow's peak memory for the layout runner
