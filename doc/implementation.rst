@@ -848,76 +848,82 @@ release, each control output of ``dv/gls/control_outputs.txt`` must be
 known, or the check fails. The bench then names the other outputs that are
 still unknown.
 
-==================  ==========================================================
-Unit                Control outputs checked
-==================  ==========================================================
-bal_cpl_writer      ``cpl_job_table_ready``, ``cpl_regs_tail``, ``cpl_regs_stalled``,
-                    ``cpl_regs_holding``, ``cpl_regs_error``,
-                    ``cpl_regs_commit_valid``, ``cpl_dma_wr_req_valid``,
-                    ``cpl_dma_wr_valid``
-bal_ecn_*           ``out_certain_zero``, ``out_couple.valid`` (bit 12)
-bal_vnp             ``out_start``
-bal_ring_fetch      ``fetch_regs_sq_head``, ``fetch_regs_sq_stopped``,
-                    ``fetch_regs_sq_busy``, ``fetch_regs_error``,
-                    ``fetch_dma_rd_req_valid``, ``dma_fetch_rd_ready``,
-                    ``fetch_job_table_desc_valid``
-bal_job_table_8     ``job_table_fetch_desc_ready``, ``job_table_fetch_free``,
-                    ``job_table_regs_abort_ready``, ``job_table_regs_jobs``, ``job_table_slot_busy``,
-                    ``scheduler_core_job_valid``, ``scheduler_core_abort_valid``,
-                    ``core_scheduler_result_ready``, ``scheduler_enc_job_valid``,
-                    ``scheduler_enc_abort_valid``, ``enc_scheduler_result_ready``,
-                    ``job_table_cpl_valid``, ``job_table_regs_llr_busy``,
-                    ``job_table_regs_recover_busy``, ``job_table_recovery_take_valid``,
-                    ``job_table_recovery_start_valid``, ``job_table_recovery_ready_ready``,
-                    ``job_table_recovery_src_valid``, ``job_table_recovery_next_valid``, ``job_table_recovery_end``,
-                    ``job_table_recovery_fail_ready``
-bal_regs            the AXI-Lite ready and valid outputs, ``irq``,
-                    ``regs_ctrl_enable``, ``regs_ctrl_halt``,
-                    ``regs_fetch_sq_tail``, ``regs_fetch_sq_reset``,
-                    ``regs_fetch_sq_restart``, ``regs_cpl_head``,
-                    ``regs_cpl_reset``, ``regs_cpl_retry``,
-                    ``regs_job_table_abort_valid``, ``regs_job_table_hold``,
-                    ``regs_code_wr_valid``, ``regs_recovery_epoch_write``,
-                    ``regs_stats_clear``, ``regs_stats_rd_valid``
-bal_encoder_*       ``out_valid`` (setup), ``beat_ready``, ``frame_done``,
-                    ``group_valid`` (unpack), ``active``, ``info_done``,
-                    ``out_valid`` (output), ``release_valid``,
-                    ``parity_ready`` (chain)
-bal_output          ``ctrl_out_ready``, ``out_ctrl_done_valid``,
-                    ``out_dec_rd_valid``, ``out_channel_hd_rd_valid``,
-                    ``core_dma_wr_req_valid``, ``core_dma_wr_valid``
-bal_loader_fetch    ``fetch_done``, ``fetch_error``, ``core_dma_rd_req_valid``,
-                    ``dma_core_rd_ready``, ``count_rd_enable``,
-                    ``count_wr_enable``
-bal_loader_gather   ``gather_done``, ``count_rd_enable``, ``group_wr_enable``
-bal_llr_gen         ``out_valid`` (the sweep's block)
-bal_loader_sweep    ``sweep_done``, ``group_rd_enable``, ``load_intr_wr_valid``,
-                    ``load_intr_wr_bank_en``, ``load_chd_wr_valid``
-bal_iter_ctrl       ``sched_core_job_ready``, ``core_sched_result_valid``,
-                    ``core_code_rd_valid``, ``ctrl_load_valid``,
-                    ``ctrl_load_abort``, ``load_ctrl_done_ready``,
-                    ``ctrl_out_valid``, ``out_ctrl_done_ready``,
-                    ``ctrl_addr_req_valid``, ``core_stats_busy``,
-                    ``core_stats_iter_valid``
-bal_addr_gen        ``addr_slot_valid``
-bal_slot_read       ``read_busy``, ``eng_intr_rd_valid``,
-                    ``eng_intr_rd_bank_en``, ``eng_c2v_rd_bank_en``,
-                    ``read_vnp_start``
-bal_slot_decide     ``eng_dec_rd_bank_en``, ``eng_dec_wr_bank_en``,
-                    ``decide_ctrl_valid``
-bal_slot_write      ``eng_c2v_wr_bank_en``, ``write_ctrl_done``,
-                    ``write_ctrl_release``, ``write_ctrl_parity_valid``
-bal_slot_align      ``align_cnp_start``
-bal_job_dispatch    ``dispatch_jt_idle``, ``dispatch_jt_launch_dec``,
-                    ``dispatch_jt_launch_enc``, ``sched_core_job_valid``,
-                    ``sched_enc_job_valid``
-bal_job_usage       ``jt_slot_busy``, ``jt_regs_llr_busy``,
-                    ``jt_regs_recover_busy``
-bal_stats           ``stats_regs_rd_valid``
-bal_dma_1           ``idle``, ``rd_req_ready``, ``rd_valid``, ``wr_req_ready``,
-                    ``wr_ready``, ``wr_done``, and the AXI valid and ready
-                    outputs
-==================  ==========================================================
+======================  ==========================================================
+Unit                    Control outputs checked
+======================  ==========================================================
+bal_cpl_writer          ``cpl_job_table_ready``, ``cpl_regs_tail``, ``cpl_regs_stalled``,
+                        ``cpl_regs_holding``, ``cpl_regs_error``,
+                        ``cpl_regs_commit_valid``, ``cpl_dma_wr_req_valid``,
+                        ``cpl_dma_wr_valid``
+bal_ecn_*               ``out_certain_zero``, ``out_couple.valid`` (bit 12)
+bal_vnp                 ``out_start``
+bal_ring_fetch          ``fetch_regs_sq_head``, ``fetch_regs_sq_stopped``,
+                        ``fetch_regs_sq_busy``, ``fetch_regs_error``,
+                        ``fetch_dma_rd_req_valid``, ``dma_fetch_rd_ready``,
+                        ``fetch_job_table_desc_valid``
+bal_job_table_8         ``job_table_fetch_desc_ready``, ``job_table_fetch_free``,
+                        ``job_table_regs_abort_ready``, ``job_table_regs_jobs``, ``job_table_slot_busy``,
+                        ``scheduler_core_job_valid``, ``scheduler_core_abort_valid``,
+                        ``core_scheduler_result_ready``, ``scheduler_enc_job_valid``,
+                        ``scheduler_enc_abort_valid``, ``enc_scheduler_result_ready``,
+                        ``job_table_cpl_valid``, ``job_table_regs_llr_busy``,
+                        ``job_table_regs_recover_busy``, ``job_table_recovery_take_valid``,
+                        ``job_table_recovery_start_valid``, ``job_table_recovery_ready_ready``,
+                        ``job_table_recovery_src_valid``, ``job_table_recovery_next_valid``, ``job_table_recovery_end``,
+                        ``job_table_recovery_fail_ready``
+bal_regs                the AXI-Lite ready and valid outputs, ``irq``,
+                        ``regs_ctrl_enable``, ``regs_ctrl_halt``,
+                        ``regs_fetch_sq_tail``, ``regs_fetch_sq_reset``,
+                        ``regs_fetch_sq_restart``, ``regs_cpl_head``,
+                        ``regs_cpl_reset``, ``regs_cpl_retry``,
+                        ``regs_job_table_abort_valid``, ``regs_job_table_hold``,
+                        ``regs_code_wr_valid``, ``regs_recovery_epoch_write``,
+                        ``regs_stats_clear``, ``regs_stats_rd_valid``
+bal_encoder_*           ``out_valid`` (setup), ``beat_ready``, ``frame_done``,
+                        ``group_valid`` (unpack), ``active``, ``info_done``,
+                        ``out_valid`` (output), ``release_valid``,
+                        ``parity_ready`` (chain)
+bal_output              ``ctrl_out_ready``, ``out_ctrl_done_valid``,
+                        ``out_dec_rd_valid``, ``out_channel_hd_rd_valid``,
+                        ``core_dma_wr_req_valid``, ``core_dma_wr_valid``
+bal_loader_fetch        ``fetch_done``, ``fetch_error``, ``core_dma_rd_req_valid``,
+                        ``dma_core_rd_ready``, ``count_rd_enable``,
+                        ``count_wr_enable``
+bal_loader_gather       ``gather_done``, ``count_rd_enable``, ``group_wr_enable``
+bal_llr_gen             ``out_valid`` (the sweep's block)
+bal_loader_sweep        ``sweep_done``, ``group_rd_enable``, ``load_intrinsic_wr_valid``,
+                        ``load_intrinsic_wr_bank_en``, ``load_channel_hd_wr_valid``
+bal_iter_ctrl           ``scheduler_core_job_ready``, ``core_scheduler_result_valid``,
+                        ``core_code_rd_valid``, ``ctrl_load_valid``,
+                        ``ctrl_load_abort``, ``load_ctrl_done_ready``,
+                        ``ctrl_out_valid``, ``out_ctrl_done_ready``,
+                        ``ctrl_addr_req_valid``, ``core_stats_busy``,
+                        ``core_stats_iter_valid``
+bal_addr_gen            ``addr_slot_valid``
+bal_slot_read           ``read_busy``, ``engine_intrinsic_rd_valid``,
+                        ``engine_intrinsic_rd_bank_en``, ``engine_c2v_rd_bank_en``,
+                        ``read_vnp_start``
+bal_slot_decide         ``engine_dec_rd_bank_en``, ``engine_dec_wr_bank_en``,
+                        ``decide_ctrl_valid``
+bal_slot_write          ``engine_c2v_wr_bank_en``, ``write_ctrl_done``,
+                        ``write_ctrl_release``, ``write_ctrl_parity_valid``
+bal_slot_align          ``align_cnp_start``
+bal_job_dispatch        ``dispatch_job_table_idle``, ``dispatch_job_table_launch_dec``,
+                        ``dispatch_job_table_launch_enc``, ``scheduler_core_job_valid``,
+                        ``scheduler_enc_job_valid``
+bal_job_usage           ``job_table_slot_busy``, ``job_table_regs_llr_busy``,
+                        ``job_table_regs_recover_busy``
+bal_stats               ``stats_regs_rd_valid``
+bal_dma_1               ``idle``, ``rd_req_ready``, ``rd_valid``, ``wr_req_ready``,
+                        ``wr_ready``, ``wr_done``, and the AXI valid and ready
+                        outputs
+bal_recovery_entry      ``available``, ``issue_due``, ``ready``, ``failed``,
+                        ``ended``, ``held``, ``outstanding``
+bal_recovery_timeout    ``fire``
+bal_recovery_release    ``rr_release_valid`` (at 8 entries)
+bal_code_table          ``code_regs_wr_refused``, ``code_slot_valid`` (at 8 slots)
+bal_encoder_accum_row   ``placed_s3``
+======================  ==========================================================
 
 A qualifier that is read only together with a handshake valid is not
 checked. ``cpl_dma_wr_last`` qualifies a write beat and stays unknown until

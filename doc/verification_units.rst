@@ -331,7 +331,7 @@ model takes a burst request only in the cycles a test gives and holds a
 burst's last beat until a given cycle, the completion model answers a record
 write in a given cycle, and the flash model answers a read in its due cycle.
 Each test first measures the cycles from the model's event to the port it
-aims at (the last beat to the acceptance on ``jt_fetch_desc_ready``, the
+aims at (the last beat to the acceptance on ``job_table_fetch_desc_ready``, the
 failing last beat to ``fetch_regs_error``, the failing write response to
 ``cpl_regs_error``), and then places the event so that it lands in the
 aimed cycle. Every trial is judged by the cycles that were seen, and a test
