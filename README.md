@@ -211,13 +211,13 @@ its commit bound, on an eight-core machine shared with other runs.
 | Command | Result | Wall time |
 |---------|--------|-----------|
 | `make test BUILD=large SEED=7` | 59 of 59 passed | about 48 min, two jobs on six shared cores |
-| `make test BUILD=small SEED=7` | 57 of 57 passed (e85e20e) | 21 min 51 s, two jobs on two cores |
+| `make test BUILD=small SEED=7` | 59 of 59 passed, among them `recover_abort` | about 27 min, two jobs on six shared cores |
 | `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed (e85e20e) | 22 min 46 s on two cores |
 | `make fer BUILD=large FRAMES=2000` | 6 of 6 checks passed (9224752) | 27 min, 21 of them in the RTL part |
 | `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed (53d19b4) | 23 min 54 s, two jobs on two cores |
 | `make test BUILD=small FORM=short SEED=7 TEST=top` | 37 of 37 passed, 571 records checked against the ladder bound (53d19b4) | 7 min 27 s, two jobs |
 | `make test BUILD=large FORM=short SEED=7 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort` | 4 of 4 passed (53d19b4) | 2 min 58 s, two jobs |
-| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 112,098 and 110,520 checks | 176 s and 184 s with the build, two jobs |
+| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 112,098 and 110,520 checks (the ordering tests' branch, before the renames and splits) | 176 s and 184 s with the build, two jobs |
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found (53d19b4) | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists (53d19b4) | 21 min 32 s |
 | `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist (53d19b4) | 7 min 52 s synthesis, 32 min build, 11 s run |
