@@ -212,7 +212,7 @@ its commit bound, on an eight-core machine shared with other runs.
 |---------|--------|-----------|
 | `make test BUILD=large SEED=7` | 59 of 59 passed | about 48 min, two jobs on six shared cores |
 | `make test BUILD=small SEED=7` | 59 of 59 passed, among them `recover_abort` | about 27 min, two jobs on six shared cores |
-| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed (e85e20e) | 22 min 46 s on two cores |
+| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.06, 1.02 and 1.00, and the RTL's 300 frames as the model | about 31 min on two cores |
 | `make fer BUILD=large FRAMES=2000` | 6 of 6 checks passed (9224752) | 27 min, 21 of them in the RTL part |
 | `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed (53d19b4) | 23 min 54 s, two jobs on two cores |
 | `make test BUILD=small FORM=short SEED=7 TEST=top` | 37 of 37 passed, 571 records checked against the ladder bound (53d19b4) | 7 min 27 s, two jobs |
