@@ -670,6 +670,13 @@ Unit                   Clock tree (ps)     First attempt under the split budget
 ``bal_llr_gen``        not read            routed, every net, no router violation,
                                            hold at BC -2.9 ps (total -51.6 ps),
                                            100 hold buffers, 24,364 cells, 52 min
+``bal_encoder_chain``  not read            routed, every net, no router violation,
+                                           hold at BC -7.8 ps (total -1,639 ps),
+                                           1,327 hold buffers, 19,907 cells, 47 min
+``bal_slot_read``      not read            pin placement at 30 % (5,702 pins,
+                                           PPL-0024), then at 18 % the clock tree
+                                           step, hold buffer limit after 6,169
+                                           buffers, worst -232 ps
 ``bal_iter_ctrl``      196 to 340          clock tree step, hold buffer limit
                                            (RSZ-0060) after 8,373 buffers, 5,044
                                            endpoints, worst -157 ps
@@ -696,9 +703,11 @@ and the extracted wires after detailed routing made it 24.6 ps faster than
 the repair's estimate. ``bal_slot_decide`` was stopped to free memory for
 a CI run, as it had been stopped in routing under the earlier
 constraints, and ``bal_loader_gather`` because its router's memory kept
-growing while its violations did not fall. In ``bal_iter_ctrl`` the failing endpoints are the job and
-code descriptor registers, which take their inputs straight from the
-ports. Moving the split to its limit of 5 % of the period would give
+growing while its violations did not fall. In ``bal_iter_ctrl`` the
+failing endpoints are the job and code descriptor registers, which take
+their inputs straight from the ports, and in ``bal_slot_read`` the
+registers of the memories' read data, in a die drawn at 18 % for its
+pins. Moving the split to its limit of 5 % of the period would give
 them 125 ps more, still 32 ps short at the worst, and would take the same
 125 ps from every output.
 
@@ -708,7 +717,11 @@ clock's source latency set, before the repair, to the unit's own earliest
 insertion delay plus 30 ps (226 and 303 ps), which is what a neighbour
 would see if the subsystem's clock tree balanced every unit's flops to one
 insertion delay. The repair then met hold with its 20 ps margin using
-2,601 and 7,130 buffers, within the default limit.
+2,601 and 7,130 buffers, within the default limit. ``bal_iter_ctrl`` went
+on with that setting. The repair after global routing found 9 hold
+endpoints, and the detailed router left 9,298 violations after its first
+pass and was stopped at 14 GB, so the unit's routing at 30 % utilization
+is a second problem, as in ``bal_loader_gather`` and ``bal_slot_decide``.
 
 Layout results
 ~~~~~~~~~~~~~~

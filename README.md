@@ -145,7 +145,7 @@ implementation chapter (Layout results).
 | `bal_output` | 12,260 flow | `bal_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | stopped at the hold buffer limit in its first run under this budget (known issue 4) |
 | `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | configured, not run |
-| `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole | configured, not run |
+| `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | missed twice under this budget (known issue 4) |
 | `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | stopped in detailed routing under both budgets (known issue 4) |
 | `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | configured, not run |
 | `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | configured, through synthesis |
@@ -173,7 +173,7 @@ implementation chapter (Layout results).
 | `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | stopped at the hold buffer limit in its first run under this budget (known issue 4) |
 | `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | missed twice under the earlier budget, not run under this one |
+| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | hold at BC -7.8 ps in its first run under this budget (known issue 4) |
 | `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | `bal_encoder_accum_row`, whole | configured, not run |
 | `bal_encoder_accum` own logic (word data and stage control) | not measured | none | not configured |
 | `bal_encoder` own logic (job registers, result FIFOs) | 5,801 flow | none | not configured, see the note below |
@@ -270,12 +270,16 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    The first attempts under the split budget, on the RTL before this
    revision's renames and splits (implementation chapter, Layout under the
    split hold budget):
-   - `bal_loader_fetch` and `bal_llr_gen` (one symbol a cycle) routed
-     with every net routed and no router violation, and missed hold at BC
-     by 4.6 and 2.9 ps on paths that came out about 25 ps faster after
-     detailed routing than the repair estimated with its 20 ps margin
-     (37 and 100 hold buffers, against 3,360 in `bal_loader_fetch` under
-     the earlier budget). The margin is now 40 ps.
+   - `bal_loader_fetch`, `bal_llr_gen` (one symbol a cycle) and
+     `bal_encoder_chain` routed with every net routed and no router
+     violation, and missed hold at BC by 4.6, 2.9 and 7.8 ps on paths that
+     came out faster after detailed routing than the repair estimated with
+     its 20 ps margin (37, 100 and 1,327 hold buffers, against 3,360 in
+     `bal_loader_fetch` under the earlier budget). The margin is now 40 ps.
+   - `bal_slot_read` failed pin placement at 30 % utilization (5,702
+     pins), and at 18 %, as its configuration now draws it, stopped in the
+     clock tree step at the hold buffer limit with its inputs up to 232 ps
+     early, so it has missed twice.
    - `bal_iter_ctrl` and `bal_dma_1` stopped in the clock tree step at the
      hold buffer limit. Their clock trees reach their flops in 196 to 474
      ps, far later than the 135 ps that the port clock assumes, so their
@@ -291,7 +295,12 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    - `bal_loader_gather` and `bal_slot_decide` passed the clock tree step
      and were stopped in detailed routing, with 17,369 and 11,135
      violations after about an hour, `bal_slot_decide` as under the
-     earlier constraints. Both may need a lower placement density.
+     earlier constraints. `bal_iter_ctrl`, laid out on with the per-unit
+     port latency, stopped the same way (9,298 violations after the first
+     pass, 14 GB). These units need a lower placement density or another
+     change for routing, which has not been tried.
+   - `bal_addr_gen` was still being laid out when this revision was
+     written.
 
    `bal_intr_mem`'s floorplan fails (no macro placement at 30 %
    utilization, MPL-0040, and no power grid at 20 %, PDN-0179), so `make
