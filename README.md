@@ -295,8 +295,8 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    - `bal_loader_gather` and `bal_slot_decide` passed the clock tree step
      and were stopped in detailed routing, with 17,369 and 11,135
      violations after about an hour, `bal_slot_decide` as under the
-     earlier constraints. `bal_iter_ctrl`, laid out on with the per-unit
-     port latency, stopped the same way (9,298 violations after the first
+     earlier constraints. `bal_iter_ctrl`, carried on to routing with the
+     per-unit port latency, stopped the same way (9,298 violations after the first
      pass, 14 GB). These units need a lower placement density or another
      change for routing, which has not been tried.
    - `bal_addr_gen` was still being laid out when this revision was
