@@ -673,6 +673,9 @@ Unit                   Clock tree (ps)     First attempt under the split budget
 ``bal_encoder_chain``  not read            routed, every net, no router violation,
                                            hold at BC -7.8 ps (total -1,639 ps),
                                            1,327 hold buffers, 19,907 cells, 47 min
+``bal_addr_gen``       not read            clock tree step passed with 721 hold
+                                           buffers on 265 endpoints, detailed
+                                           routing not finished
 ``bal_slot_read``      not read            pin placement at 30 % (5,702 pins,
                                            PPL-0024), then at 18 % the clock tree
                                            step, hold buffer limit after 6,169

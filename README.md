@@ -144,7 +144,7 @@ implementation chapter (Layout results).
 | `bal_loader` own logic (load sequencer and RAM ports), with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 2,684 flow, and 1 and 283 | none | not configured, see the note below |
 | `bal_output` | 12,260 flow | `bal_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | stopped at the hold buffer limit in its first run under this budget (known issue 4) |
-| `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | configured, not run |
+| `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | first run under this budget not finished (known issue 4) |
 | `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | missed twice under this budget (known issue 4) |
 | `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | stopped in detailed routing under both budgets (known issue 4) |
 | `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | configured, not run |
@@ -299,8 +299,8 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
      per-unit port latency, stopped the same way (9,298 violations after the first
      pass, 14 GB). These units need a lower placement density or another
      change for routing, which has not been tried.
-   - `bal_addr_gen` was still being laid out when this revision was
-     written.
+   - `bal_addr_gen` passed the clock tree step with 721 hold buffers on
+     265 endpoints, and its first run did not finish detailed routing.
 
    `bal_intr_mem`'s floorplan fails (no macro placement at 30 %
    utilization, MPL-0040, and no power grid at 20 %, PDN-0179), so `make
