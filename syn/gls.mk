@@ -19,9 +19,9 @@ gls:
 	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(GLS_WORK)
 	@passed=; failed=; nocontrol=; \
-	for unit in $(GLS_UNITS); do \
+	for pair in $(foreach unit,$(GLS_UNITS),$(unit):$(call PNR_RUN,$(unit))); do \
+	  unit=$${pair%%:*}; run=$${pair#*:}; \
 	  config=$(CURDIR)/syn/$$unit/config.mk; \
-	  run=$$(echo $$unit | sed 's#/#_$(BUILD)_#; t; s#$$#_$(BUILD)#'); \
 	  netlist=$(GLS_RESULTS)/$$run/base/1_2_yosys.v; \
 	  stem=$(GLS_WORK)/$$run; \
 	  outputs=$$(sed -n "s#^$$unit ##p" dv/gls/control_outputs.txt); \
