@@ -232,18 +232,30 @@ ERR_STATUS   0      FETCH       a descriptor fetch had an error response
 ERR_STATUS   1      CPL         a completion write had an error response
 ===========  =====  ==========  =======================================================
 
-Clearing ENABLE stops new descriptor fetches. Jobs already fetched still run
-and complete. A burst that the fetcher started in or before the effect cycle
-of the write runs to its end, so one burst of up to 8 descriptors from one
-ring can still be read after the write response. Its descriptors are handed
-to the job table like any others and HEAD moves past them. No burst starts
-after the effect cycle while ENABLE is clear.
+Clearing ENABLE stops new descriptor fetches, and jobs already fetched still
+run and complete. One fetch can still be read after the write (section
+Clearing ENABLE).
 
-Setting HALT freezes the AXI master at a burst boundary. Bursts already
-started finish, and no unit starts another until you clear HALT. A re-read
-request already offered stays offered until it is accepted, and no new one
-is offered while HALT is set. Jobs are not lost, and they continue when HALT
-is cleared.
+Setting HALT freezes the AXI master at a burst boundary. An address valid
+(``m_axi_arvalid`` or ``m_axi_awvalid``) or ``rr_req_valid`` can still rise
+in the cycle after the effect cycle of the write, and none rises later while
+HALT is set. An address or re-read request already offered stays offered
+until it is accepted, and every burst whose address was offered completes
+with all its data and responses. Jobs are not lost, and they continue when
+you clear HALT.
+
+Clearing ENABLE
+~~~~~~~~~~~~~~~
+
+The fetch in progress when the write takes effect is completed. At the AXI
+port, every descriptor read (``m_axi_arid`` 0) whose AR handshake or read
+beat comes after the effect cycle of the write belongs to one fetch of at
+most 8 consecutive descriptors of one ring. Its descriptors are handed to
+the job table like any others and SQ_HEAD moves past them. Once the last
+beat of that fetch has been taken, no AR handshake with ID 0 follows while
+ENABLE is clear. That fetch can be one that the fetcher starts in the
+effect cycle itself, and its first AR handshake can then come several cycles
+after the write response.
 
 An ERR_STATUS bit is cleared by writing 1 to it. A new error of the same
 cause in the effect cycle of the clear is kept, so the bit reads 1 after the
@@ -283,7 +295,7 @@ descriptors.
 To submit, write the descriptors at entries TAIL onward, then write the new
 tail to SQ_TAIL (the doorbell). The subsystem fetches every descriptor from
 HEAD up to the last tail written, in ring order, and moves HEAD past each
-burst once all of its data has arrived without error. You may overwrite an
+fetch once all of its data has arrived without error. You may overwrite an
 entry as soon as HEAD has moved past it.
 
 Refusals with SLVERR:
@@ -301,17 +313,20 @@ Fetching
 ~~~~~~~~
 
 While ENABLE is set and HALT is clear, the fetcher reads descriptors in
-bursts of up to 8 through DMA read client 0. One burst is in flight at a
-time. A burst never crosses the end of the ring or a 4 KiB boundary, and it
-is started only when the job table has a free entry for every descriptor in
-it.
+fetches of up to 8 consecutive descriptors through DMA read client 0
+(``m_axi_arid`` 0). A fetch is read in one AXI burst, or in two when it
+crosses a 512-byte boundary, and one fetch is in flight at a time. A fetch
+never crosses the end of the ring or a 4 KiB boundary, and it is started
+only when the job table has a free entry for every descriptor in it.
 
 The rings are served in weighted round-robin order. The fetcher visits the
 rings in the order 0, 1, 2, 3, 0 and so on, skipping rings that are empty,
 stopped, unconfigured or have weight 0. On each visit a ring may have up to
-SQ_WEIGHT descriptors fetched, in one or more bursts, and the fetcher moves
+SQ_WEIGHT descriptors fetched, in one or more fetches, and the fetcher moves
 to the next ring when that count is spent or the ring has run empty. A ring
-with weight 0 is never fetched.
+with weight 0 is never fetched. A write to SQ_WEIGHT sets the count of the
+ring's next visit, and a visit in progress keeps its count. Weight 0 ends
+the visit, and no fetch from that ring starts after the effect cycle.
 
 The job table holds up to 64 accepted jobs. Decode jobs are handed to the
 cores oldest first, and ENCODE jobs to the encoder oldest first.
@@ -580,10 +595,11 @@ A RECOVER job with LADDER = L runs these attempts, rung by rung from 0:
    the status is AXI_ERROR or ABORTED. Otherwise the job goes on with
    rung k+1.
 
-An attempt writes its user data to DST only when its status is OK or it is
-the attempt of rung L. An attempt that ends UNCORRECTABLE below rung L
-writes nothing. The record gives the status of the last attempt, its rung in
-RUNG and its ITERATIONS, CORRECTED and counts.
+An attempt writes its user data to DST only when its decode ends OK or it
+is the attempt of rung L. An attempt that ends UNCORRECTABLE below rung L
+writes nothing. What DST holds after an attempt that ends AXI_ERROR is given
+in section Data after an AXI error. The record gives the status of the last
+attempt, its rung in RUNG and its ITERATIONS, CORRECTED and counts.
 
 A re-read error response or a timeout ends the ladder at once with status
 UNCORRECTABLE, RUNG set to the rung whose reads were requested, RR_ERROR or
@@ -638,14 +654,17 @@ other response is stale. A stale response is accepted, dropped and counted
 in RR_STALE, and its buffer, if it has one, is released at once.
 
 When a job's ladder ends on an error, a timeout or an abort while it has
-requests outstanding, those ids stay reserved. An entry is not taken again
-while its next generation has a request that can still be answered, and it
-becomes free once every such request has been answered or RR_EPOCH has been
-written. A request that is
-never answered therefore holds its entry until you write RR_EPOCH.
+requests outstanding, those ids stay reserved. A request still offered on
+``rr_req_*`` when its job's ladder ends counts as outstanding. It stays
+offered until it is accepted, and its answer is stale. An entry is not taken
+again while its next generation has a request that can still be answered,
+and it becomes free once every such request has been answered or RR_EPOCH
+has been written. A request that is never answered therefore holds its
+entry until you write RR_EPOCH.
 
-``rr_rsp_ready`` is high except while the release queue is full, in reset
-and for three cycles after it. At most 64 requests can wait in the timeout
+``rr_rsp_ready`` is low while 14 or more addresses wait in the release
+queue (section Buffer release), in reset and for three cycles after it, and
+high otherwise. At most 64 requests can wait in the timeout
 queue. A request joins it when accepted and leaves it when answered and
 every earlier request has left, or when it times out. A request accepted
 while RR_TIMEOUT is 0 does not join the queue. No request is offered while
@@ -759,15 +778,9 @@ Abort
 -----
 
 Writing a tag to ABORT aborts every job in the job table with that tag. The
-write response is sent once the abort has been applied to every matching
-job, and no descriptor is accepted in between. A tag that matches no job is
-ignored.
-
-A descriptor accepted in the cycle of the write's address and data
-handshake is already in the job table when the abort is applied, so it is
-aborted. From the effect cycle until the write response no descriptor is
-accepted. A descriptor that waits meanwhile is accepted after the response
-and runs normally, also when it carries the aborted tag.
+write response is offered once the abort has been applied to every matching
+job. A tag that matches no job is ignored. Which descriptors the abort
+reaches is given in section Abort and descriptor acceptance.
 
 ===================================  ==================================================
 State of the job                     Effect
@@ -803,9 +816,24 @@ depends on the unit:
 
 A job that returns its result in the same cycle as the abort reaches it
 keeps that result, and so does a RECOVER whose re-read error or timeout is
-seen in the same cycle. A response taken before the abort reaches the job is
-released with the job's other buffers, and one that arrives after it is
-stale.
+seen in the same cycle. A re-read response taken before the abort reaches
+the job, or in the same cycle, is released with the job's other buffers,
+and one that arrives later is stale.
+
+Abort and descriptor acceptance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The abort reaches the jobs with its tag that were accepted into the job
+table up to and including the cycle of the write's address and data
+handshake. No descriptor
+is accepted from the effect cycle up to the cycle before ``s_axil_bvalid``
+rises. From the cycle in which the response is first offered, descriptors
+are accepted again, also before the response handshake, and a descriptor
+accepted then runs normally even when it carries the aborted tag.
+
+The response is offered four cycles after the handshake at the earliest.
+It comes later while a job is being handed to a core or the encoder, and by
+one cycle for each job that matches the tag.
 
 Errors
 ------
@@ -813,7 +841,7 @@ Errors
 ===================================  ==========================================================
 Error response on                    Effect
 ===================================  ==========================================================
-a descriptor fetch                   the burst is discarded and HEAD stays put, the ring stops
+a descriptor fetch                   the fetch is discarded and HEAD stays put, the ring stops
                                      (SQ_ERROR.STOPPED), ERR_STATUS.FETCH is set. Writing 1 to
                                      SQ_ERROR restarts the ring at HEAD
 a data read or write of a job        the job completes AXI_ERROR once its transfers have drained
@@ -835,6 +863,33 @@ or retried by the write, and an error seen later leaves the ring stopped or
 the writer stalled. In every case ERR_STATUS keeps the cause, a restarted
 ring fetches again from HEAD, and a retried record is written at the entry
 it was held for.
+
+Data after an AXI error
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A job that completes AXI_ERROR has written to its destination only what the
+table below gives. The DMA neither retries nor stops a request after an
+error response, and it never writes outside the destination's bytes.
+
+=================================  ==========================================================
+Error response on                  Destination after the job
+=================================  ==========================================================
+a read of the frame load or of     nothing written, because the job is dropped before its
+the encoder input                  output stage
+a write of the output              every burst of the output was issued. Bursts answered
+                                   OKAY hold the output that the job would have written
+                                   without the error, and the bytes of a burst answered with
+                                   an error response may or may not have been written
+=================================  ==========================================================
+
+The output of a decode job is the user data of its stored decisions, whether
+the decode converged or stopped at the iteration limit. An ENCODE job's
+output is its frame. For a RECOVER job the table applies to the attempt
+that ended AXI_ERROR, and the attempts before it wrote nothing, because each
+of them ended UNCORRECTABLE below rung L. So a RECOVER job that ends
+AXI_ERROR on a read has written nothing to DST, and one that ends AXI_ERROR
+on a write of rung L's attempt (or of an attempt whose decode ended OK)
+leaves that attempt's output as the table gives.
 
 Statistics
 ----------
@@ -933,12 +988,18 @@ register read and write               the read returns the old or the new value 
 two register writes                   they take effect in the order of their responses  Register access
 ERR_STATUS clear and a new error of   the new error is kept, and the bit reads 1 after  CTRL, STATUS and ERR_STATUS
 that cause in the effect cycle        the write
-ENABLE cleared and a fetch burst      a burst started in or before the effect cycle     CTRL, STATUS and ERR_STATUS
-                                      finishes, and its descriptors become jobs
+ENABLE cleared and a descriptor       descriptor reads after the effect cycle belong    Clearing ENABLE
+fetch                                 to one fetch, which completes, and no read with
+                                      ID 0 follows it
+HALT set and a new burst or re-read   an address valid or ``rr_req_valid`` can rise up  CTRL, STATUS and ERR_STATUS
+request                               to the cycle after the effect cycle, and offered
+                                      ones complete
 doorbell and a fetch decision on one  the fetch uses the tail it saw and the next       Fetching
 ring                                  decision the new one, so no descriptor is
                                       skipped or fetched twice
 doorbell on a stopped ring            accepted, and fetched after the SQ_ERROR restart  Submission rings
+SQ_WEIGHT write and a visit of that   the visit keeps its count, and weight 0 ends it   Fetching
+ring                                  after the effect cycle
 SQ_ERROR write while the ring is not  changes nothing, and a fetch error seen in the    Errors
 stopped                               effect cycle or before is restarted by the write
 SQ_BASE or SQ_SIZE and a fetch        refused while the ring is not empty or a fetch    Submission rings
@@ -953,10 +1014,11 @@ ladder commit and a RECOVER job       refused (cause 4) while a RECOVER job is i
                                       table, never in the cycle of an acceptance
 RR_EPOCH write and a RECOVER job      refused while a RECOVER job is in the table,      Epoch
                                       never in the cycle of an acceptance
-abort and a descriptor acceptance     a descriptor accepted in the cycle of the ABORT   Abort
-                                      write's handshake is aborted, and none is
+abort and a descriptor acceptance     a descriptor accepted up to the cycle of the      Abort and descriptor acceptance
+                                      ABORT write's handshake is aborted, none is
                                       accepted from the effect cycle until the
-                                      response
+                                      response is offered, and one accepted from then
+                                      on runs normally
 abort and a job finishing             the first event to reach the job decides its      Abort
                                       status, and a result in the same cycle wins
 abort and an AXI error of one job     a core's job completes AXI_ERROR after any error  Abort
@@ -965,14 +1027,16 @@ abort and an AXI error of one job     a core's job completes AXI_ERROR after any
                                       only when its read error reaches the encoder
                                       before the abort, ABORTED in the same cycle
 abort and a re-read response          a response taken before the abort reaches the     Abort
-                                      job is released with its buffers, and a later
-                                      one is stale
+                                      job or in the same cycle is released with its
+                                      buffers, and a later one is stale
 abort and a re-read error or timeout  the first to reach the job wins, and the error    Abort
                                       or timeout wins in the same cycle
 re-read response and its timeout      taken below RR_TIMEOUT cycles, timed out from     Timeout
                                       RR_TIMEOUT + 8, either in between, never both
 re-read error and timeout of one job  the record has RR_ERROR                           Running a ladder
 in one cycle
+ladder end and a request offered on   the request stays offered, counts as outstanding  Re-read port
+``rr_req_*``                          and its answer is stale
 good answer to one read and a         the answer is taken and its buffer held, and the  Timeout
 timeout of another read of one job    timeout applies in a later cycle
 in one cycle
@@ -986,6 +1050,8 @@ two units finishing together          records in either order, each exactly once
 completion ring full                  the writer waits, and no record is dropped        Completion ring
 record and its job's data             the record is written after the data write        Completion record
                                       responses
+AXI error response and a job's        nothing is written after a read error, and every  Data after an AXI error
+output                                output burst is issued after a write error
 completion write error and later      the held record is written again at the same      Errors
 records                               entry by the retry, and later records wait
 CQ_ERROR write while the writer is    changes nothing, and a completion write error     Errors
