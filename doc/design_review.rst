@@ -5,12 +5,18 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it. They worked concrete cases through it in ordinary operation,
 at limits, errors and mode changes, and against the budgets. Each row gives
 the failing case, its severity, the fix (or the reason for none) and the
-tests or runs that cover it. Every test named here is in a test list of the
-repository (``dv/tb/tests.txt``, the core bench, the unit suites and the host
-bench), and every run is a make target.
+tests or runs that cover it. Subsystem tests are listed in
+``dv/tb/tests.txt``, the core bench tests and unit suites in
+``dv/scripts/run_tests.sh``, and the host bench tests are the ``test_*``
+tasks of ``dv/unit/host/bal_host_tb.sv``, named as the bench prints them.
+Every run is a make target. Section Where the checks run says which of them
+continuous integration runs.
 
 Plan review
 -----------
+
+These are the eight findings of the review record Design review of the
+architecture plan, in its order.
 
 .. list-table::
    :header-rows: 1
@@ -310,3 +316,27 @@ ladder commit checks and the buffer release paths were found sound.
        until its write and asserts that no read reaches a pending word.
      - core bench (all shapes, bit-exact against the model, with the
        assertion bound)
+
+Where the checks run
+--------------------
+
+Continuous integration (``.ci/run``, which calls ``make ci``) runs these
+checks at seed 7:
+
+* on the small build, every unit suite, every core bench test and every
+  subsystem test, in the short form (``FORM=short``), with the host bench at
+  the small build's parameters only
+* on the large build, the subsystem tests ``smoke_decode_hard``,
+  ``dual_core``, ``decode_soft`` and ``recover_abort``
+* ``make formal``, without the histogram proof ``bal_stats_hist``, so the job
+  table proof named above runs in it.
+
+So every test named in the tables runs in CI on the small build, and of the
+make targets named, only ``make formal`` runs in CI. ``make model``,
+``make model-faults`` and ``make fer`` run outside it. The large build's
+runs of the unit suites, the core bench and the other subsystem tests, the
+host bench at the large build's parameters, and the full form of the
+subsystem tests run only under ``make test``. The short form runs fewer jobs
+or rounds in several tests. In ``parity_errors`` it places the bit error in
+every parity symbol of the shortened dc 12 code but only in every eighth
+parity symbol of the nominal code and in its last two.
