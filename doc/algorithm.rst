@@ -229,10 +229,10 @@ count. Their valid positions are taken in order, the first n_m are kept, and
 if fewer than n_m are kept the message is padded with LLR 63 and the
 smallest symbols not already present, in ascending order. The cut places
 couple k of the result at stream position k + T - n_m or earlier, so the
-check node can emit couple k as soon as that position has arrived. Every symbol is then divided by the input's edge coefficient, also
-when the message is the certain-zero message, and a coefficient of 0 (on
-inputs beyond dc) divides to symbol 0. Outputs for inputs dc to 23 are
-discarded.
+check node can emit couple k as soon as that position has arrived. Every
+symbol is then divided by the input's edge coefficient, also when the
+message is the certain-zero message, and a coefficient of 0 (on inputs
+beyond dc) divides to symbol 0. Outputs for inputs dc to 23 are discarded.
 
 Decoding schedule
 -----------------
@@ -264,7 +264,9 @@ status UNCORRECTABLE and reports L. A frame that is already a codeword
 converges in iteration 1.
 
 The decoded frame is the stored decisions. A decode job writes the user data
-part to its destination in both cases.
+part to its destination in both cases, except a RECOVER attempt below its
+last rung that ends UNCORRECTABLE (interface chapter, section Running a
+ladder).
 
 Correction counts
 -----------------

@@ -2,8 +2,8 @@ Check node processor
 ====================
 
 ``bal_cnp`` computes the dc check-to-variable messages and the parity of one
-check from its dc variable-to-check messages, exactly as the chapter "Check
-node" of the algorithm specification defines them. It takes one couple of each
+check from its dc variable-to-check messages, exactly as section Check node
+of the algorithm chapter defines them. It takes one couple of each
 of its 24 inputs per cycle, accepts a new check every T = NM + 4 cycles and
 returns the result after a fixed latency that does not depend on the data.
 The P CNPs of a core therefore run in lock-step. The ports are those of
@@ -101,15 +101,15 @@ couples after a read.
 
 The queue can only be empty with no valid position arriving once the cut has
 been reached, and from then on every read is padding. A padding couple takes
-LLR 63 and the smallest symbol missing from an NM-bit presence mask, and sets
-that symbol in the mask. Fewer than NM couples
-are kept when padding occurs, so every padding symbol is below NM. The mask
+LLR 63 and the smallest symbol missing from an NM-bit presence mask, and
+sets that symbol in the mask. Fewer than NM couples are kept when padding
+occurs, so every padding symbol is below NM. The mask
 holds every kept symbol by the first padding read, because the couples kept
 before the cut were all registered in earlier cycles.
 
 The read path is the queue head, the bypass and an NM-bit find-first-zero in
-parallel, then the output switch and the GF(64) divider,
-registered in ``out_couple``. The mask update is a one-cycle loop through the
+parallel, then the output switch and the GF(64) divider, registered in
+``out_couple``. The mask update is a one-cycle loop through the
 find-first-zero and a decoder.
 
 Elementary check node
@@ -163,10 +163,11 @@ The critical path is a loop of one cycle. It runs from a line index through
 the buffer read (T to 1, with the port bypass) and a 7-bit adder, through
 the comparison of up to four sums, the second-pick multiplexer, the symbol
 multiplexer and the 64-to-1 mask read, to the keep decision of the second
-cell and the queue and mask updates. Mapped by Yosys and ABC to the ASAP7
-RVT slow-corner cells without wire load, this path takes 2.04 ns in a
-(2, 2) node, 2.03 ns in a (1, 2) node and 1.86 ns in a (1, 1) node at
-T = 20, against the 2.78 ns period. It is the path to watch after placement.
+cell and the queue and mask updates. In ``make synth`` (slow corner, before
+placement) it leaves a worst setup slack of +286 ps in a (2, 2) node,
++307 ps in a (1, 2) node and +465 ps in a (1, 1) node at T = 20, against the
+2.78 ns period (implementation chapter, Results). It is the path to watch
+after placement.
 If it fails there, you can move the mask reads ahead of the picks by reading
 the mask with the symbol of every head and next cell, at the cost of more
 64-to-1 multiplexers per node.
@@ -177,7 +178,8 @@ Network timing
 With stream times counted from the sorted inputs, F_p leaves the forward
 chain at the sum of the node delays (a + 1) of the forward nodes 1 to p
 (F_22 at 47) and B_p leaves the backward chain at the sum for nodes 22 down
-to p (B_1 at 49). Each merge node starts when the later of F_(p-1) and B_(p+1) arrives.
+to p (B_1 at 49). Each merge node starts when the later of F_(p-1) and
+B_(p+1) arrives.
 The latest output, V_0 = B_1, sets the network latency to 49 cycles in both
 builds.
 
@@ -210,9 +212,9 @@ T/2 kept cells (130 flip-flops at T = 20), the line indices, the
 pass-through delay and the output register, about 780 flip-flops in a
 (2, 2) node of the large build. The 66 nodes take about 51,000 flip-flops
 per CNP, against 21,166 in delay lines, 1,680 in compaction (1,584 in the
-small build, a four-couple queue, two 3-bit counts and an NM-bit presence mask
-for each of the 24 streams), about 2,100 at the entry and 1,080 in the context
-queue (four entries of 270 bits, five in the small build). Because each
+small build, a four-couple queue, two 3-bit counts and an NM-bit presence
+mask for each of the 24 streams), about 2,100 at the entry and 1,080 in the
+context queue (four entries of 270 bits, five in the small build). Because each
 result is read while its stream still arrives, the compaction needs no
 NM-couple buffer per stream, which would take about 3,900 more flip-flops per
 CNP in the large build. ``make synth`` gives cell areas of 808.7, 931.4
@@ -225,8 +227,7 @@ Reset
 -----
 
 ``rst_n`` clears every start and phase register, the compaction counts and
-masks, and the context queue. A
-check that is in flight when reset is asserted is lost, and ``out_start``
+masks, and the context queue. A check that is in flight when reset is asserted is lost, and ``out_start``
 stays low until a check started after the reset has passed through. It is
 also forced low while ``rst_n`` is low, so it cannot pulse before a clock edge
 has cleared its register. Data registers are not reset, because a check
@@ -245,11 +246,11 @@ switch used. ``bal_cnp_presort_chk`` checks that the order matrix equals the
 order, that an input whose row of the matrix is contained in another's counts
 fewer inputs ahead (in that same cycle, the only one in which the matrix
 changes), and that the ranks of every check are a permutation ordered by
-(key, input index). The formal chapter proves the same properties. ``bal_cnp_switch_chk`` checks that
-every input lands at the sorted position of its rank, and applies an output
-switch to the input switch result and checks that every stream returns to
-its own input. ``bal_cnp_compact_chk`` checks that the
-compaction queue never overflows and that padding starts only at the cut with
+(key, input index). The formal chapter proves the same properties.
+``bal_cnp_switch_chk`` checks that every input lands at the sorted position
+of its rank, and applies an output switch to the input switch result and
+checks that every stream returns to its own input. ``bal_cnp_compact_chk``
+checks that the compaction queue never overflows and that padding starts only at the cut with
 a free symbol left. ``bal_ecn_chk`` checks every node output stream
 (position 0 valid at LLR 0, sorted, valid symbols distinct) and the start
 spacing. On the selection side it checks that selections happen only in

@@ -54,8 +54,8 @@ its check's parity with its first output couple.
 
 When row 1 of iteration i has released, the iteration converged if no
 parity was nonzero and no decision changed. Every parity has arrived by then,
-because a CNP returns it with its first output couple. The frame then finishes with OK
-and iteration count i. Otherwise it finishes with UNCORRECTABLE and the
+because a CNP returns it with its first output couple. The frame then
+finishes with OK and iteration count i. Otherwise it finishes with UNCORRECTABLE and the
 iteration limit when i has reached the limit (a limit of 0 counts as 1), or
 starts iteration i + 1. The verdict is taken before the frame's next row
 could issue, so no work is ever started speculatively.
@@ -240,8 +240,8 @@ and CORE_NO_BUILD=1 reuses a built simulator.
 
 The checkers ``bal_core_chk``, ``bal_iter_ctrl_chk``, ``bal_loader_chk`` and
 ``bal_output_chk`` are bound into the design. They check that a core keeps
-ready high until it takes a job, that a row issues
-only after its frame's previous row has released, that one row issues at a
+ready high until it takes a job, that a row issues only after its frame's
+previous row has released, that one row issues at a
 time with its slots in order, that no two jobs share a buffer and none is
 freed twice, that every accepted job produces exactly one result, that each
 bank serves one column per cycle, that no read meets a write of the same

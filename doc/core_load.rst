@@ -54,7 +54,8 @@ has more than one buffer loading.
 #. Sweep. Groups are visited row by row across the banks (group g = bank x G
    + row). Each group's counts are mapped through the LLR table to bit LLRs,
    and its channel hard symbols are written to ``bal_chd_mem``. The symbol
-   LLR generator takes eight symbols a cycle. Its output for a group is
+   LLR generators take eight symbols a cycle in the large build and four in
+   the small build (section Symbol LLR generator). Their output for a group is
    collected in a staging slot, which then writes one intrinsic word a cycle
    (couple n of all P lanes) to its bank. Known-zero symbols get the
    certain-zero message and hard symbol 0.
@@ -94,36 +95,18 @@ it is accepted. The answer follows the write's done pulse. A write error
 sets ``error`` and the status AXI_ERROR in ``out_done_t.result``. A frame
 with no user symbols writes nothing.
 
-For the nominal large frame the writer takes about 255 cycles from command to
-answer in its testbench (random backpressure and a done pulse up to 20
-cycles after the last beat), and about 540 cycles in the small build.
+No test measures the writer's time on its own. It overlaps the decoding of
+the core's other frames, and the subsystem test ``throughput_hard`` includes
+it (README, Measured results).
 
 Variable node lane
 ------------------
 
 ``bal_vnp`` has a fixed latency of n_m + 3 cycles from ``in_start`` to
-``out_start`` (19 large, 15 small) and accepts a new message every T = n_m + 4
-cycles.
-
-===================  ==========================  ========================================
-Cycles after start   Step                        Hardware
-===================  ==========================  ========================================
-0 to n_m-1           gather                      each new couple is looked up in the
-                                                 other list received so far, matches are
-                                                 marked on both sides
-n_m to 2 n_m-1       sums                        I couple i and C couple i form their
-                                                 full-width sums, missing symbols take
-                                                 the last LLR plus the offset
-n_m+1 to 2 n_m       insertion                   two candidates a cycle enter a sorted
-                                                 list of n_m entries ordered by (sum,
-                                                 symbol)
-2 n_m+1 onwards      output                      the list is normalized by its first sum
-                                                 and saturated at 63, one couple a cycle
-===================  ==========================  ========================================
-
-A C2V symbol that is also in the intrinsic is dropped, because the
-intrinsic's candidate already carries the sum. With ``in_no_message`` the
-intrinsic couples are appended in their order, so V is exactly I. With
+``out_start`` (19 large, 15 small) and accepts a new message every
+T = n_m + 4 cycles. It merges while the couples arrive, and its stages are
+given in the microarchitecture chapter, section Load and output side. With
+``in_no_message`` the intrinsic passes unchanged, so V is exactly I. With
 ``in_known_zero`` the certain-zero message is sent and the decision is 0.
 
 Symbol LLR generator
@@ -132,10 +115,10 @@ Symbol LLR generator
 ``bal_llr_gen`` has a fixed latency of 10 cycles and accepts ``SYMS``
 symbols every cycle (eight by default). The sweep holds one generator with
 ``SYMS = 1`` for each lane that it feeds, four in the small build and eight
-in the large build, so that synthesis maps a lane once. For each symbol the list of the 16 smallest (sum, symbol) pairs
-is built bit by bit: the list of bits 0 to k-1 is merged with a copy of itself
-in which bit k is flipped and its magnitude added, by a bitonic merge, and
-only the lowest 16 are kept. The merge is exact at full width. Because sums
+in the large build, so that synthesis maps a lane once. For each symbol the
+list of the 16 smallest (sum, symbol) pairs is built bit by bit: the list of
+bits 0 to k-1 is merged with a copy of itself in which bit k is flipped and
+its magnitude added, by a bitonic merge, and only the lowest 16 are kept. The merge is exact at full width. Because sums
 of 63 and more tie after saturation and must then be ordered by symbol, a
 second path marks the saturated symbols in symbol order and picks the
 smallest n_m - 7 of them (the empty flip and the six single flips never

@@ -3,8 +3,8 @@ Formal Proofs
 
 SymbiYosys proves four blocks at small sizes: the job table with its
 recovery ports free and the job table with the recovery sequencer (nothing
-lost or duplicated), the
-statistics counters (exact counts, saturation and the HI-word latch), and
+lost or duplicated), the statistics counters (exact counts, saturation and
+the HI-word latch), and
 the check node pre-sort with its two switches (the ranks are a permutation
 in (key, index) order, and the output switch inverts the pre-sort). You run
 every proof with ``make formal``, which calls ``dv/formal/run.sh``. It runs
@@ -107,8 +107,8 @@ Record fields                               the record carries the tag and ring,
                                             failure records
 Entry take                                  a take names an offered entry and a
                                             queued RECOVER job that holds none, and
-                                            ``jt_rec_start_*`` follows one cycle
-                                            later with the same entry
+                                            ``job_table_recovery_start_*`` follows
+                                            one cycle later with the same entry
 Attempt queued                              an attempt the sequencer hands over is
                                             queued for dispatch unless its job ends
                                             in the same cycle
@@ -422,7 +422,11 @@ The old text is
 ``outstanding_q[tq_head.entry][tq_head.read] && (tq_last_q[tq_head.entry][tq_head.read] == tq_head.seq);``
 and the new text ``outstanding_q[tq_head.entry][tq_head.read];``. With it,
 ``recover alias`` fails: the 17th take completes UNCORRECTABLE with
-RR_TIMEOUT (3 errors, no other test fails).
+RR_TIMEOUT (3 errors, no other test fails). This text and its names are
+those of the revision before the recovery sequencer was split into its
+waiting entries, timeout queue and buffer release. The same test is now the
+``timeout_match`` expression of ``bal_recovery_entry.sv``, and the fault has
+not been planted there again.
 
 =======  ===============  ======================================================
 Build    Seeds            Result on the faulty copy
@@ -432,7 +436,7 @@ large    1 and 7          ``recover alias`` fails in both runs as described abov
 =======  ===============  ======================================================
 
 The small build's runs used the sources of the revision before the
-``recover_reserved_gen`` test was added, with the fault and with diagnostic
+``recover reserved generation`` test was added, with the fault and with diagnostic
 prints added to the copy's testbench. The large build's runs used the copy
 of an earlier revision whose host files differ in ``bal_ring_fetch``,
 ``bal_code_table`` and two checkers, with the same test. An earlier note that
@@ -501,7 +505,11 @@ recovery and statistics proofs were added, most of it in
 ``bal_job_table_cover`` were run again after the job table harness was
 rewritten, with ``run.sh`` and ``FORMAL_SKIP`` set to every other proof, on
 a host with a load average of about 14 on 6 cores whose core they shared
-with a testbench build. Together they took 154 s of CPU time.
+with a testbench build. Together they took 154 s of CPU time. The times
+in the table come from these runs, before the recovery sequencer was split.
+On this revision the proofs other than ``bal_stats_hist`` passed in CI's
+formal step (README, known issue 8), and their own times were not taken
+again.
 
 ============================  =============== ==========================  ======  =======
 Proof                         Engine          Mode                        Wall    Process

@@ -73,12 +73,13 @@ Job dispatch
 
 The job table hands a decode job to a core on a valid/ready channel carrying
 ``core_job_t`` (job index, code slot, read count, LLR table, destination and
-up to seven source addresses). For DECODE_HARD the job table fills
-the LLR table field with the slot's hard table and sets the read count to 1,
-so a core treats both decode modes alike. A core raises ready while it has a free load
-buffer. Once raised, ready stays high until the core takes a job, because only
-an accepted job takes a load buffer or starts a load. It returns one ``job_result_t`` per job on a valid/ready channel,
-after the job's last data write has had its response. An abort request
+up to seven source addresses). For DECODE_HARD the job table fills the LLR
+table field with the slot's hard table and sets the read count to 1, so a
+core treats both decode modes alike. A core raises ready while it has a free
+load buffer. Once raised, ready stays high until the core takes a job,
+because only an accepted job takes a load buffer or starts a load. It
+returns one ``job_result_t`` per job on a valid/ready channel, after the
+job's last data write has had its response. An abort request
 (valid with a job index) names a job the core holds. The core drops a loading
 or decoding job at its next slot boundary, drains the DMA transfers already
 issued for it and returns ABORTED. A job whose output writing has begun runs
@@ -278,9 +279,9 @@ the job result.
 
 The loader writes the intrinsic banks on ``load_intrinsic_wr_valid``,
 ``load_intrinsic_wr_buf``, ``load_intrinsic_wr_bank_en``,
-``load_intrinsic_wr_addr`` and ``load_intrinsic_wr_data``, and the channel hard
-symbols on the ``load_chd_wr_*`` port. Only the output writer reads
-``bal_chd_mem``, on ``out_chd_rd_*``. The output writer names the decision
+``load_intrinsic_wr_addr`` and ``load_intrinsic_wr_data``, and the channel
+hard symbols on the ``load_channel_hd_wr_*`` port. Only the output writer
+reads ``bal_chd_mem``, on ``out_channel_hd_rd_*``. The output writer names the decision
 buffer it reads on ``out_dec_rd_buf``. A load answer can carry both ``error``
 and ``aborted``.
 
@@ -306,10 +307,9 @@ cycle. A symbol seen in one message only stays in a list of its own. Its sum
 is its LLR plus the other message's last LLR and the offset, the same for
 the whole list, so the intrinsic-only list is already in final order as it
 arrives, and the check-only list only needs equal LLRs ordered by symbol on
-insertion. Every
-intrinsic symbol is either unmatched or has a sum, so the intrinsic-only
-list and the sorted sums share one array of n_m entries, the couples from
-the bottom and the sums in reverse order from the top. When the last sum is
+insertion. Every intrinsic symbol is either unmatched or has a sum, so the
+intrinsic-only list and the sorted sums share one array of n_m entries, the
+couples from the bottom and the sums in reverse order from the top. When the last sum is
 in, this array and the check-only list are copied into merge registers,
 which frees them for the next message. The merge then takes the smallest of
 the three list heads each cycle, and the output stage subtracts the first
