@@ -1,4 +1,4 @@
-Formal Proofs
+Formal proofs
 =============
 
 SymbiYosys proves four blocks at small sizes: the job table with its
