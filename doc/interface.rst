@@ -644,7 +644,8 @@ holds it until its terminal status is set, through all its attempts. Jobs
 take entries in acceptance order. A RECOVER job that finds every entry held
 stays in the job table without requesting and without a timeout until one is
 free. Each time an entry is taken it gets the next generation (modulo 16), and
-every request of that job carries it.
+every request of that job carries it. Requests of different jobs are offered
+in any order.
 
 The sequencer answers each request at most once, in any order. A response is
 taken when its EPOCH equals RR_EPOCH, its ENTRY is held by a job with that
@@ -752,7 +753,8 @@ Every buffer address taken with a response is released exactly once on
   returns, also when it was aborted there).
 
 Releases wait in a queue of 16 addresses while ``rr_rel_ready`` is low.
-Releases and records are not ordered with each other. A reset ends any
+Releases come in any order, and releases and records are not ordered with
+each other. A reset ends any
 release offer on ``rr_rel_*`` without a transfer, and no buffer handed out
 before the reset is released after it. When the sequencer sees the
 subsystem reset it must take back every buffer that it has sent with a
