@@ -244,6 +244,12 @@ until it is accepted, and every burst whose address was offered completes
 with all its data and responses. Jobs are not lost, and they continue when
 you clear HALT.
 
+An ERR_STATUS bit is cleared by writing 1 to it. A new error of the same
+cause in the effect cycle of the clear is kept, so the bit reads 1 after the
+write and IRQ_STATUS.ERR stays set. An error in an earlier cycle is cleared
+with the bit. Clearing FETCH does not restart the ring, and clearing CPL
+does not retry the record.
+
 Clearing ENABLE
 ~~~~~~~~~~~~~~~
 
@@ -256,12 +262,6 @@ beat of that fetch has been taken, no AR handshake with ID 0 follows while
 ENABLE is clear. That fetch can be one that the fetcher starts in the
 effect cycle itself, and its first AR handshake can then come several cycles
 after the write response.
-
-An ERR_STATUS bit is cleared by writing 1 to it. A new error of the same
-cause in the effect cycle of the clear is kept, so the bit reads 1 after the
-write and IRQ_STATUS.ERR stays set. An error in an earlier cycle is cleared
-with the bit. Clearing FETCH does not restart the ring, and clearing CPL
-does not retry the record.
 
 Interrupt
 ---------
@@ -827,11 +827,11 @@ Abort and descriptor acceptance
 
 The abort reaches the jobs with its tag that were accepted into the job
 table up to and including the cycle of the write's address and data
-handshake. No descriptor
-is accepted from the effect cycle up to the cycle before ``s_axil_bvalid``
-rises. From the cycle in which the response is first offered, descriptors
-are accepted again, also before the response handshake, and a descriptor
-accepted then runs normally even when it carries the aborted tag.
+handshake. No descriptor is accepted from the effect cycle up to the cycle
+before ``s_axil_bvalid`` rises. From the cycle in which the response is
+first offered, descriptors are accepted again, also before the response
+handshake, and a descriptor accepted then runs normally even when it
+carries the aborted tag.
 
 The response is offered four cycles after the handshake at the earliest.
 It comes later while a job is being handed to a core or the encoder, and by
