@@ -152,15 +152,21 @@ such a descriptor invalid, so it never reaches the table as valid.
 a RECOVER job, the record handed to the completion writer after each of
 these flows, which shows that the properties are not vacuous along them:
 
-==============================================================  =====
-Flow                                                            Step
-==============================================================  =====
-rung 0 ended by a re-read failure, and an abort that reaches    6
-the job ignored (record UNCORRECTABLE)
-rung 0 UNCORRECTABLE, rung 1 ended by a re-read error           11
-rung 0 UNCORRECTABLE, the next rung, then an abort              13
-rung 0 UNCORRECTABLE, rung 1 OK                                 15
-==============================================================  =====
+.. list-table::
+   :header-rows: 1
+   :widths: 85 15
+
+   * - Flow
+     - Step
+   * - rung 0 ended by a re-read failure, and an abort that reaches the job
+       ignored (record UNCORRECTABLE)
+     - 6
+   * - rung 0 UNCORRECTABLE, rung 1 ended by a re-read error
+     - 11
+   * - rung 0 UNCORRECTABLE, the next rung, then an abort
+     - 13
+   * - rung 0 UNCORRECTABLE, rung 1 OK
+     - 15
 
 Every property was checked against a planted fault. These are deliberate
 test bugs, each applied to a copy of ``bal_job_table.sv`` outside ``rtl/``.

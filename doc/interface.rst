@@ -784,21 +784,29 @@ write response is offered once the abort has been applied to every matching
 job. A tag that matches no job is ignored. Which descriptors the abort
 reaches is given in section Abort and descriptor acceptance.
 
-===================================  ==================================================
-State of the job                     Effect
-===================================  ==================================================
-waiting for dispatch                 completes ABORTED at once, reads and writes nothing
-RECOVER waiting for an entry         completes ABORTED at once
-RECOVER waiting on re-reads, or      completes ABORTED at once, its outstanding requests
-its attempt waiting for dispatch     become stale and its buffers are released
-loading, decoding or encoding        dropped at its next slot or beat boundary, then
-                                     completes ABORTED after its issued DMA transfers
-                                     have drained (a RECOVER then releases its buffers)
-RECOVER ended by a re-read error or  ignored, the job completes UNCORRECTABLE with
-timeout, record waiting              RR_ERROR or RR_TIMEOUT
-writing output                       ignored, the job completes normally
-finished, record waiting             ignored, the record is written as it stands
-===================================  ==================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - State of the job
+     - Effect
+   * - waiting for dispatch
+     - completes ABORTED at once, reads and writes nothing
+   * - RECOVER waiting for an entry
+     - completes ABORTED at once
+   * - RECOVER waiting on re-reads, or its attempt waiting for dispatch
+     - completes ABORTED at once, its outstanding requests become stale and its
+       buffers are released
+   * - loading, decoding or encoding
+     - dropped at its next slot or beat boundary, then completes ABORTED after
+       its issued DMA transfers have drained (a RECOVER then releases its
+       buffers)
+   * - RECOVER ended by a re-read error or timeout, record waiting
+     - ignored, the job completes UNCORRECTABLE with RR_ERROR or RR_TIMEOUT
+   * - writing output
+     - ignored, the job completes normally
+   * - finished, record waiting
+     - ignored, the record is written as it stands
 
 An aborted RECOVER record has RUNG set to the rung it had reached and all
 counts 0. The first event to reach the job decides its terminal status,
@@ -873,16 +881,19 @@ A job that completes AXI_ERROR has written to its destination only what the
 table below gives. The DMA neither retries nor stops a request after an
 error response, and it never writes outside the destination's bytes.
 
-=================================  ==========================================================
-Error response on                  Destination after the job
-=================================  ==========================================================
-a read of the frame load or of     nothing written, because the job is dropped before its
-the encoder input                  output stage
-a write of the output              every burst of the output was issued. Bursts answered
-                                   OKAY hold the output that the job would have written
-                                   without the error, and the bytes of a burst answered with
-                                   an error response may or may not have been written
-=================================  ==========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Error response on
+     - Destination after the job
+   * - a read of the frame load or of the encoder input
+     - nothing written, because the job is dropped before its output stage
+   * - a write of the output
+     - every burst of the output was issued. Bursts answered OKAY hold the
+       output that the job would have written without the error, and the bytes
+       of a burst answered with an error response may or may not have been
+       written
 
 The output of a decode job is the user data of its stored decisions, whether
 the decode converged or stopped at the iteration limit. An ENCODE job's
@@ -983,93 +994,156 @@ Where two requests meet on one register, table, job or port in one cycle,
 or overlap in time, the outcome is given below with the section that states
 the rule. Where the outcome is "either order", you must not rely on one.
 
-====================================  ================================================  ==================
-Requests that meet                    Outcome                                           Section
-====================================  ================================================  ==================
-register read and write               the read returns the old or the new value         Register access
-two register writes                   they take effect in the order of their responses  Register access
-ERR_STATUS clear and a new error of   the new error is kept, and the bit reads 1 after  CTRL, STATUS and ERR_STATUS
-that cause in the effect cycle        the write
-ENABLE cleared and a descriptor       descriptor reads after the effect cycle belong    Clearing ENABLE
-fetch                                 to one fetch, which completes, and no read with
-                                      ID 0 follows it
-HALT set and a new burst or re-read   an address valid or ``rr_req_valid`` can rise up  CTRL, STATUS and ERR_STATUS
-request                               to the cycle after the effect cycle, and offered
-                                      ones complete
-doorbell and a fetch decision on one  the fetch uses the tail it saw and the next       Fetching
-ring                                  decision the new one, so no descriptor is
-                                      skipped or fetched twice
-doorbell on a stopped ring            accepted, and fetched after the SQ_ERROR restart  Submission rings
-SQ_WEIGHT write and a visit of that   the visit keeps its count, and weight 0 ends it   Fetching
-ring                                  after the effect cycle
-SQ_ERROR write while the ring is not  changes nothing, and a fetch error seen in the    Errors
-stopped                               effect cycle or before is restarted by the write
-SQ_BASE or SQ_SIZE and a fetch        refused while the ring is not empty or a fetch    Submission rings
-                                      from it is in flight
-descriptors and a full job table      no burst starts until the table has an entry for  Fetching
-                                      each of its descriptors
-slot write and a job naming the slot  refused while the slot is busy, never in the      Code slots
-                                      cycle of an acceptance
-LLR table write and a job naming it   refused while the table is in use, never in the   LLR tables
-                                      cycle of an acceptance
-ladder commit and a RECOVER job       refused (cause 4) while a RECOVER job is in the   Ladder table
-                                      table, never in the cycle of an acceptance
-RR_EPOCH write and a RECOVER job      refused while a RECOVER job is in the table,      Epoch
-                                      never in the cycle of an acceptance
-abort and a descriptor acceptance     a descriptor accepted up to the cycle of the      Abort and descriptor acceptance
-                                      ABORT write's handshake is aborted, none is
-                                      accepted from the effect cycle until the
-                                      response is offered, and one accepted from then
-                                      on runs normally
-abort and a job finishing             the first event to reach the job decides its      Abort
-                                      status, and a result in the same cycle wins
-abort and an AXI error of one job     a core's job completes AXI_ERROR after any error  Abort
-                                      response to its load reads, also one after the
-                                      abort, and an ENCODE job completes AXI_ERROR
-                                      only when its read error reaches the encoder
-                                      before the abort, ABORTED in the same cycle
-abort and a re-read response          a response taken before the abort reaches the     Abort
-                                      job or in the same cycle is released with its
-                                      buffers, and a later one is stale
-abort and a re-read error or timeout  the first to reach the job wins, and the error    Abort
-                                      or timeout wins in the same cycle
-re-read response and its timeout      taken below RR_TIMEOUT cycles, timed out from     Timeout
-                                      RR_TIMEOUT + 8, either in between, never both
-re-read error and timeout of one job  the record has RR_ERROR                           Running a ladder
-in one cycle
-ladder end and a request offered on   the request stays offered, counts as outstanding  Re-read port
-``rr_req_*``                          and its answer is stale
-good answer to one read and a         the answer is taken and its buffer held, and the  Timeout
-timeout of another read of one job    timeout applies in a later cycle
-in one cycle
-RR_TIMEOUT write and a re-read        a request accepted in the effect cycle or before  Timeout
-request                               uses the old value, a later one the new value
-RECOVER job and 32 held entries       the job waits without a timeout until an entry    Re-read port
-                                      is free
-release and ``rr_rel_ready`` low      releases queue, then responses wait, and none is  Buffer release
-                                      lost
-two units finishing together          records in either order, each exactly once        Completion record
-completion ring full                  the writer waits, and no record is dropped        Completion ring
-record and its job's data             the record is written after the data write        Completion record
-                                      responses
-AXI error response and a job's        nothing is written after a read error, and every  Data after an AXI error
-output                                output burst is issued after a write error
-completion write error and later      the held record is written again at the same      Errors
-records                               entry by the retry, and later records wait
-CQ_ERROR write while the writer is    changes nothing, and a completion write error     Errors
-not stalled                           seen in the effect cycle or before is retried by
-                                      the write
-CQ_HEAD write past CQ_TAIL            used as written, the writer fills only entries    Completion ring
-                                      that were free before the write, and P counts
-                                      from the new value
-CQ_HEAD write and a record landing    CPL follows CQ_TAIL minus CQ_HEAD, so no record   Interrupt
-                                      goes unannounced
-a job's data write and another job's  either order                                      Descriptor
-read of the same bytes
-STAT_CLEAR and a counter update       the update is counted after the clear             Statistics
-counter read and a counter update     an update in the cycle after the address          Statistics
-                                      handshake is not seen
-reset and traffic                     every job is discarded without a record, and no   Reset
-                                      port accepts a transfer until three cycles after
-                                      ``rst_n`` rises
-====================================  ================================================  ==================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Requests that meet
+     - Outcome
+     - Section
+   * - register read and write
+     - the read returns the old or the new value
+     - Register access
+   * - two register writes
+     - they take effect in the order of their responses
+     - Register access
+   * - ERR_STATUS clear and a new error of that cause in the effect cycle
+     - the new error is kept, and the bit reads 1 after the write
+     - CTRL, STATUS and ERR_STATUS
+   * - ENABLE cleared and a descriptor fetch
+     - descriptor reads after the effect cycle belong to one fetch, which
+       completes, and no read with ID 0 follows it
+     - Clearing ENABLE
+   * - HALT set and a new burst or re-read request
+     - an address valid or ``rr_req_valid`` can rise up to the cycle after the
+       effect cycle, and offered ones complete
+     - CTRL, STATUS and ERR_STATUS
+   * - doorbell and a fetch decision on one ring
+     - the fetch uses the tail it saw and the next decision the new one, so no
+       descriptor is skipped or fetched twice
+     - Fetching
+   * - doorbell on a stopped ring
+     - accepted, and fetched after the SQ_ERROR restart
+     - Submission rings
+   * - SQ_WEIGHT write and a visit of that ring
+     - the visit keeps its count, and weight 0 ends it after the effect cycle
+     - Fetching
+   * - SQ_ERROR write while the ring is not stopped
+     - changes nothing, and a fetch error seen in the effect cycle or before is
+       restarted by the write
+     - Errors
+   * - SQ_BASE or SQ_SIZE and a fetch
+     - refused while the ring is not empty or a fetch from it is in flight
+     - Submission rings
+   * - descriptors and a full job table
+     - no fetch starts until the table has an entry for each of its descriptors
+     - Fetching
+   * - slot write and a job naming the slot
+     - refused while the slot is busy, never in the cycle of an acceptance
+     - Code slots
+   * - LLR table write and a job naming it
+     - refused while the table is in use, never in the cycle of an acceptance
+     - LLR tables
+   * - ladder commit and a RECOVER job
+     - refused (cause 4) while a RECOVER job is in the table, never in the
+       cycle of an acceptance
+     - Ladder table
+   * - RR_EPOCH write and a RECOVER job
+     - refused while a RECOVER job is in the table, never in the cycle of an
+       acceptance
+     - Epoch
+   * - abort and a descriptor acceptance
+     - a descriptor accepted up to the cycle of the ABORT write's handshake is
+       aborted, none is accepted from the effect cycle until the response is
+       offered, and one accepted from then on runs normally
+     - Abort and descriptor acceptance
+   * - abort and a job finishing
+     - the first event to reach the job decides its status, and a result in the
+       same cycle wins
+     - Abort
+   * - abort and an AXI error of one job
+     - a core's job completes AXI_ERROR after any error response to its load
+       reads, also one after the abort, and an ENCODE job completes AXI_ERROR
+       only when its read error reaches the encoder before the abort, ABORTED
+       in the same cycle
+     - Abort
+   * - abort and a re-read response
+     - a response taken before the abort reaches the job or in the same cycle
+       is released with its buffers, and a later one is stale
+     - Abort
+   * - abort and a re-read error or timeout
+     - the first to reach the job wins, and the error or timeout wins in the
+       same cycle
+     - Abort
+   * - re-read response and its timeout
+     - taken below RR_TIMEOUT cycles, timed out from RR_TIMEOUT + 8, either in
+       between, never both
+     - Timeout
+   * - re-read error and timeout of one job in one cycle
+     - the record has RR_ERROR
+     - Running a ladder
+   * - ladder end and a request offered on ``rr_req_*``
+     - the request stays offered, counts as outstanding and its answer is stale
+     - Re-read port
+   * - good answer to one read and a timeout of another read of one job in one
+       cycle
+     - the answer is taken and its buffer held, and the timeout applies in a
+       later cycle
+     - Timeout
+   * - RR_TIMEOUT write and a re-read request
+     - a request accepted in the effect cycle or before uses the old value, a
+       later one the new value
+     - Timeout
+   * - RECOVER job and 32 held entries
+     - the job waits without a timeout until an entry is free
+     - Re-read port
+   * - re-read requests of two jobs
+     - either order
+     - Re-read port
+   * - release and ``rr_rel_ready`` low
+     - releases queue, then responses wait, and none is lost
+     - Buffer release
+   * - two buffer releases, or a release and a record
+     - either order
+     - Buffer release
+   * - two units finishing together
+     - records in either order, each exactly once
+     - Completion record
+   * - completion ring full
+     - the writer waits, and no record is dropped
+     - Completion ring
+   * - record and its job's data
+     - the record is written after the data write responses
+     - Completion record
+   * - AXI error response and a job's output
+     - nothing is written after a read error, and every output burst is issued
+       after a write error
+     - Data after an AXI error
+   * - completion write error and later records
+     - the held record is written again at the same entry by the retry, and
+       later records wait
+     - Errors
+   * - CQ_ERROR write while the writer is not stalled
+     - changes nothing, and a completion write error seen in the effect cycle
+       or before is retried by the write
+     - Errors
+   * - CQ_HEAD write past CQ_TAIL
+     - used as written, the writer fills only entries that were free before the
+       write, and P counts from the new value
+     - Completion ring
+   * - CQ_HEAD write and a record landing
+     - CPL follows CQ_TAIL minus CQ_HEAD, so no record goes unannounced
+     - Interrupt
+   * - a job's data write and another job's read of the same bytes
+     - either order
+     - Descriptor
+   * - STAT_CLEAR and a counter update
+     - the update is counted after the clear
+     - Statistics
+   * - counter read and a counter update
+     - an update in the cycle after the address handshake is not seen
+     - Statistics
+   * - reset and traffic
+     - every job is discarded without a record, and no port accepts a transfer
+       until three cycles after ``rst_n`` rises
+     - Reset
