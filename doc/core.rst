@@ -258,7 +258,9 @@ Results
 
 With seed 7, all 12 tests passed 134 of 134 checks on both builds, in one
 simulation per build (``dv/unit/core/run.sh BUILD 7 all``). ``make test
-TEST=core`` runs the same tests one simulation each. Before
+TEST=core`` runs the same tests one simulation each, and on this revision
+``make test BUILD=large SEED=7`` and ``BUILD=small`` passed all 12 (README,
+Runs of this revision). Before
 ``abort_waiting`` was added, the other 11 tests passed with seeds 1 and 7 on
 both builds, with the counts below.
 
