@@ -7,7 +7,7 @@
 
 uint64_t bal_rand_next(uint64_t *state)
 {
-    /* splitmix64 */
+    /* Step splitmix64 */
     uint64_t z = (*state += 0x9E3779B97F4A7C15ull);
     z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
     z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;

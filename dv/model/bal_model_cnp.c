@@ -60,7 +60,7 @@ void bal_ecn(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_
     int kept_cycle[2 * BAL_T_MAX];
     int kept = 0;
 
-    /* pass through a certain-zero operand */
+    /* Pass a certain-zero operand through */
     if (a->cz) {
         *out = *b;
         return;
@@ -79,7 +79,7 @@ void bal_ecn(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_
             int best_j = 0;
             int blocked = 0;
 
-            /* every line with cells needs an available head */
+            /* Require an available head on every line with cells */
             for (int line = 0; line < lines; line++) {
                 int i = line < rows ? line : rows + head[line];
                 int j = line < rows ? head[line] : line - rows;
@@ -101,7 +101,7 @@ void bal_ecn(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_
                 break;
             head[best]++;
 
-            /* keep valid cells with a new symbol */
+            /* Keep valid cells with a new symbol */
             uint8_t sym = a->pos[best_i].sym ^ b->pos[best_j].sym;
             if (a->pos[best_i].valid && b->pos[best_j].valid && !used[sym]) {
                 used[sym] = 1;
@@ -113,7 +113,7 @@ void bal_ecn(int t, int rows, int cols, const bal_stream_t *a, const bal_stream_
         }
     }
 
-    /* positions take kept cells in order, each once kept by cycle k+a */
+    /* Fill positions with kept cells in order, each once kept by cycle k+a */
     memset(&result, 0, sizeof result);
     int placed = 0;
     for (int k = 0; k < t; k++) {
@@ -141,7 +141,7 @@ void bal_cnp_presort(int nm, const bal_couple_t in[BAL_DC_MAX][BAL_NM_MAX], cons
     for (int k = 0; k < BAL_DC_MAX; k++)
         key[k] = cz[k] ? 64 : in[k][1].llr;
 
-    /* stable insertion sort keeps lower inputs first on ties */
+    /* Sort stably, so lower inputs stay first on ties */
     for (int p = 0; p < BAL_DC_MAX; p++) {
         int k = p;
         int q = p;
@@ -187,7 +187,7 @@ static void stream_to_message(int nm, const bal_stream_t *stream, uint8_t coef, 
     if (stream->cz) {
         bal_certain_zero(nm, msg);
     } else {
-        /* keep valid positions in order, up to the cut at the fifth invalid one */
+        /* Keep valid positions in order, up to the cut at the fifth invalid one */
         int invalid = 0;
         for (int n = 0; n < t && count < nm; n++) {
             if (!stream->pos[n].valid) {
@@ -201,7 +201,7 @@ static void stream_to_message(int nm, const bal_stream_t *stream, uint8_t coef, 
             count++;
         }
 
-        /* pad with the smallest unused symbols */
+        /* Pad with the smallest unused symbols */
         for (int x = 0; x < 64 && count < nm; x++) {
             if ((used >> x) & 1)
                 continue;
@@ -211,7 +211,7 @@ static void stream_to_message(int nm, const bal_stream_t *stream, uint8_t coef, 
         }
     }
 
-    /* divide out the edge coefficient */
+    /* Divide out the edge coefficient */
     uint8_t inverse = bal_gf_inv(coef);
     for (int n = 0; n < nm; n++)
         msg[n].sym = bal_gf_mul(msg[n].sym, inverse);
@@ -229,33 +229,33 @@ void bal_cnp(int nm, const bal_couple_t in[BAL_DC_MAX][BAL_NM_MAX], const uint8_
     int rows, cols;
     uint8_t sum = 0;
 
-    /* weight inputs and form parity */
+    /* Weight inputs and form parity */
     for (int k = 0; k < BAL_DC_MAX; k++) {
         if (!cz[k])
             sum ^= bal_gf_mul(in[k][0].sym, coef[k]);
     }
     *parity = sum;
 
-    /* pre-sort and switch in */
+    /* Pre-sort and switch in */
     bal_cnp_presort(nm, in, cz, pi);
     for (int p = 0; p < BAL_DC_MAX; p++)
         make_stream(nm, in[pi[p]], coef[pi[p]], cz[pi[p]] != 0, &input[p]);
 
-    /* forward */
+    /* Run the forward chain */
     forward[0] = input[0];
     for (int p = 1; p <= BAL_DC_MAX - 2; p++) {
         bal_ecn_bubbles(0, p, &rows, &cols);
         bal_ecn(t, rows, cols, &forward[p - 1], &input[p], &forward[p]);
     }
 
-    /* backward */
+    /* Run the backward chain */
     backward[BAL_DC_MAX - 1] = input[BAL_DC_MAX - 1];
     for (int p = BAL_DC_MAX - 2; p >= 1; p--) {
         bal_ecn_bubbles(1, p, &rows, &cols);
         bal_ecn(t, rows, cols, &backward[p + 1], &input[p], &backward[p]);
     }
 
-    /* merge */
+    /* Merge both chains */
     merged[0] = backward[1];
     merged[BAL_DC_MAX - 1] = forward[BAL_DC_MAX - 2];
     for (int p = 1; p <= BAL_DC_MAX - 2; p++) {
@@ -263,7 +263,7 @@ void bal_cnp(int nm, const bal_couple_t in[BAL_DC_MAX][BAL_NM_MAX], const uint8_
         bal_ecn(t, rows, cols, &forward[p - 1], &backward[p + 1], &merged[p]);
     }
 
-    /* switch out and divide */
+    /* Switch out and divide */
     for (int p = 0; p < BAL_DC_MAX; p++)
         stream_to_message(nm, &merged[p], coef[pi[p]], out[pi[p]]);
 }

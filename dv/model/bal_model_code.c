@@ -122,7 +122,7 @@ int bal_syndrome_weight(const bal_code_t *code, const uint8_t *frame)
     uint8_t word[BAL_N_MAX] = {0};
     int weight = 0;
 
-    /* place stored symbols, shortened ones stay zero */
+    /* Place stored symbols, shortened ones stay zero */
     bal_unpack_symbols(frame, bal_code_stored(code), stored);
     for (int m = 0; m < bal_code_stored(code); m++)
         word[bal_stored_index(code, m)] = stored[m];

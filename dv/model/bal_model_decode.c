@@ -59,7 +59,7 @@ void bal_decode_bits(int nm, const bal_code_t *code, const int8_t *bit_llr, uint
     int stored = bal_code_stored(code);
     int limit = code->iter_limit < 1 ? 1 : code->iter_limit;
 
-    /* load intrinsics and channel decisions */
+    /* Load intrinsics and channel decisions */
     for (int n = 0; n < n_total; n++) {
         state->known_zero[n] = 1;
         bal_certain_zero(nm, state->intrinsic[n]);
@@ -90,7 +90,7 @@ void bal_decode_bits(int nm, const bal_code_t *code, const int8_t *bit_llr, uint
                 int symbol[BAL_DC_MAX];
                 uint8_t parity;
 
-                /* variable node reads */
+                /* Read the variable nodes */
                 for (int b = 0; b < BAL_DC_MAX; b++) {
                     if (b >= code->dc) {
                         bal_certain_zero(nm, in[b]);
@@ -110,7 +110,7 @@ void bal_decode_bits(int nm, const bal_code_t *code, const int8_t *bit_llr, uint
                     state->decision[n] = decision;
                 }
 
-                /* check node and write-back */
+                /* Run the check node and write back */
                 bal_cnp(nm, in, coef, cz, out, &parity);
                 if (parity != 0)
                     settled = 0;
@@ -147,7 +147,7 @@ void bal_decode(int nm, const bal_code_t *code, int reads, const uint8_t *const 
     bal_combine(code, reads, frames, table, bit_llr);
     bal_decode_bits(nm, code, bit_llr, frame, result);
 
-    /* user data is the first K-S stored symbols */
+    /* Take the user data from the first K-S stored symbols */
     bal_unpack_symbols(frame, user_symbols, symbols);
     bal_pack_symbols(symbols, user_symbols, user_out);
     free(bit_llr);

@@ -18,10 +18,10 @@ int bal_encode(const bal_code_t *code, const uint8_t *user, uint8_t *frame)
     if (code->z < 1 || code->z > 128 || bal_code_singular(code))
         return -1;
 
-    /* copy information, shortened symbols stay zero */
+    /* Copy the information, shortened symbols stay zero */
     bal_unpack_symbols(user, user_symbols, word);
 
-    /* check sums over the information columns */
+    /* Sum each check over the information columns */
     for (int k = 0; k < z; k++) {
         for (int r = 0; r < 2; r++) {
             uint8_t sum = 0;
@@ -31,7 +31,7 @@ int bal_encode(const bal_code_t *code, const uint8_t *user, uint8_t *frame)
         }
     }
 
-    /* open chain and its response to p(-1) = 1 */
+    /* Solve the open chain and its response to p(-1) = 1 */
     uint8_t previous = 0;
     uint8_t previous_response = 1;
     for (int m = 0; m < 2 * z; m++) {
@@ -44,7 +44,7 @@ int bal_encode(const bal_code_t *code, const uint8_t *user, uint8_t *frame)
         previous_response = response[m];
     }
 
-    /* close the staircase */
+    /* Close the staircase */
     uint8_t lambda = bal_gf_div(chain[2 * z - 1], 1 ^ response[2 * z - 1]);
     for (int m = 0; m < 2 * z; m++) {
         uint8_t parity = chain[m] ^ bal_gf_mul(lambda, response[m]);

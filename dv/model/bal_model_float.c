@@ -100,7 +100,7 @@ void bal_float_vnp(int nm, const bal_fcouple_t *intrinsic, const bal_fcouple_t *
     }
     keep_smallest(nm, value, present, v2c);
 
-    /* normalize */
+    /* Normalize to the first couple */
     double base = v2c[0].llr;
     for (int n = 0; n < nm; n++)
         v2c[n].llr -= base;
@@ -137,7 +137,7 @@ void bal_float_cnp(int nm, int dc, const bal_fcouple_t in[BAL_DC_MAX][BAL_NM_MAX
     int count = 0;
     uint8_t sum = 0;
 
-    /* weight the inputs that are not certain zero */
+    /* Weight the inputs that are not certain zero */
     for (int k = 0; k < dc; k++) {
         if (cz[k]) {
             float_certain_zero(nm, out[k]);
@@ -152,7 +152,7 @@ void bal_float_cnp(int nm, int dc, const bal_fcouple_t in[BAL_DC_MAX][BAL_NM_MAX
     }
     *parity = sum;
 
-    /* forward and backward */
+    /* Run the forward and backward chains */
     if (count > 0) {
         memcpy(forward[0], input[0], sizeof forward[0]);
         memcpy(backward[count - 1], input[count - 1], sizeof backward[0]);
@@ -162,7 +162,7 @@ void bal_float_cnp(int nm, int dc, const bal_fcouple_t in[BAL_DC_MAX][BAL_NM_MAX
     for (int q = count - 2; q >= 0; q--)
         float_ecn(nm, backward[q + 1], input[q], backward[q]);
 
-    /* merge and divide */
+    /* Merge and divide */
     for (int q = 0; q < count; q++) {
         if (count == 1)
             float_certain_zero(nm, merged);
@@ -196,7 +196,7 @@ void bal_float_decode_frame(int nm, const bal_code_t *code, const double *bit_ll
     int stored = bal_code_stored(code);
     int limit = code->iter_limit < 1 ? 1 : code->iter_limit;
 
-    /* load */
+    /* Load intrinsics and channel decisions */
     for (int n = 0; n < n_total; n++) {
         state->known_zero[n] = 1;
         float_certain_zero(nm, state->intrinsic[n]);
@@ -255,7 +255,7 @@ void bal_float_decode_frame(int nm, const bal_code_t *code, const double *bit_ll
         }
     }
 
-    /* corrections over the stored symbols */
+    /* Count corrections over the stored symbols */
     result->corrected_symbols = 0;
     result->zero_to_one = 0;
     result->one_to_zero = 0;

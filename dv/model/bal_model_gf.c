@@ -6,12 +6,12 @@ uint8_t bal_gf_mul(uint8_t a, uint8_t b)
 {
     unsigned product = 0;
 
-    /* carry-less multiply */
+    /* Multiply without carries */
     for (int i = 0; i < 6; i++)
         if ((b >> i) & 1)
             product ^= (unsigned)(a & 63) << i;
 
-    /* reduce by x^6 + x + 1 */
+    /* Reduce by x^6 + x + 1 */
     for (int i = 10; i >= 6; i--)
         if ((product >> i) & 1)
             product ^= 0x43u << (i - 6);

@@ -105,7 +105,7 @@ static void test_gf(void)
     CHECK(bad_inv == 0, "%d wrong inverses", bad_inv);
     CHECK(bal_gf_inv(0) == 0, "inv(0) must be 0");
 
-    /* alpha^6 = alpha + 1 and alpha has order 63 */
+    /* Check alpha^6 = alpha + 1 and that alpha has order 63 */
     CHECK(bal_gf_pow(2, 6) == 3, "alpha^6 = %d", bal_gf_pow(2, 6));
     uint8_t power = 1;
     int order = 0;
@@ -136,7 +136,7 @@ static void check_symbol_llr(int nm, const int8_t bit[6])
     CHECK(bal_message_valid(nm, msg), "intrinsic not a valid message");
     CHECK(msg[0].sym == hard && msg[0].llr == 0, "first couple (%d,%d), hard %d", msg[0].llr, msg[0].sym, hard);
 
-    /* every listed couple is exact, and nothing smaller was left out */
+    /* Check that every listed couple is exact and nothing smaller was left out */
     for (int n = 0; n < nm; n++) {
         CHECK(msg[n].llr == llr[msg[n].sym], "couple %d LLR %d expected %d", n, msg[n].llr, llr[msg[n].sym]);
         if (n > 0 && msg[n].llr == msg[n - 1].llr)
@@ -181,7 +181,7 @@ static void test_symbol_llr(void)
         }
     }
 
-    /* all magnitudes zero lists symbols 0 to nm-1 at LLR 0 */
+    /* List symbols 0 to nm-1 at LLR 0 when every magnitude is zero */
     bal_couple_t msg[BAL_NM_MAX];
     memset(bit, 0, sizeof bit);
     bal_symbol_llr(16, bit, msg);
@@ -197,7 +197,7 @@ static void test_vnp(void)
 
     section("variable node");
 
-    /* ties by smaller symbol, absent symbols at last plus offset */
+    /* Break ties by smaller symbol, absent symbols at last plus offset */
     {
         const bal_couple_t intrinsic[4] = {{0, 5}, {3, 1}, {7, 2}, {9, 9}};
         const bal_couple_t c2v[4] = {{0, 1}, {2, 5}, {4, 3}, {6, 7}};
@@ -209,7 +209,7 @@ static void test_vnp(void)
         CHECK(decision == 5, "example 1 decision %d", decision);
     }
 
-    /* sums beyond 63 are normalized before saturation */
+    /* Normalize sums beyond 63 before saturation */
     {
         const bal_couple_t intrinsic[4] = {{0, 0}, {40, 1}, {50, 2}, {60, 3}};
         const bal_couple_t c2v[4] = {{0, 4}, {40, 5}, {50, 6}, {60, 7}};
@@ -307,7 +307,7 @@ static void test_ecn(void)
 
     section("elementary check node");
 
-    /* tie goes to the earlier line, repeat marked invalid */
+    /* Give a tie to the earlier line and mark a repeat invalid */
     memset(&a, 0, sizeof a);
     memset(&b, 0, sizeof b);
     const int a_llr[4] = {0, 1, 5, 63}, a_sym[4] = {1, 2, 3, 0}, a_valid[4] = {1, 1, 1, 0};
@@ -323,7 +323,7 @@ static void test_ecn(void)
               "worked ECN position %d: (%d,%d,%d)", s, out.pos[s].valid, out.pos[s].llr, out.pos[s].sym);
     CHECK(!out.cz, "ECN result must not be CZ");
 
-    /* certain-zero pass-through */
+    /* Pass a certain-zero operand through */
     a.cz = 1;
     bal_ecn(4, 1, 1, &a, &b, &out);
     CHECK(memcmp(&out, &b, sizeof out) == 0, "CZ first operand must pass the second");
@@ -332,7 +332,7 @@ static void test_ecn(void)
     bal_ecn(4, 1, 1, &a, &b, &out);
     CHECK(memcmp(&out, &a, sizeof out) == 0, "CZ second operand must pass the first");
 
-    /* against the sorted-cell formulation, chained like the network */
+    /* Compare with the sorted-cell formulation, chained like the network */
     for (int trial = 0; trial < 20000; trial++) {
         int nm = (trial & 1) ? 16 : 12;
         int t = nm + 4;
@@ -342,7 +342,7 @@ static void test_ecn(void)
         if (trial % 3 == 0)
             bal_ecn(t, 2, 2, &a, &b, &a);
         bal_ecn(t, rows, cols, &a, &b, &out);
-        /* valid positions are a prefix of the kept cells, gaps repeat the LLR with symbol 0 */
+        /* Check that valid positions follow the kept cells in order and gaps repeat the LLR with symbol 0 */
         int kept_llr[4 * BAL_T_MAX], kept_sym[4 * BAL_T_MAX];
         int kept = ecn_kept_by_sort(t, rows, cols, &a, &b, kept_llr, kept_sym);
         int next = 0, bad = 0;
@@ -360,7 +360,7 @@ static void test_ecn(void)
             CHECK(out.pos[s].llr >= out.pos[s - 1].llr, "ECN output not sorted");
     }
 
-    /* bubble table */
+    /* Check the bubble table */
     int rows, cols;
     bal_ecn_bubbles(0, 3, &rows, &cols);
     CHECK(rows == 2 && cols == 2, "fwd 3");
@@ -425,7 +425,7 @@ static void test_cnp(void)
         bal_cnp(nm, in, coef, cz, out, &parity);
         check_cnp_outputs(nm, in, coef, cz, out, parity);
 
-        /* pre-sort order */
+        /* Check the pre-sort order */
         bal_cnp_presort(nm, in, cz, pi);
         uint32_t seen = 0;
         for (int p = 0; p < BAL_DC_MAX; p++) {
@@ -438,7 +438,7 @@ static void test_cnp(void)
         }
         CHECK(seen == 0xffffffu, "pre-sort not a permutation");
 
-        /* couples of CZ inputs are ignored */
+        /* Ignore the couples of CZ inputs */
         for (int k = 0; k < BAL_DC_MAX; k++)
             if (cz[k])
                 random_message(nm, 0, in[k]);
@@ -447,7 +447,7 @@ static void test_cnp(void)
         CHECK(memcmp(out, again, sizeof out) == 0 && parity == parity_again, "CZ input couples changed the result");
     }
 
-    /* two live inputs exchange their messages */
+    /* Exchange the messages of two live inputs */
     for (int trial = 0; trial < 200; trial++) {
         int nm = (trial & 1) ? 16 : 12;
         int x = rnd_range(0, 23), y;
@@ -469,7 +469,7 @@ static void test_cnp(void)
         check_cnp_outputs(nm, in, coef, cz, out, parity);
     }
 
-    /* identical weighted inputs in the multiples of 4 force padding */
+    /* Force padding with identical weighted inputs in the multiples of 4 */
     int padded = 0;
     for (int trial = 0; trial < 200; trial++) {
         int nm = (trial & 1) ? 16 : 12;
@@ -516,7 +516,7 @@ static void test_cnp(void)
     CHECK(padded > 0, "subspace inputs never reached padding");
     printf("  padded couples in subspace checks: %d\n", padded);
 
-    /* identical inputs and all-zero LLRs */
+    /* Try identical inputs and all-zero LLRs */
     for (int trial = 0; trial < 100; trial++) {
         int nm = (trial & 1) ? 16 : 12;
         bal_couple_t msg[BAL_NM_MAX];
@@ -582,7 +582,7 @@ static void test_encoder(void)
             CHECK(bal_syndrome_weight(&code, frame) == 0, "codeword syndrome weight %d (dc %d z %d)",
                   bal_syndrome_weight(&code, frame), code.dc, code.z);
 
-            /* systematic part and zero tail bits */
+            /* Check the systematic part and the zero tail bits */
             int info = bal_code_k(&code) - code.shortening;
             bal_unpack_symbols(frame, bal_code_stored(&code), stored);
             bal_unpack_symbols(user, info, user_symbols);
@@ -591,7 +591,7 @@ static void test_encoder(void)
             if (bits % 8)
                 CHECK((frame[bits / 8] >> (bits % 8)) == 0, "unused tail bits not zero");
 
-            /* every stored symbol sits in two checks */
+            /* Check that every stored symbol sits in two checks */
             memcpy(corrupt, frame, (size_t)bal_frame_bytes(&code));
             int m = rnd_range(0, bal_code_stored(&code) - 1);
             stored[m] ^= (uint8_t)rnd_range(1, 63);
@@ -601,7 +601,7 @@ static void test_encoder(void)
         }
     }
 
-    /* singular staircase (rho = 1) */
+    /* Refuse a singular staircase (rho = 1) */
     make_code(&code, 24, 64, 0, 10);
     code.coef[0][22] = 5;
     code.coef[1][22] = 7;
@@ -617,7 +617,7 @@ static void test_encoder(void)
         untouched &= frame[j] == 0xa5;
     CHECK(untouched, "singular slot wrote the frame");
 
-    /* rho of order 3 divides Z = 48 only when rho^Z = 1 */
+    /* Check that rho of order 3 is singular at Z = 48 (rho^Z = 1) and not at Z = 32 */
     uint8_t rho3 = bal_gf_pow(2, 21);
     make_code(&code, 12, 48, 0, 10);
     code.coef[0][10] = 1;

@@ -14,7 +14,7 @@ void bal_symbol_llr(int nm, const int8_t bit_llr[6], bal_couple_t *intrinsic)
         if (bit_llr[i] < 0)
             hard |= 1 << i;
 
-    /* full-width distance, then saturate */
+    /* Sum the distance at full width, then saturate */
     for (int x = 0; x < 64; x++) {
         int sum = 0;
         for (int i = 0; i < 6; i++)
@@ -23,7 +23,7 @@ void bal_symbol_llr(int nm, const int8_t bit_llr[6], bal_couple_t *intrinsic)
         llr[x] = sum > BAL_LLR_MAX ? BAL_LLR_MAX : sum;
     }
 
-    /* list by ascending (LLR, symbol) */
+    /* List by ascending (LLR, symbol) */
     for (int value = 0; value <= BAL_LLR_MAX && count < nm; value++) {
         for (int x = 0; x < 64 && count < nm; x++) {
             if (llr[x] != value)
@@ -56,7 +56,7 @@ void bal_vnp(int nm, const bal_couple_t *intrinsic, const bal_couple_t *c2v, int
         return;
     }
 
-    /* LLRs of both lists, absent symbols at last plus offset */
+    /* Look up both lists by symbol */
     for (int x = 0; x < 64; x++) {
         from_intrinsic[x] = -1;
         from_c2v[x] = -1;
@@ -66,7 +66,7 @@ void bal_vnp(int nm, const bal_couple_t *intrinsic, const bal_couple_t *c2v, int
         from_c2v[c2v[n].sym & 63] = c2v[n].llr;
     }
 
-    /* full-width sums over the union */
+    /* Sum over the union at full width, absent symbols at last plus offset */
     for (int x = 0; x < 64; x++) {
         if (from_intrinsic[x] < 0 && from_c2v[x] < 0)
             continue;
@@ -74,7 +74,7 @@ void bal_vnp(int nm, const bal_couple_t *intrinsic, const bal_couple_t *c2v, int
         int lc = from_c2v[x] >= 0 ? from_c2v[x] : c2v[nm - 1].llr + offset;
         sum[x] = li + lc;
 
-        /* insert by (sum, symbol), symbols arriving in ascending order */
+        /* Insert by (sum, symbol), symbols arriving in ascending order */
         int q = count;
         while (q > 0 && sum[order[q - 1]] > sum[x]) {
             order[q] = order[q - 1];
@@ -84,7 +84,7 @@ void bal_vnp(int nm, const bal_couple_t *intrinsic, const bal_couple_t *c2v, int
         count++;
     }
 
-    /* normalize, then saturate */
+    /* Normalize, then saturate */
     int base = sum[order[0]];
     for (int n = 0; n < nm; n++) {
         int value = sum[order[n]] - base;
