@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Unit benches on synthesized netlists
-# Usage: bal_gls_bench.sh vnp|cnp|host|encoder|core BUILD RESULTS OUTDIR
 set -euo pipefail
 
+# Take the bench (vnp, cnp, host, encoder or core), build, results and output folders
 bench=$1
 build=$2
 results=$3
@@ -103,13 +103,14 @@ case $bench in
     ;;
 esac
 
+# Use the platform's Verilog cell models only with GLS_CELL_MODELS=platform,
+# because Verilator 5.052 lets one UDP flop with asynchronous set and reset
+# (DFFASRHQNx1) sample another's new value at the same clock edge
+# (bal_udp_order.sh shows it).
+cell_models=${GLS_CELL_MODELS:-liberty}
+
 # Flatten each netlist over the cells' Liberty functions, renamed where a
 # shell stands in for the unit
-# The platform's Verilog cell models are used only with
-# GLS_CELL_MODELS=platform, because Verilator 5.052 lets one UDP flop with
-# asynchronous set and reset (DFFASRHQNx1) sample another's new value at the
-# same clock edge (bal_udp_order.sh shows it).
-cell_models=${GLS_CELL_MODELS:-liberty}
 netlists=()
 for unit in "${units[@]}"; do
   netlist=$results/${unit}_$build/base/1_2_yosys.v
@@ -180,6 +181,8 @@ set +e
 "$out/obj/V$top" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 2>&1 | tee "$out/sim.log"
 status=${PIPESTATUS[0]}
 set -e
+
+# Fail on a missing result line, a failed check or an assertion
 result=$(grep -E "^(RESULT: )?[0-9]+ passed, [0-9]+ failed" "$out/sim.log" | tail -1)
 if [ -z "$result" ]; then
   echo "bal_gls_bench: no result line from the $bench bench"

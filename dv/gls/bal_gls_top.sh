@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Subsystem test on synthesized netlists
-# Usage: bal_gls_top.sh BUILD [UNIT...]
 set -euo pipefail
 
 build=${1:?usage: bal_gls_top.sh BUILD [UNIT...]}
@@ -178,11 +177,7 @@ split=${SPLIT:-bal_core}
 
 # Flatten each netlist over the cells' Liberty functions
 # Held units stay instances, so each netlist is compiled once as a
-# hierarchical block. A shape keeps its shape name, and any other unit's
-# netlist is renamed so that a shell of the RTL name can carry the parameters.
-# Internal names are dropped, because the cell names that synthesis gives
-# after their nets grow into wire names several times the netlist's size.
-# A flattened netlist newer than its synthesis result is reused.
+# hierarchical block.
 mkdir -p "$out/src" "$flat"
 rm -f "$out/src"/*
 config=$out/src/bal_gls_top.vlt
@@ -192,6 +187,8 @@ start=$(date +%s)
 for unit in $units; do
   dir=$(unit_dir "$unit")
   top=${selected[$unit]}
+
+  # Rename every netlist but a shape's, so that a shell of the RTL name can carry the parameters
   if [ "$top" = "$unit" ]; then
     name=${unit}_netlist
   else
@@ -199,6 +196,8 @@ for unit in $units; do
   fi
   netlists+=("$flat/$name.v")
   echo "hier_block -module \"$name\"" >> "$config"
+
+  # Reuse a flattened netlist newer than its synthesis result
   [ "$flat/$name.v" -nt "$dir/$top.v" ] && continue
   echo "== flattening $unit"
   if [[ " $split " == *" $unit "* ]]; then
@@ -317,12 +316,13 @@ for source in "$root"/dv/tb/bal_tb_dpi.c "$root"/dv/tb/bal_tb_recover_dpi.c "$ro
 done
 
 # Compile the bench with the netlists in place of their units
-# Start from an empty folder, because Verilator 5.052 converts a hierarchical
-# design again and again in a used one. The netlists give enum parameters of
-# their held units as plain numbers, so ENUMVALUE is waived. Convert and
-# build in two steps, because with --build Verilator's first pass holds its
-# memory (3.7 GB with the core's netlist) while the blocks convert and compile.
+# The netlists give enum parameters of their held units as plain numbers, so
+# ENUMVALUE is waived. Convert and build in two steps, because with --build
+# Verilator's first pass holds its memory (3.7 GB with the core's netlist)
+# while the blocks convert and compile.
 build_bench() {
+  # Start from an empty folder, because Verilator 5.052 converts a
+  # hierarchical design again and again in a used one
   rm -rf "$out/obj"
   /usr/bin/time -v -o "$out/build.time" \
     verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ENUMVALUE \

@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Sequential UDP ordering check
-# Usage: bal_udp_order.sh [OUTDIR]
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
