@@ -99,7 +99,7 @@ module bal_cnp_tb;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, text);
   endfunction
 
-  // Random valid message
+  // Fill a random valid message
   function automatic void fill_message(bal_cnp_check c, int k, int style, int second);
     logic [63:0] used;
     int llr;
@@ -125,7 +125,7 @@ module bal_cnp_tb;
     end
   endfunction
 
-  // Arbitrary certain-zero couples
+  // Fill a certain-zero input with arbitrary couples
   function automatic void fill_junk(bal_cnp_check c, int k);
     for (int n = 0; n < NM; n++) begin
       c.in_llr[k*DPI_STRIDE+n] = $urandom_range(63);
@@ -150,7 +150,7 @@ module bal_cnp_tb;
       c.certain_zero[k] = (k >= dc || (certain_zero_inside != 0 && $urandom_range(5) == 0)) ? 1 : 0;
     end
 
-    // Shared message for identical and padding styles
+    // Draw the shared message of the identical and padding styles
     used = '0;
     shared_llr[0] = 0;
     for (int n = 0; n < NM; n++) begin
@@ -200,7 +200,7 @@ module bal_cnp_tb;
     return c;
   endfunction
 
-  // Model prediction and input checks
+  // Predict the result and check the inputs
   function automatic void predict(bal_cnp_check c);
     int parity;
     bal_dpi_cnp(NM, c.in_llr, c.in_sym, c.coef, c.certain_zero, c.expect_llr, c.expect_sym, parity);
@@ -457,7 +457,7 @@ module bal_cnp_tb;
     rst_n = 1'b1;
     repeat (2) drive_idle();
 
-    // Directed styles at every dc
+    // Run the directed styles at every dc
     for (int dc = 12; dc <= 24; dc += 4) begin
       for (int style = 0; style < STYLES; style++) begin
         for (int repeat_count = 0; repeat_count < 4; repeat_count++) begin
@@ -469,7 +469,7 @@ module bal_cnp_tb;
     wait_drained();
     report("directed styles");
 
-    // Random mix with random gaps
+    // Run a random mix with random gaps
     for (int i = 0; i < RANDOM_CHECKS; i++) begin
       gap = ($urandom_range(1) == 0) ? 0 : $urandom_range(2 * T);
       drive_check(make_check($urandom_range(STYLES - 1), 12 + 4 * $urandom_range(3), $urandom_range(1)), gap);
@@ -478,7 +478,7 @@ module bal_cnp_tb;
     wait_drained();
     report("random gaps");
 
-    // Back-to-back throughput
+    // Measure back-to-back throughput
     back_to_back = 200;
     results_seen = 0;
     phase_start = cycle;

@@ -196,7 +196,7 @@ module bal_core_tb;
     return code;
   endfunction
 
-  // Code read port
+  // Answer code slot reads
   always @(posedge clk) begin
     if (core_code_rd_valid) code_core_rd_data <= slot_contents(int'(core_code_rd_slot));
   end
@@ -533,7 +533,7 @@ module bal_core_tb;
     return READ_CYCLES + vnp_latency + ALIGN_CYCLES + cnp_latency + 1 + 2 * phases_m1 * NM;
   endfunction
 
-  // Per-slot latency against budget
+  // Measure per-slot latency against the budget
   longint slot_request[$];
   longint slot_start[$];
   longint slot_release_start[$];

@@ -279,7 +279,7 @@ module bal_dma_tb;
     return $urandom_range(99, 0) < percent;
   endfunction
 
-  // Initial memory contents
+  // Give the initial memory contents of an address
   function automatic byte unsigned pattern(longint unsigned addr);
     longint unsigned mixed;
     mixed = addr * 64'h9E37_79B9_7F4A_7C15;
@@ -636,7 +636,7 @@ module bal_dma_tb;
       end
     end
 
-    // Slave address and data readiness
+    // Drive slave address and data ready
     m_axi_arready = chance(ar_ready_pct);
     m_axi_awready = chance(aw_ready_pct);
     m_axi_wready  = chance(w_ready_pct);
@@ -1072,7 +1072,7 @@ module bal_dma_tb;
     void'($urandom(seed));
     $display("[0] DMA unit test, %0d clients, seed %0d", CLIENTS, seed);
 
-    // Error ranges
+    // Draw the error ranges
     for (int unsigned pass = 0; pass < 2; pass++) begin
       for (int unsigned client = 0; client < CLIENTS; client++) begin
         for (int unsigned index = 0; index < RANGES_PER_REGION; index++) begin

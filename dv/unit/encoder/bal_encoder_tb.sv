@@ -195,7 +195,7 @@ module bal_encoder_tb;
     return (6 * (codes[slot].dc * codes[slot].z - codes[slot].shortening) + 7) / 8;
   endfunction
 
-  // Code table read port, registered
+  // Answer code table reads one cycle later
   always @(posedge clk) begin
     if (enc_code_rd_valid) code_enc_rd_data <= codes[enc_code_rd_slot];
   end
@@ -500,7 +500,7 @@ module bal_encoder_tb;
       end
       enc_dma_wr_ready <= chance(wr_ready_pct);
 
-      // Done pulses in request order
+      // Pulse done in request order
       dma_enc_wr_done  <= 1'b0;
       dma_enc_wr_error <= 1'b0;
       if ((done_queue.size() != 0) && (done_queue[0].due <= cycle)) begin
@@ -617,7 +617,7 @@ module bal_encoder_tb;
     end
   endtask
 
-  // Result port
+  // Take and check results
   always @(posedge clk) begin
     if (!rst_n) begin
       enc_scheduler_result_ready <= 1'b0;
@@ -645,7 +645,7 @@ module bal_encoder_tb;
     end
   end
 
-  // Ports stay quiet in reset and in the first cycle after it
+  // Check that ports stay quiet in reset and in the first cycle after it
   bit reset_seen = 1'b0;
 
   always @(posedge clk) begin
@@ -717,7 +717,7 @@ module bal_encoder_tb;
     rst_n <= 1'b1;
   endtask
 
-  // Code shapes: dc, Z and shortening
+  // Code shapes by dc, Z and shortening
   int shape_dc[12] = '{12, 16, 24, 12, 13, 20, 24, 18, 13, 22, 15, 12};
   int shape_z [12] = '{128, 96, 64, 16, 32, 48, 16, 80, 112, 64, 96, 128};
 

@@ -69,7 +69,7 @@ module bal_llr_gen_tb;
     return negative ? -magnitude : magnitude;
   endfunction
 
-  // Symbol s of a beat, with pattern giving the signs of hard and tie kinds
+  // Fill symbol s of a beat, pattern giving the signs of hard and tie kinds
   function automatic void fill_symbol(bal_llr_beat b, int s, int kind, int pattern);
     int level;
     level = $urandom_range(1, 31);
@@ -224,13 +224,13 @@ module bal_llr_gen_tb;
     rst_n = 1'b1;
     repeat (2) drive_idle();
 
-    // Every hard pattern in every kind, one beat a cycle
+    // Send every hard pattern in every kind, one beat a cycle
     for (int kind = 0; kind < KINDS; kind++)
       for (int pattern = 0; pattern < 64; pattern += SYMBOLS) drive_beat(make_beat(kind, pattern));
     wait_drained();
     report("hard patterns by kind");
 
-    // Random kinds and gaps
+    // Send random kinds with random gaps
     for (int i = 0; i < RANDOM_BEATS; i++) begin
       drive_beat(make_beat($urandom_range(KINDS - 1), $urandom_range(63)));
       if ($urandom_range(3) == 0) repeat ($urandom_range(1, 4)) drive_idle();

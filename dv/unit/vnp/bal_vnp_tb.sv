@@ -123,7 +123,7 @@ module bal_vnp_tb;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, text);
   endfunction
 
-  // Valid message, with step bounding the LLR increments
+  // Fill a valid message, step bounding the LLR increments
   function automatic void fill(ref int llr[DPI_STRIDE], ref int sym[DPI_STRIDE], input int step, input int low_symbols);
     logic [63:0] used;
     int value;
@@ -150,7 +150,7 @@ module bal_vnp_tb;
         end
   endfunction
 
-  // First couple at 0, every later one at the same LLR
+  // Fill a flat message, the first couple at 0 and every later one at one LLR
   function automatic void fill_flat(ref int llr[DPI_STRIDE], ref int sym[DPI_STRIDE]);
     int value;
     logic [63:0] used;
@@ -469,13 +469,13 @@ module bal_vnp_tb;
     rst_n = 1'b1;
     repeat (2) drive_idle();
 
-    // Directed styles, back to back
+    // Run the directed styles back to back
     for (int style = 0; style < STYLES; style++)
       for (int i = 0; i < 40; i++) drive_message(make_message(style), 0);
     wait_drained();
     report("directed styles");
 
-    // Random mix with random gaps
+    // Run a random mix with random gaps
     for (int i = 0; i < RANDOM_MESSAGES; i++) begin
       drive_message(make_message($urandom_range(STYLES - 1)), ($urandom_range(1) == 0) ? 0 : $urandom_range(2 * T));
       if (i % 1000 == 999) report($sformatf("random message %0d", i + 1));
