@@ -1,3 +1,5 @@
+# Rank count proof
+
 [options]
 mode prove
 depth 1

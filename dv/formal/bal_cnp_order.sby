@@ -1,3 +1,5 @@
+# Pre-sort comparison order proof
+
 [options]
 mode prove
 depth 3

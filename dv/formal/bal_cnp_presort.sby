@@ -1,3 +1,5 @@
+# Pre-sort ranks and switch round-trip proof
+
 [options]
 mode prove
 depth 4

@@ -1,3 +1,5 @@
+# Switch round-trip proof
+
 [options]
 mode prove
 depth 1

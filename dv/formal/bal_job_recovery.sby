@@ -1,3 +1,5 @@
+# Job table and recovery sequencer bounded check
+
 [options]
 mode bmc
 depth 8

@@ -1,3 +1,5 @@
+# Job table and recovery sequencer covers
+
 [options]
 mode cover
 depth 8

@@ -355,13 +355,13 @@ module bal_job_recovery_formal
 
   always_comb begin
     if (rst_n) begin
-      // Lost: the watched entry stays live until its record is queued
+      // Keep the watched entry live until its record is queued (no record lost)
       if (watch_q == WATCH_PENDING) begin
         assert (u_table.state_q[watch_index] != FREE);
         assert (!(u_table.accept_fire && u_table.alloc == watch_entry_q));
       end
 
-      // Duplicated: one terminal status and one record per job
+      // Allow one terminal status and one record per job (no duplicate)
       if (watch_q == WATCH_PENDING) assert (!(watch_terminal && watch_terminal_q));
       if (watch_q == WATCH_PENDING && watch_record) assert (watch_terminal || watch_terminal_q);
       if (watch_q inside {WATCH_QUEUED, WATCH_DONE}) begin

@@ -1,3 +1,5 @@
+# Job table induction proof
+
 [options]
 mode prove
 depth 1

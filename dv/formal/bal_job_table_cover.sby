@@ -1,3 +1,5 @@
+# Job table covers
+
 [options]
 mode cover
 depth 16

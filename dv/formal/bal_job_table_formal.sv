@@ -327,13 +327,13 @@ module bal_job_table_formal
 
   always_comb begin
     if (rst_n) begin
-      // Lost: the watched entry stays live until its record is queued
+      // Keep the watched entry live until its record is queued (no record lost)
       if (watch_q == WATCH_PENDING) begin
         assert (u_table.state_q[watch_index] != FREE);
         assert (!(u_table.accept_fire && u_table.alloc == watch_entry_q));
       end
 
-      // Duplicated: one terminal status, then one record, per job
+      // Allow one terminal status, then one record, per job (no duplicate)
       if (watch_q == WATCH_PENDING) assert (!(watch_terminal && watch_terminal_q));
       assert (!(u_table.release_a && u_table.release_b && u_table.release_a_job == u_table.release_b_job));
       if (watch_q == WATCH_PENDING && watch_record) assert (watch_terminal || watch_terminal_q);

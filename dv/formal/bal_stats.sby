@@ -1,3 +1,5 @@
+# Statistics counter bounded check
+
 [options]
 mode bmc
 depth 20

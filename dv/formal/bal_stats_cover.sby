@@ -1,3 +1,5 @@
+# Statistics counter covers
+
 [options]
 mode cover
 depth 20

@@ -1,3 +1,5 @@
+# Statistics histogram bounded check
+
 [options]
 mode bmc
 depth 17
