@@ -187,7 +187,7 @@ def check_code(model, spec, generator, results):
         results.check(model.bal_syndrome_weight(ctypes.byref(code), frame.raw) == 0,
                       f"{spec['name']}: bal_syndrome_weight nonzero on a codeword")
 
-    # Syndrome weight of random words and of codewords with a few errors
+    # Compare syndrome weights of random words and of codewords with a few errors
     for trial in range(8):
         symbols = generator.integers(0, 64, stored)
         if trial % 2 and solvable:
