@@ -322,7 +322,7 @@ several shapes (the three elementary check node shapes are all
 * ``HOLD_SLACK_MARGIN = 40`` (ps) with the hold repair's default buffer
   limit, see Routing and hold.
 
-By default ``PNR_UNITS`` holds every run of the README's Layout table, 37
+By default ``PNR_UNITS`` holds every run of the README's Layout table, 43
 in all, among them the units that missed under earlier constraints
 (``bal_encoder_chain``, ``bal_loader_fetch`` and ``bal_iter_ctrl``) and
 the blocks and parents of five hierarchical runs. The standalone

@@ -70,7 +70,7 @@ subsystem tests of the large build (`smoke_decode_hard`, `dual_core`,
 ladder and DECODE_SOFT), skipping the tests listed in
 `dv/tests/known_issues.txt`. Every test runs with seed 7 and the subsystem
 tests in their short form. The full forms and the large build's unit
-suites, core bench and other 33 subsystem tests run only under `make
+suites, core bench and other 35 subsystem tests run only under `make
 test`, because CI must finish within an hour on two cores (known issue 8
 gives the measured run).
 
@@ -106,7 +106,7 @@ of the units it covers.
 | DMA read and write streaming | 1.00 beat a cycle each way | same | `make test TEST=dma` |
 | Encoder, cycles per frame (dc 12 Z 128 / dc 16 Z 96 / dc 24 Z 64) | 36 / 36 / 36 | same | `make test TEST=encoder` |
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.8 (core 0) and 171.8 (core 1) back to back, 320.6 for a lone frame with its load, met (seed 7) | 515.5 back to back, 696.9 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time SEED=7`, `BUILD=small` |
-| Target 1 in the core bench | 168.6 back to back, 298.0 lone (seed 1) | 519.8 back to back, 650.0 lone (seed 1) | `make test BUILD=large TEST=core`, `BUILD=small` |
+| Target 1 in the core bench | 168.6 back to back, 298.0 lone (seed 1, an earlier revision, core chapter, Results) | 519.8 back to back, 650.0 lone (seed 1, an earlier revision) | `make test BUILD=large TEST=core`, `BUILD=small` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.509 GB/s, 528,000 user bytes in 125,935 cycles, three iterations a frame, met (seed 7) | 0.247 GB/s, 528,000 user bytes in 769,899 cycles, three iterations a frame, met (seed 7) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
@@ -374,7 +374,7 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
     to bound of 0.168 (`make test BUILD=small FORM=short SEED=7 TEST=top`),
     and it does not count the cycles that a test stops on purpose
     (verification chapter, Ladder bound). The full forms and the large
-    build's other 33 subsystem tests have not run with it.
+    build's other 35 subsystem tests have not run with it.
 12. The variable node lane's lists stayed unpacked after the check node
     speed changes, which made the lane slower to simulate, and the symbol
     LLR generator's merge networks are continuous assignments, which the
