@@ -13,3 +13,10 @@ export PLACE_DENSITY = 0.35
 
 # Declare the flow's peak memory for the layout runner
 BAL_PEAK_GB = 6.5
+
+# Pad the cells for pin access
+# The first runs passed global routing without overflow but ended detailed
+# routing's first pass with 11,000 to 17,000 violations, most of them
+# end-of-line keep-outs on M2 between the pins of neighbouring cells.
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
