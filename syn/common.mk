@@ -55,3 +55,15 @@ export CORE_MARGIN ?= 2
 # margin, bal_loader_fetch and bal_llr_gen routed with hold at BC 4.6 and
 # 2.9 ps short, so each path lost about 25 ps after detailed routing.
 export HOLD_SLACK_MARGIN ?= 40
+
+# Let the hold repair add buffers up to the instance count
+# The port clock's fixed latency of 135 ps lies between the clock trees of
+# the smallest units (two or three buffers deep) and of the largest (five to
+# seven), so every unit delays its registered outputs or its registered
+# inputs, and many of them pass the repair's default limit of 20 % of the
+# instances (RSZ-0060) before hold is met. The largest repair that met hold
+# added 61 % of the instances (bal_slot_read at 18 % utilization).
+export BAL_MAX_BUFFER_PERCENT ?= 100
+export PRE_CTS_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
+

@@ -5,8 +5,8 @@
 # clock's latency must delay every input or every output that a flop takes
 # or drives directly. In the largest units and in the smallest these delays
 # pass the repair's default limit of 20 % of the instances (RSZ-0060) before
-# hold is met. A configuration that needs more sources this file before its
-# clock tree and global route steps, the two steps that repair timing.
+# hold is met. The flow sources this file before its clock tree and global
+# route steps, the two steps that repair timing.
 if {[info procs bal_stock_repair_timing_helper] eq ""} {
   rename repair_timing_helper bal_stock_repair_timing_helper
   proc repair_timing_helper {args} {

@@ -16,11 +16,3 @@ BAL_PEAK_GB = 12
 # inputs need hold delay.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -buf_list BUFx12f_ASAP7_75t_R \
                   -sink_clustering_size 40 -sink_clustering_max_diameter 80
-
-# Let the hold repair delay every registered input
-# The register tree reaches the flops at 236 to 309 ps at BC, 100 to 175 ps
-# after the port clock, and about 6,000 flops take an input directly, so the
-# repair needs about 18,000 buffers, 46 % of the instances.
-export BAL_MAX_BUFFER_PERCENT = 70
-export PRE_CTS_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(BAL_SYN_DIR)/repair_limit.tcl

@@ -19,12 +19,3 @@ BAL_PEAK_GB = 13
 # BC from 196-235 ps to 164-213 ps, so fewer inputs need hold delay.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -buf_list BUFx12f_ASAP7_75t_R \
                   -sink_clustering_size 40 -sink_clustering_max_diameter 80
-
-# Let the hold repair delay every registered input
-# The tree reaches the flops at 164 to 213 ps at BC and 248 to 306 ps at WC,
-# against the port clock's 135 ps, and about 5,000 flops take an input
-# directly or through reset, so the repair needs about 13,000 buffers, a
-# third of the instances.
-export BAL_MAX_BUFFER_PERCENT = 60
-export PRE_CTS_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(BAL_SYN_DIR)/repair_limit.tcl

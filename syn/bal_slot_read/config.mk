@@ -19,11 +19,3 @@ BAL_PEAK_GB = 8.5
 # inputs need hold delay.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -buf_list BUFx12f_ASAP7_75t_R \
                   -sink_clustering_size 40 -sink_clustering_max_diameter 80
-
-# Let the hold repair delay every registered input
-# The tree reaches the flops at 172 to 255 ps at BC on the pin-sized die,
-# and about 3,300 flops take an input directly, so the repair needs about
-# 19,000 buffers, 61 % of the instances.
-export BAL_MAX_BUFFER_PERCENT = 80
-export PRE_CTS_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
