@@ -1,4 +1,5 @@
 # Bound checker modules
+rtl/check/bal_check_pkg.sv
 rtl/check/bal_cnp_chk.sv
 rtl/check/bal_cnp_compact_chk.sv
 rtl/check/bal_cnp_presort_chk.sv

@@ -3,14 +3,16 @@
 module bal_job_table_chk
   import bal_pkg::*;
   import bal_host_pkg::*;
+  import bal_check_pkg::*;
 #(
     parameter int unsigned CORES = 2,
-    parameter int unsigned UNITS = 3
+    parameter int unsigned UNITS = 3,
+    parameter int unsigned UNIT_BITS = 2
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
-    input logic        [          JOBS-1:0][1:0] state_q,
-    input logic        [          JOBS-1:0][1:0] unit_q,
+    input job_state_e  [          JOBS-1:0]      job_state,
+    input logic        [          JOBS-1:0][UNIT_BITS-1:0] job_unit,
     input logic        [          JOBS-1:0]      in_queue_q,
     input logic        [          JOBS-1:0]      record_due_q,
     input logic        [JOB_COUNT_BITS-1:0]      jobs_q,
@@ -84,9 +86,12 @@ module bal_job_table_chk
     input logic        [          JOBS-1:0][RR_ENTRY_BITS-1:0] entry_q,
     input logic        [     UNITS-1:0]          launch_units,
     input logic                                  dec_push,
+    input logic                                  dec_push_ready,
     input logic        [      JOB_BITS-1:0]      dec_push_job,
     input logic                                  enc_push,
+    input logic                                  enc_push_ready,
     input logic                                  recovery_push,
+    input logic                                  recovery_push_ready,
     input logic                                  dec_pop,
     input logic                                  enc_pop,
     input logic                                  recovery_pop,
@@ -98,11 +103,6 @@ module bal_job_table_chk
     input logic        [          JOBS-1:0]      match_q,
     input logic                                  emit_valid_q
 );
-
-  localparam logic [1:0] FREE = 2'd0;
-  localparam logic [1:0] QUEUED = 2'd1;
-  localparam logic [1:0] RUNNING = 2'd2;
-  localparam logic [1:0] ABORTED = 2'd3;
 
   // Shadow of owed records
   logic [JOBS-1:0] owed_q;
@@ -133,7 +133,7 @@ module bal_job_table_chk
 
   always_comb begin
     live_count = '0;
-    for (int i = 0; i < JOBS; i++) live_count += JOB_COUNT_BITS'(state_q[i] != FREE);
+    for (int i = 0; i < JOBS; i++) live_count += JOB_COUNT_BITS'(job_state[i] != JOB_FREE);
   end
 
   // Occupancy matches the entry states
@@ -142,7 +142,7 @@ module bal_job_table_chk
 
   // An entry is never taken while its record is owed
   assert property (@(posedge clk) disable iff (!rst_n) !(accept_fire && owed_q[alloc]));
-  assert property (@(posedge clk) disable iff (!rst_n) !(accept_fire && state_q[alloc] != FREE));
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept_fire && job_state[alloc] != JOB_FREE));
 
   // Every record retires an owed entry, so none is written twice
   assert property (@(posedge clk) disable iff (!rst_n) !(result_fire && !owed_q[result_job]));
@@ -151,27 +151,27 @@ module bal_job_table_chk
 
   // No entry is freed while its record is owed, so none is lost
   for (genvar i = 0; i < JOBS; i++) begin : g_entry
-    assert property (@(posedge clk) disable iff (!rst_n) (state_q[i] == FREE) == !owed_q[i] || (state_q[i] == ABORTED));
-    assert property (@(posedge clk) disable iff (!rst_n) !(state_q[i] == FREE && (owed_q[i] || in_queue_q[i] || record_due_q[i])));
-    assert property (@(posedge clk) disable iff (!rst_n) !(state_q[i] == QUEUED && !in_queue_q[i]));
-    assert property (@(posedge clk) disable iff (!rst_n) !(state_q[i] == RUNNING && (in_queue_q[i] || record_due_q[i])));
-    assert property (@(posedge clk) disable iff (!rst_n) !(record_due_q[i] && state_q[i] != ABORTED));
+    assert property (@(posedge clk) disable iff (!rst_n) (job_state[i] == JOB_FREE) == !owed_q[i] || (job_state[i] == JOB_ABORTED));
+    assert property (@(posedge clk) disable iff (!rst_n) !(job_state[i] == JOB_FREE && (owed_q[i] || in_queue_q[i] || record_due_q[i])));
+    assert property (@(posedge clk) disable iff (!rst_n) !(job_state[i] == JOB_QUEUED && !in_queue_q[i]));
+    assert property (@(posedge clk) disable iff (!rst_n) !(job_state[i] == JOB_RUNNING && (in_queue_q[i] || record_due_q[i])));
+    assert property (@(posedge clk) disable iff (!rst_n) !(record_due_q[i] && job_state[i] != JOB_ABORTED));
     assert property (@(posedge clk) disable iff (!rst_n) !(record_due_q[i] && !owed_q[i]));
-    assert property (@(posedge clk) disable iff (!rst_n) !(state_q[i] == ABORTED && !record_due_q[i] && owed_q[i]));
+    assert property (@(posedge clk) disable iff (!rst_n) !(job_state[i] == JOB_ABORTED && !record_due_q[i] && owed_q[i]));
 
     // Legal moves of the terminal status
     assert property (@(posedge clk) disable iff (!rst_n) ($past(
-        state_q[i]
-    ) == FREE) |-> (state_q[i] inside {FREE, QUEUED}));
+        job_state[i]
+    ) == JOB_FREE) |-> (job_state[i] inside {JOB_FREE, JOB_QUEUED}));
     assert property (@(posedge clk) disable iff (!rst_n) ($past(
-        state_q[i]
-    ) == QUEUED) |-> (state_q[i] inside {QUEUED, RUNNING, ABORTED}));
+        job_state[i]
+    ) == JOB_QUEUED) |-> (job_state[i] inside {JOB_QUEUED, JOB_RUNNING, JOB_ABORTED}));
     assert property (@(posedge clk) disable iff (!rst_n) ($past(
-        state_q[i]
-    ) == RUNNING) |-> (state_q[i] inside {RUNNING, FREE, QUEUED, ABORTED}));
+        job_state[i]
+    ) == JOB_RUNNING) |-> (job_state[i] inside {JOB_RUNNING, JOB_FREE, JOB_QUEUED, JOB_ABORTED}));
     assert property (@(posedge clk) disable iff (!rst_n) ($past(
-        state_q[i]
-    ) == ABORTED) |-> (state_q[i] inside {ABORTED, FREE}));
+        job_state[i]
+    ) == JOB_ABORTED) |-> (job_state[i] inside {JOB_ABORTED, JOB_FREE}));
   end
 
   // One terminal status per job
@@ -180,13 +180,13 @@ module bal_job_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(result_fire && abort_hit_queued && result_job == abort_pick));
 
   // Launches take queued entries only
-  assert property (@(posedge clk) disable iff (!rst_n) !(launch && state_q[launch_job] != QUEUED));
+  assert property (@(posedge clk) disable iff (!rst_n) !(launch && job_state[launch_job] != JOB_QUEUED));
 
   // Results match running jobs
   for (genvar c = 0; c < CORES; c++) begin : g_core
     assert property (@(posedge clk) disable iff (!rst_n)
-      core_scheduler_result_valid[c] |-> (state_q[core_scheduler_result[c].job] == RUNNING) &&
-                                         (unit_q[core_scheduler_result[c].job] == 2'(c)));
+      core_scheduler_result_valid[c] |-> (job_state[core_scheduler_result[c].job] == JOB_RUNNING) &&
+                                         (job_unit[core_scheduler_result[c].job] == UNIT_BITS'(c)));
     assert property (@(posedge clk) disable iff (!rst_n)
       scheduler_core_job_valid[c] && !scheduler_core_job_ready[c] |=> scheduler_core_job_valid[c] && $stable(
         scheduler_core_job[c]
@@ -194,7 +194,7 @@ module bal_job_table_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    enc_scheduler_result_valid |-> (state_q[enc_result_job] == RUNNING) && (unit_q[enc_result_job] == 2'(CORES)));
+    enc_scheduler_result_valid |-> (job_state[enc_result_job] == JOB_RUNNING) && (job_unit[enc_result_job] == UNIT_BITS'(CORES)));
   assert property (@(posedge clk) disable iff (!rst_n)
     scheduler_enc_job_valid && !scheduler_enc_job_ready |=> scheduler_enc_job_valid && $stable(
       scheduler_enc_job
@@ -203,7 +203,7 @@ module bal_job_table_chk
   // Aborts reach running jobs only
   for (genvar u = 0; u < UNITS; u++) begin : g_unit
     assert property (@(posedge clk) disable iff (!rst_n)
-      abort_pulse_q[u] |-> (state_q[abort_job_q] inside {RUNNING, FREE}));
+      abort_pulse_q[u] |-> (job_state[abort_job_q] inside {JOB_RUNNING, JOB_FREE}));
   end
 
   // Inputs hold while waiting
@@ -216,6 +216,11 @@ module bal_job_table_chk
       regs_job_table_abort_tag
   ));
   assert property (@(posedge clk) disable iff (!rst_n) !(record_push && !record_push_ready));
+
+  // Job queue pushes always find room
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_push && !dec_push_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(enc_push && !enc_push_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(recovery_push && !recovery_push_ready));
 
   // The fetcher clips each burst to the free entries at its start, so a full table never holds a valid descriptor
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -276,8 +281,6 @@ module bal_job_table_chk
   // take, or from a failed attempt, to the attempt joining the dispatch queue
   // or the ladder failing count as the sequencer's and are not bounded here.
   localparam int unsigned BOUND_BITS = 16;
-  localparam int unsigned SEQUENCER_SHARE = 32;
-  localparam int unsigned TIMEOUT_GRACE = 8;
   localparam int unsigned RUNG_SHARE = SEQUENCER_SHARE + TIMEOUT_GRACE;
   localparam int unsigned DISPATCH_GAP = 4;
   localparam int unsigned RECORD_SLACK = 16;
@@ -570,7 +573,7 @@ module bal_job_table_chk
 
   // The table takes only an offered entry, for a queued RECOVER job without one
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_fire |-> recovery_job_table_entry_available && !seq_held[job_table_recovery_take_job] && state_q[job_table_recovery_take_job] == QUEUED &&
+    take_fire |-> recovery_job_table_entry_available && !seq_held[job_table_recovery_take_job] && job_state[job_table_recovery_take_job] == JOB_QUEUED &&
                   recover_q[job_table_recovery_take_job]);
 
   // Site one cycle after take
@@ -598,10 +601,10 @@ module bal_job_table_chk
   // A waiting entry is given back exactly when its job's terminal status is set
   assert property (@(posedge clk) disable iff (!rst_n) job_table_recovery_end == end_expected);
   for (genvar i = 0; i < JOBS; i++) begin : g_seq
-    assert property (@(posedge clk) disable iff (!rst_n) state_q[i] == FREE |-> !seq_held[i]);
+    assert property (@(posedge clk) disable iff (!rst_n) job_state[i] == JOB_FREE |-> !seq_held[i]);
   end
 
-  // Records give the rung reached, only a failure record has a re-read flag, and an abort record says ABORTED
+  // Records give the rung reached, only a failure record has a re-read flag, and an abort record says JOB_ABORTED
   assert property (@(posedge clk) disable iff (!rst_n) result_fire |-> record.rung == rung_q[result_job]);
   assert property (@(posedge clk) disable iff (!rst_n)
     result_fire && !fail_record |-> !record.rr_error && !record.rr_timeout);
@@ -681,16 +684,16 @@ module bal_job_table_chk
   // Invariants that close the job table proof by k-induction, checked here
   // against independent models of the three job queues, the dispatch stage
   // and the units' holds
-  localparam logic [1:0] RECOVERY = 2'(CORES + 1);
+  localparam logic [UNIT_BITS-1:0] RECOVERY = UNIT_BITS'(CORES + 1);
 
   logic [JOBS-1:0]               in_dec_q;
   logic [JOBS-1:0]               in_enc_q;
   logic [JOBS-1:0]               in_recovery_q;
   logic                          stage_valid_q;
   logic [JOB_BITS-1:0]           stage_job_q;
-  logic [1:0]                    stage_unit_q;
+  logic [UNIT_BITS-1:0]          stage_unit_q;
   logic [JOBS-1:0]               held_valid_q;
-  logic [JOBS-1:0][1:0]          held_unit_q;
+  logic [JOBS-1:0][UNIT_BITS-1:0] held_unit_q;
   logic                          offer_fire;
   logic [UNITS-1:0]              unit_take;
   logic [UNITS-1:0][JOB_BITS-1:0] unit_take_job;
@@ -761,7 +764,7 @@ module bal_job_table_chk
         stage_valid_q <= 1'b1;
         stage_job_q   <= launch_job;
         for (int u = 0; u < UNITS; u++) begin
-          if (launch_units[u]) stage_unit_q <= 2'(u);
+          if (launch_units[u]) stage_unit_q <= UNIT_BITS'(u);
         end
       end
 
@@ -771,7 +774,7 @@ module bal_job_table_chk
       for (int u = 0; u < UNITS; u++) begin
         if (unit_take[u]) begin
           held_valid_q[unit_take_job[u]] <= 1'b1;
-          held_unit_q[unit_take_job[u]]  <= 2'(u);
+          held_unit_q[unit_take_job[u]]  <= UNIT_BITS'(u);
         end
       end
     end
@@ -792,53 +795,53 @@ module bal_job_table_chk
     assert property (@(posedge clk) disable iff (!rst_n) in_enc_q[j] |-> encode_q[j] && !recover_q[j]);
     assert property (@(posedge clk) disable iff (!rst_n) in_recovery_q[j] |-> recover_q[j] && !entry_valid_q[j]);
     assert property (@(posedge clk) disable iff (!rst_n)
-      in_dec_q[j] |-> !encode_q[j] && (recover_q[j] == entry_valid_q[j] || state_q[j] == ABORTED));
+      in_dec_q[j] |-> !encode_q[j] && (recover_q[j] == entry_valid_q[j] || job_state[j] == JOB_ABORTED));
     assert property (@(posedge clk) disable iff (!rst_n)
-      in_dec_q[j] && recover_q[j] && state_q[j] == QUEUED |-> seq_q[j] == SEQ_DECODE);
+      in_dec_q[j] && recover_q[j] && job_state[j] == JOB_QUEUED |-> seq_q[j] == SEQ_DECODE);
 
     // Entry fields
-    assert property (@(posedge clk) disable iff (!rst_n) state_q[j] inside {FREE, ABORTED} |-> !entry_valid_q[j]);
-    assert property (@(posedge clk) disable iff (!rst_n) state_q[j] == ABORTED |-> record_due_q[j] || in_queue_q[j]);
+    assert property (@(posedge clk) disable iff (!rst_n) job_state[j] inside {JOB_FREE, JOB_ABORTED} |-> !entry_valid_q[j]);
+    assert property (@(posedge clk) disable iff (!rst_n) job_state[j] == JOB_ABORTED |-> record_due_q[j] || in_queue_q[j]);
     assert property (@(posedge clk) disable iff (!rst_n)
-      state_q[j] != FREE && !recover_q[j] |-> rung_q[j] == '0 && !entry_valid_q[j]);
+      job_state[j] != JOB_FREE && !recover_q[j] |-> rung_q[j] == '0 && !entry_valid_q[j]);
     assert property (@(posedge clk) disable iff (!rst_n)
-      state_q[j] != FREE && recover_q[j] |-> rung_q[j] <= ladder_q[j] && !encode_q[j]);
+      job_state[j] != JOB_FREE && recover_q[j] |-> rung_q[j] <= ladder_q[j] && !encode_q[j]);
 
     // A job on a unit is in the dispatch stage or held by that unit, never both
     assert property (@(posedge clk) disable iff (!rst_n)
-      state_q[j] == RUNNING && unit_q[j] != RECOVERY |->
-        (stage_valid_q && stage_job_q == JOB_BITS'(j) && stage_unit_q == unit_q[j]) !=
-        (held_valid_q[j] && held_unit_q[j] == unit_q[j]));
+      job_state[j] == JOB_RUNNING && job_unit[j] != RECOVERY |->
+        (stage_valid_q && stage_job_q == JOB_BITS'(j) && stage_unit_q == job_unit[j]) !=
+        (held_valid_q[j] && held_unit_q[j] == job_unit[j]));
     assert property (@(posedge clk) disable iff (!rst_n)
-      held_valid_q[j] |-> state_q[j] == RUNNING && unit_q[j] == held_unit_q[j] &&
-                          (held_unit_q[j] == 2'(CORES)) == encode_q[j]);
+      held_valid_q[j] |-> job_state[j] == JOB_RUNNING && job_unit[j] == held_unit_q[j] &&
+                          (held_unit_q[j] == UNIT_BITS'(CORES)) == encode_q[j]);
     assert property (@(posedge clk) disable iff (!rst_n)
       held_valid_q[j] && recover_q[j] |-> seq_q[j] == SEQ_DECODE);
 
     // The sequencer's view agrees with the entry
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_q[j] inside {SEQ_READS, SEQ_FAILED} |-> state_q[j] == RUNNING && unit_q[j] == RECOVERY);
+      seq_q[j] inside {SEQ_READS, SEQ_FAILED} |-> job_state[j] == JOB_RUNNING && job_unit[j] == RECOVERY);
     assert property (@(posedge clk) disable iff (!rst_n)
-      state_q[j] == RUNNING && unit_q[j] == RECOVERY |-> seq_q[j] inside {SEQ_READS, SEQ_FAILED});
+      job_state[j] == JOB_RUNNING && job_unit[j] == RECOVERY |-> seq_q[j] inside {SEQ_READS, SEQ_FAILED});
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_q[j] == SEQ_DECODE |-> (state_q[j] == QUEUED && in_dec_q[j]) || (state_q[j] == RUNNING && unit_q[j] < 2'(CORES)));
+      seq_q[j] == SEQ_DECODE |-> (job_state[j] == JOB_QUEUED && in_dec_q[j]) || (job_state[j] == JOB_RUNNING && job_unit[j] < UNIT_BITS'(CORES)));
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_held[j] == (entry_valid_q[j] && state_q[j] != FREE));
+      seq_held[j] == (entry_valid_q[j] && job_state[j] != JOB_FREE));
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_held[j] |-> recover_q[j] && entry_q[j] == seq_entry_q[j] && state_q[j] inside {QUEUED, RUNNING});
+      seq_held[j] |-> recover_q[j] && entry_q[j] == seq_entry_q[j] && job_state[j] inside {JOB_QUEUED, JOB_RUNNING});
   end
 
   // The dispatch stage holds a running job for the unit it was launched to
   assert property (@(posedge clk) disable iff (!rst_n)
-    stage_valid_q |-> state_q[stage_job_q] == RUNNING && unit_q[stage_job_q] == stage_unit_q &&
-                      (stage_unit_q == 2'(CORES)) == encode_q[stage_job_q] &&
+    stage_valid_q |-> job_state[stage_job_q] == JOB_RUNNING && job_unit[stage_job_q] == stage_unit_q &&
+                      (stage_unit_q == UNIT_BITS'(CORES)) == encode_q[stage_job_q] &&
                       (!recover_q[stage_job_q] || seq_q[stage_job_q] == SEQ_DECODE));
   assert property (@(posedge clk) disable iff (!rst_n) offer_fire |-> stage_valid_q);
 
   // Units answer held jobs only
   for (genvar u = 0; u < UNITS; u++) begin : g_hold
     assert property (@(posedge clk) disable iff (!rst_n)
-      unit_result[u] |-> held_valid_q[unit_result_job[u]] && held_unit_q[unit_result_job[u]] == 2'(u));
+      unit_result[u] |-> held_valid_q[unit_result_job[u]] && held_unit_q[unit_result_job[u]] == UNIT_BITS'(u));
   end
 
   // One holder per waiting entry
@@ -853,7 +856,7 @@ module bal_job_table_chk
   // Cover points
   table_full: cover property (@(posedge clk) disable iff (!rst_n) jobs_q == JOB_COUNT_BITS'(JOBS));
   recover_waits_for_entry: cover property (@(posedge clk) disable iff (!rst_n)
-    recovery_head_valid && state_q[recovery_head] == QUEUED && !recovery_job_table_entry_available);
+    recovery_head_valid && job_state[recovery_head] == JOB_QUEUED && !recovery_job_table_entry_available);
   abort_of_queued_job: cover property (@(posedge clk) disable iff (!rst_n) abort_hit_queued);
   abort_of_running_job: cover property (@(posedge clk) disable iff (!rst_n) abort_pulse_q != '0);
   abort_meets_descriptor: cover property (@(posedge clk) disable iff (!rst_n)
@@ -866,13 +869,14 @@ module bal_job_table_chk
 endmodule
 
 bind bal_job_table bal_job_table_chk #(
-    .CORES(CORES),
-    .UNITS(UNITS)
+    .CORES    (CORES),
+    .UNITS    (UNITS),
+    .UNIT_BITS(UNIT_BITS)
 ) u_bal_job_table_chk (
     .clk                                (clk),
     .rst_n                              (rst_n),
-    .state_q                            (state_q),
-    .unit_q                             (unit_q),
+    .job_state                          (state_q),
+    .job_unit                           (unit_q),
     .in_queue_q                         (in_queue_q),
     .record_due_q                       (record_due_q),
     .jobs_q                             (jobs_q),
@@ -946,9 +950,12 @@ bind bal_job_table bal_job_table_chk #(
     .entry_q                            (entry_q),
     .launch_units                       (UNITS'(1) << launch_unit),
     .dec_push                           (dec_push),
+    .dec_push_ready                     (u_dec_queue.push_ready),
     .dec_push_job                       (ready_push ? recovery_job_table_ready_job : alloc),
     .enc_push                           (enc_push),
+    .enc_push_ready                     (u_enc_queue.push_ready),
     .recovery_push                      (recovery_push),
+    .recovery_push_ready                (u_recovery_queue.push_ready),
     .dec_pop                            (dec_pop),
     .enc_pop                            (enc_pop),
     .recovery_pop                       (recovery_pop),

@@ -3,12 +3,13 @@
 module bal_recovery_chk
   import bal_pkg::*;
   import bal_host_pkg::*;
+  import bal_check_pkg::*;
 #(
     parameter int unsigned ENTRIES = RR_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [ENTRIES-1:0][2:0] entry_state,
+    input entry_state_e [ENTRIES-1:0] entry_state,
     input logic [ENTRIES-1:0][RR_GEN_BITS-1:0] entry_generation,
     input logic [ENTRIES-1:0][READ_COUNT_BITS-1:0] entry_next_read,
     input logic [ENTRIES-1:0][READS_MAX-1:0] entry_outstanding,
@@ -47,12 +48,9 @@ module bal_recovery_chk
     input logic recovery_job_table_fail_valid,
     input logic [RR_ENTRY_BITS-1:0] recovery_job_table_fail_entry,
     input logic [ENTRIES-1:0] job_table_recovery_end,
+    input logic timeout_push,
     input logic timeout_queue_room
 );
-
-  localparam logic [2:0] FREE = 3'd0;
-  localparam logic [2:0] ISSUE = 3'd2;
-  localparam logic [2:0] DECODE = 3'd4;
 
   // Ids of the current epoch accepted and not yet answered
   logic [ENTRIES-1:0][RR_GENS-1:0][READS_MAX-1:0] pending_q;
@@ -113,12 +111,15 @@ module bal_recovery_chk
       rr_release_addr
   ));
 
+  // Timeout queue pushes always find room
+  assert property (@(posedge clk) disable iff (!rst_n) !(timeout_push && !timeout_queue_room));
+
   // A response is taken only with room to release its buffer
   assert property (@(posedge clk) disable iff (!rst_n) rr_rsp_ready |-> 32'(release_count) < RR_RELEASE_QUEUE - 2);
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     // Only an issuing entry waits on reads, and only on reads it has issued
-    assert property (@(posedge clk) disable iff (!rst_n) entry_outstanding[e] != '0 |-> entry_state[e] == ISSUE);
+    assert property (@(posedge clk) disable iff (!rst_n) entry_outstanding[e] != '0 |-> entry_state[e] == ENTRY_ISSUE);
     assert property (@(posedge clk) disable iff (!rst_n)
       ((entry_outstanding[e] | entry_held[e]) >> entry_next_read[e]) == '0);
 
@@ -148,8 +149,6 @@ module bal_recovery_chk
   // no bound. The port is shared by all entries, so a cycle in which it
   // carries another entry's request counts as P_k too.
   localparam int unsigned PHASE_BITS = 34;
-  localparam int unsigned SEQUENCER_SHARE = 32;
-  localparam int unsigned TIMEOUT_GRACE = 8;
 
   logic [ENTRIES-1:0]                      phase_active_q;
   logic [ENTRIES-1:0]                      phase_unbounded_q;
@@ -251,8 +250,8 @@ module bal_recovery_chk
   // Mark the entries that hold a ladder and those whose soft rung decodes
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      entry_busy[e] = entry_state[e] != FREE;
-      entry_soft_decode[e] = entry_state[e] == DECODE && entry_rung[e] != '0;
+      entry_busy[e] = entry_state[e] != ENTRY_FREE;
+      entry_soft_decode[e] = entry_state[e] == ENTRY_DECODE && entry_rung[e] != '0;
     end
   end
 
@@ -312,5 +311,6 @@ bind bal_recovery bal_recovery_chk #(
     .recovery_job_table_fail_valid     (recovery_job_table_fail_valid),
     .recovery_job_table_fail_entry     (recovery_job_table_fail_entry),
     .job_table_recovery_end            (job_table_recovery_end),
+    .timeout_push                      (u_timeout.push),
     .timeout_queue_room                (u_timeout.u_queue.push_ready)
 );

@@ -9,7 +9,7 @@ module bal_code_stage
     input  logic                              regs_stage_wr_valid,
     input  stage_field_e                      regs_stage_wr_field,
     input  logic                              regs_stage_wr_row,
-    input  logic         [               2:0] regs_stage_wr_word,
+    input  logic         [STAGE_WORD_BITS-1:0] regs_stage_wr_word,
     input  logic         [AXIL_DATA_BITS-1:0] regs_stage_wr_data,
     output code_slot_t                        stage_regs_code,
     output logic                              stage_regs_ok

@@ -29,6 +29,16 @@ package bal_host_pkg;
   localparam int unsigned RUNG_BITS = 3;
   localparam int unsigned RUNGS = 7;
   localparam int unsigned RUNG_READS_BITS = 4;
+  localparam int unsigned OPCODE_BITS = $bits(opcode_e);
+  localparam int unsigned BIT_COUNT_BITS = 14;
+
+  // Job table entry states
+  typedef enum logic [1:0] {
+    JOB_FREE,
+    JOB_QUEUED,
+    JOB_RUNNING,
+    JOB_ABORTED
+  } job_state_e;
 
   // Re-read port
   localparam int unsigned RR_ENTRIES = 32;
@@ -92,7 +102,20 @@ package bal_host_pkg;
     logic [RR_GEN_BITS-1:0]   gen;
   } rr_id_t;
 
+  // Re-read entry states
+  typedef enum logic [2:0] {
+    ENTRY_FREE,
+    ENTRY_START,
+    ENTRY_ISSUE,
+    ENTRY_READY,
+    ENTRY_DECODE,
+    ENTRY_FAIL,
+    ENTRY_END
+  } entry_state_e;
+
   // Code slot staging fields
+  localparam int unsigned STAGE_WORD_BITS = 3;
+
   typedef enum logic [1:0] {
     STAGE_GEOMETRY,
     STAGE_DECODE,
@@ -102,9 +125,9 @@ package bal_host_pkg;
 
   // Fetched descriptor fields
   typedef struct packed {
-    logic [2:0]                opcode;
+    logic [OPCODE_BITS-1:0]    opcode;
     logic [CODE_SLOT_BITS-1:0] code_slot;
-    logic [3:0]                reads;
+    logic [RUNG_READS_BITS-1:0] reads;
     logic [TAG_BITS-1:0]       tag;
     logic [LLR_TABLE_BITS-1:0] llr_table;
     logic [RUNG_BITS-1:0]      ladder;
@@ -137,8 +160,8 @@ package bal_host_pkg;
     logic [ITER_BITS-1:0]    iterations;
     logic [RUNG_BITS-1:0]    rung;
     logic [SYM_IDX_BITS-1:0] corrected;
-    logic [13:0]             zero_to_one;
-    logic [13:0]             one_to_zero;
+    logic [BIT_COUNT_BITS-1:0] zero_to_one;
+    logic [BIT_COUNT_BITS-1:0] one_to_zero;
     logic [RING_BITS-1:0]    ring;
   } cpl_record_t;
 

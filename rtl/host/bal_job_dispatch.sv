@@ -7,7 +7,7 @@ module bal_job_dispatch
     parameter build_e BUILD = BUILD_LARGE,
     parameter int unsigned ENTRIES = JOBS,
     localparam int unsigned CORES = build_cores(BUILD),
-    localparam int unsigned UNIT_BITS = 2
+    localparam int unsigned UNIT_BITS = $clog2(CORES + 2)
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,

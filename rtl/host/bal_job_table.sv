@@ -74,7 +74,7 @@ module bal_job_table
 );
 
   localparam int unsigned UNITS = CORES + 1;
-  localparam int unsigned UNIT_BITS = 2;
+  localparam int unsigned UNIT_BITS = $clog2(CORES + 2);
   localparam int unsigned ENCODER = CORES;
   localparam int unsigned RECOVERY = CORES + 1;
   localparam int unsigned SOURCES = UNITS + 3;
@@ -85,13 +85,8 @@ module bal_job_table
   localparam int unsigned SOURCE_INVALID = 1;
   localparam int unsigned SOURCE_UNIT = 2;
   localparam int unsigned RECORD_BITS = $bits(cpl_record_t);
-
-  typedef enum logic [1:0] {
-    JOB_FREE,
-    JOB_QUEUED,
-    JOB_RUNNING,
-    JOB_ABORTED
-  } job_state_e;
+  localparam int unsigned FREE_SOURCES = 4;
+  localparam int unsigned FREE_COUNT_BITS = $clog2(FREE_SOURCES + 1);
 
   typedef enum logic [1:0] {
     ABORT_IDLE,
@@ -178,7 +173,7 @@ module bal_job_table
   logic                                                  free_by_emit;
   logic                                                  free_by_dec_pop;
   logic                                                  free_by_enc_pop;
-  logic         [               2:0]                     free_count;
+  logic         [FREE_COUNT_BITS-1:0]                     free_count;
 
   // RECOVER jobs
   logic         [       ENTRIES-1:0]                     recover_q;
@@ -505,6 +500,7 @@ module bal_job_table
     end
   end
 
+  // The arbiter grants on push_ready and has no use for the count
   // verilator lint_off PINCONNECTEMPTY
   bal_fifo #(
       .WIDTH(RECORD_BITS),
@@ -592,8 +588,8 @@ module bal_job_table
   assign free_by_dec_pop = dec_stale_pop && !record_due_q[dec_head];
   assign free_by_enc_pop = enc_stale_pop && !record_due_q[enc_head];
   assign free_by_recovery_pop = recovery_stale_pop && !record_due_q[recovery_head];
-  assign free_count           = 3'(free_by_result || free_by_emit) + 3'(free_by_dec_pop) + 3'(free_by_enc_pop) +
-                           3'(free_by_recovery_pop);
+  assign free_count = FREE_COUNT_BITS'(free_by_result || free_by_emit) + FREE_COUNT_BITS'(free_by_dec_pop) +
+                      FREE_COUNT_BITS'(free_by_enc_pop) + FREE_COUNT_BITS'(free_by_recovery_pop);
 
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin

@@ -98,7 +98,7 @@ module bal_recovery
   logic   [            ENTRIES-1:0][   RR_PAGE_BITS-1:0]                entry_page;
   logic   [            ENTRIES-1:0][      READS_MAX-1:0]                entry_held;
   logic   [            ENTRIES-1:0]                                     entry_fail_timeout;
-  logic   [            ENTRIES-1:0][                2:0]                entry_state;
+  entry_state_e [ENTRIES-1:0] entry_state;
   logic   [            ENTRIES-1:0][      RUNG_BITS-1:0]                entry_rung;
   logic   [            ENTRIES-1:0][      READS_MAX-1:0]                entry_outstanding;
   logic   [            ENTRIES-1:0][        RR_GENS-1:0][READS_MAX-1:0] entry_zombie;

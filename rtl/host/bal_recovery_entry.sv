@@ -51,21 +51,11 @@ module bal_recovery_entry
     output logic [   RR_PAGE_BITS-1:0]                      page,
     output logic [      READS_MAX-1:0]                      held,
     output logic                                            fail_timeout,
-    output logic [                2:0]                      state,
+    output entry_state_e                                    state,
     output logic [      RUNG_BITS-1:0]                      rung,
     output logic [      READS_MAX-1:0]                      outstanding,
     output logic [        RR_GENS-1:0][      READS_MAX-1:0] zombie
 );
-
-  typedef enum logic [2:0] {
-    ENTRY_FREE,
-    ENTRY_START,
-    ENTRY_ISSUE,
-    ENTRY_READY,
-    ENTRY_DECODE,
-    ENTRY_FAIL,
-    ENTRY_END
-  } entry_state_e;
 
   entry_state_e                                        state_q;
   logic         [       JOB_BITS-1:0]                  job_q;

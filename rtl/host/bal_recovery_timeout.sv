@@ -69,6 +69,8 @@ module bal_recovery_timeout
 
   assign number = number_q;
 
+  // The sequencer reserves a queue place before it loads a request, so a push
+  // always finds room and push_ready is left open
   // verilator lint_off PINCONNECTEMPTY
   bal_fifo #(
       .WIDTH(ITEM_BITS),

@@ -6,6 +6,7 @@ package bal_regs_pkg;
   import bal_host_pkg::*;
 
   localparam int unsigned SHIFT_WORDS = 6;
+  localparam int unsigned REG_INDEX_BITS = 5;
 
   // Registers
   typedef enum logic [5:0] {
@@ -57,9 +58,9 @@ package bal_regs_pkg;
   // Decoded register address
   typedef struct packed {
     reg_e       id;
-    logic [4:0] index;
+    logic [REG_INDEX_BITS-1:0] index;
     logic       row;
-    logic [2:0] word;
+    logic [STAGE_WORD_BITS-1:0] word;
     stat_sel_t  stat;
   } reg_sel_t;
 

@@ -39,6 +39,7 @@ module bal_ring_fetch
 );
 
   localparam int unsigned PAGE_DESCS_BITS = PAGE_BYTE_BITS - DESC_BYTE_BITS;
+  localparam int unsigned PAGE_DESCS = 2 ** PAGE_DESCS_BITS;
   localparam int unsigned BEAT_BITS = FETCH_COUNT_BITS + 1;
   localparam int unsigned BUF_INDEX_BITS = FETCH_COUNT_BITS - 1;
   localparam logic [FETCH_COUNT_BITS-1:0] BURST_MAX = FETCH_COUNT_BITS'(FETCH_BURST_DESCS);
@@ -137,7 +138,7 @@ module bal_ring_fetch
       pending_clip_q <= clip({1'b0, pending_q[ring_q]});
       quota_clip_q   <= clip((RING_INDEX_BITS + 1)'(quota_q));
       end_clip_q     <= clip({1'b0, mask - head} + 1'b1);
-      page_clip_q    <= clip((RING_INDEX_BITS + 1)'(7'd64 - {1'b0, page_index}));
+      page_clip_q    <= clip((RING_INDEX_BITS + 1)'((PAGE_DESCS_BITS + 1)'(PAGE_DESCS) - {1'b0, page_index}));
       free_clip_q    <= clip((RING_INDEX_BITS + 1)'(job_table_fetch_free));
     end
     if (state_q == FETCH_ADDR) begin

@@ -31,6 +31,7 @@ sources=(
   "$root/rtl/host/bal_cpl_writer.sv"
   "$root/rtl/host/bal_stats.sv"
   "$root/rtl/top/bal_code_table.sv"
+  "$root/rtl/check/bal_check_pkg.sv"
   "$root/rtl/check/bal_fifo_chk.sv"
   "$root/rtl/check/bal_regs_chk.sv"
   "$root/rtl/check/bal_stats_chk.sv"
