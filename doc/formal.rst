@@ -182,7 +182,7 @@ off, run again against this harness.
 Property             Planted fault (old text, new text)                                        Assertion that failed       Step
 ===================  ========================================================================  ==========================  ====
 Not lost             ``first_set(free_entries)`` to                                            watched entry allocated     2
-                     ``first_set(~free_entries)`` in ``alloc``                                 again
+                     ``first_set(~free_entries)`` in ``free_entry``                            again
 One terminal status  ``(state_q[abort_pick] == JOB_QUEUED)`` to                                an abort and a re-read      5
                      ``(state_q[abort_pick] inside {JOB_QUEUED,                                failure end one job in
                      JOB_RUNNING})`` in ``abort_hit_queued``                                   one cycle

@@ -326,7 +326,7 @@ module bal_job_recovery_formal
         WATCH_IDLE: begin
           if (watch_accept) begin
             watch_q          <= WATCH_PENDING;
-            watch_entry_q    <= u_table.alloc;
+            watch_entry_q    <= u_table.free_entry;
             watch_desc_q     <= fetch_job_table_desc;
             watch_terminal_q <= 1'b0;
             watch_reused_q   <= 1'b0;
@@ -348,7 +348,7 @@ module bal_job_recovery_formal
         default: ;
       endcase
 
-      if (watch_q inside {WATCH_QUEUED, WATCH_DONE} && u_table.accept_fire && u_table.alloc == watch_entry_q)
+      if (watch_q inside {WATCH_QUEUED, WATCH_DONE} && u_table.accept_fire && u_table.free_entry == watch_entry_q)
         watch_reused_q <= 1'b1;
     end
   end
@@ -358,7 +358,7 @@ module bal_job_recovery_formal
       // Keep the watched entry live until its record is queued (no record lost)
       if (watch_q == WATCH_PENDING) begin
         assert (u_table.state_q[watch_index] != FREE);
-        assert (!(u_table.accept_fire && u_table.alloc == watch_entry_q));
+        assert (!(u_table.accept_fire && u_table.free_entry == watch_entry_q));
       end
 
       // Allow one terminal status and one record per job (no duplicate)

@@ -17,7 +17,7 @@ module bal_job_table_chk
     input logic        [          JOBS-1:0]      record_due_q,
     input logic        [JOB_COUNT_BITS-1:0]      jobs_q,
     input logic                                  accept_fire,
-    input logic        [      JOB_BITS-1:0]      alloc,
+    input logic        [      JOB_BITS-1:0]      free_entry,
     input logic                                  result_fire,
     input logic        [      JOB_BITS-1:0]      result_job,
     input logic                                  emit_fire,
@@ -112,7 +112,7 @@ module bal_job_table_chk
     if (!rst_n) begin
       owed_q <= '0;
     end else begin
-      if (accept_fire) owed_q[alloc] <= 1'b1;
+      if (accept_fire) owed_q[free_entry] <= 1'b1;
       if (result_fire) owed_q[result_job] <= 1'b0;
       if (emit_fire) owed_q[emit_job_q] <= 1'b0;
     end
@@ -125,7 +125,7 @@ module bal_job_table_chk
     if (!rst_n) begin
       terminal_q <= '0;
     end else begin
-      if (accept_fire) terminal_q[alloc] <= 1'b0;
+      if (accept_fire) terminal_q[free_entry] <= 1'b0;
       if (result_fire) terminal_q[result_job] <= 1'b1;
       if (abort_hit_queued) terminal_q[abort_pick] <= 1'b1;
     end
@@ -141,8 +141,8 @@ module bal_job_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) jobs_q <= JOB_COUNT_BITS'(JOBS));
 
   // An entry is never taken while its record is owed
-  assert property (@(posedge clk) disable iff (!rst_n) !(accept_fire && owed_q[alloc]));
-  assert property (@(posedge clk) disable iff (!rst_n) !(accept_fire && job_state[alloc] != JOB_FREE));
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept_fire && owed_q[free_entry]));
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept_fire && job_state[free_entry] != JOB_FREE));
 
   // Every record retires an owed entry, so none is written twice
   assert property (@(posedge clk) disable iff (!rst_n) !(result_fire && !owed_q[result_job]));
@@ -238,12 +238,12 @@ module bal_job_table_chk
 
   always_ff @(posedge clk) begin
     if (accept_fire) begin
-      recover_q[alloc] <= fetch_job_table_desc.opcode == OP_RECOVER;
-      encode_q[alloc]  <= fetch_job_table_desc.opcode == OP_ENCODE;
-      invalid_q[alloc] <= fetch_job_table_desc_invalid;
-      ladder_q[alloc]  <= fetch_job_table_desc.ladder;
-      tag_q[alloc]     <= fetch_job_table_desc.tag;
-      ring_q[alloc]    <= fetch_job_table_desc.ring;
+      recover_q[free_entry] <= fetch_job_table_desc.opcode == OP_RECOVER;
+      encode_q[free_entry]  <= fetch_job_table_desc.opcode == OP_ENCODE;
+      invalid_q[free_entry] <= fetch_job_table_desc_invalid;
+      ladder_q[free_entry]  <= fetch_job_table_desc.ladder;
+      tag_q[free_entry]     <= fetch_job_table_desc.tag;
+      ring_q[free_entry]    <= fetch_job_table_desc.ring;
     end
   end
 
@@ -403,18 +403,18 @@ module bal_job_table_chk
 
       // Open a job's account at acceptance with the fixed share of its rungs
       if (accept_fire) begin
-        attempt_q[alloc] <= '0;
-        spent_q[alloc]   <= '0;
+        attempt_q[free_entry] <= '0;
+        spent_q[free_entry]   <= '0;
         if (fetch_job_table_desc_invalid) begin
-          phase_q[alloc]     <= PHASE_DECIDED;
-          allowance_q[alloc] <= BOUND_BITS'(RUNG_SHARE + 1);
+          phase_q[free_entry]     <= PHASE_DECIDED;
+          allowance_q[free_entry] <= BOUND_BITS'(RUNG_SHARE + 1);
         end else if (fetch_job_table_desc.opcode == OP_RECOVER) begin
-          phase_q[alloc]     <= PHASE_ENTRY;
-          allowance_q[alloc] <= BOUND_BITS'(ladder_reads[fetch_job_table_desc.ladder]) +
+          phase_q[free_entry]     <= PHASE_ENTRY;
+          allowance_q[free_entry] <= BOUND_BITS'(ladder_reads[fetch_job_table_desc.ladder]) +
                                 BOUND_BITS'(RUNG_SHARE) * (BOUND_BITS'(fetch_job_table_desc.ladder) + 1'b1);
         end else begin
-          phase_q[alloc]     <= PHASE_DISPATCH;
-          allowance_q[alloc] <= BOUND_BITS'(RUNG_SHARE + 1);
+          phase_q[free_entry]     <= PHASE_DISPATCH;
+          allowance_q[free_entry] <= BOUND_BITS'(RUNG_SHARE + 1);
         end
       end
     end
@@ -501,16 +501,16 @@ module bal_job_table_chk
   // The job table proof assumes the rules marked as the sequencer's below,
   // so they are checked here against the real sequencer.
   typedef enum logic [1:0] {
-    SEQ_IDLE,
-    SEQ_READS,
-    SEQ_DECODE,
-    SEQ_FAILED
-  } seq_e;
+    SEQUENCER_IDLE,
+    SEQUENCER_READS,
+    SEQUENCER_DECODE,
+    SEQUENCER_FAILED
+  } sequencer_e;
 
-  seq_e [JOBS-1:0]                     seq_q;
-  logic [JOBS-1:0][RR_ENTRY_BITS-1:0]  seq_entry_q;
+  sequencer_e [JOBS-1:0]                     sequencer_q;
+  logic [JOBS-1:0][RR_ENTRY_BITS-1:0]  sequencer_entry_q;
   logic [JOBS-1:0][RUNG_BITS-1:0]      rung_q;
-  logic [JOBS-1:0]                     seq_held;
+  logic [JOBS-1:0]                     sequencer_held;
   logic [RR_ENTRIES-1:0]               end_expected;
   logic                                entry_offer_held;
   logic [RR_ENTRIES-1:0]               failed_allowed;
@@ -520,40 +520,40 @@ module bal_job_table_chk
     entry_offer_held = 1'b0;
     failed_allowed   = '0;
     for (int j = 0; j < JOBS; j++) begin
-      seq_held[j] = (seq_q[j] != SEQ_IDLE);
-      if (seq_q[j] inside {SEQ_READS, SEQ_FAILED}) failed_allowed[seq_entry_q[j]] = 1'b1;
-      if (seq_held[j] && seq_entry_q[j] == recovery_job_table_entry) entry_offer_held = 1'b1;
-      if (seq_q[j] inside {SEQ_READS, SEQ_DECODE} &&
+      sequencer_held[j] = (sequencer_q[j] != SEQUENCER_IDLE);
+      if (sequencer_q[j] inside {SEQUENCER_READS, SEQUENCER_FAILED}) failed_allowed[sequencer_entry_q[j]] = 1'b1;
+      if (sequencer_held[j] && sequencer_entry_q[j] == recovery_job_table_entry) entry_offer_held = 1'b1;
+      if (sequencer_q[j] inside {SEQUENCER_READS, SEQUENCER_DECODE} &&
           ((result_fire && !fail_record && result_job == JOB_BITS'(j)) ||
            (abort_hit_queued && abort_pick == JOB_BITS'(j)))) begin
-        end_expected[seq_entry_q[j]] = 1'b1;
+        end_expected[sequencer_entry_q[j]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_q       <= {JOBS{SEQ_IDLE}};
-      seq_entry_q <= '0;
+      sequencer_q       <= {JOBS{SEQUENCER_IDLE}};
+      sequencer_entry_q <= '0;
       rung_q      <= '0;
     end else begin
       for (int j = 0; j < JOBS; j++) begin
-        if (seq_q[j] == SEQ_READS && recovery_job_table_failed[seq_entry_q[j]] && !job_table_recovery_end[seq_entry_q[j]]) begin
-          seq_q[j] <= SEQ_FAILED;
+        if (sequencer_q[j] == SEQUENCER_READS && recovery_job_table_failed[sequencer_entry_q[j]] && !job_table_recovery_end[sequencer_entry_q[j]]) begin
+          sequencer_q[j] <= SEQUENCER_FAILED;
         end
-        if (ready_fire && recovery_job_table_ready_job == JOB_BITS'(j) && !job_table_recovery_end[seq_entry_q[j]])
-          seq_q[j] <= SEQ_DECODE;
-        if (job_table_recovery_next_valid && next_job == JOB_BITS'(j) && seq_q[j] == SEQ_DECODE) begin
-          seq_q[j]  <= SEQ_READS;
+        if (ready_fire && recovery_job_table_ready_job == JOB_BITS'(j) && !job_table_recovery_end[sequencer_entry_q[j]])
+          sequencer_q[j] <= SEQUENCER_DECODE;
+        if (job_table_recovery_next_valid && next_job == JOB_BITS'(j) && sequencer_q[j] == SEQUENCER_DECODE) begin
+          sequencer_q[j]  <= SEQUENCER_READS;
           rung_q[j] <= rung_q[j] + 1'b1;
         end
-        if (fail_fire && recovery_job_table_fail_job == JOB_BITS'(j)) seq_q[j] <= SEQ_IDLE;
-        if (seq_held[j] && job_table_recovery_end[seq_entry_q[j]]) seq_q[j] <= SEQ_IDLE;
+        if (fail_fire && recovery_job_table_fail_job == JOB_BITS'(j)) sequencer_q[j] <= SEQUENCER_IDLE;
+        if (sequencer_held[j] && job_table_recovery_end[sequencer_entry_q[j]]) sequencer_q[j] <= SEQUENCER_IDLE;
         if (take_fire && job_table_recovery_take_job == JOB_BITS'(j)) begin
-          seq_q[j]       <= SEQ_READS;
-          seq_entry_q[j] <= recovery_job_table_entry;
+          sequencer_q[j]       <= SEQUENCER_READS;
+          sequencer_entry_q[j] <= recovery_job_table_entry;
         end
-        if (accept_fire && alloc == JOB_BITS'(j)) rung_q[j] <= '0;
+        if (accept_fire && free_entry == JOB_BITS'(j)) rung_q[j] <= '0;
       end
     end
   end
@@ -563,17 +563,17 @@ module bal_job_table_chk
 
   // Sequencer: attempts and failures come only from jobs waiting on re-reads
   assert property (@(posedge clk) disable iff (!rst_n)
-    recovery_job_table_ready_valid |-> seq_q[recovery_job_table_ready_job] == SEQ_READS && !recovery_job_table_failed[seq_entry_q[recovery_job_table_ready_job]]);
+    recovery_job_table_ready_valid |-> sequencer_q[recovery_job_table_ready_job] == SEQUENCER_READS && !recovery_job_table_failed[sequencer_entry_q[recovery_job_table_ready_job]]);
   assert property (@(posedge clk) disable iff (!rst_n)
-    recovery_job_table_fail_valid |-> seq_q[recovery_job_table_fail_job] == SEQ_FAILED && recovery_job_table_fail_entry == seq_entry_q[recovery_job_table_fail_job]);
+    recovery_job_table_fail_valid |-> sequencer_q[recovery_job_table_fail_job] == SEQUENCER_FAILED && recovery_job_table_fail_entry == sequencer_entry_q[recovery_job_table_fail_job]);
   assert property (@(posedge clk) disable iff (!rst_n) (recovery_job_table_failed & ~failed_allowed) == '0);
   for (genvar j = 0; j < JOBS; j++) begin : g_failed
-    assert property (@(posedge clk) disable iff (!rst_n) seq_q[j] == SEQ_FAILED |-> recovery_job_table_failed[seq_entry_q[j]]);
+    assert property (@(posedge clk) disable iff (!rst_n) sequencer_q[j] == SEQUENCER_FAILED |-> recovery_job_table_failed[sequencer_entry_q[j]]);
   end
 
   // The table takes only an offered entry, for a queued RECOVER job without one
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_fire |-> recovery_job_table_entry_available && !seq_held[job_table_recovery_take_job] && job_state[job_table_recovery_take_job] == JOB_QUEUED &&
+    take_fire |-> recovery_job_table_entry_available && !sequencer_held[job_table_recovery_take_job] && job_state[job_table_recovery_take_job] == JOB_QUEUED &&
                   recover_q[job_table_recovery_take_job]);
 
   // Site one cycle after take
@@ -585,23 +585,23 @@ module bal_job_table_chk
 
   // A handed-over attempt is queued unless its job ends in the same cycle
   assert property (@(posedge clk) disable iff (!rst_n)
-    ready_fire && !job_table_recovery_end[seq_entry_q[recovery_job_table_ready_job]] |-> ready_push);
+    ready_fire && !job_table_recovery_end[sequencer_entry_q[recovery_job_table_ready_job]] |-> ready_push);
 
   // A ladder ended by a re-read failure completes with that failure
   assert property (@(posedge clk) disable iff (!rst_n) fail_fire |-> fail_record);
-  assert property (@(posedge clk) disable iff (!rst_n) !(abort_hit_queued && seq_q[abort_pick] == SEQ_FAILED));
+  assert property (@(posedge clk) disable iff (!rst_n) !(abort_hit_queued && sequencer_q[abort_pick] == SEQUENCER_FAILED));
   assert property (@(posedge clk) disable iff (!rst_n)
     fail_record |-> record.status == STATUS_UNCORRECTABLE && record.rr_error == !recovery_job_table_fail_timeout &&
                     record.rr_timeout == recovery_job_table_fail_timeout && !record.invalid);
 
   // The next rung goes to the entry whose attempt failed
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_table_recovery_next_valid |-> seq_q[next_job] == SEQ_DECODE && job_table_recovery_next_entry == seq_entry_q[next_job]);
+    job_table_recovery_next_valid |-> sequencer_q[next_job] == SEQUENCER_DECODE && job_table_recovery_next_entry == sequencer_entry_q[next_job]);
 
   // A waiting entry is given back exactly when its job's terminal status is set
   assert property (@(posedge clk) disable iff (!rst_n) job_table_recovery_end == end_expected);
   for (genvar i = 0; i < JOBS; i++) begin : g_seq
-    assert property (@(posedge clk) disable iff (!rst_n) job_state[i] == JOB_FREE |-> !seq_held[i]);
+    assert property (@(posedge clk) disable iff (!rst_n) job_state[i] == JOB_FREE |-> !sequencer_held[i]);
   end
 
   // Records give the rung reached, only a failure record has a re-read flag, and an abort record says JOB_ABORTED
@@ -678,7 +678,7 @@ module bal_job_table_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       next_due[c] && core_scheduler_result_ready[c] |->
         job_table_recovery_next_valid && next_job == core_scheduler_result[c].job &&
-        job_table_recovery_next_entry == seq_entry_q[core_scheduler_result[c].job]);
+        job_table_recovery_next_entry == sequencer_entry_q[core_scheduler_result[c].job]);
   end
 
   // Invariants that close the job table proof by k-induction, checked here
@@ -732,7 +732,7 @@ module bal_job_table_chk
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (enc_push),
-      .push_job  (alloc),
+      .push_job  (free_entry),
       .pop       (enc_pop),
       .head_valid(enc_head_valid),
       .head      (enc_head),
@@ -743,7 +743,7 @@ module bal_job_table_chk
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (recovery_push),
-      .push_job  (alloc),
+      .push_job  (free_entry),
       .pop       (recovery_pop),
       .head_valid(recovery_head_valid),
       .head      (recovery_head),
@@ -784,7 +784,7 @@ module bal_job_table_chk
   always_comb begin
     entry_holders = '0;
     for (int j = 0; j < JOBS; j++) begin
-      if (seq_held[j]) entry_holders[seq_entry_q[j]] += 2'd1;
+      if (sequencer_held[j]) entry_holders[sequencer_entry_q[j]] += 2'd1;
     end
   end
 
@@ -797,7 +797,7 @@ module bal_job_table_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       in_dec_q[j] |-> !encode_q[j] && (recover_q[j] == entry_valid_q[j] || job_state[j] == JOB_ABORTED));
     assert property (@(posedge clk) disable iff (!rst_n)
-      in_dec_q[j] && recover_q[j] && job_state[j] == JOB_QUEUED |-> seq_q[j] == SEQ_DECODE);
+      in_dec_q[j] && recover_q[j] && job_state[j] == JOB_QUEUED |-> sequencer_q[j] == SEQUENCER_DECODE);
 
     // Entry fields
     assert property (@(posedge clk) disable iff (!rst_n) job_state[j] inside {JOB_FREE, JOB_ABORTED} |-> !entry_valid_q[j]);
@@ -816,26 +816,26 @@ module bal_job_table_chk
       held_valid_q[j] |-> job_state[j] == JOB_RUNNING && job_unit[j] == held_unit_q[j] &&
                           (held_unit_q[j] == UNIT_BITS'(CORES)) == encode_q[j]);
     assert property (@(posedge clk) disable iff (!rst_n)
-      held_valid_q[j] && recover_q[j] |-> seq_q[j] == SEQ_DECODE);
+      held_valid_q[j] && recover_q[j] |-> sequencer_q[j] == SEQUENCER_DECODE);
 
     // The sequencer's view agrees with the entry
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_q[j] inside {SEQ_READS, SEQ_FAILED} |-> job_state[j] == JOB_RUNNING && job_unit[j] == RECOVERY);
+      sequencer_q[j] inside {SEQUENCER_READS, SEQUENCER_FAILED} |-> job_state[j] == JOB_RUNNING && job_unit[j] == RECOVERY);
     assert property (@(posedge clk) disable iff (!rst_n)
-      job_state[j] == JOB_RUNNING && job_unit[j] == RECOVERY |-> seq_q[j] inside {SEQ_READS, SEQ_FAILED});
+      job_state[j] == JOB_RUNNING && job_unit[j] == RECOVERY |-> sequencer_q[j] inside {SEQUENCER_READS, SEQUENCER_FAILED});
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_q[j] == SEQ_DECODE |-> (job_state[j] == JOB_QUEUED && in_dec_q[j]) || (job_state[j] == JOB_RUNNING && job_unit[j] < UNIT_BITS'(CORES)));
+      sequencer_q[j] == SEQUENCER_DECODE |-> (job_state[j] == JOB_QUEUED && in_dec_q[j]) || (job_state[j] == JOB_RUNNING && job_unit[j] < UNIT_BITS'(CORES)));
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_held[j] == (entry_valid_q[j] && job_state[j] != JOB_FREE));
+      sequencer_held[j] == (entry_valid_q[j] && job_state[j] != JOB_FREE));
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_held[j] |-> recover_q[j] && entry_q[j] == seq_entry_q[j] && job_state[j] inside {JOB_QUEUED, JOB_RUNNING});
+      sequencer_held[j] |-> recover_q[j] && entry_q[j] == sequencer_entry_q[j] && job_state[j] inside {JOB_QUEUED, JOB_RUNNING});
   end
 
   // The dispatch stage holds a running job for the unit it was launched to
   assert property (@(posedge clk) disable iff (!rst_n)
     stage_valid_q |-> job_state[stage_job_q] == JOB_RUNNING && job_unit[stage_job_q] == stage_unit_q &&
                       (stage_unit_q == UNIT_BITS'(CORES)) == encode_q[stage_job_q] &&
-                      (!recover_q[stage_job_q] || seq_q[stage_job_q] == SEQ_DECODE));
+                      (!recover_q[stage_job_q] || sequencer_q[stage_job_q] == SEQUENCER_DECODE));
   assert property (@(posedge clk) disable iff (!rst_n) offer_fire |-> stage_valid_q);
 
   // Units answer held jobs only
@@ -881,7 +881,7 @@ bind bal_job_table bal_job_table_chk #(
     .record_due_q                       (record_due_q),
     .jobs_q                             (jobs_q),
     .accept_fire                        (accept_fire),
-    .alloc                              (alloc),
+    .free_entry                              (free_entry),
     .result_fire                        (release_a),
     .result_job                         (release_a_job),
     .emit_fire                          (emit_fire),
@@ -951,7 +951,7 @@ bind bal_job_table bal_job_table_chk #(
     .launch_units                       (UNITS'(1) << launch_unit),
     .dec_push                           (dec_push),
     .dec_push_ready                     (u_dec_queue.push_ready),
-    .dec_push_job                       (ready_push ? recovery_job_table_ready_job : alloc),
+    .dec_push_job                       (ready_push ? recovery_job_table_ready_job : free_entry),
     .enc_push                           (enc_push),
     .enc_push_ready                     (u_enc_queue.push_ready),
     .recovery_push                      (recovery_push),

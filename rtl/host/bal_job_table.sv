@@ -118,7 +118,7 @@ module bal_job_table
   logic                                                  accept_open;
   logic                                                  any_free;
   logic         [       ENTRIES-1:0]                     free_entries;
-  logic         [      JOB_BITS-1:0]                     alloc;
+  logic         [      JOB_BITS-1:0]                     free_entry;
   logic                                                  accept_fire;
   logic                                                  invalid_fire;
   job_payload_t                                          accept_payload;
@@ -218,7 +218,7 @@ module bal_job_table
   // Accept descriptors, none during slot writes or an abort
   assign accept_open = !regs_job_table_hold && !regs_job_table_abort_valid && (abort_q == ABORT_IDLE);
   assign any_free = (jobs_q != JOB_COUNT_BITS'(ENTRIES));
-  assign alloc = first_set(free_entries);
+  assign free_entry = first_set(free_entries);
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) free_entries[i] = (state_q[i] == JOB_FREE);
@@ -255,7 +255,7 @@ module bal_job_table
       .rst_n     (rst_n),
       .push_valid(dec_push),
       .push_ready(),
-      .push_data (ready_push ? recovery_job_table_ready_job : alloc),
+      .push_data (ready_push ? recovery_job_table_ready_job : free_entry),
       .pop_valid (dec_head_valid),
       .pop_ready (dec_pop),
       .pop_data  (dec_head),
@@ -270,7 +270,7 @@ module bal_job_table
       .rst_n     (rst_n),
       .push_valid(enc_push),
       .push_ready(),
-      .push_data (alloc),
+      .push_data (free_entry),
       .pop_valid (enc_head_valid),
       .pop_ready (enc_pop),
       .pop_data  (enc_head),
@@ -284,7 +284,7 @@ module bal_job_table
       .rst_n     (rst_n),
       .push_valid(recovery_push),
       .push_ready(),
-      .push_data (alloc),
+      .push_data (free_entry),
       .pop_valid (recovery_head_valid),
       .pop_ready (recovery_pop),
       .pop_data  (recovery_head),
@@ -299,7 +299,7 @@ module bal_job_table
   ) u_site_ram (
       .clk(clk),
       .write_enable(recovery_push),
-      .write_addr(alloc),
+      .write_addr(free_entry),
       .write_data({
         fetch_job_table_desc.die, fetch_job_table_desc.block, fetch_job_table_desc.page
       }),
@@ -353,7 +353,7 @@ module bal_job_table
       .rst_n                         (rst_n),
       .job_table_dispatch_hold       (regs_job_table_abort_valid || (abort_q != ABORT_IDLE)),
       .job_table_dispatch_store      (accept_fire),
-      .job_table_dispatch_store_job  (alloc),
+      .job_table_dispatch_store_job  (free_entry),
       .job_table_dispatch_payload    (accept_payload),
       .job_table_dispatch_dec_valid  (dec_head_valid && !dec_stale),
       .job_table_dispatch_dec_job    (dec_head),
@@ -606,10 +606,10 @@ module bal_job_table
       jobs_q <= jobs_q + JOB_COUNT_BITS'(accept_fire) - JOB_COUNT_BITS'(free_count);
 
       if (accept_fire) begin
-        state_q[alloc]       <= JOB_QUEUED;
-        in_queue_q[alloc]    <= 1'b1;
-        entry_valid_q[alloc] <= 1'b0;
-        rung_q[alloc]        <= '0;
+        state_q[free_entry]       <= JOB_QUEUED;
+        in_queue_q[free_entry]    <= 1'b1;
+        entry_valid_q[free_entry] <= 1'b0;
+        rung_q[free_entry]        <= '0;
       end
 
       if (recovery_take) begin
@@ -702,13 +702,13 @@ module bal_job_table
   // Fields of accepted jobs
   always_ff @(posedge clk) begin
     if (accept_fire) begin
-      tag_q[alloc] <= fetch_job_table_desc.tag;
-      ring_q[alloc] <= fetch_job_table_desc.ring;
-      slot_q[alloc] <= fetch_job_table_desc.code_slot;
-      recover_q[alloc] <= (fetch_job_table_desc.opcode == OP_RECOVER);
-      last_q[alloc]       <= (fetch_job_table_desc.opcode == OP_RECOVER) ? fetch_job_table_desc.ladder : '0;
-      uses_table_q[alloc] <= (fetch_job_table_desc.opcode != OP_ENCODE);
-      table_q[alloc] <= accept_payload.llr_table;
+      tag_q[free_entry] <= fetch_job_table_desc.tag;
+      ring_q[free_entry] <= fetch_job_table_desc.ring;
+      slot_q[free_entry] <= fetch_job_table_desc.code_slot;
+      recover_q[free_entry] <= (fetch_job_table_desc.opcode == OP_RECOVER);
+      last_q[free_entry]       <= (fetch_job_table_desc.opcode == OP_RECOVER) ? fetch_job_table_desc.ladder : '0;
+      uses_table_q[free_entry] <= (fetch_job_table_desc.opcode != OP_ENCODE);
+      table_q[free_entry] <= accept_payload.llr_table;
     end
   end
 

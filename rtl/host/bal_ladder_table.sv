@@ -7,7 +7,7 @@ module bal_ladder_table
     input  logic                                                    clk,
     input  logic                                                    rst_n,
     input  logic                                                    regs_ladder_stage_rung_valid,
-    input  logic                                                    regs_ladder_stage_thresh_valid,
+    input  logic                                                    regs_ladder_stage_threshold_valid,
     input  logic          [     RUNG_BITS-1:0]                      regs_ladder_index,
     input  logic          [AXIL_DATA_BITS-1:0]                      regs_ladder_data,
     input  logic                                                    regs_ladder_commit_valid,
@@ -15,7 +15,7 @@ module bal_ladder_table
     output logic                                                    ladder_regs_commit_refused,
     output logic          [         RUNGS-1:0][RUNG_READS_BITS-1:0] ladder_regs_stage_reads,
     output logic          [         RUNGS-1:0][ LLR_TABLE_BITS-1:0] ladder_regs_stage_table,
-    output logic          [     READS_MAX-1:0][ RR_THRESH_BITS-1:0] ladder_regs_stage_thresh,
+    output logic          [     READS_MAX-1:0][ RR_THRESH_BITS-1:0] ladder_regs_stage_threshold,
     output logic          [         RUNGS-1:0][RUNG_READS_BITS-1:0] ladder_regs_active_reads,
     output ladder_error_e                                           ladder_regs_error,
     output logic          [     RUNG_BITS-1:0]                      ladder_regs_error_rung,
@@ -24,10 +24,10 @@ module bal_ladder_table
 
   logic          [    RUNGS-1:0][RUNG_READS_BITS-1:0] stage_reads_q;
   logic          [    RUNGS-1:0][ LLR_TABLE_BITS-1:0] stage_table_q;
-  logic          [READS_MAX-1:0][ RR_THRESH_BITS-1:0] stage_thresh_q;
+  logic          [READS_MAX-1:0][ RR_THRESH_BITS-1:0] stage_threshold_q;
   logic          [    RUNGS-1:0][RUNG_READS_BITS-1:0] active_reads_q;
   logic          [    RUNGS-1:0][ LLR_TABLE_BITS-1:0] active_table_q;
-  logic          [READS_MAX-1:0][ RR_THRESH_BITS-1:0] active_thresh_q;
+  logic          [READS_MAX-1:0][ RR_THRESH_BITS-1:0] active_threshold_q;
   logic          [RUNG_BITS-1:0]                      length_q;
   ladder_error_e                                      error_q;
   logic          [RUNG_BITS-1:0]                      error_rung_q;
@@ -74,16 +74,16 @@ module bal_ladder_table
     if (!rst_n) begin
       stage_reads_q  <= '0;
       stage_table_q  <= '0;
-      stage_thresh_q <= '0;
+      stage_threshold_q <= '0;
     end else begin
       if (regs_ladder_stage_rung_valid) begin
         stage_reads_q[regs_ladder_index] <= regs_ladder_data[RUNG_READS_BITS-1:0];
         stage_table_q[regs_ladder_index] <= regs_ladder_data[8+:LLR_TABLE_BITS];
       end
-      if (regs_ladder_stage_thresh_valid) begin
+      if (regs_ladder_stage_threshold_valid) begin
         for (int i = 0; i < 4; i++) begin
           if (4 * int'(regs_ladder_index[0]) + i < READS_MAX) begin
-            stage_thresh_q[4*regs_ladder_index[0]+i] <= regs_ladder_data[8*i+:RR_THRESH_BITS];
+            stage_threshold_q[4*regs_ladder_index[0]+i] <= regs_ladder_data[8*i+:RR_THRESH_BITS];
           end
         end
       end
@@ -95,7 +95,7 @@ module bal_ladder_table
     if (!rst_n) begin
       active_reads_q  <= '0;
       active_table_q  <= '0;
-      active_thresh_q <= '0;
+      active_threshold_q <= '0;
       length_q        <= '0;
       error_q         <= LADDER_OK;
       error_rung_q    <= '0;
@@ -105,7 +105,7 @@ module bal_ladder_table
       if (commit_apply) begin
         active_reads_q  <= stage_reads_q;
         active_table_q  <= stage_table_q;
-        active_thresh_q <= stage_thresh_q;
+        active_threshold_q <= stage_threshold_q;
         length_q        <= check_length;
       end
     end
@@ -114,7 +114,7 @@ module bal_ladder_table
   // Present the ladder
   always_comb begin
     ladder.length = length_q;
-    ladder.thresh = active_thresh_q;
+    ladder.thresh = active_threshold_q;
     for (int k = 0; k < RUNGS; k++) begin
       ladder.reads[k]     = active_reads_q[k][READ_COUNT_BITS-1:0];
       ladder.llr_table[k] = active_table_q[k];
@@ -123,7 +123,7 @@ module bal_ladder_table
 
   assign ladder_regs_stage_reads  = stage_reads_q;
   assign ladder_regs_stage_table  = stage_table_q;
-  assign ladder_regs_stage_thresh = stage_thresh_q;
+  assign ladder_regs_stage_threshold = stage_threshold_q;
   assign ladder_regs_active_reads = active_reads_q;
   assign ladder_regs_error        = error_q;
   assign ladder_regs_error_rung   = error_rung_q;

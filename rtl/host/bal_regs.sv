@@ -153,7 +153,7 @@ module bal_regs
   logic       [RING_INDEX_BITS-1:0]                       cq_pending_q;
   logic       [               31:0]                       coalesce_timer_q;
   logic                                                   coalesce_time_hit_q;
-  logic                                                   cpl_cond_q;
+  logic                                                   cpl_condition_q;
   logic                                                   irq_q;
   logic       [               15:0]                       coalesce_count_effective;
 
@@ -396,7 +396,7 @@ module bal_regs
       cq_pending_q        <= '0;
       coalesce_timer_q    <= '0;
       coalesce_time_hit_q <= 1'b0;
-      cpl_cond_q          <= 1'b0;
+      cpl_condition_q          <= 1'b0;
       irq_q               <= 1'b0;
       idle_q              <= 1'b0;
     end else begin
@@ -404,8 +404,8 @@ module bal_regs
       if ((wr_apply && wr_sel.id == REG_CQ_HEAD) || (cq_pending_q == '0)) coalesce_timer_q <= '0;
       else if (coalesce_timer_q != '1) coalesce_timer_q <= coalesce_timer_q + 32'd1;
       coalesce_time_hit_q <= (coalesce_time_q != '0) && (coalesce_timer_q >= coalesce_time_q);
-      cpl_cond_q <= (cq_pending_q >= coalesce_count_effective) || ((cq_pending_q != '0) && coalesce_time_hit_q);
-      irq_q <= |({(err_status_q != '0), cpl_cond_q} & irq_enable_q);
+      cpl_condition_q <= (cq_pending_q >= coalesce_count_effective) || ((cq_pending_q != '0) && coalesce_time_hit_q);
+      irq_q <= |({(err_status_q != '0), cpl_condition_q} & irq_enable_q);
       idle_q <= ctrl_halt_q && dma_regs_idle && !recovery_regs_req_offered;
     end
   end
@@ -448,7 +448,7 @@ module bal_regs
       end
       REG_ERR_STATUS: rd_value[1:0] = err_status_q;
       REG_IRQ_ENABLE: rd_value[1:0] = irq_enable_q;
-      REG_IRQ_STATUS: rd_value[1:0] = {(err_status_q != '0), cpl_cond_q};
+      REG_IRQ_STATUS: rd_value[1:0] = {(err_status_q != '0), cpl_condition_q};
       REG_COAL_COUNT: rd_value[15:0] = coalesce_count_q;
       REG_COAL_TIME:  rd_value = coalesce_time_q;
       REG_RR_EPOCH:   rd_value[3:0] = rr_epoch_q;

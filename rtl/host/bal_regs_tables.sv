@@ -38,7 +38,7 @@ module bal_regs_tables
   logic                                                                      ladder_refused;
   logic          [         RUNGS-1:0][RUNG_READS_BITS-1:0]                   ladder_stage_reads;
   logic          [         RUNGS-1:0][ LLR_TABLE_BITS-1:0]                   ladder_stage_table;
-  logic          [     READS_MAX-1:0][ RR_THRESH_BITS-1:0]                   ladder_stage_thresh;
+  logic          [     READS_MAX-1:0][ RR_THRESH_BITS-1:0]                   ladder_stage_threshold;
   logic          [         RUNGS-1:0][RUNG_READS_BITS-1:0]                   ladder_active_reads;
   ladder_error_e                                                             ladder_error;
   logic          [     RUNG_BITS-1:0]                                        ladder_error_rung;
@@ -74,7 +74,7 @@ module bal_regs_tables
       .clk(clk),
       .rst_n(rst_n),
       .regs_ladder_stage_rung_valid(regs_tables_wr_valid && (regs_tables_wr_sel.id == REG_LADDER_STG_RUNG)),
-      .regs_ladder_stage_thresh_valid(regs_tables_wr_valid && (regs_tables_wr_sel.id == REG_LADDER_STG_TH)),
+      .regs_ladder_stage_threshold_valid(regs_tables_wr_valid && (regs_tables_wr_sel.id == REG_LADDER_STG_TH)),
       .regs_ladder_index(regs_tables_wr_sel.word),
       .regs_ladder_data(regs_tables_wr_data),
       .regs_ladder_commit_valid(regs_tables_commit_valid && (regs_tables_wr_sel.id == REG_LADDER_COMMIT)),
@@ -82,7 +82,7 @@ module bal_regs_tables
       .ladder_regs_commit_refused(ladder_refused),
       .ladder_regs_stage_reads(ladder_stage_reads),
       .ladder_regs_stage_table(ladder_stage_table),
-      .ladder_regs_stage_thresh(ladder_stage_thresh),
+      .ladder_regs_stage_threshold(ladder_stage_threshold),
       .ladder_regs_active_reads(ladder_active_reads),
       .ladder_regs_error(ladder_error),
       .ladder_regs_error_rung(ladder_error_rung),
@@ -141,7 +141,7 @@ module bal_regs_tables
       REG_LADDER_STG_TH: begin
         for (int i = 0; i < 4; i++) begin
           if (4 * int'(regs_tables_rd_sel.word[0]) + i < READS_MAX) begin
-            read_value[8*i+:RR_THRESH_BITS] = ladder_stage_thresh[4*regs_tables_rd_sel.word[0]+i];
+            read_value[8*i+:RR_THRESH_BITS] = ladder_stage_threshold[4*regs_tables_rd_sel.word[0]+i];
           end
         end
       end
