@@ -272,14 +272,8 @@ module bal_job_table_chk
       record.zero_to_one == '0 && record.one_to_zero == '0);
 
   // Ladder bound
-  // A job's life is bounded by its environment terms (the wait for an entry,
-  // the dispatch queue, the time a unit holds each attempt, the record path)
-  // plus a fixed share per rung. The checker classifies every cycle of a job
-  // as environment, seen at the ports, or as the table's own, and bounds the
-  // own cycles by n_k + 8 + S per rung. RR_TIMEOUT and the offered re-read
-  // requests are not at the job table's ports, so the cycles from an entry's
-  // take, or from a failed attempt, to the attempt joining the dispatch queue
-  // or the ladder failing count as the sequencer's and are not bounded here.
+  // The table's own cycles of a job are bounded by n_k + 8 + S per rung. Cycles
+  // spent in the environment or in the sequencer's re-read phase are excluded.
   localparam int unsigned BOUND_BITS = 16;
   localparam int unsigned RUNG_SHARE = SEQUENCER_SHARE + TIMEOUT_GRACE;
   localparam int unsigned DISPATCH_GAP = 4;
@@ -496,10 +490,9 @@ module bal_job_table_chk
     record_fire && !job_table_cpl_invalid |-> pending_match != '0 || release_match);
   assert property (@(posedge clk) disable iff (!rst_n) !(release_fire && pending_q == '1));
 
-  // Sequencer's view of each job: no waiting entry, re-reads of a rung
-  // outstanding, attempt handed to the table, or ladder ended by a failure.
-  // The job table proof assumes the rules marked as the sequencer's below,
-  // so they are checked here against the real sequencer.
+  // Sequencer view of each job
+  // The job table proof assumes the sequencer rules below, so they are checked
+  // here against the real sequencer.
   typedef enum logic [1:0] {
     SEQUENCER_IDLE,
     SEQUENCER_READS,
@@ -558,10 +551,12 @@ module bal_job_table_chk
     end
   end
 
-  // Sequencer: an offered entry is held by no job
+  // Sequencer rules
+
+  // Offered entries are held by no job
   assert property (@(posedge clk) disable iff (!rst_n) !(recovery_job_table_entry_available && entry_offer_held));
 
-  // Sequencer: attempts and failures come only from jobs waiting on re-reads
+  // Attempts and failures come only from jobs waiting on re-reads
   assert property (@(posedge clk) disable iff (!rst_n)
     recovery_job_table_ready_valid |-> sequencer_q[recovery_job_table_ready_job] == SEQUENCER_READS && !recovery_job_table_failed[sequencer_entry_q[recovery_job_table_ready_job]]);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -646,13 +641,8 @@ module bal_job_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) record_fire |-> job_table_cpl_record == shadow_record_q[shadow_head_q]);
 
   // Next rung
-  // A core result that sends a RECOVER on to its next rung is taken through
-  // the record arbiter, which grants one of CORES + 4 sources in rotating
-  // order whenever the record queue has room, and the request for the next
-  // rung leaves with the take. The sequencer has no ready on that request.
-  // Such a result may therefore wait at most CORES + 3 cycles with room in the
-  // record queue (5 large, 4 small), one for each other source. Cycles with
-  // the record queue full are the record path's.
+  // A result that sends a RECOVER to its next rung waits at most CORES + 3
+  // cycles with room in the record queue. Cycles with the queue full are excluded.
   localparam int unsigned NEXT_RUNG_WAIT = CORES + 3;
 
   logic                            record_room;

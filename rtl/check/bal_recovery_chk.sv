@@ -140,14 +140,10 @@ module bal_recovery_chk
     end
   end
 
-  // Re-read phase of each rung. The ladder bound gives the sequencer
-  // P_k + n_k + T + 8 + S cycles a rung, from the take of the entry (rung 0)
-  // or the next-rung request of the job table to the attempt offered to the
-  // job table, the failure offered, or the end of the job. The cycles of P_k
-  // are left out, and the rest must stay within n_k + T + 8 + S, with T the
-  // largest RR_TIMEOUT since the take. An entry that saw RR_TIMEOUT at 0 has
-  // no bound. The port is shared by all entries, so a cycle in which it
-  // carries another entry's request counts as P_k too.
+  // Re-read phase of each rung
+  // The sequencer cycles of a rung are bounded by n_k + T + 8 + S, with T the
+  // largest RR_TIMEOUT since the take. Cycles counted in P_k are excluded, and an
+  // entry that saw RR_TIMEOUT at 0 is not bounded.
   localparam int unsigned PHASE_BITS = 34;
 
   logic [ENTRIES-1:0]                      phase_active_q;

@@ -29,7 +29,7 @@ module bal_code_stage
   logic [  SYM_IDX_BITS+1:0]                                    staged_info_symbols_q;
   logic                                                         staged_ok_q;
 
-  // Staging registers for code slots
+  // Stage code slot fields
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staged_z_q          <= '0;
@@ -97,7 +97,7 @@ module bal_code_stage
     end
   end
 
-  // Staged code as a slot
+  // Present the staged code as a slot
   always_comb begin
     stage_regs_code            = '0;
     stage_regs_code.valid      = 1'b1;

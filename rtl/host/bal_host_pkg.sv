@@ -4,7 +4,7 @@ package bal_host_pkg;
 
   import bal_pkg::*;
 
-  // Rings
+  // Ring sizes and layouts
   localparam int unsigned RINGS = 4;
   localparam int unsigned RING_BITS = 2;
   localparam int unsigned RING_INDEX_BITS = 16;
@@ -51,7 +51,7 @@ package bal_host_pkg;
   localparam int unsigned RR_TIMEOUT_QUEUE = 64;
   localparam int unsigned RR_RELEASE_QUEUE = 16;
 
-  // Statistics
+  // Statistics counter sizes
   localparam int unsigned STAT_BITS = 32;
   localparam int unsigned STAT_WIDE_BITS = 48;
   localparam int unsigned STAT_CORES = 2;

@@ -76,7 +76,7 @@ module bal_job_dispatch
   logic                                                     offer_fire;
   logic                                                     retry_follows_q;
 
-  // Payloads of accepted jobs
+  // Store payloads of accepted jobs
   bal_ram_1r1w #(
       .WIDTH(PAYLOAD_BITS),
       .DEPTH(ENTRIES)

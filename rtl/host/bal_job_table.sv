@@ -104,7 +104,7 @@ module bal_job_table
     return index;
   endfunction
 
-  // Entry state
+  // Entry state registers
   job_state_e   [       ENTRIES-1:0]                     state_q;
   logic         [       ENTRIES-1:0][     UNIT_BITS-1:0] unit_q;
   logic         [       ENTRIES-1:0][      TAG_BITS-1:0] tag_q;
@@ -114,7 +114,7 @@ module bal_job_table
   logic         [       ENTRIES-1:0]                     record_due_q;
   logic         [JOB_COUNT_BITS-1:0]                     jobs_q;
 
-  // Acceptance
+  // Acceptance nets
   logic                                                  accept_open;
   logic                                                  any_free;
   logic         [       ENTRIES-1:0]                     free_entries;
@@ -158,7 +158,7 @@ module bal_job_table
   logic         [      JOB_BITS-1:0]                     emit_job_q;
   logic                                                  emit_fire;
 
-  // Abort
+  // Abort scan state
   abort_state_e                                          abort_q;
   logic         [       ENTRIES-1:0]                     match_q;
   logic         [      JOB_BITS-1:0]                     abort_pick;
@@ -276,6 +276,7 @@ module bal_job_table
       .pop_data  (enc_head),
       .count     ()
   );
+
   bal_fifo #(
       .WIDTH(JOB_BITS),
       .DEPTH(ENTRIES)
@@ -331,7 +332,7 @@ module bal_job_table
     end
   end
 
-  // Queue an attempt whose             reads have arrived, after any descriptor in the same cycle
+  // Queue an attempt whose reads have arrived, after any descriptor in the same cycle
   assign ready_blocked                  = accept_fire && (fetch_job_table_desc.opcode inside {OP_DECODE_HARD, OP_DECODE_SOFT});
   assign job_table_recovery_ready_ready = !ready_blocked;
   assign ready_push = recovery_job_table_ready_valid && !ready_blocked && (state_q[recovery_job_table_ready_job] == JOB_RUNNING) &&
@@ -427,6 +428,7 @@ module bal_job_table
   for (genvar c = 0; c < CORES; c++) begin : g_core_result
     assign core_scheduler_result_ready[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
   end
+
   assign enc_scheduler_result_ready = source_grant[SOURCE_UNIT+ENCODER] && record_push_ready;
   assign job_table_recovery_fail_ready = source_grant[SOURCE_FAIL] && record_push_ready;
   assign fail_fire = job_table_recovery_fail_ready && recovery_job_table_fail_valid;
@@ -540,6 +542,7 @@ module bal_job_table
   always_comb begin
     for (int c = 0; c < CORES; c++) core_on_pick[c] = (core_scheduler_result[c].job == abort_pick);
   end
+
   assign abort_hit_queued           = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_QUEUED);
   assign abort_on_recovery = (unit_q[abort_pick] == UNIT_BITS'(RECOVERY)) || continue_on_pick;
   assign abort_hit_waiting          = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
@@ -582,7 +585,7 @@ module bal_job_table
     end
   end
 
-  // Entry frees, exactly one event releases each entry
+  // Free each entry on exactly one event
   assign free_by_result = (result_fire && !result_continue) || fail_record;
   assign free_by_emit = emit_fire && !in_queue_q[emit_job_q];
   assign free_by_dec_pop = dec_stale_pop && !record_due_q[dec_head];
@@ -591,7 +594,7 @@ module bal_job_table
   assign free_count = FREE_COUNT_BITS'(free_by_result || free_by_emit) + FREE_COUNT_BITS'(free_by_dec_pop) +
                       FREE_COUNT_BITS'(free_by_enc_pop) + FREE_COUNT_BITS'(free_by_recovery_pop);
 
-  // Entry state
+  // Update entry states
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= {ENTRIES{JOB_FREE}};
@@ -699,7 +702,7 @@ module bal_job_table
       job_table_recovery_end = job_table_recovery_end | abort_end;
   end
 
-  // Fields of accepted jobs
+  // Store fields of accepted jobs
   always_ff @(posedge clk) begin
     if (accept_fire) begin
       tag_q[free_entry] <= fetch_job_table_desc.tag;
@@ -712,7 +715,7 @@ module bal_job_table
     end
   end
 
-  // Terminal status events, at most one from records and one from the abort scan
+  // Release entries on terminal status, at most one from records and one from the abort scan
   assign release_a     = free_by_result;
   assign release_a_job = fail_record ? recovery_job_table_fail_job : result_job;
   assign release_b     = abort_hit_queued || abort_hit_waiting;

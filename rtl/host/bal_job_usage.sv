@@ -81,7 +81,7 @@ module bal_job_usage
 
   assign job_table_regs_recover_busy = (recover_count_q != '0);
 
-  // Slot use counts, released when the terminal status is set
+  // Count slot use until the terminal status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_count_q <= '0;

@@ -69,7 +69,7 @@ module bal_ladder_table
   assign ladder_regs_commit_refused = (check_error != LADDER_OK);
   assign commit_apply               = regs_ladder_commit_valid && (check_error == LADDER_OK);
 
-  // Staging registers
+  // Stage rungs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_reads_q  <= '0;
@@ -90,7 +90,7 @@ module bal_ladder_table
     end
   end
 
-  // Active ladder and verdict
+  // Commit the ladder and report the verdict
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_reads_q  <= '0;

@@ -313,7 +313,7 @@ module bal_recovery
       .rr_release_addr (rr_release_addr)
   );
 
-  // Waiting entries
+  // Instantiate waiting entries
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     bal_recovery_entry #(
         .NUMBER_BITS(TIMEOUT_NUMBER_BITS)

@@ -103,7 +103,7 @@ module bal_recovery_entry
     if (response_take) retire_ids[response_read] = 1'b0;
   end
 
-  // Entry state
+  // Step the entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= ENTRY_FREE;
@@ -129,7 +129,7 @@ module bal_recovery_entry
 
       if (start && state_q == ENTRY_START) state_q <= ENTRY_ISSUE;
 
-      // Issue
+      // Issue a read
       if (issue) begin
         next_read_q                <= next_read_q + 1'b1;
         outstanding_q[next_read_q] <= 1'b1;
@@ -186,7 +186,7 @@ module bal_recovery_entry
     end
   end
 
-  // Fields of a started job
+  // Store the fields of a started job
   always_ff @(posedge clk) begin
     if (take) job_q <= take_job;
     if (start) begin

@@ -44,7 +44,7 @@ module bal_recovery_release
   logic [AXI_ADDR_BITS-1:0]                    queue_addr;
   logic                                        queue_ready;
 
-  // Buffer address banks
+  // Store buffer addresses
   assign bank_read       = source_valid || release_start;
   assign bank_read_entry = source_valid ? source_entry : end_entry;
 
@@ -98,7 +98,7 @@ module bal_recovery_release
   assign release_load        = release_load_q;
   assign release_entry       = release_entry_q;
 
-  // Stale buffers go first, held buffers fill the other cycles
+  // Release stale buffers first, held buffers fill the other cycles
   assign release_engine_push = (release_mask_q != '0) && !response_stale;
   assign queue_push          = response_stale || release_engine_push;
   assign queue_addr          = response_stale ? response_addr : release_addr_q[release_read];

@@ -45,7 +45,7 @@ module bal_recovery_timeout
   logic                        expired;
   logic                        pop;
 
-  // Free-running time base for deadlines
+  // Count the deadline time base
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) now_q <= '0;
     else now_q <= now_q + 1'b1;

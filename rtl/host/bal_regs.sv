@@ -253,7 +253,7 @@ module bal_regs
     end
   end
 
-  // Table writes, with job  acceptance held off for the cycle
+  // Hold job acceptance off for table writes
   assign regs_job_table_hold = wr_exec &&
       (wr_sel.id inside {REG_SLOT_COMMIT, REG_LLR_TABLE, REG_LADDER_COMMIT, REG_RR_EPOCH});
   assign regs_code_wr_valid = wr_apply && (wr_sel.id == REG_SLOT_COMMIT);
@@ -290,7 +290,7 @@ module bal_regs
     end
   end
 
-  // Error causes, a new cause wins over a clear
+  // Latch error causes, a new cause wins over a clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_status_q <= '0;
@@ -306,7 +306,7 @@ module bal_regs
     if (wr_apply && wr_sel.id == REG_SQ_SIZE) sq_reset[wr_sel.index[1:0]] = 1'b1;
   end
 
-  // Submission ring registers
+  // Write submission ring registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_base_q    <= '0;
@@ -334,7 +334,7 @@ module bal_regs
     end
   end
 
-  // Completion ring registers
+  // Write completion ring registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cq_base_q  <= '0;
@@ -362,7 +362,7 @@ module bal_regs
     end
   end
 
-  // Re-read settings
+  // Drive re-read settings
   assign regs_recovery_epoch       = rr_epoch_q;
   assign regs_recovery_epoch_write = wr_apply && (wr_sel.id == REG_RR_EPOCH);
   assign regs_recovery_timeout     = rr_timeout_q;
@@ -388,7 +388,7 @@ module bal_regs
       .tables_core_table            (regs_core_table)
   );
 
-  // Completion coalescing
+  // Coalesce completions
   assign coalesce_count_effective = (coalesce_count_q == '0) ? 16'd1 : coalesce_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -412,7 +412,7 @@ module bal_regs
 
   assign irq                 = irq_q;
 
-  // Statistics
+  // Clear and read statistics
   assign regs_stats_clear    = wr_apply && (wr_sel.id == REG_STAT_CLEAR) && wr_data_q[0];
   assign regs_stats_rd_valid = (rd_state_q == RD_DATA) && (rd_sel.id == REG_STAT);
   assign regs_stats_rd_sel   = rd_sel.stat;
@@ -497,7 +497,7 @@ module bal_regs
     end
   end
 
-  // Outputs to the ring units
+  // Drive the ring units
   assign regs_ctrl_enable      = ctrl_enable_q;
   assign regs_ctrl_halt        = ctrl_halt_q;
   assign regs_fetch_sq_base    = sq_base_q;

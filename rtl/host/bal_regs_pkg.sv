@@ -8,7 +8,7 @@ package bal_regs_pkg;
   localparam int unsigned SHIFT_WORDS = 6;
   localparam int unsigned REG_INDEX_BITS = 5;
 
-  // Registers
+  // Register identifiers
   typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,

@@ -44,7 +44,7 @@ module bal_regs_tables
   logic          [     RUNG_BITS-1:0]                                        ladder_error_rung;
   logic          [AXIL_DATA_BITS-1:0]                                        read_value;
 
-  // Staging registers for code slots
+  // Stage code slot fields
   assign stage_wr_valid = regs_tables_wr_valid &&
       (regs_tables_wr_sel.id inside {REG_STG_GEOMETRY, REG_STG_DECODE, REG_STG_SHIFT, REG_STG_COEF});
 
@@ -89,7 +89,7 @@ module bal_regs_tables
       .ladder(tables_ladder)
   );
 
-  // LLR tables
+  // Write LLR tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_table_q <= '0;
@@ -108,7 +108,7 @@ module bal_regs_tables
   assign tables_regs_stage_ok       = staged_ok;
   assign tables_regs_ladder_refused = ladder_refused;
 
-  // Table read-back
+  // Read back tables
   always_comb begin
     read_value = '0;
     unique case (regs_tables_rd_sel.id)

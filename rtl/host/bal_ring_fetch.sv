@@ -98,7 +98,7 @@ module bal_ring_fetch
   logic                                                      burst_ok;
   logic                                                      burst_failed;
 
-  // Outstanding descriptors per ring
+  // Count outstanding descriptors per ring
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
@@ -128,7 +128,7 @@ module bal_ring_fetch
             (stay || next_found);
   end
 
-  // Chosen ring's burst limits
+  // Clip the burst of the chosen ring
   assign head = head_q[ring_q];
   assign mask = ring_mask(regs_fetch_sq_size[ring_q]);
   assign page_index = regs_fetch_sq_base[ring_q][PAGE_BYTE_BITS-1:DESC_BYTE_BITS] + head[PAGE_DESCS_BITS-1:0];
@@ -153,12 +153,12 @@ module bal_ring_fetch
       min2(min2(pending_clip_q, quota_clip_q), min2(end_clip_q, page_clip_q)), free_clip_q
   );
 
-  // Descriptor request
+  // Request the descriptors
   assign fetch_dma_rd_req_valid = (state_q == FETCH_REQ);
   assign fetch_dma_rd_req.addr = addr_q;
   assign fetch_dma_rd_req.bytes = DMA_BYTES_BITS'({count_q, DESC_BYTE_BITS'(0)});
 
-  // Descriptor beats, two per descriptor with every field in the first
+  // Parse descriptor beats, every field in the first of two
   assign dma_fetch_rd_ready = (state_q == FETCH_DATA);
   assign beat_fire = dma_fetch_rd_valid && dma_fetch_rd_ready;
   assign burst_ok = beat_fire && dma_fetch_rd_last && !dma_fetch_rd_error;
@@ -244,7 +244,7 @@ module bal_ring_fetch
     end
   end
 
-  // Ring heads and stop flags
+  // Advance ring heads and stop flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q    <= '0;

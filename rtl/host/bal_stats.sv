@@ -56,7 +56,7 @@ module bal_stats
   logic    [    STAT_CORES-1:0]                                    result_valid_q;
   logic    [    STAT_CORES-1:0][ STAT_BIN_BITS-1:0]                result_bin_q;
 
-  // Counters
+  // Counter registers
   logic    [      STATUSES-1:0][     STAT_BITS-1:0]                status_count_q;
   logic    [     STAT_WIDE-1:0][STAT_WIDE_BITS-1:0]                wide_count_q;
   logic    [     STAT_BITS-1:0]                                    stale_count_q;
@@ -212,7 +212,7 @@ module bal_stats
     endcase
   end
 
-  // First read stage
+  // Select the counter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
@@ -238,7 +238,7 @@ module bal_stats
     end
   end
 
-  // Second read stage
+  // Return the read data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) data_valid_q <= 1'b0;
     else data_valid_q <= read_valid_q;

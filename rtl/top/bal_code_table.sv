@@ -58,7 +58,7 @@ module bal_code_table
     assign code_slot_hard_table[s] = slots[s].hard_table;
   end
 
-  // Registered read ports
+  // Register the read ports
   for (genvar r = 0; r < READERS; r++) begin : g_reader
     always_ff @(posedge clk) begin
       if (rd_valid[r]) begin

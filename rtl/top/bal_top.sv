@@ -179,7 +179,7 @@ module bal_top
   logic                                                    cpl_job_table_ready;
   cpl_record_t                                             job_table_cpl_record;
 
-  // Units
+  // Unit handshakes
   logic        [          CORES-1:0]                       scheduler_core_job_valid;
   logic        [          CORES-1:0]                       scheduler_core_job_ready;
   core_job_t   [          CORES-1:0]                       scheduler_core_job;
@@ -325,7 +325,7 @@ module bal_top
       .stats_regs_rd_data         (stats_regs_rd_data)
   );
 
-  // Statistics
+  // Count result handshakes
   assign core_stats_result_valid = core_scheduler_result_valid & core_scheduler_result_ready;
 
   bal_stats #(
