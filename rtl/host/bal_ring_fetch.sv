@@ -142,9 +142,7 @@ module bal_ring_fetch
       free_clip_q    <= clip((RING_INDEX_BITS + 1)'(job_table_fetch_free));
     end
     if (state_q == FETCH_ADDR) begin
-      count_q <= min2(
-          min2(min2(pending_clip_q, quota_clip_q), min2(end_clip_q, page_clip_q)), free_clip_q
-      );
+      count_q <= burst_size;
       addr_q <= regs_fetch_sq_base[ring_q] + AXI_ADDR_BITS'({head, DESC_BYTE_BITS'(0)});
     end
   end
