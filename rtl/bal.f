@@ -62,6 +62,7 @@ rtl/enc/bal_encoder_unpack.sv
 rtl/host/bal_code_stage.sv
 rtl/host/bal_cpl_writer.sv
 rtl/host/bal_job_dispatch.sv
+rtl/host/bal_job_record.sv
 rtl/host/bal_job_table.sv
 rtl/host/bal_job_usage.sv
 rtl/host/bal_ladder_table.sv

@@ -8,7 +8,7 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang --top bal_job_table_formal -G ENTRIES=4 bal_pkg.sv bal_host_pkg.sv bal_fifo.sv bal_ram_1r1w.sv bal_job_dispatch.sv bal_job_usage.sv bal_job_table.sv bal_job_table_formal.sv
+read_slang --top bal_job_table_formal -G ENTRIES=4 bal_pkg.sv bal_host_pkg.sv bal_fifo.sv bal_ram_1r1w.sv bal_job_dispatch.sv bal_job_usage.sv bal_job_record.sv bal_job_table.sv bal_job_table_formal.sv
 prep -top bal_job_table_formal
 
 [files]
@@ -18,6 +18,7 @@ prep -top bal_job_table_formal
 ../../rtl/common/bal_ram_1r1w.sv
 ../../rtl/host/bal_job_dispatch.sv
 ../../rtl/host/bal_job_usage.sv
+../../rtl/host/bal_job_record.sv
 ../../rtl/host/bal_job_table.sv
 bal_job_table_formal.sv
 bal_job_table_env.svh

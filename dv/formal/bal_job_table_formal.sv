@@ -42,7 +42,6 @@ module bal_job_table_formal
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] QUEUED = 2'd1;
   localparam int unsigned AHEAD_BITS = $clog2(CPL_QUEUE_DEPTH + 1);
-  localparam int unsigned SOURCE_FAIL = UNITS + 2;
   localparam logic [1:0] ABORT_SCAN = 2'd2;
 
   typedef enum logic [1:0] {
@@ -259,7 +258,7 @@ module bal_job_table_formal
   logic                        watch_fail;
   logic                        watch_next;
 
-  assign record_write   = u_table.record_write && (!u_table.source_grant[SOURCE_FAIL] || u_table.fail_record);
+  assign record_write   = u_table.record_queue_push;
   assign record_pop     = job_table_cpl_valid && cpl_job_table_ready;
   assign watch_index    = watch_entry_q[INDEX_BITS-1:0];
   assign watch_accept   = u_table.accept_fire && watch_pick && (watch_q == WATCH_IDLE);
@@ -271,7 +270,7 @@ module bal_job_table_formal
   assign watch_record   = record_write &&
                           ((u_table.result_fire && u_table.result_job == watch_entry_q) ||
                            (u_table.emit_fire && u_table.emit_job_q == watch_entry_q) ||
-                           (u_table.source_grant[SOURCE_FAIL] && u_table.recovery_job_table_fail_job == watch_entry_q));
+                           (u_table.fail_grant && u_table.recovery_job_table_fail_job == watch_entry_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -462,9 +461,9 @@ module bal_job_table_formal
     if (rst_n && started_q) begin
       // Occupancy and queue pointers
       assert (u_table.jobs_q == live_count);
-      assert (queue_count_q == u_table.u_record_queue.count_q);
-      assert (u_table.u_record_queue.count_q <= 4'(CPL_QUEUE_DEPTH));
-      assert (u_table.u_record_queue.write_ptr_q == 3'(u_table.u_record_queue.read_ptr_q + u_table.u_record_queue.count_q));
+      assert (queue_count_q == u_table.u_record.u_queue.count_q);
+      assert (u_table.u_record.u_queue.count_q <= 4'(CPL_QUEUE_DEPTH));
+      assert (u_table.u_record.u_queue.write_ptr_q == 3'(u_table.u_record.u_queue.read_ptr_q + u_table.u_record.u_queue.count_q));
       assert (u_table.u_dec_queue.count_q <= ENTRIES);
       assert (u_table.u_enc_queue.count_q <= ENTRIES);
       assert (u_table.u_recovery_queue.count_q <= ENTRIES);
@@ -578,7 +577,7 @@ module bal_job_table_formal
         assert (!u_table.record_due_q[watch_index] && !u_table.entry_valid_q[watch_index]);
       end
       if (watch_q == WATCH_QUEUED)
-        assert (u_table.u_record_queue.storage_q[3'(u_table.u_record_queue.read_ptr_q + 3'(watch_ahead_q))] == watch_recovery_q);
+        assert (u_table.u_record.u_queue.storage_q[3'(u_table.u_record.u_queue.read_ptr_q + 3'(watch_ahead_q))] == watch_recovery_q);
     end
   end
 

@@ -56,6 +56,7 @@ case $bench in
     sources=(rtl/pkg/bal_pkg.sv rtl/host/bal_host_pkg.sv rtl/host/bal_regs_pkg.sv rtl/common/bal_fifo.sv
              rtl/common/bal_ram_1r1w.sv rtl/macros/*.sv rtl/host/bal_code_stage.sv rtl/host/bal_ladder_table.sv
              rtl/host/bal_regs_tables.sv rtl/host/bal_job_dispatch.sv rtl/host/bal_job_usage.sv
+             rtl/host/bal_job_record.sv
              rtl/host/bal_job_table.sv rtl/host/bal_recovery.sv rtl/host/bal_recovery_entry.sv
              rtl/host/bal_recovery_release.sv rtl/host/bal_recovery_timeout.sv rtl/host/bal_stats.sv
              rtl/top/bal_code_table.sv

@@ -923,7 +923,7 @@ bind bal_job_table bal_job_table_chk #(
     .job_table_cpl_ring                 (job_table_cpl_record.ring),
     .job_table_cpl_invalid              (job_table_cpl_record.invalid),
     .job_table_cpl_record               (job_table_cpl_record),
-    .record_written                     (record_write && (!source_grant[SOURCE_FAIL] || fail_record)),
+    .record_written                     (record_queue_push),
     .recovery_job_table_entry           (recovery_job_table_entry),
     .job_table_recovery_start_valid     (job_table_recovery_start_valid),
     .job_table_recovery_start_entry     (job_table_recovery_start_entry),

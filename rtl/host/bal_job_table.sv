@@ -77,14 +77,7 @@ module bal_job_table
   localparam int unsigned UNIT_BITS = $clog2(CORES + 2);
   localparam int unsigned ENCODER = CORES;
   localparam int unsigned RECOVERY = CORES + 1;
-  localparam int unsigned SOURCES = UNITS + 3;
-  localparam int unsigned SOURCE_FAIL = UNITS + 2;
   localparam int unsigned SITE_BITS = RR_DIE_BITS + RR_BLOCK_BITS + RR_PAGE_BITS;
-  localparam int unsigned SOURCE_BITS = 3;
-  localparam int unsigned SOURCE_ABORT = 0;
-  localparam int unsigned SOURCE_INVALID = 1;
-  localparam int unsigned SOURCE_UNIT = 2;
-  localparam int unsigned RECORD_BITS = $bits(cpl_record_t);
   localparam int unsigned FREE_SOURCES = 4;
   localparam int unsigned FREE_COUNT_BITS = $clog2(FREE_SOURCES + 1);
 
@@ -144,16 +137,17 @@ module bal_job_table
   logic                                                  dispatch_idle;
 
   // Completion arbitration
-  logic         [       SOURCES-1:0]                     source_request;
-  logic         [       SOURCES-1:0]                     source_grant;
-  logic         [   SOURCE_BITS-1:0]                     source_last_q;
+  logic                                                  abort_grant;
+  logic                                                  invalid_grant;
+  logic         [         CORES-1:0]                     core_source_grant;
+  logic                                                  enc_grant;
+  logic                                                  fail_grant;
   logic                                                  record_push;
   logic                                                  record_push_ready;
+  logic                                                  record_queue_push;
   cpl_record_t                                           record;
   logic                                                  result_fire;
   logic         [      JOB_BITS-1:0]                     result_job;
-  job_result_t                                           result;
-  logic                                                  result_is_core;
   logic                                                  emit_valid_q;
   logic         [      JOB_BITS-1:0]                     emit_job_q;
   logic                                                  emit_fire;
@@ -225,7 +219,7 @@ module bal_job_table
   end
 
   assign accept_fire = fetch_job_table_desc_valid && !fetch_job_table_desc_invalid && accept_open && any_free;
-  assign invalid_fire = source_grant[SOURCE_INVALID] && record_push;
+  assign invalid_fire = invalid_grant && record_push;
   assign job_table_fetch_desc_ready = fetch_job_table_desc_invalid ? invalid_fire : (accept_open && any_free);
 
   always_comb begin
@@ -396,66 +390,63 @@ module bal_job_table
   assign job_table_recovery_src_entry = entry_q[launch_job];
 
   // Collect records in rotation
-  always_comb begin
-    source_request = '0;
-    source_request[SOURCE_ABORT] = emit_valid_q;
-    source_request[SOURCE_INVALID] = fetch_job_table_desc_valid && fetch_job_table_desc_invalid && accept_open;
-    for (int c = 0; c < CORES; c++) source_request[SOURCE_UNIT+c] = core_scheduler_result_valid[c];
-    source_request[SOURCE_UNIT+ENCODER] = enc_scheduler_result_valid;
-    source_request[SOURCE_FAIL] = recovery_job_table_fail_valid;
+  bal_job_record #(
+      .BUILD  (BUILD),
+      .ENTRIES(ENTRIES)
+  ) u_record (
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .job_table_record_abort_valid   (emit_valid_q),
+      .job_table_record_abort_job     (emit_job_q),
+      .job_table_record_invalid_valid (fetch_job_table_desc_valid && fetch_job_table_desc_invalid && accept_open),
+      .job_table_record_invalid_tag   (fetch_job_table_desc.tag),
+      .job_table_record_invalid_ring  (fetch_job_table_desc.ring),
+      .core_scheduler_result_valid    (core_scheduler_result_valid),
+      .core_scheduler_result          (core_scheduler_result),
+      .enc_scheduler_result_valid     (enc_scheduler_result_valid),
+      .enc_scheduler_result           (enc_scheduler_result),
+      .recovery_job_table_fail_valid  (recovery_job_table_fail_valid),
+      .recovery_job_table_fail_job    (recovery_job_table_fail_job),
+      .recovery_job_table_fail_timeout(recovery_job_table_fail_timeout),
+      .job_table_record_tag           (tag_q),
+      .job_table_record_ring          (ring_q),
+      .job_table_record_rung          (rung_q),
+      .job_table_record_write         (record_queue_push),
+      .record_job_table_room          (record_push_ready),
+      .record_job_table_push          (record_push),
+      .record_job_table_abort_grant   (abort_grant),
+      .record_job_table_invalid_grant (invalid_grant),
+      .record_job_table_core_grant    (core_source_grant),
+      .record_job_table_enc_grant     (enc_grant),
+      .record_job_table_fail_grant    (fail_grant),
+      .record_job_table_result_fire   (result_fire),
+      .record_job_table_result_job    (result_job),
+      .record_job_table_record        (record),
+      .job_table_cpl_valid            (job_table_cpl_valid),
+      .cpl_job_table_ready            (cpl_job_table_ready),
+      .job_table_cpl_record           (job_table_cpl_record)
+  );
 
-    source_grant = '0;
-    for (int step = SOURCES; step >= 1; step--) begin
-      if (source_request[(int'(source_last_q)+step)%SOURCES]) begin
-        source_grant = SOURCES'(1) << ((int'(source_last_q) + step) % SOURCES);
-      end
-    end
-  end
-
-  assign record_push  = (source_request != '0) && record_push_ready;
-  assign record_write = record_push && !result_continue;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      source_last_q <= '0;
-    end else if (record_push) begin
-      for (int s = 0; s < SOURCES; s++) begin
-        if (source_grant[s]) source_last_q <= SOURCE_BITS'(s);
-      end
-    end
-  end
+  assign record_write      = record_push && !result_continue;
+  assign record_queue_push = record_write && (!fail_grant || fail_record);
 
   for (genvar c = 0; c < CORES; c++) begin : g_core_result
-    assign core_scheduler_result_ready[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
+    assign core_scheduler_result_ready[c] = core_source_grant[c] && record_push_ready;
   end
 
-  assign enc_scheduler_result_ready = source_grant[SOURCE_UNIT+ENCODER] && record_push_ready;
-  assign job_table_recovery_fail_ready = source_grant[SOURCE_FAIL] && record_push_ready;
+  assign enc_scheduler_result_ready = enc_grant && record_push_ready;
+  assign job_table_recovery_fail_ready = fail_grant && record_push_ready;
   assign fail_fire = job_table_recovery_fail_ready && recovery_job_table_fail_valid;
   assign fail_record = fail_fire && (state_q[recovery_job_table_fail_job] == JOB_RUNNING) &&
                        (unit_q[recovery_job_table_fail_job] == UNIT_BITS'(RECOVERY)) && entry_valid_q[recovery_job_table_fail_job] &&
                        (entry_q[recovery_job_table_fail_job] == recovery_job_table_fail_entry);
-
-  // Select the result being recorded
-  always_comb begin
-    result         = enc_scheduler_result;
-    result_is_core = 1'b0;
-    for (int c = 0; c < CORES; c++) begin
-      if (source_grant[SOURCE_UNIT+c]) begin
-        result         = core_scheduler_result[c];
-        result_is_core = 1'b1;
-      end
-    end
-    result_fire = record_push && (source_grant[SOURCE_UNIT+UNITS-1:SOURCE_UNIT] != '0);
-    result_job  = result.job;
-  end
 
   // A failed RECOVER attempt below its last rung goes on to the next rung
   // Each core's outcome is decoded beside the arbiter and only then selected by
   // its grant, to keep the arbiter off the path from the ports to job_table_recovery_end.
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
-      core_grant[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
+      core_grant[c] = core_source_grant[c] && record_push_ready;
       core_continue[c] = recover_q[core_scheduler_result[c].job] &&
                          (core_scheduler_result[c].status == STATUS_UNCORRECTABLE) &&
                          (rung_q[core_scheduler_result[c].job] != last_q[core_scheduler_result[c].job]);
@@ -467,61 +458,8 @@ module bal_job_table
   assign job_table_recovery_next_valid = result_continue;
   assign job_table_recovery_next_entry = entry_q[result_job];
 
-  // Build the record
-  always_comb begin
-    record = '0;
-    if (source_grant[SOURCE_INVALID]) begin
-      record.tag     = fetch_job_table_desc.tag;
-      record.ring    = fetch_job_table_desc.ring;
-      record.status  = STATUS_ABORTED;
-      record.invalid = 1'b1;
-    end else if (source_grant[SOURCE_ABORT]) begin
-      record.tag    = tag_q[emit_job_q];
-      record.ring   = ring_q[emit_job_q];
-      record.status = STATUS_ABORTED;
-      record.rung   = rung_q[emit_job_q];
-    end else if (source_grant[SOURCE_FAIL]) begin
-      record.tag        = tag_q[recovery_job_table_fail_job];
-      record.ring       = ring_q[recovery_job_table_fail_job];
-      record.status     = STATUS_UNCORRECTABLE;
-      record.rung       = rung_q[recovery_job_table_fail_job];
-      record.rr_error   = !recovery_job_table_fail_timeout;
-      record.rr_timeout = recovery_job_table_fail_timeout;
-    end else begin
-      record.tag     = tag_q[result_job];
-      record.ring    = ring_q[result_job];
-      record.rung    = rung_q[result_job];
-      record.status  = result.status;
-      record.invalid = result.invalid && (result.status == STATUS_ABORTED);
-      if (result_is_core && (result.status inside {STATUS_OK, STATUS_UNCORRECTABLE})) begin
-        record.iterations  = result.iterations;
-        record.corrected   = result.corrected_symbols;
-        record.zero_to_one = result.zero_to_one;
-        record.one_to_zero = result.one_to_zero;
-      end
-    end
-  end
-
-  // The arbiter grants on push_ready and has no use for the count
-  // verilator lint_off PINCONNECTEMPTY
-  bal_fifo #(
-      .WIDTH(RECORD_BITS),
-      .DEPTH(CPL_QUEUE_DEPTH)
-  ) u_record_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(record_write && (!source_grant[SOURCE_FAIL] || fail_record)),
-      .push_ready(record_push_ready),
-      .push_data (record),
-      .pop_valid (job_table_cpl_valid),
-      .pop_ready (cpl_job_table_ready),
-      .pop_data  (job_table_cpl_record),
-      .count     ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
   // Emit records of aborted queued jobs one at a time
-  assign emit_fire = source_grant[SOURCE_ABORT] && record_push;
+  assign emit_fire = abort_grant && record_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -696,7 +634,7 @@ module bal_job_table
     for (int c = 0; c < CORES; c++) begin
       if (core_grant[c]) job_table_recovery_end = job_table_recovery_end | core_end[c];
     end
-    if (source_grant[SOURCE_UNIT+ENCODER] && record_push_ready)
+    if (enc_grant && record_push_ready)
       job_table_recovery_end = job_table_recovery_end | enc_end;
     if (abort_hit_queued || abort_hit_waiting)
       job_table_recovery_end = job_table_recovery_end | abort_end;

@@ -23,6 +23,7 @@ sources=(
   "$root/rtl/host/bal_ring_fetch.sv"
   "$root/rtl/host/bal_job_dispatch.sv"
   "$root/rtl/host/bal_job_usage.sv"
+  "$root/rtl/host/bal_job_record.sv"
   "$root/rtl/host/bal_job_table.sv"
   "$root/rtl/host/bal_recovery.sv"
   "$root/rtl/host/bal_recovery_entry.sv"
