@@ -11,6 +11,10 @@ rtl/check/bal_encoder_chk.sv
 rtl/check/bal_fifo_chk.sv
 rtl/check/bal_iter_ctrl_chk.sv
 rtl/check/bal_job_queue_model.sv
+rtl/check/bal_job_ladder_chk.sv
+rtl/check/bal_job_record_chk.sv
+rtl/check/bal_job_sequencer_chk.sv
+rtl/check/bal_job_invariant_chk.sv
 rtl/check/bal_job_table_chk.sv
 rtl/check/bal_loader_chk.sv
 rtl/check/bal_output_chk.sv

@@ -61,6 +61,8 @@ case $bench in
              rtl/host/bal_recovery_release.sv rtl/host/bal_recovery_timeout.sv rtl/host/bal_stats.sv
              rtl/top/bal_code_table.sv
              rtl/check/bal_check_pkg.sv rtl/check/bal_fifo_chk.sv rtl/check/bal_stats_chk.sv rtl/check/bal_job_queue_model.sv
+             rtl/check/bal_job_ladder_chk.sv rtl/check/bal_job_record_chk.sv rtl/check/bal_job_sequencer_chk.sv
+             rtl/check/bal_job_invariant_chk.sv
              rtl/check/bal_job_table_chk.sv
              rtl/check/bal_recovery_chk.sv dv/unit/host/bal_host_tb.sv)
     ;;
