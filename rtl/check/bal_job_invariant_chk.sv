@@ -11,44 +11,44 @@ module bal_job_invariant_chk
 ) (
     input logic clk,
     input logic rst_n,
-    input job_state_e [ JOBS-1:0] job_state,
-    input logic [ JOBS-1:0][UNIT_BITS-1:0] job_unit,
-    input logic [ JOBS-1:0] in_queue_q,
-    input logic [ JOBS-1:0] record_due_q,
-    input logic [ JOB_BITS-1:0] free_entry,
-    input logic [ JOB_BITS-1:0] emit_job_q,
+    input job_state_e [JOBS-1:0] job_state,
+    input logic [JOBS-1:0][UNIT_BITS-1:0] job_unit,
+    input logic [JOBS-1:0] in_queue_q,
+    input logic [JOBS-1:0] record_due_q,
+    input logic [JOB_BITS-1:0] free_entry,
+    input logic [JOB_BITS-1:0] emit_job_q,
     input logic launch,
-    input logic [ JOB_BITS-1:0] launch_job,
-    input logic [ CORES-1:0] scheduler_core_job_valid,
-    input logic [ CORES-1:0] scheduler_core_job_ready,
-    input core_job_t [ CORES-1:0] scheduler_core_job,
-    input logic [ CORES-1:0] core_scheduler_result_valid,
-    input job_result_t [ CORES-1:0] core_scheduler_result,
+    input logic [JOB_BITS-1:0] launch_job,
+    input logic [CORES-1:0] scheduler_core_job_valid,
+    input logic [CORES-1:0] scheduler_core_job_ready,
+    input core_job_t [CORES-1:0] scheduler_core_job,
+    input logic [CORES-1:0] core_scheduler_result_valid,
+    input job_result_t [CORES-1:0] core_scheduler_result,
     input logic scheduler_enc_job_valid,
     input logic scheduler_enc_job_ready,
     input enc_job_t scheduler_enc_job,
     input logic enc_scheduler_result_valid,
-    input logic [ JOB_BITS-1:0] enc_result_job,
+    input logic [JOB_BITS-1:0] enc_result_job,
     input logic recovery_head_valid,
-    input logic [ JOB_BITS-1:0] recovery_head,
-    input logic [ CORES-1:0] core_scheduler_result_ready,
+    input logic [JOB_BITS-1:0] recovery_head,
+    input logic [CORES-1:0] core_scheduler_result_ready,
     input logic enc_scheduler_result_ready,
-    input logic [ JOBS-1:0] entry_valid_q,
-    input logic [ JOBS-1:0][RR_ENTRY_BITS-1:0] entry_q,
-    input logic [ UNITS-1:0] launch_units,
+    input logic [JOBS-1:0] entry_valid_q,
+    input logic [JOBS-1:0][RR_ENTRY_BITS-1:0] entry_q,
+    input logic [UNITS-1:0] launch_units,
     input logic dec_push,
-    input logic [ JOB_BITS-1:0] dec_push_job,
+    input logic [JOB_BITS-1:0] dec_push_job,
     input logic enc_push,
     input logic recovery_push,
     input logic dec_pop,
     input logic enc_pop,
     input logic recovery_pop,
     input logic dec_head_valid,
-    input logic [ JOB_BITS-1:0] dec_head,
+    input logic [JOB_BITS-1:0] dec_head,
     input logic enc_head_valid,
-    input logic [ JOB_BITS-1:0] enc_head,
+    input logic [JOB_BITS-1:0] enc_head,
     input logic abort_scan,
-    input logic [ JOBS-1:0] match_q,
+    input logic [JOBS-1:0] match_q,
     input logic emit_valid_q,
     input logic [JOBS-1:0] recover_q,
     input logic [JOBS-1:0] encode_q,
@@ -64,20 +64,20 @@ module bal_job_invariant_chk
   // and the units' holds
   localparam logic [UNIT_BITS-1:0] RECOVERY = UNIT_BITS'(CORES + 1);
 
-  logic [JOBS-1:0]               in_dec_q;
-  logic [JOBS-1:0]               in_enc_q;
-  logic [JOBS-1:0]               in_recovery_q;
-  logic                          stage_valid_q;
-  logic [JOB_BITS-1:0]           stage_job_q;
-  logic [UNIT_BITS-1:0]          stage_unit_q;
-  logic [JOBS-1:0]               held_valid_q;
-  logic [JOBS-1:0][UNIT_BITS-1:0] held_unit_q;
-  logic                          offer_fire;
-  logic [UNITS-1:0]              unit_take;
-  logic [UNITS-1:0][JOB_BITS-1:0] unit_take_job;
-  logic [UNITS-1:0]              unit_result;
-  logic [UNITS-1:0][JOB_BITS-1:0] unit_result_job;
-  logic [RR_ENTRIES-1:0][1:0]    entry_holders;
+  logic [      JOBS-1:0]                in_dec_q;
+  logic [      JOBS-1:0]                in_enc_q;
+  logic [      JOBS-1:0]                in_recovery_q;
+  logic                                 stage_valid_q;
+  logic [  JOB_BITS-1:0]                stage_job_q;
+  logic [ UNIT_BITS-1:0]                stage_unit_q;
+  logic [      JOBS-1:0]                held_valid_q;
+  logic [      JOBS-1:0][UNIT_BITS-1:0] held_unit_q;
+  logic                                 offer_fire;
+  logic [     UNITS-1:0]                unit_take;
+  logic [     UNITS-1:0][ JOB_BITS-1:0] unit_take_job;
+  logic [     UNITS-1:0]                unit_result;
+  logic [     UNITS-1:0][ JOB_BITS-1:0] unit_result_job;
+  logic [RR_ENTRIES-1:0][          1:0] entry_holders;
 
   // Name the unit handshakes
   always_comb begin

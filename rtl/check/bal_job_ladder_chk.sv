@@ -10,37 +10,37 @@ module bal_job_ladder_chk
     input logic clk,
     input logic rst_n,
     input logic accept_fire,
-    input logic [ JOB_BITS-1:0] free_entry,
+    input logic [JOB_BITS-1:0] free_entry,
     input logic abort_hit_queued,
-    input logic [ JOB_BITS-1:0] abort_pick,
-    input logic [ CORES-1:0] scheduler_core_job_valid,
-    input logic [ CORES-1:0] scheduler_core_job_ready,
-    input core_job_t [ CORES-1:0] scheduler_core_job,
-    input logic [ CORES-1:0] core_scheduler_result_valid,
-    input job_result_t [ CORES-1:0] core_scheduler_result,
+    input logic [JOB_BITS-1:0] abort_pick,
+    input logic [CORES-1:0] scheduler_core_job_valid,
+    input logic [CORES-1:0] scheduler_core_job_ready,
+    input core_job_t [CORES-1:0] scheduler_core_job,
+    input logic [CORES-1:0] core_scheduler_result_valid,
+    input job_result_t [CORES-1:0] core_scheduler_result,
     input logic scheduler_enc_job_valid,
     input logic scheduler_enc_job_ready,
     input enc_job_t scheduler_enc_job,
     input logic enc_scheduler_result_valid,
-    input logic [ JOB_BITS-1:0] enc_result_job,
+    input logic [JOB_BITS-1:0] enc_result_job,
     input desc_t fetch_job_table_desc,
     input logic fetch_job_table_desc_invalid,
     input logic regs_job_table_abort_valid,
     input logic recovery_job_table_entry_available,
-    input logic [ CORES-1:0] core_scheduler_result_ready,
+    input logic [CORES-1:0] core_scheduler_result_ready,
     input logic enc_scheduler_result_ready,
     input logic regs_job_table_hold,
-    input logic [ RUNGS-1:0][READ_COUNT_BITS-1:0] ladder_reads,
-    input logic [ JOB_BITS-1:0] job_table_recovery_take_job,
+    input logic [RUNGS-1:0][READ_COUNT_BITS-1:0] ladder_reads,
+    input logic [JOB_BITS-1:0] job_table_recovery_take_job,
     input logic recovery_job_table_ready_valid,
     input logic job_table_recovery_ready_ready,
-    input logic [ JOB_BITS-1:0] recovery_job_table_ready_job,
+    input logic [JOB_BITS-1:0] recovery_job_table_ready_job,
     input logic recovery_job_table_fail_valid,
     input logic job_table_recovery_fail_ready,
-    input logic [ JOB_BITS-1:0] recovery_job_table_fail_job,
+    input logic [JOB_BITS-1:0] recovery_job_table_fail_job,
     input logic job_table_recovery_next_valid,
-    input logic [ RR_ENTRY_BITS-1:0] job_table_recovery_next_entry,
-    input logic [ JOB_BITS-1:0] next_job,
+    input logic [RR_ENTRY_BITS-1:0] job_table_recovery_next_entry,
+    input logic [JOB_BITS-1:0] next_job,
     input logic [JOBS-1:0] owed_q,
     input logic [JOBS-1:0] recover_q,
     input logic [JOBS-1:0] encode_q,
@@ -69,7 +69,7 @@ module bal_job_ladder_chk
   } phase_e;
 
   phase_e [JOBS-1:0]                 phase_q;
-  logic   [JOBS-1:0][RUNG_BITS-1:0]  attempt_q;
+  logic   [JOBS-1:0][ RUNG_BITS-1:0] attempt_q;
   logic   [JOBS-1:0][BOUND_BITS-1:0] spent_q;
   logic   [JOBS-1:0][BOUND_BITS-1:0] allowance_q;
   logic   [JOBS-1:0]                 own_cycle;
@@ -79,9 +79,9 @@ module bal_job_ladder_chk
   logic                              core_offer_any;
 
   // Name the port conditions
-  assign environment_cycle   = regs_job_table_hold || regs_job_table_abort_valid;
-  assign core_ready_any      = |scheduler_core_job_ready;
-  assign core_offer_any      = |scheduler_core_job_valid;
+  assign environment_cycle = regs_job_table_hold || regs_job_table_abort_valid;
+  assign core_ready_any    = |scheduler_core_job_ready;
+  assign core_offer_any    = |scheduler_core_job_valid;
 
   // An UNCORRECTABLE attempt of a RECOVER below its last rung goes back to the sequencer
   always_comb begin
@@ -155,14 +155,17 @@ module bal_job_ladder_chk
 
       // Hand out jobs, take results
       for (int c = 0; c < CORES; c++) begin
-        if (scheduler_core_job_valid[c] && scheduler_core_job_ready[c]) phase_q[scheduler_core_job[c].job] <= PHASE_UNIT;
+        if (scheduler_core_job_valid[c] && scheduler_core_job_ready[c])
+          phase_q[scheduler_core_job[c].job] <= PHASE_UNIT;
         if (core_scheduler_result_valid[c] && core_scheduler_result_ready[c]) begin
           attempt_q[core_scheduler_result[c].job] <= attempt_q[core_scheduler_result[c].job] + 1'b1;
           phase_q[core_scheduler_result[c].job]   <= retry_follows[c] ? PHASE_SEQUENCER : PHASE_DECIDED;
         end
       end
-      if (scheduler_enc_job_valid && scheduler_enc_job_ready) phase_q[scheduler_enc_job.job] <= PHASE_UNIT;
-      if (enc_scheduler_result_valid && enc_scheduler_result_ready) phase_q[enc_result_job] <= PHASE_DECIDED;
+      if (scheduler_enc_job_valid && scheduler_enc_job_ready)
+        phase_q[scheduler_enc_job.job] <= PHASE_UNIT;
+      if (enc_scheduler_result_valid && enc_scheduler_result_ready)
+        phase_q[enc_result_job] <= PHASE_DECIDED;
       if (abort_hit_queued) phase_q[abort_pick] <= PHASE_DECIDED;
 
       // Open a job's account at acceptance with the fixed share of its rungs
@@ -173,7 +176,7 @@ module bal_job_ladder_chk
           phase_q[free_entry]     <= PHASE_DECIDED;
           allowance_q[free_entry] <= BOUND_BITS'(RUNG_SHARE + 1);
         end else if (fetch_job_table_desc.opcode == OP_RECOVER) begin
-          phase_q[free_entry]     <= PHASE_ENTRY;
+          phase_q[free_entry] <= PHASE_ENTRY;
           allowance_q[free_entry] <= BOUND_BITS'(ladder_reads[fetch_job_table_desc.ladder]) +
                                 BOUND_BITS'(RUNG_SHARE) * (BOUND_BITS'(fetch_job_table_desc.ladder) + 1'b1);
         end else begin
@@ -194,10 +197,10 @@ module bal_job_ladder_chk
   // cycles with room in the record queue. Cycles with the queue full are excluded.
   localparam int unsigned NEXT_RUNG_WAIT = CORES + 3;
 
-  logic [CORES-1:0]                next_due;
+  logic [CORES-1:0]                 next_due;
   logic [CORES-1:0][BOUND_BITS-1:0] next_wait_q;
 
-  assign next_due    = core_scheduler_result_valid & retry_follows;
+  assign next_due = core_scheduler_result_valid & retry_follows;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

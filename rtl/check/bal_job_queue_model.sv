@@ -14,11 +14,11 @@ module bal_job_queue_model
     output logic [    JOBS-1:0] member
 );
 
-  logic [JOBS-1:0][JOB_BITS-1:0] job_q;
-  logic [JOB_BITS-1:0]           read_q;
-  logic [JOB_BITS-1:0]           write_q;
-  logic [JOB_COUNT_BITS-1:0]     count_q;
-  logic [JOBS-1:0]               member_q;
+  logic [          JOBS-1:0][JOB_BITS-1:0] job_q;
+  logic [      JOB_BITS-1:0]               read_q;
+  logic [      JOB_BITS-1:0]               write_q;
+  logic [JOB_COUNT_BITS-1:0]               count_q;
+  logic [          JOBS-1:0]               member_q;
 
   assign member = member_q;
 

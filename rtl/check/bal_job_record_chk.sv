@@ -8,14 +8,14 @@ module bal_job_record_chk
     input logic clk,
     input logic rst_n,
     input logic result_fire,
-    input logic [ JOB_BITS-1:0] result_job,
+    input logic [JOB_BITS-1:0] result_job,
     input logic emit_fire,
-    input logic [ JOB_BITS-1:0] emit_job_q,
+    input logic [JOB_BITS-1:0] emit_job_q,
     input cpl_record_t record,
     input logic regs_job_table_hold,
     input logic job_table_cpl_valid,
-    input logic [ TAG_BITS-1:0] job_table_cpl_tag,
-    input logic [ RING_BITS-1:0] job_table_cpl_ring,
+    input logic [TAG_BITS-1:0] job_table_cpl_tag,
+    input logic [RING_BITS-1:0] job_table_cpl_ring,
     input logic job_table_cpl_invalid,
     input cpl_record_t job_table_cpl_record,
     input logic record_written,
@@ -30,23 +30,23 @@ module bal_job_record_chk
   localparam int unsigned RECORD_SLACK = 16;
 
   // Records owed to firmware, from the terminal status to the completion writer
-  logic [JOBS-1:0]                 pending_q;
-  logic [JOBS-1:0][TAG_BITS-1:0]   pending_tag_q;
-  logic [JOBS-1:0][RING_BITS-1:0]  pending_ring_q;
-  logic [JOBS-1:0]                 pending_invalid_q;
-  logic [JOBS-1:0][BOUND_BITS-1:0] pending_wait_q;
-  logic [JOBS-1:0]                 pending_match;
-  logic [JOBS-1:0]                 pending_match_exact;
-  logic [JOBS-1:0]                 pending_retire;
-  logic [JOBS-1:0]                 pending_free;
-  logic [JOBS-1:0]                 pending_insert;
-  logic                            release_fire;
-  logic [JOB_BITS-1:0]             release_job;
-  logic                            release_match;
-  logic                            release_bypass;
+  logic [    JOBS-1:0]                 pending_q;
+  logic [    JOBS-1:0][  TAG_BITS-1:0] pending_tag_q;
+  logic [    JOBS-1:0][ RING_BITS-1:0] pending_ring_q;
+  logic [    JOBS-1:0]                 pending_invalid_q;
+  logic [    JOBS-1:0][BOUND_BITS-1:0] pending_wait_q;
+  logic [    JOBS-1:0]                 pending_match;
+  logic [    JOBS-1:0]                 pending_match_exact;
+  logic [    JOBS-1:0]                 pending_retire;
+  logic [    JOBS-1:0]                 pending_free;
+  logic [    JOBS-1:0]                 pending_insert;
+  logic                                release_fire;
+  logic [JOB_BITS-1:0]                 release_job;
+  logic                                release_match;
+  logic                                release_bypass;
 
-  assign release_fire  = result_fire || emit_fire;
-  assign release_job   = result_fire ? result_job : emit_job_q;
+  assign release_fire = result_fire || emit_fire;
+  assign release_job = result_fire ? result_job : emit_job_q;
   assign release_match = release_fire && tag_q[release_job] == job_table_cpl_tag && ring_q[release_job] == job_table_cpl_ring &&
                          (!invalid_q[release_job] || job_table_cpl_invalid);
 
@@ -59,7 +59,8 @@ module bal_job_record_chk
     end
     pending_retire = '0;
     if (record_fire) begin
-      if (pending_match_exact != '0) pending_retire = pending_match_exact & (~pending_match_exact + 1'b1);
+      if (pending_match_exact != '0)
+        pending_retire = pending_match_exact & (~pending_match_exact + 1'b1);
       else pending_retire = pending_match & (~pending_match + 1'b1);
     end
     release_bypass = record_fire && pending_match == '0 && release_match;
@@ -104,9 +105,9 @@ module bal_job_record_chk
   localparam int unsigned RECORD_PTR_BITS = $clog2(CPL_QUEUE_DEPTH);
   localparam int unsigned RECORD_COUNT_BITS = $clog2(CPL_QUEUE_DEPTH + 1);
 
-  cpl_record_t [ CPL_QUEUE_DEPTH-1:0] shadow_record_q;
-  logic        [ RECORD_PTR_BITS-1:0] shadow_head_q;
-  logic        [ RECORD_PTR_BITS-1:0] shadow_tail_q;
+  cpl_record_t [  CPL_QUEUE_DEPTH-1:0] shadow_record_q;
+  logic        [  RECORD_PTR_BITS-1:0] shadow_head_q;
+  logic        [  RECORD_PTR_BITS-1:0] shadow_tail_q;
   logic        [RECORD_COUNT_BITS-1:0] shadow_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -7,35 +7,35 @@ module bal_job_sequencer_chk
 (
     input logic clk,
     input logic rst_n,
-    input job_state_e [ JOBS-1:0] job_state,
+    input job_state_e [JOBS-1:0] job_state,
     input logic accept_fire,
-    input logic [ JOB_BITS-1:0] free_entry,
+    input logic [JOB_BITS-1:0] free_entry,
     input logic result_fire,
-    input logic [ JOB_BITS-1:0] result_job,
+    input logic [JOB_BITS-1:0] result_job,
     input logic emit_fire,
-    input logic [ JOB_BITS-1:0] emit_job_q,
+    input logic [JOB_BITS-1:0] emit_job_q,
     input logic abort_hit_queued,
-    input logic [ JOB_BITS-1:0] abort_pick,
+    input logic [JOB_BITS-1:0] abort_pick,
     input logic record_push,
     input logic recovery_job_table_entry_available,
     input cpl_record_t record,
-    input logic [ JOB_BITS-1:0] job_table_recovery_take_job,
+    input logic [JOB_BITS-1:0] job_table_recovery_take_job,
     input logic recovery_job_table_ready_valid,
-    input logic [ JOB_BITS-1:0] recovery_job_table_ready_job,
+    input logic [JOB_BITS-1:0] recovery_job_table_ready_job,
     input logic recovery_job_table_fail_valid,
-    input logic [ JOB_BITS-1:0] recovery_job_table_fail_job,
-    input logic [ RR_ENTRY_BITS-1:0] recovery_job_table_entry,
+    input logic [JOB_BITS-1:0] recovery_job_table_fail_job,
+    input logic [RR_ENTRY_BITS-1:0] recovery_job_table_entry,
     input logic job_table_recovery_start_valid,
-    input logic [ RR_ENTRY_BITS-1:0] job_table_recovery_start_entry,
+    input logic [RR_ENTRY_BITS-1:0] job_table_recovery_start_entry,
     input logic ready_push,
     input logic job_table_recovery_next_valid,
-    input logic [ RR_ENTRY_BITS-1:0] job_table_recovery_next_entry,
-    input logic [ JOB_BITS-1:0] next_job,
-    input logic [ RR_ENTRIES-1:0] job_table_recovery_end,
-    input logic [ RR_ENTRY_BITS-1:0] recovery_job_table_fail_entry,
+    input logic [RR_ENTRY_BITS-1:0] job_table_recovery_next_entry,
+    input logic [JOB_BITS-1:0] next_job,
+    input logic [RR_ENTRIES-1:0] job_table_recovery_end,
+    input logic [RR_ENTRY_BITS-1:0] recovery_job_table_fail_entry,
     input logic recovery_job_table_fail_timeout,
     input logic fail_record,
-    input logic [ RR_ENTRIES-1:0] recovery_job_table_failed,
+    input logic [RR_ENTRIES-1:0] recovery_job_table_failed,
     input logic [JOBS-1:0] recover_q,
     input logic [JOBS-1:0] encode_q,
     input logic take_fire,
@@ -50,9 +50,9 @@ module bal_job_sequencer_chk
   // Sequencer view of each job
   // The job table proof assumes the sequencer rules below, so they are checked
   // here against the real sequencer.
-  logic [RR_ENTRIES-1:0]               end_expected;
-  logic                                entry_offer_held;
-  logic [RR_ENTRIES-1:0]               failed_allowed;
+  logic [RR_ENTRIES-1:0] end_expected;
+  logic                  entry_offer_held;
+  logic [RR_ENTRIES-1:0] failed_allowed;
 
   always_comb begin
     end_expected     = '0;
@@ -60,8 +60,10 @@ module bal_job_sequencer_chk
     failed_allowed   = '0;
     for (int j = 0; j < JOBS; j++) begin
       sequencer_held[j] = (sequencer_q[j] != SEQUENCER_IDLE);
-      if (sequencer_q[j] inside {SEQUENCER_READS, SEQUENCER_FAILED}) failed_allowed[sequencer_entry_q[j]] = 1'b1;
-      if (sequencer_held[j] && sequencer_entry_q[j] == recovery_job_table_entry) entry_offer_held = 1'b1;
+      if (sequencer_q[j] inside {SEQUENCER_READS, SEQUENCER_FAILED})
+        failed_allowed[sequencer_entry_q[j]] = 1'b1;
+      if (sequencer_held[j] && sequencer_entry_q[j] == recovery_job_table_entry)
+        entry_offer_held = 1'b1;
       if (sequencer_q[j] inside {SEQUENCER_READS, SEQUENCER_DECODE} &&
           ((result_fire && !fail_record && result_job == JOB_BITS'(j)) ||
            (abort_hit_queued && abort_pick == JOB_BITS'(j)))) begin
@@ -74,7 +76,7 @@ module bal_job_sequencer_chk
     if (!rst_n) begin
       sequencer_q       <= {JOBS{SEQUENCER_IDLE}};
       sequencer_entry_q <= '0;
-      rung_q      <= '0;
+      rung_q            <= '0;
     end else begin
       for (int j = 0; j < JOBS; j++) begin
         if (sequencer_q[j] == SEQUENCER_READS && recovery_job_table_failed[sequencer_entry_q[j]] && !job_table_recovery_end[sequencer_entry_q[j]]) begin
@@ -83,11 +85,13 @@ module bal_job_sequencer_chk
         if (ready_fire && recovery_job_table_ready_job == JOB_BITS'(j) && !job_table_recovery_end[sequencer_entry_q[j]])
           sequencer_q[j] <= SEQUENCER_DECODE;
         if (job_table_recovery_next_valid && next_job == JOB_BITS'(j) && sequencer_q[j] == SEQUENCER_DECODE) begin
-          sequencer_q[j]  <= SEQUENCER_READS;
+          sequencer_q[j] <= SEQUENCER_READS;
           rung_q[j] <= rung_q[j] + 1'b1;
         end
-        if (fail_fire && recovery_job_table_fail_job == JOB_BITS'(j)) sequencer_q[j] <= SEQUENCER_IDLE;
-        if (sequencer_held[j] && job_table_recovery_end[sequencer_entry_q[j]]) sequencer_q[j] <= SEQUENCER_IDLE;
+        if (fail_fire && recovery_job_table_fail_job == JOB_BITS'(j))
+          sequencer_q[j] <= SEQUENCER_IDLE;
+        if (sequencer_held[j] && job_table_recovery_end[sequencer_entry_q[j]])
+          sequencer_q[j] <= SEQUENCER_IDLE;
         if (take_fire && job_table_recovery_take_job == JOB_BITS'(j)) begin
           sequencer_q[j]       <= SEQUENCER_READS;
           sequencer_entry_q[j] <= recovery_job_table_entry;

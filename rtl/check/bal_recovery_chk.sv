@@ -148,18 +148,18 @@ module bal_recovery_chk
 
   logic [ENTRIES-1:0]                      phase_active_q;
   logic [ENTRIES-1:0]                      phase_unbounded_q;
-  logic [ENTRIES-1:0][JOB_BITS-1:0]        phase_job_q;
-  logic [ENTRIES-1:0][RUNG_BITS-1:0]       phase_rung_q;
-  logic [ENTRIES-1:0][READ_COUNT_BITS:0]   phase_issued_q;
+  logic [ENTRIES-1:0][       JOB_BITS-1:0] phase_job_q;
+  logic [ENTRIES-1:0][      RUNG_BITS-1:0] phase_rung_q;
+  logic [ENTRIES-1:0][  READ_COUNT_BITS:0] phase_issued_q;
   logic [ENTRIES-1:0][RR_TIMEOUT_BITS-1:0] phase_timeout_q;
-  logic [ENTRIES-1:0][PHASE_BITS-1:0]      phase_spent_q;
-  logic [ENTRIES-1:0][PHASE_BITS-1:0]      phase_waited_q;
-  logic [ENTRIES-1:0][READ_COUNT_BITS:0]   phase_reads;
+  logic [ENTRIES-1:0][     PHASE_BITS-1:0] phase_spent_q;
+  logic [ENTRIES-1:0][     PHASE_BITS-1:0] phase_waited_q;
+  logic [ENTRIES-1:0][  READ_COUNT_BITS:0] phase_reads;
   logic [ENTRIES-1:0]                      phase_start;
   logic [ENTRIES-1:0]                      phase_end;
   logic [ENTRIES-1:0]                      phase_request_due;
   logic [ENTRIES-1:0]                      phase_request_held;
-  logic                                       request_fire;
+  logic                                    request_fire;
 
   assign request_fire = rr_req_valid && rr_req_ready && request_id.epoch == regs_recovery_epoch;
 
@@ -202,8 +202,10 @@ module bal_recovery_chk
         if (phase_active_q[e]) begin
           if (phase_request_held[e]) phase_waited_q[e] <= phase_waited_q[e] + 1'b1;
           else phase_spent_q[e] <= phase_spent_q[e] + 1'b1;
-          if (request_fire && request_id.entry == RR_ENTRY_BITS'(e)) phase_issued_q[e] <= phase_issued_q[e] + 1'b1;
-          if (regs_recovery_timeout > phase_timeout_q[e]) phase_timeout_q[e] <= regs_recovery_timeout;
+          if (request_fire && request_id.entry == RR_ENTRY_BITS'(e))
+            phase_issued_q[e] <= phase_issued_q[e] + 1'b1;
+          if (regs_recovery_timeout > phase_timeout_q[e])
+            phase_timeout_q[e] <= regs_recovery_timeout;
           if (regs_recovery_timeout == '0) phase_unbounded_q[e] <= 1'b1;
         end
         if (phase_end[e]) phase_active_q[e] <= 1'b0;
@@ -233,9 +235,18 @@ module bal_recovery_chk
       phase_active_q[e] && !phase_unbounded_q[e] |->
         phase_spent_q[e] <= PHASE_BITS'(phase_reads[e]) + PHASE_BITS'(phase_timeout_q[e]) +
                             PHASE_BITS'(TIMEOUT_GRACE + SEQUENCER_SHARE))
-    else $error("re-read phase of entry %0d (job %0d, rung %0d): %0d own cycles, %0d held, %0d of %0d reads issued, T %0d",
-                e, phase_job_q[e], phase_rung_q[e], phase_spent_q[e], phase_waited_q[e], phase_issued_q[e],
-                phase_reads[e], phase_timeout_q[e]);
+    else
+      $error(
+          "re-read phase of entry %0d (job %0d, rung %0d): %0d own cycles, %0d held, %0d of %0d reads issued, T %0d",
+          e,
+          phase_job_q[e],
+          phase_rung_q[e],
+          phase_spent_q[e],
+          phase_waited_q[e],
+          phase_issued_q[e],
+          phase_reads[e],
+          phase_timeout_q[e]
+      );
   end
 
   // Cover points
@@ -251,15 +262,21 @@ module bal_recovery_chk
     end
   end
 
-  all_entries_waiting: cover property (@(posedge clk) disable iff (!rst_n) &entry_busy);
-  reread_error: cover property (@(posedge clk) disable iff (!rst_n) rsp_take && rsp_error_q);
-  reread_error_mid_soft_decode: cover property (@(posedge clk) disable iff (!rst_n)
+  all_entries_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) &entry_busy);
+  reread_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_take && rsp_error_q);
+  reread_error_mid_soft_decode :
+  cover property (@(posedge clk) disable iff (!rst_n)
     rsp_take && rsp_error_q && entry_soft_decode != '0);
-  reread_timeout: cover property (@(posedge clk) disable iff (!rst_n) timeout_fire);
-  stale_answer: cover property (@(posedge clk) disable iff (!rst_n) rsp_stale);
-  stale_answer_mid_soft_decode: cover property (@(posedge clk) disable iff (!rst_n)
-    rsp_stale && entry_soft_decode != '0);
-  next_rung: cover property (@(posedge clk) disable iff (!rst_n) job_table_recovery_next_valid);
+  reread_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_fire);
+  stale_answer :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_stale);
+  stale_answer_mid_soft_decode :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_stale && entry_soft_decode != '0);
+  next_rung :
+  cover property (@(posedge clk) disable iff (!rst_n) job_table_recovery_next_valid);
 
 endmodule
 

@@ -4,33 +4,33 @@ module bal_regs_chk
   import bal_pkg::*;
   import bal_host_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      live_q,
-    input logic                      s_axil_awvalid,
-    input logic                      s_axil_awready,
-    input logic                      s_axil_wvalid,
-    input logic                      s_axil_wready,
-    input logic                      s_axil_bvalid,
-    input logic                      s_axil_bready,
-    input logic [               1:0] s_axil_bresp,
-    input logic                      s_axil_arready,
-    input logic                      s_axil_rvalid,
-    input logic                      s_axil_rready,
-    input logic [AXIL_DATA_BITS-1:0] s_axil_rdata,
-    input logic [               1:0] s_axil_rresp,
-    input logic                      regs_job_table_abort_valid,
-    input logic                      job_table_regs_abort_ready,
-    input logic [      TAG_BITS-1:0] regs_job_table_abort_tag,
-    input logic                      regs_code_wr_valid,
-    input logic                      regs_job_table_hold,
-    input logic [RINGS-1:0][RING_INDEX_BITS-1:0] fetch_regs_sq_head,
-    input logic [RINGS-1:0]          regs_fetch_sq_reset,
-    input logic                      fetch_regs_error,
-    input logic [RING_INDEX_BITS-1:0] cpl_regs_tail,
-    input logic                      regs_cpl_reset,
-    input logic                      cpl_regs_error,
-    input logic                      irq
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            live_q,
+    input logic                                            s_axil_awvalid,
+    input logic                                            s_axil_awready,
+    input logic                                            s_axil_wvalid,
+    input logic                                            s_axil_wready,
+    input logic                                            s_axil_bvalid,
+    input logic                                            s_axil_bready,
+    input logic [                1:0]                      s_axil_bresp,
+    input logic                                            s_axil_arready,
+    input logic                                            s_axil_rvalid,
+    input logic                                            s_axil_rready,
+    input logic [ AXIL_DATA_BITS-1:0]                      s_axil_rdata,
+    input logic [                1:0]                      s_axil_rresp,
+    input logic                                            regs_job_table_abort_valid,
+    input logic                                            job_table_regs_abort_ready,
+    input logic [       TAG_BITS-1:0]                      regs_job_table_abort_tag,
+    input logic                                            regs_code_wr_valid,
+    input logic                                            regs_job_table_hold,
+    input logic [          RINGS-1:0][RING_INDEX_BITS-1:0] fetch_regs_sq_head,
+    input logic [          RINGS-1:0]                      regs_fetch_sq_reset,
+    input logic                                            fetch_regs_error,
+    input logic [RING_INDEX_BITS-1:0]                      cpl_regs_tail,
+    input logic                                            regs_cpl_reset,
+    input logic                                            cpl_regs_error,
+    input logic                                            irq
 );
 
   // Nothing accepted before live
@@ -70,19 +70,31 @@ module bal_regs_chk
 
   // Cover points
   for (genvar r = 0; r < RINGS; r++) begin : g_ring_cover
-    submission_ring_wrap: cover property (@(posedge clk) disable iff (!rst_n)
-      fetch_regs_sq_head[r] == '0 && $past(fetch_regs_sq_head[r]) != '0 && !$past(regs_fetch_sq_reset[r]));
+    submission_ring_wrap :
+    cover property (@(posedge clk) disable iff (!rst_n) fetch_regs_sq_head[r] == '0 && $past(
+        fetch_regs_sq_head[r]
+    ) != '0 && !$past(
+        regs_fetch_sq_reset[r]
+    ));
   end
-  completion_ring_wrap: cover property (@(posedge clk) disable iff (!rst_n)
-    cpl_regs_tail == '0 && $past(cpl_regs_tail) != '0 && !$past(regs_cpl_reset));
-  completion_write_error: cover property (@(posedge clk) disable iff (!rst_n) cpl_regs_error);
-  descriptor_fetch_error: cover property (@(posedge clk) disable iff (!rst_n)
-    fetch_regs_error && !$past(fetch_regs_error));
-  register_write_slverr: cover property (@(posedge clk) disable iff (!rst_n)
+  completion_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_regs_tail == '0 && $past(
+      cpl_regs_tail
+  ) != '0 && !$past(
+      regs_cpl_reset
+  ));
+  completion_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_regs_error);
+  descriptor_fetch_error :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_regs_error && !$past(fetch_regs_error));
+  register_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
     s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b10);
-  register_read_slverr: cover property (@(posedge clk) disable iff (!rst_n)
+  register_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
     s_axil_rvalid && s_axil_rready && s_axil_rresp == 2'b10);
-  interrupt: cover property (@(posedge clk) disable iff (!rst_n) irq && !$past(irq));
+  interrupt :
+  cover property (@(posedge clk) disable iff (!rst_n) irq && !$past(irq));
 
 endmodule
 

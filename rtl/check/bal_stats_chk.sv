@@ -6,25 +6,25 @@ module bal_stats_chk
 #(
     parameter int unsigned CORES = 2
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            regs_stats_rd_valid,
-    input logic                                            stats_regs_rd_valid,
-    input logic                                            clear_q,
-    input logic        [    CORES-1:0]                     core_stats_result_valid,
-    input job_result_t [    CORES-1:0]                     core_stats_result,
-    input logic        [          3:0][     STAT_BITS-1:0] status_count_q,
-    input logic        [STAT_WIDE-1:0][STAT_WIDE_BITS-1:0] wide_count_q,
-    input logic                                            regs_stats_clear,
-    input stat_sel_t                                       regs_stats_rd_sel,
-    input logic        [AXIL_DATA_BITS-1:0]                stats_regs_rd_data,
-    input logic                                            cpl_stats_commit_valid,
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 regs_stats_rd_valid,
+    input logic                                                 stats_regs_rd_valid,
+    input logic                                                 clear_q,
+    input logic        [         CORES-1:0]                     core_stats_result_valid,
+    input job_result_t [         CORES-1:0]                     core_stats_result,
+    input logic        [               3:0][     STAT_BITS-1:0] status_count_q,
+    input logic        [     STAT_WIDE-1:0][STAT_WIDE_BITS-1:0] wide_count_q,
+    input logic                                                 regs_stats_clear,
+    input stat_sel_t                                            regs_stats_rd_sel,
+    input logic        [AXIL_DATA_BITS-1:0]                     stats_regs_rd_data,
+    input logic                                                 cpl_stats_commit_valid,
     // The counters take only the status and the two bit counts of a record
     /* verilator lint_off UNUSEDSIGNAL */
-    input cpl_record_t                                     cpl_stats_commit_record,
+    input cpl_record_t                                          cpl_stats_commit_record,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [    CORES-1:0]                     core_stats_busy,
-    input logic                                            recovery_stats_stale
+    input logic        [         CORES-1:0]                     core_stats_busy,
+    input logic                                                 recovery_stats_stale
 );
 
   // Every read is answered exactly two cycles after its request
@@ -68,17 +68,17 @@ module bal_stats_chk
   localparam int unsigned STALE_INDEX = COUNTERS - 1;
   localparam int unsigned SETTLE = 4;
 
-  longint unsigned events_q  [COUNTERS];
-  longint unsigned history_q [COUNTERS][SETTLE];
-  longint unsigned adds      [COUNTERS];
-  int              since_clear_q;
-  logic [1:0]      read_q;
-  stat_sel_t       read_sel_q     [2];
-  longint unsigned read_low_q     [2];
-  longint unsigned read_high_q    [2];
-  int              latch_counter_q;
-  longint unsigned latch_low_q;
-  longint unsigned latch_high_q;
+  longint unsigned       events_q        [COUNTERS];
+  longint unsigned       history_q       [COUNTERS] [SETTLE];
+  longint unsigned       adds            [COUNTERS];
+  int                    since_clear_q;
+  logic            [1:0] read_q;
+  stat_sel_t             read_sel_q      [       2];
+  longint unsigned       read_low_q      [       2];
+  longint unsigned       read_high_q     [       2];
+  int                    latch_counter_q;
+  longint unsigned       latch_low_q;
+  longint unsigned       latch_high_q;
 
   // Name the counter of a select, whichever word it reads
   /* verilator lint_off UNUSEDSIGNAL */
@@ -128,7 +128,8 @@ module bal_stats_chk
       for (int i = 0; i < COUNTERS; i++) begin
         events_q[i] <= (regs_stats_clear ? 0 : events_q[i]) + adds[i];
         history_q[i][0] <= regs_stats_clear ? 0 : events_q[i];
-        for (int j = 1; j < SETTLE; j++) history_q[i][j] <= regs_stats_clear ? 0 : history_q[i][j-1];
+        for (int j = 1; j < SETTLE; j++)
+        history_q[i][j] <= regs_stats_clear ? 0 : history_q[i][j-1];
       end
       since_clear_q <= regs_stats_clear ? 0 : (since_clear_q < 1000 ? since_clear_q + 1 : since_clear_q);
 
@@ -137,14 +138,22 @@ module bal_stats_chk
       read_sel_q[0] <= regs_stats_rd_sel;
       read_sel_q[1] <= read_sel_q[0];
       read_low_q[0] <= history_q[counter_of(regs_stats_rd_sel)][SETTLE-1];
-      read_high_q[0] <= events_q[counter_of(regs_stats_rd_sel)] + adds[counter_of(regs_stats_rd_sel)];
+      read_high_q[0] <= events_q[counter_of(
+          regs_stats_rd_sel
+      )] + adds[counter_of(
+          regs_stats_rd_sel
+      )];
       read_low_q[1] <= read_low_q[0];
       read_high_q[1] <= read_high_q[0];
       if (regs_stats_rd_valid && !regs_stats_rd_sel.high &&
           regs_stats_rd_sel.group inside {STAT_GROUP_ZERO_TO_ONE, STAT_GROUP_ONE_TO_ZERO, STAT_GROUP_CORE_BUSY}) begin
         latch_counter_q <= counter_of(regs_stats_rd_sel);
-        latch_low_q     <= history_q[counter_of(regs_stats_rd_sel)][SETTLE-1];
-        latch_high_q    <= events_q[counter_of(regs_stats_rd_sel)] + adds[counter_of(regs_stats_rd_sel)];
+        latch_low_q <= history_q[counter_of(regs_stats_rd_sel)][SETTLE-1];
+        latch_high_q <= events_q[counter_of(
+            regs_stats_rd_sel
+        )] + adds[counter_of(
+            regs_stats_rd_sel
+        )];
       end
     end
   end
@@ -176,7 +185,7 @@ module bal_stats_chk
       end else if (latch_counter_q == answer_counter) begin
         // The high word latched by the last low read of this counter
         answer_in_bounds = answer >= (saturated(latch_low_q, answer_counter) >> 32) &&
-                           answer <= (saturated(latch_high_q, answer_counter) >> 32);
+            answer <= (saturated(latch_high_q, answer_counter) >> 32);
       end else begin
         answer_in_bounds = answer >= (low_bound >> 32) && answer <= (high_bound >> 32);
       end
@@ -190,13 +199,19 @@ module bal_stats_chk
 
   // A counter at its largest value stays there until a clear
   for (genvar s = 0; s < 4; s++) begin : g_status_saturate
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(clear_q) && $past(status_count_q[s]) == '1 |-> status_count_q[s] == '1);
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        clear_q
+    ) && $past(
+        status_count_q[s]
+    ) == '1 |-> status_count_q[s] == '1);
   end
 
   for (genvar w = 0; w < STAT_WIDE; w++) begin : g_wide_saturate
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(clear_q) && $past(wide_count_q[w]) == '1 |-> wide_count_q[w] == '1);
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        clear_q
+    ) && $past(
+        wide_count_q[w]
+    ) == '1 |-> wide_count_q[w] == '1);
   end
 
 endmodule
@@ -204,20 +219,20 @@ endmodule
 bind bal_stats bal_stats_chk #(
     .CORES(CORES)
 ) u_bal_stats_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .regs_stats_rd_valid     (regs_stats_rd_valid),
-    .stats_regs_rd_valid     (stats_regs_rd_valid),
-    .clear_q                 (clear_q),
-    .core_stats_result_valid (core_stats_result_valid),
-    .core_stats_result       (core_stats_result),
-    .status_count_q          (status_count_q),
-    .wide_count_q            (wide_count_q),
-    .regs_stats_clear        (regs_stats_clear),
-    .regs_stats_rd_sel       (regs_stats_rd_sel),
-    .stats_regs_rd_data      (stats_regs_rd_data),
-    .cpl_stats_commit_valid  (cpl_stats_commit_valid),
-    .cpl_stats_commit_record (cpl_stats_commit_record),
-    .core_stats_busy         (core_stats_busy),
-    .recovery_stats_stale    (recovery_stats_stale)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .regs_stats_rd_valid    (regs_stats_rd_valid),
+    .stats_regs_rd_valid    (stats_regs_rd_valid),
+    .clear_q                (clear_q),
+    .core_stats_result_valid(core_stats_result_valid),
+    .core_stats_result      (core_stats_result),
+    .status_count_q         (status_count_q),
+    .wide_count_q           (wide_count_q),
+    .regs_stats_clear       (regs_stats_clear),
+    .regs_stats_rd_sel      (regs_stats_rd_sel),
+    .stats_regs_rd_data     (stats_regs_rd_data),
+    .cpl_stats_commit_valid (cpl_stats_commit_valid),
+    .cpl_stats_commit_record(cpl_stats_commit_record),
+    .core_stats_busy        (core_stats_busy),
+    .recovery_stats_stale   (recovery_stats_stale)
 );

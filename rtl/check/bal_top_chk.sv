@@ -139,13 +139,19 @@ module bal_top_chk
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen < 8'(AXI_BURST_BEATS_MAX));
 
   // Cover points
-  read_slverr: cover property (@(posedge clk) disable iff (!rst_n)
+  read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
     m_axi_rvalid && m_axi_rready && m_axi_rresp == 2'b10);
-  write_slverr: cover property (@(posedge clk) disable iff (!rst_n)
+  write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
     m_axi_bvalid && m_axi_bready && m_axi_bresp == 2'b10);
-  read_data_interleaved: cover property (@(posedge clk) disable iff (!rst_n)
-    m_axi_rvalid && m_axi_rready && !m_axi_rlast ##1 m_axi_rvalid && m_axi_rid != $past(m_axi_rid));
-  reread_request: cover property (@(posedge clk) disable iff (!rst_n) rr_req_valid);
+  read_data_interleaved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid && m_axi_rready && !m_axi_rlast ##1 m_axi_rvalid && m_axi_rid != $past(
+      m_axi_rid
+  ));
+  reread_request :
+  cover property (@(posedge clk) disable iff (!rst_n) rr_req_valid);
 
 endmodule
 

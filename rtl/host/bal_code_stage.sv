@@ -4,15 +4,15 @@ module bal_code_stage
   import bal_pkg::*;
   import bal_host_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              regs_stage_wr_valid,
-    input  stage_field_e                      regs_stage_wr_field,
-    input  logic                              regs_stage_wr_row,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               regs_stage_wr_valid,
+    input  stage_field_e                       regs_stage_wr_field,
+    input  logic                               regs_stage_wr_row,
     input  logic         [STAGE_WORD_BITS-1:0] regs_stage_wr_word,
-    input  logic         [AXIL_DATA_BITS-1:0] regs_stage_wr_data,
-    output code_slot_t                        stage_regs_code,
-    output logic                              stage_regs_ok
+    input  logic         [ AXIL_DATA_BITS-1:0] regs_stage_wr_data,
+    output code_slot_t                         stage_regs_code,
+    output logic                               stage_regs_ok
 );
 
   logic [        Z_BITS-1:0]                                    staged_z_q;

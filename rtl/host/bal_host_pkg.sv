@@ -125,19 +125,19 @@ package bal_host_pkg;
 
   // Fetched descriptor fields
   typedef struct packed {
-    logic [OPCODE_BITS-1:0]    opcode;
-    logic [CODE_SLOT_BITS-1:0] code_slot;
+    logic [OPCODE_BITS-1:0]     opcode;
+    logic [CODE_SLOT_BITS-1:0]  code_slot;
     logic [RUNG_READS_BITS-1:0] reads;
-    logic [TAG_BITS-1:0]       tag;
-    logic [LLR_TABLE_BITS-1:0] llr_table;
-    logic [RUNG_BITS-1:0]      ladder;
-    logic [RR_DIE_BITS-1:0]    die;
-    logic [RR_BLOCK_BITS-1:0]  block;
-    logic [RR_PAGE_BITS-1:0]   page;
-    logic [STRIDE_BITS-1:0]    stride;
-    logic [AXI_ADDR_BITS-1:0]  src;
-    logic [AXI_ADDR_BITS-1:0]  dst;
-    logic [RING_BITS-1:0]      ring;
+    logic [TAG_BITS-1:0]        tag;
+    logic [LLR_TABLE_BITS-1:0]  llr_table;
+    logic [RUNG_BITS-1:0]       ladder;
+    logic [RR_DIE_BITS-1:0]     die;
+    logic [RR_BLOCK_BITS-1:0]   block;
+    logic [RR_PAGE_BITS-1:0]    page;
+    logic [STRIDE_BITS-1:0]     stride;
+    logic [AXI_ADDR_BITS-1:0]   src;
+    logic [AXI_ADDR_BITS-1:0]   dst;
+    logic [RING_BITS-1:0]       ring;
   } desc_t;
 
   // Job payload until dispatch
@@ -152,17 +152,17 @@ package bal_host_pkg;
 
   // Completion record fields
   typedef struct packed {
-    logic [TAG_BITS-1:0]     tag;
-    status_e                 status;
-    logic                    invalid;
-    logic                    rr_error;
-    logic                    rr_timeout;
-    logic [ITER_BITS-1:0]    iterations;
-    logic [RUNG_BITS-1:0]    rung;
-    logic [SYM_IDX_BITS-1:0] corrected;
+    logic [TAG_BITS-1:0]       tag;
+    status_e                   status;
+    logic                      invalid;
+    logic                      rr_error;
+    logic                      rr_timeout;
+    logic [ITER_BITS-1:0]      iterations;
+    logic [RUNG_BITS-1:0]      rung;
+    logic [SYM_IDX_BITS-1:0]   corrected;
     logic [BIT_COUNT_BITS-1:0] zero_to_one;
     logic [BIT_COUNT_BITS-1:0] one_to_zero;
-    logic [RING_BITS-1:0]    ring;
+    logic [RING_BITS-1:0]      ring;
   } cpl_record_t;
 
   // Completion record image

@@ -98,116 +98,116 @@ module bal_job_table
   endfunction
 
   // Entry state registers
-  job_state_e   [       ENTRIES-1:0]                     state_q;
-  logic         [       ENTRIES-1:0][     UNIT_BITS-1:0] unit_q;
-  logic         [       ENTRIES-1:0][      TAG_BITS-1:0] tag_q;
-  logic         [       ENTRIES-1:0][     RING_BITS-1:0] ring_q;
-  logic         [       ENTRIES-1:0][CODE_SLOT_BITS-1:0] slot_q;
-  logic         [       ENTRIES-1:0]                     in_queue_q;
-  logic         [       ENTRIES-1:0]                     record_due_q;
-  logic         [JOB_COUNT_BITS-1:0]                     jobs_q;
+  job_state_e   [        ENTRIES-1:0]                     state_q;
+  logic         [        ENTRIES-1:0][     UNIT_BITS-1:0] unit_q;
+  logic         [        ENTRIES-1:0][      TAG_BITS-1:0] tag_q;
+  logic         [        ENTRIES-1:0][     RING_BITS-1:0] ring_q;
+  logic         [        ENTRIES-1:0][CODE_SLOT_BITS-1:0] slot_q;
+  logic         [        ENTRIES-1:0]                     in_queue_q;
+  logic         [        ENTRIES-1:0]                     record_due_q;
+  logic         [ JOB_COUNT_BITS-1:0]                     jobs_q;
 
   // Acceptance nets
-  logic                                                  accept_open;
-  logic                                                  any_free;
-  logic         [       ENTRIES-1:0]                     free_entries;
-  logic         [      JOB_BITS-1:0]                     free_entry;
-  logic                                                  accept_fire;
-  logic                                                  invalid_fire;
-  job_payload_t                                          accept_payload;
+  logic                                                   accept_open;
+  logic                                                   any_free;
+  logic         [        ENTRIES-1:0]                     free_entries;
+  logic         [       JOB_BITS-1:0]                     free_entry;
+  logic                                                   accept_fire;
+  logic                                                   invalid_fire;
+  job_payload_t                                           accept_payload;
 
   // Dispatch queues and pipeline
-  logic                                                  dec_push;
-  logic                                                  enc_push;
-  logic                                                  dec_head_valid;
-  logic                                                  enc_head_valid;
-  logic         [      JOB_BITS-1:0]                     dec_head;
-  logic         [      JOB_BITS-1:0]                     enc_head;
-  logic                                                  dec_pop;
-  logic                                                  enc_pop;
-  logic                                                  dec_stale;
-  logic                                                  enc_stale;
-  logic                                                  dec_stale_pop;
-  logic                                                  enc_stale_pop;
-  logic                                                  launch_dec;
-  logic                                                  launch_enc;
-  logic                                                  launch;
-  logic         [      JOB_BITS-1:0]                     launch_job;
-  logic         [     UNIT_BITS-1:0]                     launch_unit;
-  logic                                                  dispatch_idle;
+  logic                                                   dec_push;
+  logic                                                   enc_push;
+  logic                                                   dec_head_valid;
+  logic                                                   enc_head_valid;
+  logic         [       JOB_BITS-1:0]                     dec_head;
+  logic         [       JOB_BITS-1:0]                     enc_head;
+  logic                                                   dec_pop;
+  logic                                                   enc_pop;
+  logic                                                   dec_stale;
+  logic                                                   enc_stale;
+  logic                                                   dec_stale_pop;
+  logic                                                   enc_stale_pop;
+  logic                                                   launch_dec;
+  logic                                                   launch_enc;
+  logic                                                   launch;
+  logic         [       JOB_BITS-1:0]                     launch_job;
+  logic         [      UNIT_BITS-1:0]                     launch_unit;
+  logic                                                   dispatch_idle;
 
   // Completion arbitration
-  logic                                                  abort_grant;
-  logic                                                  invalid_grant;
-  logic         [         CORES-1:0]                     core_source_grant;
-  logic                                                  enc_grant;
-  logic                                                  fail_grant;
-  logic                                                  record_push;
-  logic                                                  record_push_ready;
-  logic                                                  record_queue_push;
-  cpl_record_t                                           record;
-  logic                                                  result_fire;
-  logic         [      JOB_BITS-1:0]                     result_job;
-  logic                                                  emit_valid_q;
-  logic         [      JOB_BITS-1:0]                     emit_job_q;
-  logic                                                  emit_fire;
+  logic                                                   abort_grant;
+  logic                                                   invalid_grant;
+  logic         [          CORES-1:0]                     core_source_grant;
+  logic                                                   enc_grant;
+  logic                                                   fail_grant;
+  logic                                                   record_push;
+  logic                                                   record_push_ready;
+  logic                                                   record_queue_push;
+  cpl_record_t                                            record;
+  logic                                                   result_fire;
+  logic         [       JOB_BITS-1:0]                     result_job;
+  logic                                                   emit_valid_q;
+  logic         [       JOB_BITS-1:0]                     emit_job_q;
+  logic                                                   emit_fire;
 
   // Abort scan state
-  abort_state_e                                          abort_q;
-  logic         [       ENTRIES-1:0]                     match_q;
-  logic         [      JOB_BITS-1:0]                     abort_pick;
-  logic                                                  abort_hit_queued;
-  logic                                                  abort_hit_running;
-  logic                                                  abort_on_recovery;
-  logic         [         UNITS-1:0]                     abort_pulse_q;
-  logic         [      JOB_BITS-1:0]                     abort_job_q;
+  abort_state_e                                           abort_q;
+  logic         [        ENTRIES-1:0]                     match_q;
+  logic         [       JOB_BITS-1:0]                     abort_pick;
+  logic                                                   abort_hit_queued;
+  logic                                                   abort_hit_running;
+  logic                                                   abort_on_recovery;
+  logic         [          UNITS-1:0]                     abort_pulse_q;
+  logic         [       JOB_BITS-1:0]                     abort_job_q;
 
   // Frees and slot counts
-  logic                                                  free_by_result;
-  logic                                                  free_by_emit;
-  logic                                                  free_by_dec_pop;
-  logic                                                  free_by_enc_pop;
+  logic                                                   free_by_result;
+  logic                                                   free_by_emit;
+  logic                                                   free_by_dec_pop;
+  logic                                                   free_by_enc_pop;
   logic         [FREE_COUNT_BITS-1:0]                     free_count;
 
   // RECOVER jobs
-  logic         [       ENTRIES-1:0]                     recover_q;
-  logic         [       ENTRIES-1:0]                     entry_valid_q;
-  logic         [       ENTRIES-1:0][ RR_ENTRY_BITS-1:0] entry_q;
-  logic         [       ENTRIES-1:0][     RUNG_BITS-1:0] rung_q;
-  logic         [       ENTRIES-1:0][     RUNG_BITS-1:0] last_q;
-  logic         [       ENTRIES-1:0]                     uses_table_q;
-  logic         [       ENTRIES-1:0][LLR_TABLE_BITS-1:0] table_q;
-  logic                                                  recovery_push;
-  logic                                                  recovery_head_valid;
-  logic         [      JOB_BITS-1:0]                     recovery_head;
-  logic                                                  recovery_pop;
-  logic                                                  recovery_stale;
-  logic                                                  recovery_stale_pop;
-  logic                                                  free_by_recovery_pop;
-  logic                                                  recovery_take;
-  logic                                                  recovery_start_q;
-  logic         [      JOB_BITS-1:0]                     recovery_start_job_q;
-  logic         [     SITE_BITS-1:0]                     site_read;
-  logic                                                  ready_push;
-  logic                                                  ready_blocked;
-  logic                                                  result_continue;
-  logic                                                  record_write;
-  logic                                                  fail_fire;
-  logic                                                  fail_record;
-  logic                                                  abort_hit_waiting;
-  logic                                                  release_a;
-  logic         [      JOB_BITS-1:0]                     release_a_job;
-  logic                                                  release_b;
-  logic         [      JOB_BITS-1:0]                     release_b_job;
+  logic         [        ENTRIES-1:0]                     recover_q;
+  logic         [        ENTRIES-1:0]                     entry_valid_q;
+  logic         [        ENTRIES-1:0][ RR_ENTRY_BITS-1:0] entry_q;
+  logic         [        ENTRIES-1:0][     RUNG_BITS-1:0] rung_q;
+  logic         [        ENTRIES-1:0][     RUNG_BITS-1:0] last_q;
+  logic         [        ENTRIES-1:0]                     uses_table_q;
+  logic         [        ENTRIES-1:0][LLR_TABLE_BITS-1:0] table_q;
+  logic                                                   recovery_push;
+  logic                                                   recovery_head_valid;
+  logic         [       JOB_BITS-1:0]                     recovery_head;
+  logic                                                   recovery_pop;
+  logic                                                   recovery_stale;
+  logic                                                   recovery_stale_pop;
+  logic                                                   free_by_recovery_pop;
+  logic                                                   recovery_take;
+  logic                                                   recovery_start_q;
+  logic         [       JOB_BITS-1:0]                     recovery_start_job_q;
+  logic         [      SITE_BITS-1:0]                     site_read;
+  logic                                                   ready_push;
+  logic                                                   ready_blocked;
+  logic                                                   result_continue;
+  logic                                                   record_write;
+  logic                                                   fail_fire;
+  logic                                                   fail_record;
+  logic                                                   abort_hit_waiting;
+  logic                                                   release_a;
+  logic         [       JOB_BITS-1:0]                     release_a_job;
+  logic                                                   release_b;
+  logic         [       JOB_BITS-1:0]                     release_b_job;
 
   // Waiting entry releases
-  logic         [         CORES-1:0]                     core_continue;
-  logic         [         CORES-1:0]                     core_grant;
-  logic         [         CORES-1:0][    RR_ENTRIES-1:0] core_end;
-  logic         [    RR_ENTRIES-1:0]                     enc_end;
-  logic         [    RR_ENTRIES-1:0]                     abort_end;
-  logic                                                  continue_on_pick;
-  logic         [         CORES-1:0]                     core_on_pick;
+  logic         [          CORES-1:0]                     core_continue;
+  logic         [          CORES-1:0]                     core_grant;
+  logic         [          CORES-1:0][    RR_ENTRIES-1:0] core_end;
+  logic         [     RR_ENTRIES-1:0]                     enc_end;
+  logic         [     RR_ENTRIES-1:0]                     abort_end;
+  logic                                                   continue_on_pick;
+  logic         [          CORES-1:0]                     core_on_pick;
 
   // Accept descriptors, none during slot writes or an abort
   assign accept_open = !regs_job_table_hold && !regs_job_table_abort_valid && (abort_q == ABORT_IDLE);
@@ -394,37 +394,37 @@ module bal_job_table
       .BUILD  (BUILD),
       .ENTRIES(ENTRIES)
   ) u_record (
-      .clk                            (clk),
-      .rst_n                          (rst_n),
-      .job_table_record_abort_valid   (emit_valid_q),
-      .job_table_record_abort_job     (emit_job_q),
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_table_record_abort_valid(emit_valid_q),
+      .job_table_record_abort_job(emit_job_q),
       .job_table_record_invalid_valid (fetch_job_table_desc_valid && fetch_job_table_desc_invalid && accept_open),
-      .job_table_record_invalid_tag   (fetch_job_table_desc.tag),
-      .job_table_record_invalid_ring  (fetch_job_table_desc.ring),
-      .core_scheduler_result_valid    (core_scheduler_result_valid),
-      .core_scheduler_result          (core_scheduler_result),
-      .enc_scheduler_result_valid     (enc_scheduler_result_valid),
-      .enc_scheduler_result           (enc_scheduler_result),
-      .recovery_job_table_fail_valid  (recovery_job_table_fail_valid),
-      .recovery_job_table_fail_job    (recovery_job_table_fail_job),
+      .job_table_record_invalid_tag(fetch_job_table_desc.tag),
+      .job_table_record_invalid_ring(fetch_job_table_desc.ring),
+      .core_scheduler_result_valid(core_scheduler_result_valid),
+      .core_scheduler_result(core_scheduler_result),
+      .enc_scheduler_result_valid(enc_scheduler_result_valid),
+      .enc_scheduler_result(enc_scheduler_result),
+      .recovery_job_table_fail_valid(recovery_job_table_fail_valid),
+      .recovery_job_table_fail_job(recovery_job_table_fail_job),
       .recovery_job_table_fail_timeout(recovery_job_table_fail_timeout),
-      .job_table_record_tag           (tag_q),
-      .job_table_record_ring          (ring_q),
-      .job_table_record_rung          (rung_q),
-      .job_table_record_write         (record_queue_push),
-      .record_job_table_room          (record_push_ready),
-      .record_job_table_push          (record_push),
-      .record_job_table_abort_grant   (abort_grant),
-      .record_job_table_invalid_grant (invalid_grant),
-      .record_job_table_core_grant    (core_source_grant),
-      .record_job_table_enc_grant     (enc_grant),
-      .record_job_table_fail_grant    (fail_grant),
-      .record_job_table_result_fire   (result_fire),
-      .record_job_table_result_job    (result_job),
-      .record_job_table_record        (record),
-      .job_table_cpl_valid            (job_table_cpl_valid),
-      .cpl_job_table_ready            (cpl_job_table_ready),
-      .job_table_cpl_record           (job_table_cpl_record)
+      .job_table_record_tag(tag_q),
+      .job_table_record_ring(ring_q),
+      .job_table_record_rung(rung_q),
+      .job_table_record_write(record_queue_push),
+      .record_job_table_room(record_push_ready),
+      .record_job_table_push(record_push),
+      .record_job_table_abort_grant(abort_grant),
+      .record_job_table_invalid_grant(invalid_grant),
+      .record_job_table_core_grant(core_source_grant),
+      .record_job_table_enc_grant(enc_grant),
+      .record_job_table_fail_grant(fail_grant),
+      .record_job_table_result_fire(result_fire),
+      .record_job_table_result_job(result_job),
+      .record_job_table_record(record),
+      .job_table_cpl_valid(job_table_cpl_valid),
+      .cpl_job_table_ready(cpl_job_table_ready),
+      .job_table_cpl_record(job_table_cpl_record)
   );
 
   assign record_write      = record_push && !result_continue;
@@ -459,7 +459,7 @@ module bal_job_table
   assign job_table_recovery_next_entry = entry_q[result_job];
 
   // Emit records of aborted queued jobs one at a time
-  assign emit_fire = abort_grant && record_push;
+  assign emit_fire                     = abort_grant && record_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -634,8 +634,7 @@ module bal_job_table
     for (int c = 0; c < CORES; c++) begin
       if (core_grant[c]) job_table_recovery_end = job_table_recovery_end | core_end[c];
     end
-    if (enc_grant && record_push_ready)
-      job_table_recovery_end = job_table_recovery_end | enc_end;
+    if (enc_grant && record_push_ready) job_table_recovery_end = job_table_recovery_end | enc_end;
     if (abort_hit_queued || abort_hit_waiting)
       job_table_recovery_end = job_table_recovery_end | abort_end;
   end

@@ -7,7 +7,7 @@ module bal_job_usage
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         job_table_usage_accept,
-    input  logic    [OPCODE_BITS-1:0] job_table_usage_accept_opcode,
+    input  logic    [   OPCODE_BITS-1:0] job_table_usage_accept_opcode,
     input  logic    [CODE_SLOT_BITS-1:0] job_table_usage_accept_slot,
     input  logic    [LLR_TABLE_BITS-1:0] job_table_usage_accept_table,
     input  logic    [     RUNG_BITS-1:0] job_table_usage_accept_ladder,

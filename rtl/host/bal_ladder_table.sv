@@ -4,22 +4,22 @@ module bal_ladder_table
   import bal_pkg::*;
   import bal_host_pkg::*;
 (
-    input  logic                                                    clk,
-    input  logic                                                    rst_n,
-    input  logic                                                    regs_ladder_stage_rung_valid,
-    input  logic                                                    regs_ladder_stage_threshold_valid,
-    input  logic          [     RUNG_BITS-1:0]                      regs_ladder_index,
-    input  logic          [AXIL_DATA_BITS-1:0]                      regs_ladder_data,
-    input  logic                                                    regs_ladder_commit_valid,
-    input  logic                                                    job_table_ladder_busy,
-    output logic                                                    ladder_regs_commit_refused,
-    output logic          [         RUNGS-1:0][RUNG_READS_BITS-1:0] ladder_regs_stage_reads,
-    output logic          [         RUNGS-1:0][ LLR_TABLE_BITS-1:0] ladder_regs_stage_table,
-    output logic          [     READS_MAX-1:0][ RR_THRESH_BITS-1:0] ladder_regs_stage_threshold,
-    output logic          [         RUNGS-1:0][RUNG_READS_BITS-1:0] ladder_regs_active_reads,
-    output ladder_error_e                                           ladder_regs_error,
-    output logic          [     RUNG_BITS-1:0]                      ladder_regs_error_rung,
-    output ladder_t                                                 ladder
+    input logic clk,
+    input logic rst_n,
+    input logic regs_ladder_stage_rung_valid,
+    input logic regs_ladder_stage_threshold_valid,
+    input logic [RUNG_BITS-1:0] regs_ladder_index,
+    input logic [AXIL_DATA_BITS-1:0] regs_ladder_data,
+    input logic regs_ladder_commit_valid,
+    input logic job_table_ladder_busy,
+    output logic ladder_regs_commit_refused,
+    output logic [RUNGS-1:0][RUNG_READS_BITS-1:0] ladder_regs_stage_reads,
+    output logic [RUNGS-1:0][LLR_TABLE_BITS-1:0] ladder_regs_stage_table,
+    output logic [READS_MAX-1:0][RR_THRESH_BITS-1:0] ladder_regs_stage_threshold,
+    output logic [RUNGS-1:0][RUNG_READS_BITS-1:0] ladder_regs_active_reads,
+    output ladder_error_e ladder_regs_error,
+    output logic [RUNG_BITS-1:0] ladder_regs_error_rung,
+    output ladder_t ladder
 );
 
   logic          [    RUNGS-1:0][RUNG_READS_BITS-1:0] stage_reads_q;
@@ -72,8 +72,8 @@ module bal_ladder_table
   // Stage rungs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_reads_q  <= '0;
-      stage_table_q  <= '0;
+      stage_reads_q <= '0;
+      stage_table_q <= '0;
       stage_threshold_q <= '0;
     end else begin
       if (regs_ladder_stage_rung_valid) begin
@@ -93,20 +93,20 @@ module bal_ladder_table
   // Commit the ladder and report the verdict
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_reads_q  <= '0;
-      active_table_q  <= '0;
+      active_reads_q     <= '0;
+      active_table_q     <= '0;
       active_threshold_q <= '0;
-      length_q        <= '0;
-      error_q         <= LADDER_OK;
-      error_rung_q    <= '0;
+      length_q           <= '0;
+      error_q            <= LADDER_OK;
+      error_rung_q       <= '0;
     end else if (regs_ladder_commit_valid) begin
       error_q      <= check_error;
       error_rung_q <= check_rung;
       if (commit_apply) begin
-        active_reads_q  <= stage_reads_q;
-        active_table_q  <= stage_table_q;
+        active_reads_q     <= stage_reads_q;
+        active_table_q     <= stage_table_q;
         active_threshold_q <= stage_threshold_q;
-        length_q        <= check_length;
+        length_q           <= check_length;
       end
     end
   end
@@ -121,11 +121,11 @@ module bal_ladder_table
     end
   end
 
-  assign ladder_regs_stage_reads  = stage_reads_q;
-  assign ladder_regs_stage_table  = stage_table_q;
+  assign ladder_regs_stage_reads     = stage_reads_q;
+  assign ladder_regs_stage_table     = stage_table_q;
   assign ladder_regs_stage_threshold = stage_threshold_q;
-  assign ladder_regs_active_reads = active_reads_q;
-  assign ladder_regs_error        = error_q;
-  assign ladder_regs_error_rung   = error_rung_q;
+  assign ladder_regs_active_reads    = active_reads_q;
+  assign ladder_regs_error           = error_q;
+  assign ladder_regs_error_rung      = error_rung_q;
 
 endmodule

@@ -73,87 +73,87 @@ module bal_recovery
     return index;
   endfunction
 
-  logic                                                                 awake_q;
+  logic awake_q;
 
   // Waiting entries
-  logic   [            ENTRIES-1:0]                                     entry_take;
-  logic   [            ENTRIES-1:0]                                     entry_start;
-  logic   [            ENTRIES-1:0]                                     entry_issue;
-  logic   [            ENTRIES-1:0]                                     entry_number_write;
-  logic   [            ENTRIES-1:0]                                     entry_response_take;
-  logic   [            ENTRIES-1:0]                                     entry_zombie_clear;
-  logic   [            ENTRIES-1:0]                                     entry_timeout;
-  logic   [            ENTRIES-1:0]                                     entry_ready_take;
-  logic   [            ENTRIES-1:0]                                     entry_next;
-  logic   [            ENTRIES-1:0]                                     entry_fail_take;
-  logic   [            ENTRIES-1:0]                                     entry_release;
-  logic   [            ENTRIES-1:0]                                     entry_response_match;
-  logic   [            ENTRIES-1:0]                                     entry_zombie_match;
-  logic   [            ENTRIES-1:0]                                     entry_timeout_match;
-  logic   [            ENTRIES-1:0][       JOB_BITS-1:0]                entry_job;
-  logic   [            ENTRIES-1:0][    RR_GEN_BITS-1:0]                entry_generation;
-  logic   [            ENTRIES-1:0][READ_COUNT_BITS-1:0]                entry_next_read;
-  logic   [            ENTRIES-1:0][    RR_DIE_BITS-1:0]                entry_die;
-  logic   [            ENTRIES-1:0][  RR_BLOCK_BITS-1:0]                entry_block;
-  logic   [            ENTRIES-1:0][   RR_PAGE_BITS-1:0]                entry_page;
-  logic   [            ENTRIES-1:0][      READS_MAX-1:0]                entry_held;
-  logic   [            ENTRIES-1:0]                                     entry_fail_timeout;
+  logic [ENTRIES-1:0] entry_take;
+  logic [ENTRIES-1:0] entry_start;
+  logic [ENTRIES-1:0] entry_issue;
+  logic [ENTRIES-1:0] entry_number_write;
+  logic [ENTRIES-1:0] entry_response_take;
+  logic [ENTRIES-1:0] entry_zombie_clear;
+  logic [ENTRIES-1:0] entry_timeout;
+  logic [ENTRIES-1:0] entry_ready_take;
+  logic [ENTRIES-1:0] entry_next;
+  logic [ENTRIES-1:0] entry_fail_take;
+  logic [ENTRIES-1:0] entry_release;
+  logic [ENTRIES-1:0] entry_response_match;
+  logic [ENTRIES-1:0] entry_zombie_match;
+  logic [ENTRIES-1:0] entry_timeout_match;
+  logic [ENTRIES-1:0][JOB_BITS-1:0] entry_job;
+  logic [ENTRIES-1:0][RR_GEN_BITS-1:0] entry_generation;
+  logic [ENTRIES-1:0][READ_COUNT_BITS-1:0] entry_next_read;
+  logic [ENTRIES-1:0][RR_DIE_BITS-1:0] entry_die;
+  logic [ENTRIES-1:0][RR_BLOCK_BITS-1:0] entry_block;
+  logic [ENTRIES-1:0][RR_PAGE_BITS-1:0] entry_page;
+  logic [ENTRIES-1:0][READS_MAX-1:0] entry_held;
+  logic [ENTRIES-1:0] entry_fail_timeout;
   entry_state_e [ENTRIES-1:0] entry_state;
-  logic   [            ENTRIES-1:0][      RUNG_BITS-1:0]                entry_rung;
-  logic   [            ENTRIES-1:0][      READS_MAX-1:0]                entry_outstanding;
-  logic   [            ENTRIES-1:0][        RR_GENS-1:0][READS_MAX-1:0] entry_zombie;
+  logic [ENTRIES-1:0][RUNG_BITS-1:0] entry_rung;
+  logic [ENTRIES-1:0][READS_MAX-1:0] entry_outstanding;
+  logic [ENTRIES-1:0][RR_GENS-1:0][READS_MAX-1:0] entry_zombie;
 
   // Entry picks
-  logic   [            ENTRIES-1:0]                                     available_entries;
-  logic   [            ENTRIES-1:0]                                     issue_entries;
-  logic   [            ENTRIES-1:0]                                     ready_entries;
-  logic   [            ENTRIES-1:0]                                     fail_entries;
-  logic   [            ENTRIES-1:0]                                     end_entries;
-  logic   [      RR_ENTRY_BITS-1:0]                                     issue_pick;
-  logic   [      RR_ENTRY_BITS-1:0]                                     ready_pick;
-  logic   [      RR_ENTRY_BITS-1:0]                                     fail_pick;
-  logic   [      RR_ENTRY_BITS-1:0]                                     end_pick;
+  logic [ENTRIES-1:0] available_entries;
+  logic [ENTRIES-1:0] issue_entries;
+  logic [ENTRIES-1:0] ready_entries;
+  logic [ENTRIES-1:0] fail_entries;
+  logic [ENTRIES-1:0] end_entries;
+  logic [RR_ENTRY_BITS-1:0] issue_pick;
+  logic [RR_ENTRY_BITS-1:0] ready_pick;
+  logic [RR_ENTRY_BITS-1:0] fail_pick;
+  logic [RR_ENTRY_BITS-1:0] end_pick;
 
   // Request stage
-  logic                                                                 req_valid_q;
-  rr_id_t                                                               req_id_q;
-  logic   [        RR_DIE_BITS-1:0]                                     req_die_q;
-  logic   [      RR_BLOCK_BITS-1:0]                                     req_block_q;
-  logic   [       RR_PAGE_BITS-1:0]                                     req_page_q;
-  logic   [     RR_THRESH_BITS-1:0]                                     req_threshold_q;
-  logic                                                                 req_load;
-  logic                                                                 req_fire;
-  logic   [    READ_COUNT_BITS-1:0]                                     issue_read;
+  logic req_valid_q;
+  rr_id_t req_id_q;
+  logic [RR_DIE_BITS-1:0] req_die_q;
+  logic [RR_BLOCK_BITS-1:0] req_block_q;
+  logic [RR_PAGE_BITS-1:0] req_page_q;
+  logic [RR_THRESH_BITS-1:0] req_threshold_q;
+  logic req_load;
+  logic req_fire;
+  logic [READ_COUNT_BITS-1:0] issue_read;
 
   // Response stage
-  logic                                                                 rsp_valid_q;
-  rr_id_t                                                               rsp_id_q;
-  logic                                                                 rsp_error_q;
-  logic   [      AXI_ADDR_BITS-1:0]                                     rsp_addr_q;
-  logic                                                                 rsp_take;
-  logic                                                                 rsp_stale;
-  logic                                                                 rsp_zombie;
+  logic rsp_valid_q;
+  rr_id_t rsp_id_q;
+  logic rsp_error_q;
+  logic [AXI_ADDR_BITS-1:0] rsp_addr_q;
+  logic rsp_take;
+  logic rsp_stale;
+  logic rsp_zombie;
 
   // Timeout queue
-  logic   [TIMEOUT_NUMBER_BITS-1:0]                                     timeout_number;
-  logic   [ TIMEOUT_COUNT_BITS-1:0]                                     timeout_count;
-  logic   [      RR_ENTRY_BITS-1:0]                                     timeout_head_entry;
-  logic   [       RR_READ_BITS-1:0]                                     timeout_head_read;
-  logic   [        RR_GEN_BITS-1:0]                                     timeout_head_generation;
-  logic   [TIMEOUT_NUMBER_BITS-1:0]                                     timeout_head_number;
-  logic                                                                 timeout_live;
-  logic                                                                 timeout_suppress;
-  logic                                                                 timeout_fire;
+  logic [TIMEOUT_NUMBER_BITS-1:0] timeout_number;
+  logic [TIMEOUT_COUNT_BITS-1:0] timeout_count;
+  logic [RR_ENTRY_BITS-1:0] timeout_head_entry;
+  logic [RR_READ_BITS-1:0] timeout_head_read;
+  logic [RR_GEN_BITS-1:0] timeout_head_generation;
+  logic [TIMEOUT_NUMBER_BITS-1:0] timeout_head_number;
+  logic timeout_live;
+  logic timeout_suppress;
+  logic timeout_fire;
 
   // Buffer release
-  logic                                                                 release_load;
-  logic   [      RR_ENTRY_BITS-1:0]                                     release_entry;
-  logic   [ RELEASE_COUNT_BITS-1:0]                                     release_count;
-  logic                                                                 fail_fire;
-  logic                                                                 ready_fire;
+  logic release_load;
+  logic [RR_ENTRY_BITS-1:0] release_entry;
+  logic [RELEASE_COUNT_BITS-1:0] release_count;
+  logic fail_fire;
+  logic ready_fire;
 
   // Ladders stopping this cycle
-  logic   [            ENTRIES-1:0]                                     failing_entries;
+  logic [ENTRIES-1:0] failing_entries;
 
   // Accept nothing until the cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin

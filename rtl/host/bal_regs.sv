@@ -396,7 +396,7 @@ module bal_regs
       cq_pending_q        <= '0;
       coalesce_timer_q    <= '0;
       coalesce_time_hit_q <= 1'b0;
-      cpl_condition_q          <= 1'b0;
+      cpl_condition_q     <= 1'b0;
       irq_q               <= 1'b0;
       idle_q              <= 1'b0;
     end else begin

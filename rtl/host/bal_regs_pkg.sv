@@ -57,11 +57,11 @@ package bal_regs_pkg;
 
   // Decoded register address
   typedef struct packed {
-    reg_e       id;
-    logic [REG_INDEX_BITS-1:0] index;
-    logic       row;
+    reg_e                       id;
+    logic [REG_INDEX_BITS-1:0]  index;
+    logic                       row;
     logic [STAGE_WORD_BITS-1:0] word;
-    stat_sel_t  stat;
+    stat_sel_t                  stat;
   } reg_sel_t;
 
   // Address decode

@@ -136,14 +136,16 @@ module bal_ring_fetch
   always_ff @(posedge clk) begin
     if (state_q == FETCH_SIZE) begin
       pending_clip_q <= clip({1'b0, pending_q[ring_q]});
-      quota_clip_q   <= clip((RING_INDEX_BITS + 1)'(quota_q));
-      end_clip_q     <= clip({1'b0, mask - head} + 1'b1);
-      page_clip_q    <= clip((RING_INDEX_BITS + 1)'((PAGE_DESCS_BITS + 1)'(PAGE_DESCS) - {1'b0, page_index}));
-      free_clip_q    <= clip((RING_INDEX_BITS + 1)'(job_table_fetch_free));
+      quota_clip_q <= clip((RING_INDEX_BITS + 1)'(quota_q));
+      end_clip_q <= clip({1'b0, mask - head} + 1'b1);
+      page_clip_q <= clip(
+          (RING_INDEX_BITS + 1)'((PAGE_DESCS_BITS + 1)'(PAGE_DESCS) - {1'b0, page_index})
+      );
+      free_clip_q <= clip((RING_INDEX_BITS + 1)'(job_table_fetch_free));
     end
     if (state_q == FETCH_ADDR) begin
       count_q <= burst_size;
-      addr_q <= regs_fetch_sq_base[ring_q] + AXI_ADDR_BITS'({head, DESC_BYTE_BITS'(0)});
+      addr_q  <= regs_fetch_sq_base[ring_q] + AXI_ADDR_BITS'({head, DESC_BYTE_BITS'(0)});
     end
   end
 
