@@ -26,7 +26,10 @@ module bal_job_invariant_chk
     input job_result_t [CORES-1:0] core_scheduler_result,
     input logic scheduler_enc_job_valid,
     input logic scheduler_enc_job_ready,
+    // The models read only the job number of an encoder job
+    /* verilator lint_off UNUSEDSIGNAL */
     input enc_job_t scheduler_enc_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic enc_scheduler_result_valid,
     input logic [JOB_BITS-1:0] enc_result_job,
     input logic recovery_head_valid,

@@ -20,10 +20,16 @@ module bal_job_ladder_chk
     input job_result_t [CORES-1:0] core_scheduler_result,
     input logic scheduler_enc_job_valid,
     input logic scheduler_enc_job_ready,
+    // The bound reads only the job number of an encoder job and a few
+    // descriptor fields
+    /* verilator lint_off UNUSEDSIGNAL */
     input enc_job_t scheduler_enc_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic enc_scheduler_result_valid,
     input logic [JOB_BITS-1:0] enc_result_job,
+    /* verilator lint_off UNUSEDSIGNAL */
     input desc_t fetch_job_table_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic fetch_job_table_desc_invalid,
     input logic regs_job_table_abort_valid,
     input logic recovery_job_table_entry_available,
@@ -50,8 +56,7 @@ module bal_job_ladder_chk
     input logic ready_fire,
     input logic fail_fire,
     input logic record_room,
-    input logic [JOBS-1:0][RR_ENTRY_BITS-1:0] sequencer_entry_q,
-    output logic [CORES-1:0] retry_follows
+    input logic [JOBS-1:0][RR_ENTRY_BITS-1:0] sequencer_entry_q
 );
 
   // Ladder bound
@@ -68,15 +73,16 @@ module bal_job_ladder_chk
     PHASE_DECIDED
   } phase_e;
 
-  phase_e [JOBS-1:0]                 phase_q;
-  logic   [JOBS-1:0][ RUNG_BITS-1:0] attempt_q;
-  logic   [JOBS-1:0][BOUND_BITS-1:0] spent_q;
-  logic   [JOBS-1:0][BOUND_BITS-1:0] allowance_q;
-  logic   [JOBS-1:0]                 own_cycle;
-  logic   [JOBS-1:0]                 other_dispatch;
-  logic                              environment_cycle;
-  logic                              core_ready_any;
-  logic                              core_offer_any;
+  phase_e [ JOBS-1:0]                 phase_q;
+  logic   [ JOBS-1:0][ RUNG_BITS-1:0] attempt_q;
+  logic   [ JOBS-1:0][BOUND_BITS-1:0] spent_q;
+  logic   [ JOBS-1:0][BOUND_BITS-1:0] allowance_q;
+  logic   [ JOBS-1:0]                 own_cycle;
+  logic   [ JOBS-1:0]                 other_dispatch;
+  logic                               environment_cycle;
+  logic                               core_ready_any;
+  logic                               core_offer_any;
+  logic   [CORES-1:0]                 retry_follows;
 
   // Name the port conditions
   assign environment_cycle = regs_job_table_hold || regs_job_table_abort_valid;

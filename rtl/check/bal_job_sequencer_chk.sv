@@ -18,7 +18,10 @@ module bal_job_sequencer_chk
     input logic [JOB_BITS-1:0] abort_pick,
     input logic record_push,
     input logic recovery_job_table_entry_available,
+    // The rules read every record field except the tag and ring
+    /* verilator lint_off UNUSEDSIGNAL */
     input cpl_record_t record,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [JOB_BITS-1:0] job_table_recovery_take_job,
     input logic recovery_job_table_ready_valid,
     input logic [JOB_BITS-1:0] recovery_job_table_ready_job,

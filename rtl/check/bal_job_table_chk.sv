@@ -272,17 +272,16 @@ module bal_job_table_chk
       record.zero_to_one == '0 && record.one_to_zero == '0);
 
   // Shared shadows and port events
-  logic                                      record_channel_busy;
-  logic                                      record_fire;
-  logic                                      take_fire;
-  logic                                      ready_fire;
-  logic                                      fail_fire;
-  logic       [CORES-1:0]                    retry_follows;
-  logic                                      record_room;
-  sequencer_e [ JOBS-1:0]                    sequencer_q;
-  logic       [ JOBS-1:0][RR_ENTRY_BITS-1:0] sequencer_entry_q;
-  logic       [ JOBS-1:0]                    sequencer_held;
-  logic       [ JOBS-1:0][    RUNG_BITS-1:0] rung_q;
+  logic                                     record_channel_busy;
+  logic                                     record_fire;
+  logic                                     take_fire;
+  logic                                     ready_fire;
+  logic                                     fail_fire;
+  logic                                     record_room;
+  sequencer_e [JOBS-1:0]                    sequencer_q;
+  logic       [JOBS-1:0][RR_ENTRY_BITS-1:0] sequencer_entry_q;
+  logic       [JOBS-1:0]                    sequencer_held;
+  logic       [JOBS-1:0][    RUNG_BITS-1:0] rung_q;
 
   // Name the port events
   assign record_channel_busy = job_table_cpl_valid;
@@ -338,8 +337,7 @@ module bal_job_table_chk
       .ready_fire(ready_fire),
       .fail_fire(fail_fire),
       .record_room(record_room),
-      .sequencer_entry_q(sequencer_entry_q),
-      .retry_follows(retry_follows)
+      .sequencer_entry_q(sequencer_entry_q)
   );
 
   // Follow the records
