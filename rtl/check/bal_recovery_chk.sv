@@ -3,12 +3,13 @@
 module bal_recovery_chk
   import bal_pkg::*;
   import bal_host_pkg::*;
+  import bal_check_pkg::*;
 #(
     parameter int unsigned ENTRIES = RR_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [ENTRIES-1:0][2:0] entry_state,
+    input entry_state_e [ENTRIES-1:0] entry_state,
     input logic [ENTRIES-1:0][RR_GEN_BITS-1:0] entry_generation,
     input logic [ENTRIES-1:0][READ_COUNT_BITS-1:0] entry_next_read,
     input logic [ENTRIES-1:0][READS_MAX-1:0] entry_outstanding,
@@ -47,12 +48,9 @@ module bal_recovery_chk
     input logic recovery_job_table_fail_valid,
     input logic [RR_ENTRY_BITS-1:0] recovery_job_table_fail_entry,
     input logic [ENTRIES-1:0] job_table_recovery_end,
+    input logic timeout_push,
     input logic timeout_queue_room
 );
-
-  localparam logic [2:0] FREE = 3'd0;
-  localparam logic [2:0] ISSUE = 3'd2;
-  localparam logic [2:0] DECODE = 3'd4;
 
   // Ids of the current epoch accepted and not yet answered
   logic [ENTRIES-1:0][RR_GENS-1:0][READS_MAX-1:0] pending_q;
@@ -113,12 +111,15 @@ module bal_recovery_chk
       rr_release_addr
   ));
 
+  // Timeout queue pushes always find room
+  assert property (@(posedge clk) disable iff (!rst_n) !(timeout_push && !timeout_queue_room));
+
   // A response is taken only with room to release its buffer
   assert property (@(posedge clk) disable iff (!rst_n) rr_rsp_ready |-> 32'(release_count) < RR_RELEASE_QUEUE - 2);
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     // Only an issuing entry waits on reads, and only on reads it has issued
-    assert property (@(posedge clk) disable iff (!rst_n) entry_outstanding[e] != '0 |-> entry_state[e] == ISSUE);
+    assert property (@(posedge clk) disable iff (!rst_n) entry_outstanding[e] != '0 |-> entry_state[e] == ENTRY_ISSUE);
     assert property (@(posedge clk) disable iff (!rst_n)
       ((entry_outstanding[e] | entry_held[e]) >> entry_next_read[e]) == '0);
 
@@ -139,32 +140,26 @@ module bal_recovery_chk
     end
   end
 
-  // Re-read phase of each rung. The ladder bound gives the sequencer
-  // P_k + n_k + T + 8 + S cycles a rung, from the take of the entry (rung 0)
-  // or the next-rung request of the job table to the attempt offered to the
-  // job table, the failure offered, or the end of the job. The cycles of P_k
-  // are left out, and the rest must stay within n_k + T + 8 + S, with T the
-  // largest RR_TIMEOUT since the take. An entry that saw RR_TIMEOUT at 0 has
-  // no bound. The port is shared by all entries, so a cycle in which it
-  // carries another entry's request counts as P_k too.
+  // Re-read phase of each rung
+  // The sequencer cycles of a rung are bounded by n_k + T + 8 + S, with T the
+  // largest RR_TIMEOUT since the take. Cycles counted in P_k are excluded, and an
+  // entry that saw RR_TIMEOUT at 0 is not bounded.
   localparam int unsigned PHASE_BITS = 34;
-  localparam int unsigned SEQUENCER_SHARE = 32;
-  localparam int unsigned TIMEOUT_GRACE = 8;
 
   logic [ENTRIES-1:0]                      phase_active_q;
   logic [ENTRIES-1:0]                      phase_unbounded_q;
-  logic [ENTRIES-1:0][JOB_BITS-1:0]        phase_job_q;
-  logic [ENTRIES-1:0][RUNG_BITS-1:0]       phase_rung_q;
-  logic [ENTRIES-1:0][READ_COUNT_BITS:0]   phase_issued_q;
+  logic [ENTRIES-1:0][       JOB_BITS-1:0] phase_job_q;
+  logic [ENTRIES-1:0][      RUNG_BITS-1:0] phase_rung_q;
+  logic [ENTRIES-1:0][  READ_COUNT_BITS:0] phase_issued_q;
   logic [ENTRIES-1:0][RR_TIMEOUT_BITS-1:0] phase_timeout_q;
-  logic [ENTRIES-1:0][PHASE_BITS-1:0]      phase_spent_q;
-  logic [ENTRIES-1:0][PHASE_BITS-1:0]      phase_waited_q;
-  logic [ENTRIES-1:0][READ_COUNT_BITS:0]   phase_reads;
+  logic [ENTRIES-1:0][     PHASE_BITS-1:0] phase_spent_q;
+  logic [ENTRIES-1:0][     PHASE_BITS-1:0] phase_waited_q;
+  logic [ENTRIES-1:0][  READ_COUNT_BITS:0] phase_reads;
   logic [ENTRIES-1:0]                      phase_start;
   logic [ENTRIES-1:0]                      phase_end;
   logic [ENTRIES-1:0]                      phase_request_due;
   logic [ENTRIES-1:0]                      phase_request_held;
-  logic                                       request_fire;
+  logic                                    request_fire;
 
   assign request_fire = rr_req_valid && rr_req_ready && request_id.epoch == regs_recovery_epoch;
 
@@ -207,8 +202,10 @@ module bal_recovery_chk
         if (phase_active_q[e]) begin
           if (phase_request_held[e]) phase_waited_q[e] <= phase_waited_q[e] + 1'b1;
           else phase_spent_q[e] <= phase_spent_q[e] + 1'b1;
-          if (request_fire && request_id.entry == RR_ENTRY_BITS'(e)) phase_issued_q[e] <= phase_issued_q[e] + 1'b1;
-          if (regs_recovery_timeout > phase_timeout_q[e]) phase_timeout_q[e] <= regs_recovery_timeout;
+          if (request_fire && request_id.entry == RR_ENTRY_BITS'(e))
+            phase_issued_q[e] <= phase_issued_q[e] + 1'b1;
+          if (regs_recovery_timeout > phase_timeout_q[e])
+            phase_timeout_q[e] <= regs_recovery_timeout;
           if (regs_recovery_timeout == '0) phase_unbounded_q[e] <= 1'b1;
         end
         if (phase_end[e]) phase_active_q[e] <= 1'b0;
@@ -238,9 +235,18 @@ module bal_recovery_chk
       phase_active_q[e] && !phase_unbounded_q[e] |->
         phase_spent_q[e] <= PHASE_BITS'(phase_reads[e]) + PHASE_BITS'(phase_timeout_q[e]) +
                             PHASE_BITS'(TIMEOUT_GRACE + SEQUENCER_SHARE))
-    else $error("re-read phase of entry %0d (job %0d, rung %0d): %0d own cycles, %0d held, %0d of %0d reads issued, T %0d",
-                e, phase_job_q[e], phase_rung_q[e], phase_spent_q[e], phase_waited_q[e], phase_issued_q[e],
-                phase_reads[e], phase_timeout_q[e]);
+    else
+      $error(
+          "re-read phase of entry %0d (job %0d, rung %0d): %0d own cycles, %0d held, %0d of %0d reads issued, T %0d",
+          e,
+          phase_job_q[e],
+          phase_rung_q[e],
+          phase_spent_q[e],
+          phase_waited_q[e],
+          phase_issued_q[e],
+          phase_reads[e],
+          phase_timeout_q[e]
+      );
   end
 
   // Cover points
@@ -251,20 +257,26 @@ module bal_recovery_chk
   // Mark the entries that hold a ladder and those whose soft rung decodes
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      entry_busy[e] = entry_state[e] != FREE;
-      entry_soft_decode[e] = entry_state[e] == DECODE && entry_rung[e] != '0;
+      entry_busy[e] = entry_state[e] != ENTRY_FREE;
+      entry_soft_decode[e] = entry_state[e] == ENTRY_DECODE && entry_rung[e] != '0;
     end
   end
 
-  all_entries_waiting: cover property (@(posedge clk) disable iff (!rst_n) &entry_busy);
-  reread_error: cover property (@(posedge clk) disable iff (!rst_n) rsp_take && rsp_error_q);
-  reread_error_mid_soft_decode: cover property (@(posedge clk) disable iff (!rst_n)
+  all_entries_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) &entry_busy);
+  reread_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_take && rsp_error_q);
+  reread_error_mid_soft_decode :
+  cover property (@(posedge clk) disable iff (!rst_n)
     rsp_take && rsp_error_q && entry_soft_decode != '0);
-  reread_timeout: cover property (@(posedge clk) disable iff (!rst_n) timeout_fire);
-  stale_answer: cover property (@(posedge clk) disable iff (!rst_n) rsp_stale);
-  stale_answer_mid_soft_decode: cover property (@(posedge clk) disable iff (!rst_n)
-    rsp_stale && entry_soft_decode != '0);
-  next_rung: cover property (@(posedge clk) disable iff (!rst_n) job_table_recovery_next_valid);
+  reread_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_fire);
+  stale_answer :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_stale);
+  stale_answer_mid_soft_decode :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_stale && entry_soft_decode != '0);
+  next_rung :
+  cover property (@(posedge clk) disable iff (!rst_n) job_table_recovery_next_valid);
 
 endmodule
 
@@ -312,5 +324,6 @@ bind bal_recovery bal_recovery_chk #(
     .recovery_job_table_fail_valid     (recovery_job_table_fail_valid),
     .recovery_job_table_fail_entry     (recovery_job_table_fail_entry),
     .job_table_recovery_end            (job_table_recovery_end),
+    .timeout_push                      (u_timeout.push),
     .timeout_queue_room                (u_timeout.u_queue.push_ready)
 );

@@ -4,15 +4,15 @@ module bal_code_stage
   import bal_pkg::*;
   import bal_host_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              regs_stage_wr_valid,
-    input  stage_field_e                      regs_stage_wr_field,
-    input  logic                              regs_stage_wr_row,
-    input  logic         [               2:0] regs_stage_wr_word,
-    input  logic         [AXIL_DATA_BITS-1:0] regs_stage_wr_data,
-    output code_slot_t                        stage_regs_code,
-    output logic                              stage_regs_ok
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               regs_stage_wr_valid,
+    input  stage_field_e                       regs_stage_wr_field,
+    input  logic                               regs_stage_wr_row,
+    input  logic         [STAGE_WORD_BITS-1:0] regs_stage_wr_word,
+    input  logic         [ AXIL_DATA_BITS-1:0] regs_stage_wr_data,
+    output code_slot_t                         stage_regs_code,
+    output logic                               stage_regs_ok
 );
 
   logic [        Z_BITS-1:0]                                    staged_z_q;
@@ -29,7 +29,7 @@ module bal_code_stage
   logic [  SYM_IDX_BITS+1:0]                                    staged_info_symbols_q;
   logic                                                         staged_ok_q;
 
-  // Staging registers for code slots
+  // Stage code slot fields
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staged_z_q          <= '0;
@@ -97,7 +97,7 @@ module bal_code_stage
     end
   end
 
-  // Staged code as a slot
+  // Present the staged code as a slot
   always_comb begin
     stage_regs_code            = '0;
     stage_regs_code.valid      = 1'b1;

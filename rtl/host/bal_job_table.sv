@@ -74,24 +74,12 @@ module bal_job_table
 );
 
   localparam int unsigned UNITS = CORES + 1;
-  localparam int unsigned UNIT_BITS = 2;
+  localparam int unsigned UNIT_BITS = $clog2(CORES + 2);
   localparam int unsigned ENCODER = CORES;
   localparam int unsigned RECOVERY = CORES + 1;
-  localparam int unsigned SOURCES = UNITS + 3;
-  localparam int unsigned SOURCE_FAIL = UNITS + 2;
   localparam int unsigned SITE_BITS = RR_DIE_BITS + RR_BLOCK_BITS + RR_PAGE_BITS;
-  localparam int unsigned SOURCE_BITS = 3;
-  localparam int unsigned SOURCE_ABORT = 0;
-  localparam int unsigned SOURCE_INVALID = 1;
-  localparam int unsigned SOURCE_UNIT = 2;
-  localparam int unsigned RECORD_BITS = $bits(cpl_record_t);
-
-  typedef enum logic [1:0] {
-    JOB_FREE,
-    JOB_QUEUED,
-    JOB_RUNNING,
-    JOB_ABORTED
-  } job_state_e;
+  localparam int unsigned FREE_SOURCES = 4;
+  localparam int unsigned FREE_COUNT_BITS = $clog2(FREE_SOURCES + 1);
 
   typedef enum logic [1:0] {
     ABORT_IDLE,
@@ -109,128 +97,129 @@ module bal_job_table
     return index;
   endfunction
 
-  // Entry state
-  job_state_e   [       ENTRIES-1:0]                     state_q;
-  logic         [       ENTRIES-1:0][     UNIT_BITS-1:0] unit_q;
-  logic         [       ENTRIES-1:0][      TAG_BITS-1:0] tag_q;
-  logic         [       ENTRIES-1:0][     RING_BITS-1:0] ring_q;
-  logic         [       ENTRIES-1:0][CODE_SLOT_BITS-1:0] slot_q;
-  logic         [       ENTRIES-1:0]                     in_queue_q;
-  logic         [       ENTRIES-1:0]                     record_due_q;
-  logic         [JOB_COUNT_BITS-1:0]                     jobs_q;
+  // Entry state registers
+  job_state_e   [        ENTRIES-1:0]                     state_q;
+  logic         [        ENTRIES-1:0][     UNIT_BITS-1:0] unit_q;
+  logic         [        ENTRIES-1:0][      TAG_BITS-1:0] tag_q;
+  logic         [        ENTRIES-1:0][     RING_BITS-1:0] ring_q;
+  logic         [        ENTRIES-1:0][CODE_SLOT_BITS-1:0] slot_q;
+  logic         [        ENTRIES-1:0]                     in_queue_q;
+  logic         [        ENTRIES-1:0]                     record_due_q;
+  logic         [ JOB_COUNT_BITS-1:0]                     jobs_q;
 
-  // Acceptance
-  logic                                                  accept_open;
-  logic                                                  any_free;
-  logic         [       ENTRIES-1:0]                     free_entries;
-  logic         [      JOB_BITS-1:0]                     alloc;
-  logic                                                  accept_fire;
-  logic                                                  invalid_fire;
-  job_payload_t                                          accept_payload;
+  // Acceptance nets
+  logic                                                   accept_open;
+  logic                                                   any_free;
+  logic         [        ENTRIES-1:0]                     free_entries;
+  logic         [       JOB_BITS-1:0]                     free_entry;
+  logic                                                   accept_fire;
+  logic                                                   invalid_fire;
+  job_payload_t                                           accept_payload;
 
   // Dispatch queues and pipeline
-  logic                                                  dec_push;
-  logic                                                  enc_push;
-  logic                                                  dec_head_valid;
-  logic                                                  enc_head_valid;
-  logic         [      JOB_BITS-1:0]                     dec_head;
-  logic         [      JOB_BITS-1:0]                     enc_head;
-  logic                                                  dec_pop;
-  logic                                                  enc_pop;
-  logic                                                  dec_stale;
-  logic                                                  enc_stale;
-  logic                                                  dec_stale_pop;
-  logic                                                  enc_stale_pop;
-  logic                                                  launch_dec;
-  logic                                                  launch_enc;
-  logic                                                  launch;
-  logic         [      JOB_BITS-1:0]                     launch_job;
-  logic         [     UNIT_BITS-1:0]                     launch_unit;
-  logic                                                  dispatch_idle;
+  logic                                                   dec_push;
+  logic                                                   enc_push;
+  logic                                                   dec_head_valid;
+  logic                                                   enc_head_valid;
+  logic         [       JOB_BITS-1:0]                     dec_head;
+  logic         [       JOB_BITS-1:0]                     enc_head;
+  logic                                                   dec_pop;
+  logic                                                   enc_pop;
+  logic                                                   dec_stale;
+  logic                                                   enc_stale;
+  logic                                                   dec_stale_pop;
+  logic                                                   enc_stale_pop;
+  logic                                                   launch_dec;
+  logic                                                   launch_enc;
+  logic                                                   launch;
+  logic         [       JOB_BITS-1:0]                     launch_job;
+  logic         [      UNIT_BITS-1:0]                     launch_unit;
+  logic                                                   dispatch_idle;
 
   // Completion arbitration
-  logic         [       SOURCES-1:0]                     source_request;
-  logic         [       SOURCES-1:0]                     source_grant;
-  logic         [   SOURCE_BITS-1:0]                     source_last_q;
-  logic                                                  record_push;
-  logic                                                  record_push_ready;
-  cpl_record_t                                           record;
-  logic                                                  result_fire;
-  logic         [      JOB_BITS-1:0]                     result_job;
-  job_result_t                                           result;
-  logic                                                  result_is_core;
-  logic                                                  emit_valid_q;
-  logic         [      JOB_BITS-1:0]                     emit_job_q;
-  logic                                                  emit_fire;
+  logic                                                   abort_grant;
+  logic                                                   invalid_grant;
+  logic         [          CORES-1:0]                     core_source_grant;
+  logic                                                   enc_grant;
+  logic                                                   fail_grant;
+  logic                                                   record_push;
+  logic                                                   record_push_ready;
+  logic                                                   record_queue_push;
+  cpl_record_t                                            record;
+  logic                                                   result_fire;
+  logic         [       JOB_BITS-1:0]                     result_job;
+  logic                                                   emit_valid_q;
+  logic         [       JOB_BITS-1:0]                     emit_job_q;
+  logic                                                   emit_fire;
 
-  // Abort
-  abort_state_e                                          abort_q;
-  logic         [       ENTRIES-1:0]                     match_q;
-  logic         [      JOB_BITS-1:0]                     abort_pick;
-  logic                                                  abort_hit_queued;
-  logic                                                  abort_hit_running;
-  logic                                                  abort_on_recovery;
-  logic         [         UNITS-1:0]                     abort_pulse_q;
-  logic         [      JOB_BITS-1:0]                     abort_job_q;
+  // Abort scan state
+  abort_state_e                                           abort_q;
+  logic         [        ENTRIES-1:0]                     match_q;
+  logic         [       JOB_BITS-1:0]                     abort_pick;
+  logic                                                   abort_hit_queued;
+  logic                                                   abort_hit_running;
+  logic                                                   abort_on_recovery;
+  logic         [          UNITS-1:0]                     abort_pulse_q;
+  logic         [       JOB_BITS-1:0]                     abort_job_q;
 
   // Frees and slot counts
-  logic                                                  free_by_result;
-  logic                                                  free_by_emit;
-  logic                                                  free_by_dec_pop;
-  logic                                                  free_by_enc_pop;
-  logic         [               2:0]                     free_count;
+  logic                                                   free_by_result;
+  logic                                                   free_by_emit;
+  logic                                                   free_by_dec_pop;
+  logic                                                   free_by_enc_pop;
+  logic         [FREE_COUNT_BITS-1:0]                     free_count;
 
   // RECOVER jobs
-  logic         [       ENTRIES-1:0]                     recover_q;
-  logic         [       ENTRIES-1:0]                     entry_valid_q;
-  logic         [       ENTRIES-1:0][ RR_ENTRY_BITS-1:0] entry_q;
-  logic         [       ENTRIES-1:0][     RUNG_BITS-1:0] rung_q;
-  logic         [       ENTRIES-1:0][     RUNG_BITS-1:0] last_q;
-  logic         [       ENTRIES-1:0]                     uses_table_q;
-  logic         [       ENTRIES-1:0][LLR_TABLE_BITS-1:0] table_q;
-  logic                                                  recovery_push;
-  logic                                                  recovery_head_valid;
-  logic         [      JOB_BITS-1:0]                     recovery_head;
-  logic                                                  recovery_pop;
-  logic                                                  recovery_stale;
-  logic                                                  recovery_stale_pop;
-  logic                                                  free_by_recovery_pop;
-  logic                                                  recovery_take;
-  logic                                                  recovery_start_q;
-  logic         [      JOB_BITS-1:0]                     recovery_start_job_q;
-  logic         [     SITE_BITS-1:0]                     site_read;
-  logic                                                  ready_push;
-  logic                                                  ready_blocked;
-  logic                                                  result_continue;
-  logic                                                  record_write;
-  logic                                                  fail_fire;
-  logic                                                  fail_record;
-  logic                                                  abort_hit_waiting;
-  logic                                                  release_a;
-  logic         [      JOB_BITS-1:0]                     release_a_job;
-  logic                                                  release_b;
-  logic         [      JOB_BITS-1:0]                     release_b_job;
+  logic         [        ENTRIES-1:0]                     recover_q;
+  logic         [        ENTRIES-1:0]                     entry_valid_q;
+  logic         [        ENTRIES-1:0][ RR_ENTRY_BITS-1:0] entry_q;
+  logic         [        ENTRIES-1:0][     RUNG_BITS-1:0] rung_q;
+  logic         [        ENTRIES-1:0][     RUNG_BITS-1:0] last_q;
+  logic         [        ENTRIES-1:0]                     uses_table_q;
+  logic         [        ENTRIES-1:0][LLR_TABLE_BITS-1:0] table_q;
+  logic                                                   recovery_push;
+  logic                                                   recovery_head_valid;
+  logic         [       JOB_BITS-1:0]                     recovery_head;
+  logic                                                   recovery_pop;
+  logic                                                   recovery_stale;
+  logic                                                   recovery_stale_pop;
+  logic                                                   free_by_recovery_pop;
+  logic                                                   recovery_take;
+  logic                                                   recovery_start_q;
+  logic         [       JOB_BITS-1:0]                     recovery_start_job_q;
+  logic         [      SITE_BITS-1:0]                     site_read;
+  logic                                                   ready_push;
+  logic                                                   ready_blocked;
+  logic                                                   result_continue;
+  logic                                                   record_write;
+  logic                                                   fail_fire;
+  logic                                                   fail_record;
+  logic                                                   abort_hit_waiting;
+  logic                                                   release_a;
+  logic         [       JOB_BITS-1:0]                     release_a_job;
+  logic                                                   release_b;
+  logic         [       JOB_BITS-1:0]                     release_b_job;
 
   // Waiting entry releases
-  logic         [         CORES-1:0]                     core_continue;
-  logic         [         CORES-1:0]                     core_grant;
-  logic         [         CORES-1:0][    RR_ENTRIES-1:0] core_end;
-  logic         [    RR_ENTRIES-1:0]                     enc_end;
-  logic         [    RR_ENTRIES-1:0]                     abort_end;
-  logic                                                  continue_on_pick;
-  logic         [         CORES-1:0]                     core_on_pick;
+  logic         [          CORES-1:0]                     core_continue;
+  logic         [          CORES-1:0]                     core_grant;
+  logic         [          CORES-1:0][    RR_ENTRIES-1:0] core_end;
+  logic         [     RR_ENTRIES-1:0]                     enc_end;
+  logic         [     RR_ENTRIES-1:0]                     abort_end;
+  logic                                                   continue_on_pick;
+  logic         [          CORES-1:0]                     core_on_pick;
 
   // Accept descriptors, none during slot writes or an abort
   assign accept_open = !regs_job_table_hold && !regs_job_table_abort_valid && (abort_q == ABORT_IDLE);
   assign any_free = (jobs_q != JOB_COUNT_BITS'(ENTRIES));
-  assign alloc = first_set(free_entries);
+  assign free_entry = first_set(free_entries);
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) free_entries[i] = (state_q[i] == JOB_FREE);
   end
 
   assign accept_fire = fetch_job_table_desc_valid && !fetch_job_table_desc_invalid && accept_open && any_free;
-  assign invalid_fire = source_grant[SOURCE_INVALID] && record_push;
+  assign invalid_fire = invalid_grant && record_push;
   assign job_table_fetch_desc_ready = fetch_job_table_desc_invalid ? invalid_fire : (accept_open && any_free);
 
   always_comb begin
@@ -260,7 +249,7 @@ module bal_job_table
       .rst_n     (rst_n),
       .push_valid(dec_push),
       .push_ready(),
-      .push_data (ready_push ? recovery_job_table_ready_job : alloc),
+      .push_data (ready_push ? recovery_job_table_ready_job : free_entry),
       .pop_valid (dec_head_valid),
       .pop_ready (dec_pop),
       .pop_data  (dec_head),
@@ -275,12 +264,13 @@ module bal_job_table
       .rst_n     (rst_n),
       .push_valid(enc_push),
       .push_ready(),
-      .push_data (alloc),
+      .push_data (free_entry),
       .pop_valid (enc_head_valid),
       .pop_ready (enc_pop),
       .pop_data  (enc_head),
       .count     ()
   );
+
   bal_fifo #(
       .WIDTH(JOB_BITS),
       .DEPTH(ENTRIES)
@@ -289,7 +279,7 @@ module bal_job_table
       .rst_n     (rst_n),
       .push_valid(recovery_push),
       .push_ready(),
-      .push_data (alloc),
+      .push_data (free_entry),
       .pop_valid (recovery_head_valid),
       .pop_ready (recovery_pop),
       .pop_data  (recovery_head),
@@ -304,7 +294,7 @@ module bal_job_table
   ) u_site_ram (
       .clk(clk),
       .write_enable(recovery_push),
-      .write_addr(alloc),
+      .write_addr(free_entry),
       .write_data({
         fetch_job_table_desc.die, fetch_job_table_desc.block, fetch_job_table_desc.page
       }),
@@ -336,7 +326,7 @@ module bal_job_table
     end
   end
 
-  // Queue an attempt whose             reads have arrived, after any descriptor in the same cycle
+  // Queue an attempt whose reads have arrived, after any descriptor in the same cycle
   assign ready_blocked                  = accept_fire && (fetch_job_table_desc.opcode inside {OP_DECODE_HARD, OP_DECODE_SOFT});
   assign job_table_recovery_ready_ready = !ready_blocked;
   assign ready_push = recovery_job_table_ready_valid && !ready_blocked && (state_q[recovery_job_table_ready_job] == JOB_RUNNING) &&
@@ -358,7 +348,7 @@ module bal_job_table
       .rst_n                         (rst_n),
       .job_table_dispatch_hold       (regs_job_table_abort_valid || (abort_q != ABORT_IDLE)),
       .job_table_dispatch_store      (accept_fire),
-      .job_table_dispatch_store_job  (alloc),
+      .job_table_dispatch_store_job  (free_entry),
       .job_table_dispatch_payload    (accept_payload),
       .job_table_dispatch_dec_valid  (dec_head_valid && !dec_stale),
       .job_table_dispatch_dec_job    (dec_head),
@@ -400,65 +390,63 @@ module bal_job_table
   assign job_table_recovery_src_entry = entry_q[launch_job];
 
   // Collect records in rotation
-  always_comb begin
-    source_request = '0;
-    source_request[SOURCE_ABORT] = emit_valid_q;
-    source_request[SOURCE_INVALID] = fetch_job_table_desc_valid && fetch_job_table_desc_invalid && accept_open;
-    for (int c = 0; c < CORES; c++) source_request[SOURCE_UNIT+c] = core_scheduler_result_valid[c];
-    source_request[SOURCE_UNIT+ENCODER] = enc_scheduler_result_valid;
-    source_request[SOURCE_FAIL] = recovery_job_table_fail_valid;
+  bal_job_record #(
+      .BUILD  (BUILD),
+      .ENTRIES(ENTRIES)
+  ) u_record (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_table_record_abort_valid(emit_valid_q),
+      .job_table_record_abort_job(emit_job_q),
+      .job_table_record_invalid_valid (fetch_job_table_desc_valid && fetch_job_table_desc_invalid && accept_open),
+      .job_table_record_invalid_tag(fetch_job_table_desc.tag),
+      .job_table_record_invalid_ring(fetch_job_table_desc.ring),
+      .core_scheduler_result_valid(core_scheduler_result_valid),
+      .core_scheduler_result(core_scheduler_result),
+      .enc_scheduler_result_valid(enc_scheduler_result_valid),
+      .enc_scheduler_result(enc_scheduler_result),
+      .recovery_job_table_fail_valid(recovery_job_table_fail_valid),
+      .recovery_job_table_fail_job(recovery_job_table_fail_job),
+      .recovery_job_table_fail_timeout(recovery_job_table_fail_timeout),
+      .job_table_record_tag(tag_q),
+      .job_table_record_ring(ring_q),
+      .job_table_record_rung(rung_q),
+      .job_table_record_write(record_queue_push),
+      .record_job_table_room(record_push_ready),
+      .record_job_table_push(record_push),
+      .record_job_table_abort_grant(abort_grant),
+      .record_job_table_invalid_grant(invalid_grant),
+      .record_job_table_core_grant(core_source_grant),
+      .record_job_table_enc_grant(enc_grant),
+      .record_job_table_fail_grant(fail_grant),
+      .record_job_table_result_fire(result_fire),
+      .record_job_table_result_job(result_job),
+      .record_job_table_record(record),
+      .job_table_cpl_valid(job_table_cpl_valid),
+      .cpl_job_table_ready(cpl_job_table_ready),
+      .job_table_cpl_record(job_table_cpl_record)
+  );
 
-    source_grant = '0;
-    for (int step = SOURCES; step >= 1; step--) begin
-      if (source_request[(int'(source_last_q)+step)%SOURCES]) begin
-        source_grant = SOURCES'(1) << ((int'(source_last_q) + step) % SOURCES);
-      end
-    end
-  end
-
-  assign record_push  = (source_request != '0) && record_push_ready;
-  assign record_write = record_push && !result_continue;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      source_last_q <= '0;
-    end else if (record_push) begin
-      for (int s = 0; s < SOURCES; s++) begin
-        if (source_grant[s]) source_last_q <= SOURCE_BITS'(s);
-      end
-    end
-  end
+  assign record_write      = record_push && !result_continue;
+  assign record_queue_push = record_write && (!fail_grant || fail_record);
 
   for (genvar c = 0; c < CORES; c++) begin : g_core_result
-    assign core_scheduler_result_ready[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
+    assign core_scheduler_result_ready[c] = core_source_grant[c] && record_push_ready;
   end
-  assign enc_scheduler_result_ready = source_grant[SOURCE_UNIT+ENCODER] && record_push_ready;
-  assign job_table_recovery_fail_ready = source_grant[SOURCE_FAIL] && record_push_ready;
+
+  assign enc_scheduler_result_ready = enc_grant && record_push_ready;
+  assign job_table_recovery_fail_ready = fail_grant && record_push_ready;
   assign fail_fire = job_table_recovery_fail_ready && recovery_job_table_fail_valid;
   assign fail_record = fail_fire && (state_q[recovery_job_table_fail_job] == JOB_RUNNING) &&
                        (unit_q[recovery_job_table_fail_job] == UNIT_BITS'(RECOVERY)) && entry_valid_q[recovery_job_table_fail_job] &&
                        (entry_q[recovery_job_table_fail_job] == recovery_job_table_fail_entry);
-
-  // Select the result being recorded
-  always_comb begin
-    result         = enc_scheduler_result;
-    result_is_core = 1'b0;
-    for (int c = 0; c < CORES; c++) begin
-      if (source_grant[SOURCE_UNIT+c]) begin
-        result         = core_scheduler_result[c];
-        result_is_core = 1'b1;
-      end
-    end
-    result_fire = record_push && (source_grant[SOURCE_UNIT+UNITS-1:SOURCE_UNIT] != '0);
-    result_job  = result.job;
-  end
 
   // A failed RECOVER attempt below its last rung goes on to the next rung
   // Each core's outcome is decoded beside the arbiter and only then selected by
   // its grant, to keep the arbiter off the path from the ports to job_table_recovery_end.
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
-      core_grant[c] = source_grant[SOURCE_UNIT+c] && record_push_ready;
+      core_grant[c] = core_source_grant[c] && record_push_ready;
       core_continue[c] = recover_q[core_scheduler_result[c].job] &&
                          (core_scheduler_result[c].status == STATUS_UNCORRECTABLE) &&
                          (rung_q[core_scheduler_result[c].job] != last_q[core_scheduler_result[c].job]);
@@ -470,60 +458,8 @@ module bal_job_table
   assign job_table_recovery_next_valid = result_continue;
   assign job_table_recovery_next_entry = entry_q[result_job];
 
-  // Build the record
-  always_comb begin
-    record = '0;
-    if (source_grant[SOURCE_INVALID]) begin
-      record.tag     = fetch_job_table_desc.tag;
-      record.ring    = fetch_job_table_desc.ring;
-      record.status  = STATUS_ABORTED;
-      record.invalid = 1'b1;
-    end else if (source_grant[SOURCE_ABORT]) begin
-      record.tag    = tag_q[emit_job_q];
-      record.ring   = ring_q[emit_job_q];
-      record.status = STATUS_ABORTED;
-      record.rung   = rung_q[emit_job_q];
-    end else if (source_grant[SOURCE_FAIL]) begin
-      record.tag        = tag_q[recovery_job_table_fail_job];
-      record.ring       = ring_q[recovery_job_table_fail_job];
-      record.status     = STATUS_UNCORRECTABLE;
-      record.rung       = rung_q[recovery_job_table_fail_job];
-      record.rr_error   = !recovery_job_table_fail_timeout;
-      record.rr_timeout = recovery_job_table_fail_timeout;
-    end else begin
-      record.tag     = tag_q[result_job];
-      record.ring    = ring_q[result_job];
-      record.rung    = rung_q[result_job];
-      record.status  = result.status;
-      record.invalid = result.invalid && (result.status == STATUS_ABORTED);
-      if (result_is_core && (result.status inside {STATUS_OK, STATUS_UNCORRECTABLE})) begin
-        record.iterations  = result.iterations;
-        record.corrected   = result.corrected_symbols;
-        record.zero_to_one = result.zero_to_one;
-        record.one_to_zero = result.one_to_zero;
-      end
-    end
-  end
-
-  // verilator lint_off PINCONNECTEMPTY
-  bal_fifo #(
-      .WIDTH(RECORD_BITS),
-      .DEPTH(CPL_QUEUE_DEPTH)
-  ) u_record_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(record_write && (!source_grant[SOURCE_FAIL] || fail_record)),
-      .push_ready(record_push_ready),
-      .push_data (record),
-      .pop_valid (job_table_cpl_valid),
-      .pop_ready (cpl_job_table_ready),
-      .pop_data  (job_table_cpl_record),
-      .count     ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
   // Emit records of aborted queued jobs one at a time
-  assign emit_fire = source_grant[SOURCE_ABORT] && record_push;
+  assign emit_fire                     = abort_grant && record_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -544,6 +480,7 @@ module bal_job_table
   always_comb begin
     for (int c = 0; c < CORES; c++) core_on_pick[c] = (core_scheduler_result[c].job == abort_pick);
   end
+
   assign abort_hit_queued           = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_QUEUED);
   assign abort_on_recovery = (unit_q[abort_pick] == UNIT_BITS'(RECOVERY)) || continue_on_pick;
   assign abort_hit_waiting          = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
@@ -586,16 +523,16 @@ module bal_job_table
     end
   end
 
-  // Entry frees, exactly one event releases each entry
+  // Free each entry on exactly one event
   assign free_by_result = (result_fire && !result_continue) || fail_record;
   assign free_by_emit = emit_fire && !in_queue_q[emit_job_q];
   assign free_by_dec_pop = dec_stale_pop && !record_due_q[dec_head];
   assign free_by_enc_pop = enc_stale_pop && !record_due_q[enc_head];
   assign free_by_recovery_pop = recovery_stale_pop && !record_due_q[recovery_head];
-  assign free_count           = 3'(free_by_result || free_by_emit) + 3'(free_by_dec_pop) + 3'(free_by_enc_pop) +
-                           3'(free_by_recovery_pop);
+  assign free_count = FREE_COUNT_BITS'(free_by_result || free_by_emit) + FREE_COUNT_BITS'(free_by_dec_pop) +
+                      FREE_COUNT_BITS'(free_by_enc_pop) + FREE_COUNT_BITS'(free_by_recovery_pop);
 
-  // Entry state
+  // Update entry states
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= {ENTRIES{JOB_FREE}};
@@ -610,10 +547,10 @@ module bal_job_table
       jobs_q <= jobs_q + JOB_COUNT_BITS'(accept_fire) - JOB_COUNT_BITS'(free_count);
 
       if (accept_fire) begin
-        state_q[alloc]       <= JOB_QUEUED;
-        in_queue_q[alloc]    <= 1'b1;
-        entry_valid_q[alloc] <= 1'b0;
-        rung_q[alloc]        <= '0;
+        state_q[free_entry]       <= JOB_QUEUED;
+        in_queue_q[free_entry]    <= 1'b1;
+        entry_valid_q[free_entry] <= 1'b0;
+        rung_q[free_entry]        <= '0;
       end
 
       if (recovery_take) begin
@@ -697,26 +634,25 @@ module bal_job_table
     for (int c = 0; c < CORES; c++) begin
       if (core_grant[c]) job_table_recovery_end = job_table_recovery_end | core_end[c];
     end
-    if (source_grant[SOURCE_UNIT+ENCODER] && record_push_ready)
-      job_table_recovery_end = job_table_recovery_end | enc_end;
+    if (enc_grant && record_push_ready) job_table_recovery_end = job_table_recovery_end | enc_end;
     if (abort_hit_queued || abort_hit_waiting)
       job_table_recovery_end = job_table_recovery_end | abort_end;
   end
 
-  // Fields of accepted jobs
+  // Store fields of accepted jobs
   always_ff @(posedge clk) begin
     if (accept_fire) begin
-      tag_q[alloc] <= fetch_job_table_desc.tag;
-      ring_q[alloc] <= fetch_job_table_desc.ring;
-      slot_q[alloc] <= fetch_job_table_desc.code_slot;
-      recover_q[alloc] <= (fetch_job_table_desc.opcode == OP_RECOVER);
-      last_q[alloc]       <= (fetch_job_table_desc.opcode == OP_RECOVER) ? fetch_job_table_desc.ladder : '0;
-      uses_table_q[alloc] <= (fetch_job_table_desc.opcode != OP_ENCODE);
-      table_q[alloc] <= accept_payload.llr_table;
+      tag_q[free_entry] <= fetch_job_table_desc.tag;
+      ring_q[free_entry] <= fetch_job_table_desc.ring;
+      slot_q[free_entry] <= fetch_job_table_desc.code_slot;
+      recover_q[free_entry] <= (fetch_job_table_desc.opcode == OP_RECOVER);
+      last_q[free_entry]       <= (fetch_job_table_desc.opcode == OP_RECOVER) ? fetch_job_table_desc.ladder : '0;
+      uses_table_q[free_entry] <= (fetch_job_table_desc.opcode != OP_ENCODE);
+      table_q[free_entry] <= accept_payload.llr_table;
     end
   end
 
-  // Terminal status events, at most one from records and one from the abort scan
+  // Release entries on terminal status, at most one from records and one from the abort scan
   assign release_a     = free_by_result;
   assign release_a_job = fail_record ? recovery_job_table_fail_job : result_job;
   assign release_b     = abort_hit_queued || abort_hit_waiting;

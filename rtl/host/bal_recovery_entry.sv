@@ -6,66 +6,56 @@ module bal_recovery_entry
 #(
     parameter int unsigned NUMBER_BITS = 7
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic [          RUNGS-1:0][READ_COUNT_BITS-1:0] ladder_reads,
-    input  logic                                            epoch_write,
-    input  logic                                            take,
-    input  logic [       JOB_BITS-1:0]                      take_job,
-    input  logic                                            start,
-    input  logic [    RR_DIE_BITS-1:0]                      start_die,
-    input  logic [  RR_BLOCK_BITS-1:0]                      start_block,
-    input  logic [   RR_PAGE_BITS-1:0]                      start_page,
-    input  logic                                            issue,
-    input  logic                                            number_write,
-    input  logic [   RR_READ_BITS-1:0]                      number_read,
-    input  logic [    NUMBER_BITS-1:0]                      number,
-    input  logic [    RR_GEN_BITS-1:0]                      response_generation,
-    input  logic [   RR_READ_BITS-1:0]                      response_read,
-    input  logic                                            response_error,
-    input  logic                                            response_take,
-    input  logic                                            zombie_clear,
-    output logic                                            response_match,
-    output logic                                            zombie_match,
-    input  logic [    RR_GEN_BITS-1:0]                      timeout_generation,
-    input  logic [   RR_READ_BITS-1:0]                      timeout_read,
-    input  logic [    NUMBER_BITS-1:0]                      timeout_number,
-    input  logic                                            timeout,
-    output logic                                            timeout_match,
-    input  logic                                            failing,
-    input  logic                                            ready_take,
-    input  logic                                            next,
-    input  logic                                            fail_take,
-    input  logic                                            job_end,
-    input  logic                                            release_done,
-    output logic                                            available,
-    output logic                                            issue_due,
-    output logic                                            ready,
-    output logic                                            failed,
-    output logic                                            ended,
-    output logic [       JOB_BITS-1:0]                      job,
-    output logic [    RR_GEN_BITS-1:0]                      generation,
-    output logic [READ_COUNT_BITS-1:0]                      next_read,
-    output logic [    RR_DIE_BITS-1:0]                      die,
-    output logic [  RR_BLOCK_BITS-1:0]                      block,
-    output logic [   RR_PAGE_BITS-1:0]                      page,
-    output logic [      READS_MAX-1:0]                      held,
-    output logic                                            fail_timeout,
-    output logic [                2:0]                      state,
-    output logic [      RUNG_BITS-1:0]                      rung,
-    output logic [      READS_MAX-1:0]                      outstanding,
-    output logic [        RR_GENS-1:0][      READS_MAX-1:0] zombie
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic         [          RUNGS-1:0][READ_COUNT_BITS-1:0] ladder_reads,
+    input  logic                                                    epoch_write,
+    input  logic                                                    take,
+    input  logic         [       JOB_BITS-1:0]                      take_job,
+    input  logic                                                    start,
+    input  logic         [    RR_DIE_BITS-1:0]                      start_die,
+    input  logic         [  RR_BLOCK_BITS-1:0]                      start_block,
+    input  logic         [   RR_PAGE_BITS-1:0]                      start_page,
+    input  logic                                                    issue,
+    input  logic                                                    number_write,
+    input  logic         [   RR_READ_BITS-1:0]                      number_read,
+    input  logic         [    NUMBER_BITS-1:0]                      number,
+    input  logic         [    RR_GEN_BITS-1:0]                      response_generation,
+    input  logic         [   RR_READ_BITS-1:0]                      response_read,
+    input  logic                                                    response_error,
+    input  logic                                                    response_take,
+    input  logic                                                    zombie_clear,
+    output logic                                                    response_match,
+    output logic                                                    zombie_match,
+    input  logic         [    RR_GEN_BITS-1:0]                      timeout_generation,
+    input  logic         [   RR_READ_BITS-1:0]                      timeout_read,
+    input  logic         [    NUMBER_BITS-1:0]                      timeout_number,
+    input  logic                                                    timeout,
+    output logic                                                    timeout_match,
+    input  logic                                                    failing,
+    input  logic                                                    ready_take,
+    input  logic                                                    next,
+    input  logic                                                    fail_take,
+    input  logic                                                    job_end,
+    input  logic                                                    release_done,
+    output logic                                                    available,
+    output logic                                                    issue_due,
+    output logic                                                    ready,
+    output logic                                                    failed,
+    output logic                                                    ended,
+    output logic         [       JOB_BITS-1:0]                      job,
+    output logic         [    RR_GEN_BITS-1:0]                      generation,
+    output logic         [READ_COUNT_BITS-1:0]                      next_read,
+    output logic         [    RR_DIE_BITS-1:0]                      die,
+    output logic         [  RR_BLOCK_BITS-1:0]                      block,
+    output logic         [   RR_PAGE_BITS-1:0]                      page,
+    output logic         [      READS_MAX-1:0]                      held,
+    output logic                                                    fail_timeout,
+    output entry_state_e                                            state,
+    output logic         [      RUNG_BITS-1:0]                      rung,
+    output logic         [      READS_MAX-1:0]                      outstanding,
+    output logic         [        RR_GENS-1:0][      READS_MAX-1:0] zombie
 );
-
-  typedef enum logic [2:0] {
-    ENTRY_FREE,
-    ENTRY_START,
-    ENTRY_ISSUE,
-    ENTRY_READY,
-    ENTRY_DECODE,
-    ENTRY_FAIL,
-    ENTRY_END
-  } entry_state_e;
 
   entry_state_e                                        state_q;
   logic         [       JOB_BITS-1:0]                  job_q;
@@ -113,7 +103,7 @@ module bal_recovery_entry
     if (response_take) retire_ids[response_read] = 1'b0;
   end
 
-  // Entry state
+  // Step the entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= ENTRY_FREE;
@@ -139,7 +129,7 @@ module bal_recovery_entry
 
       if (start && state_q == ENTRY_START) state_q <= ENTRY_ISSUE;
 
-      // Issue
+      // Issue a read
       if (issue) begin
         next_read_q                <= next_read_q + 1'b1;
         outstanding_q[next_read_q] <= 1'b1;
@@ -196,7 +186,7 @@ module bal_recovery_entry
     end
   end
 
-  // Fields of a started job
+  // Store the fields of a started job
   always_ff @(posedge clk) begin
     if (take) job_q <= take_job;
     if (start) begin

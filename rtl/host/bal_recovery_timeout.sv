@@ -45,7 +45,7 @@ module bal_recovery_timeout
   logic                        expired;
   logic                        pop;
 
-  // Free-running time base for deadlines
+  // Count the deadline time base
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) now_q <= '0;
     else now_q <= now_q + 1'b1;
@@ -69,6 +69,8 @@ module bal_recovery_timeout
 
   assign number = number_q;
 
+  // The sequencer reserves a queue place before it loads a request, so a push
+  // always finds room and push_ready is left open
   // verilator lint_off PINCONNECTEMPTY
   bal_fifo #(
       .WIDTH(ITEM_BITS),

@@ -153,7 +153,7 @@ module bal_regs
   logic       [RING_INDEX_BITS-1:0]                       cq_pending_q;
   logic       [               31:0]                       coalesce_timer_q;
   logic                                                   coalesce_time_hit_q;
-  logic                                                   cpl_cond_q;
+  logic                                                   cpl_condition_q;
   logic                                                   irq_q;
   logic       [               15:0]                       coalesce_count_effective;
 
@@ -253,7 +253,7 @@ module bal_regs
     end
   end
 
-  // Table writes, with job  acceptance held off for the cycle
+  // Hold job acceptance off for table writes
   assign regs_job_table_hold = wr_exec &&
       (wr_sel.id inside {REG_SLOT_COMMIT, REG_LLR_TABLE, REG_LADDER_COMMIT, REG_RR_EPOCH});
   assign regs_code_wr_valid = wr_apply && (wr_sel.id == REG_SLOT_COMMIT);
@@ -290,7 +290,7 @@ module bal_regs
     end
   end
 
-  // Error causes, a new cause wins over a clear
+  // Latch error causes, a new cause wins over a clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_status_q <= '0;
@@ -306,7 +306,7 @@ module bal_regs
     if (wr_apply && wr_sel.id == REG_SQ_SIZE) sq_reset[wr_sel.index[1:0]] = 1'b1;
   end
 
-  // Submission ring registers
+  // Write submission ring registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_base_q    <= '0;
@@ -334,7 +334,7 @@ module bal_regs
     end
   end
 
-  // Completion ring registers
+  // Write completion ring registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cq_base_q  <= '0;
@@ -362,7 +362,7 @@ module bal_regs
     end
   end
 
-  // Re-read settings
+  // Drive re-read settings
   assign regs_recovery_epoch       = rr_epoch_q;
   assign regs_recovery_epoch_write = wr_apply && (wr_sel.id == REG_RR_EPOCH);
   assign regs_recovery_timeout     = rr_timeout_q;
@@ -388,7 +388,7 @@ module bal_regs
       .tables_core_table            (regs_core_table)
   );
 
-  // Completion coalescing
+  // Coalesce completions
   assign coalesce_count_effective = (coalesce_count_q == '0) ? 16'd1 : coalesce_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -396,7 +396,7 @@ module bal_regs
       cq_pending_q        <= '0;
       coalesce_timer_q    <= '0;
       coalesce_time_hit_q <= 1'b0;
-      cpl_cond_q          <= 1'b0;
+      cpl_condition_q     <= 1'b0;
       irq_q               <= 1'b0;
       idle_q              <= 1'b0;
     end else begin
@@ -404,15 +404,15 @@ module bal_regs
       if ((wr_apply && wr_sel.id == REG_CQ_HEAD) || (cq_pending_q == '0)) coalesce_timer_q <= '0;
       else if (coalesce_timer_q != '1) coalesce_timer_q <= coalesce_timer_q + 32'd1;
       coalesce_time_hit_q <= (coalesce_time_q != '0) && (coalesce_timer_q >= coalesce_time_q);
-      cpl_cond_q <= (cq_pending_q >= coalesce_count_effective) || ((cq_pending_q != '0) && coalesce_time_hit_q);
-      irq_q <= |({(err_status_q != '0), cpl_cond_q} & irq_enable_q);
+      cpl_condition_q <= (cq_pending_q >= coalesce_count_effective) || ((cq_pending_q != '0) && coalesce_time_hit_q);
+      irq_q <= |({(err_status_q != '0), cpl_condition_q} & irq_enable_q);
       idle_q <= ctrl_halt_q && dma_regs_idle && !recovery_regs_req_offered;
     end
   end
 
   assign irq                 = irq_q;
 
-  // Statistics
+  // Clear and read statistics
   assign regs_stats_clear    = wr_apply && (wr_sel.id == REG_STAT_CLEAR) && wr_data_q[0];
   assign regs_stats_rd_valid = (rd_state_q == RD_DATA) && (rd_sel.id == REG_STAT);
   assign regs_stats_rd_sel   = rd_sel.stat;
@@ -448,7 +448,7 @@ module bal_regs
       end
       REG_ERR_STATUS: rd_value[1:0] = err_status_q;
       REG_IRQ_ENABLE: rd_value[1:0] = irq_enable_q;
-      REG_IRQ_STATUS: rd_value[1:0] = {(err_status_q != '0), cpl_cond_q};
+      REG_IRQ_STATUS: rd_value[1:0] = {(err_status_q != '0), cpl_condition_q};
       REG_COAL_COUNT: rd_value[15:0] = coalesce_count_q;
       REG_COAL_TIME:  rd_value = coalesce_time_q;
       REG_RR_EPOCH:   rd_value[3:0] = rr_epoch_q;
@@ -497,7 +497,7 @@ module bal_regs
     end
   end
 
-  // Outputs to the ring units
+  // Drive the ring units
   assign regs_ctrl_enable      = ctrl_enable_q;
   assign regs_ctrl_halt        = ctrl_halt_q;
   assign regs_fetch_sq_base    = sq_base_q;

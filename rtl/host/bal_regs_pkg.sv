@@ -6,8 +6,9 @@ package bal_regs_pkg;
   import bal_host_pkg::*;
 
   localparam int unsigned SHIFT_WORDS = 6;
+  localparam int unsigned REG_INDEX_BITS = 5;
 
-  // Registers
+  // Register identifiers
   typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
@@ -56,11 +57,11 @@ package bal_regs_pkg;
 
   // Decoded register address
   typedef struct packed {
-    reg_e       id;
-    logic [4:0] index;
-    logic       row;
-    logic [2:0] word;
-    stat_sel_t  stat;
+    reg_e                       id;
+    logic [REG_INDEX_BITS-1:0]  index;
+    logic                       row;
+    logic [STAGE_WORD_BITS-1:0] word;
+    stat_sel_t                  stat;
   } reg_sel_t;
 
   // Address decode
