@@ -228,10 +228,10 @@ Reset
 
 ``rst_n`` clears every start and phase register, the compaction counts and
 masks, and the context queue. A check that is in flight when reset is asserted is lost, and ``out_start``
-stays low until a check started after the reset has passed through. It is
-also forced low while ``rst_n`` is low, so it cannot pulse before a clock edge
-has cleared its register. Data registers are not reset, because a check
-always overwrites what it reads.
+stays low until a check started after the reset has passed through. Its
+register is cleared as soon as ``rst_n`` is asserted, without waiting for a
+clock edge. Data registers are not reset, because a check always overwrites
+what it reads.
 
 Assertions
 ----------

@@ -340,8 +340,7 @@ module bal_cnp
     else out_start_q <= read_active && (read_index == '0);
   end
 
-  // Hold out_start low in reset even before the first clock edge clears the flop
-  assign out_start  = out_start_q && rst_n;
+  assign out_start  = out_start_q;
   assign out_couple = out_couple_q;
   assign out_parity = out_parity_q;
 

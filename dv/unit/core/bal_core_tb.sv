@@ -46,8 +46,8 @@ module bal_core_tb;
   localparam int STALL_LIMIT = 100000;
 
   // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk = 1'b1;
+  logic rst_n = 1'b1;
   longint cycle = 0;
 
   always #1 clk = !clk;
@@ -1072,7 +1072,10 @@ module bal_core_tb;
     scheduler_core_job = '0;
     scheduler_core_abort_valid = 1'b0;
     scheduler_core_abort_job = '0;
-    rst_n = 1'b0;
+
+    // Drop reset after time zero and before the first clock edge, because a
+    // change at time zero is not seen as an edge by the asynchronous resets
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
