@@ -5,9 +5,11 @@ rtl/check/bal_cnp_presort_chk.sv
 rtl/check/bal_cnp_switch_chk.sv
 rtl/check/bal_core_chk.sv
 rtl/check/bal_dma_chk.sv
+rtl/check/bal_dma_rd_chk.sv
 rtl/check/bal_ecn_chk.sv
 rtl/check/bal_encoder_chk.sv
 rtl/check/bal_fifo_chk.sv
+rtl/check/bal_first_edge.sv
 rtl/check/bal_iter_ctrl_chk.sv
 rtl/check/bal_job_queue_model.sv
 rtl/check/bal_job_table_chk.sv

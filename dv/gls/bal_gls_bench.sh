@@ -91,7 +91,7 @@ case $bench in
       esac
     done
     sources+=(rtl/check/bal_fifo_chk.sv rtl/check/bal_vnp_chk.sv rtl/check/bal_cnp_chk.sv rtl/check/bal_core_chk.sv
-              rtl/check/bal_iter_ctrl_chk.sv rtl/check/bal_loader_chk.sv rtl/check/bal_output_chk.sv
+              rtl/check/bal_iter_ctrl_chk.sv rtl/check/bal_loader_chk.sv rtl/check/bal_output_chk.sv rtl/check/bal_first_edge.sv
               dv/unit/core/bal_core_tb.sv)
     dpi=(dv/unit/core/bal_core_dpi.c)
     cpp=(dv/tb/bal_tb_coverage.cpp)

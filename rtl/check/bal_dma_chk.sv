@@ -128,7 +128,7 @@ module bal_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(wr_outstanding_q) <= AXI_OUTSTANDING);
 
   // Responses match outstanding IDs
-  for (genvar id = 0; id < CLIENTS; id++) begin : gen_id
+  for (genvar id = 0; id < CLIENTS; id++) begin : g_id
     logic [COUNT_BITS-1:0] rd_id_outstanding_q;
     logic [COUNT_BITS-1:0] wr_id_outstanding_q;
 
@@ -198,11 +198,13 @@ module bal_dma_chk
     end
   end
 
-  // Skip the first edge. A synchronized reset that starts low gives no
-  // falling edge, so the flops are first reset by that clock edge.
+  // Skip the first edge
   logic first_edge_done;
-  initial first_edge_done = 1'b0;
-  always @(posedge clk) first_edge_done <= 1'b1;
+
+  bal_first_edge u_first_edge (
+      .clk (clk),
+      .done(first_edge_done)
+  );
 
   assert property (@(posedge clk)
     first_edge_done && opening_q[1] |-> (rd_req_ready == '0) && (wr_req_ready == '0) && (wr_ready == '0)
@@ -210,7 +212,7 @@ module bal_dma_chk
                                && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
 
   // Client channels
-  for (genvar client = 0; client < CLIENTS; client++) begin : gen_client
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
     assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid[client] && !rd_ready[client] |=> rd_valid[client]
           && $stable(

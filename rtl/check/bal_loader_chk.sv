@@ -52,13 +52,15 @@ module bal_loader_chk
     end
   end
 
-  // Nothing is accepted or offered in reset
-  // Skip the first edge. A synchronized reset that starts low gives no
-  // falling edge, so the flops are first reset by that clock edge.
+  // Skip the first edge
   logic first_edge_done;
-  initial first_edge_done = 1'b0;
-  always @(posedge clk) first_edge_done <= 1'b1;
 
+  bal_first_edge u_first_edge (
+      .clk (clk),
+      .done(first_edge_done)
+  );
+
+  // Nothing is accepted or offered in reset
   assert property (@(posedge clk) first_edge_done && !rst_n |-> !ctrl_load_ready && !load_ctrl_done_valid && !core_dma_rd_req_valid
                                              && !dma_core_rd_ready && !load_intrinsic_wr_valid && !load_channel_hd_wr_valid);
 

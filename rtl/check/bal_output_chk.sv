@@ -59,13 +59,15 @@ module bal_output_chk
     end
   end
 
-  // Nothing is accepted or offered in reset
-  // Skip the first edge. A synchronized reset that starts low gives no
-  // falling edge, so the flops are first reset by that clock edge.
+  // Skip the first edge
   logic first_edge_done;
-  initial first_edge_done = 1'b0;
-  always @(posedge clk) first_edge_done <= 1'b1;
 
+  bal_first_edge u_first_edge (
+      .clk (clk),
+      .done(first_edge_done)
+  );
+
+  // Nothing is accepted or offered in reset
   assert property (@(posedge clk) first_edge_done && !rst_n |-> !ctrl_out_ready && !out_ctrl_done_valid && !core_dma_wr_req_valid
                                              && !core_dma_wr_valid);
 

@@ -34,7 +34,7 @@ for file in "$root"/rtl/cnp/*.sv "$root"/rtl/core/*.sv; do
     *) sources+=("$file") ;;
   esac
 done
-for file in bal_fifo_chk bal_vnp_chk bal_cnp_chk bal_core_chk bal_iter_ctrl_chk bal_loader_chk bal_output_chk; do
+for file in bal_fifo_chk bal_first_edge bal_vnp_chk bal_cnp_chk bal_core_chk bal_iter_ctrl_chk bal_loader_chk bal_output_chk; do
   if [ -f "$root/rtl/check/$file.sv" ]; then
     sources+=("$root/rtl/check/$file.sv")
   fi

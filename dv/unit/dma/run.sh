@@ -25,6 +25,8 @@ sources=(
   "$root/rtl/dma/bal_dma.sv"
   "$root/rtl/check/bal_fifo_chk.sv"
   "$root/rtl/check/bal_dma_chk.sv"
+  "$root/rtl/check/bal_dma_rd_chk.sv"
+  "$root/rtl/check/bal_first_edge.sv"
   "$root/dv/unit/dma/bal_dma_tb.sv"
 )
 
