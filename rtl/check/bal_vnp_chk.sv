@@ -93,6 +93,7 @@ module bal_vnp_chk
   assign in_busy = !in_start && (in_index_q != INDEX_BITS'(NM));
 
   // The intrinsic is sorted by LLR then symbol, the check message by LLR only
+  //
   // The lane keeps intrinsic couples in arrival order and orders check couples
   // by symbol only within equal LLRs, so its result is exact only for inputs
   // that follow these rules.

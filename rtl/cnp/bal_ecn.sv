@@ -223,7 +223,7 @@ module bal_ecn
 
   assign select_second = select_first && !second_blocked && second_any;
 
-  // Selected cells
+  // Select cells
   always_comb begin
     first_cell  = '0;
     second_cell = '0;
@@ -309,6 +309,7 @@ module bal_ecn
   ) : kept_couple(
       second_cell.sum, second_cell.sym
   );
+
   assign new_couple[1] = kept_couple(second_cell.sum, second_cell.sym);
   assign queue_total = queue_count + count_t'(first_kept) + count_t'(second_kept);
   assign emit_take = (queue_total != '0);
@@ -342,7 +343,7 @@ module bal_ecn
     end
   end
 
-  // Output position, with its valid flag reset
+  // Register the output position
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
@@ -368,7 +369,7 @@ module bal_ecn
     end
   end
 
-  // Result flag
+  // Register the result flag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_certain_zero_q <= 1'b0;
     else if (emit_start) out_certain_zero_q <= a_certain_zero_q && b_certain_zero_q;

@@ -53,7 +53,7 @@ module bal_ram_1r1w #(
       if (write_enable) mem_q[write_addr] <= write_data;
     end
 
-    // Registered read, old data on a same-address collision
+    // Read registered, old data on a collision
     always_ff @(posedge clk) begin
       if (read_enable) read_data <= mem_q[read_addr];
     end
@@ -92,6 +92,7 @@ module bal_ram_1r1w #(
     end
 
     // Tile the array over register files
+    //
     // A same-address read and write fall in one tile, whose read port
     // returns the old word, so the wrapper keeps its collision rule.
     for (genvar row = 0; row < ROWS; row++) begin : g_row

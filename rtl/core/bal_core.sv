@@ -113,7 +113,7 @@ module bal_core
   slot_t                                 ring_write_slot;
   slot_col_t [DC_MAX-1:0]                ring_write_col;
 
-  // Reads
+  // Slot read nets
   // Busy is watched by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                  read_busy;
@@ -143,7 +143,7 @@ module bal_core
   logic [DC_MAX-1:0][P-1:0][GF_BITS-1:0] vnp_out_decision;
   logic [DC_MAX-1:0]                     vnp_column_start;
 
-  // Decisions
+  // Decision nets
   logic                                  decide_ctrl_valid;
   logic                                  decide_ctrl_frame;
   logic                                  decide_ctrl_changed;
@@ -168,7 +168,7 @@ module bal_core
   couple_t [P-1:0][DC_MAX-1:0]           cnp_out_couple;
   logic [P-1:0][GF_BITS-1:0]             cnp_out_parity;
 
-  // Write-back
+  // Write-back nets
   logic                                  engine_c2v_wr_row;
   logic [BANKS-1:0]                      engine_c2v_wr_bank_en;
   logic [BANKS-1:0][C2V_ADDR_BITS-1:0]   engine_c2v_wr_addr;
@@ -363,10 +363,11 @@ module bal_core
           .out_decision (vnp_out_decision[c])
       );
     end
+
     assign vnp_column_start[c] = vnp_out_start[c][0];
   end
 
-  // Decisions
+  // Decide the symbols
   bal_slot_decide #(
       .BUILD(BUILD)
   ) u_decide (
@@ -457,7 +458,7 @@ module bal_core
     end
   end
 
-  // Write-back
+  // Write back the messages
   bal_slot_write #(
       .BUILD(BUILD)
   ) u_write (
@@ -481,7 +482,7 @@ module bal_core
       .write_ctrl_parity_bad  (write_ctrl_parity_bad)
   );
 
-  // Loader
+  // Load the frames
   bal_loader #(
       .BUILD(BUILD)
   ) u_loader (

@@ -33,7 +33,7 @@ module bal_intr_mem
     else if (engine_intrinsic_rd_valid) read_buf_q <= engine_intrinsic_rd_buf;
   end
 
-  // Bank per buffer and column
+  // Instantiate a bank per buffer and column
   for (genvar b = 0; b < INTRINSIC_BUFS; b++) begin : g_buffer
     for (genvar j = 0; j < BANKS; j++) begin : g_bank
 

@@ -107,6 +107,7 @@ module bal_slot_write
   assign lag_ahead = TIME_BITS'(TIME_BITS'(next_phase_ahead) * TIME_BITS'(NM));
 
   // Register each delay RAM's addresses and read enable
+  //
   // Every column keeps its own time count, so that each RAM's address pins
   // hang off flops of their own rather than one count bit driving them all.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +224,7 @@ module bal_slot_write
   assign write_ctrl_release = release_q;
   assign write_ctrl_release_frame = frame_q;
 
-  // Parity of every check
+  // Pass the parity of every check
   assign write_ctrl_parity_valid = cnp_write_start;
   assign write_ctrl_parity_frame = ring_write_slot.frame;
   assign write_ctrl_parity_bad = |cnp_write_parity;

@@ -324,6 +324,7 @@ module bal_vnp
   end
 
   // Join the two lists in one array
+  //
   // Every intrinsic symbol is either unmatched or has its sum in the sorted
   // list, so the two never hold more than n_m entries together. The sums are
   // kept in reverse order from the top, where the merge pops them.

@@ -151,7 +151,7 @@ module bal_dma
       .m_axi_bresp  (m_axi_bresp)
   );
 
-  // Fixed burst attributes
+  // Tie off burst attributes
   assign m_axi_arsize = AXI_SIZE_32_BYTES;
   assign m_axi_arburst = AXI_BURST_INCR;
   assign m_axi_arcache = AXI_CACHE_MODIFIABLE;

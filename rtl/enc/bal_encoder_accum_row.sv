@@ -114,7 +114,7 @@ module bal_encoder_accum_row
     end
   end
 
-  // Chain read port
+  // Read the chain port
   assign read_data = sum_q[read_buffer][read_block];
 
 endmodule

@@ -184,7 +184,7 @@ module bal_encoder_unpack
     end
   end
 
-  // Frame tables
+  // Store frame tables
   always_ff @(posedge clk) begin
     if (start_valid) begin
       columns_q <= start_columns;
