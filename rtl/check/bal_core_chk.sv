@@ -19,13 +19,13 @@ module bal_core_chk
     input logic                                            scheduler_core_job_ready,
     input logic                                            ctrl_addr_req_valid,
     input logic                                            ctrl_addr_req_frame,
-    input logic      [             5:0]                    ctrl_addr_req_slot,
+    input logic      [   SLOT_BITS-1:0]                    ctrl_addr_req_slot,
     input logic      [      Z_BITS-1:0]                    ctrl_addr_req_z,
     input logic      [SYM_IDX_BITS-1:0]                    ctrl_addr_req_shortening,
     input logic                                            addr_slot_valid,
     input logic                                            addr_slot_frame,
     input logic                                            addr_slot_row,
-    input logic      [             4:0]                    addr_slot_dc,
+    input logic      [     DC_BITS-1:0]                    addr_slot_dc,
     input slot_col_t [      DC_MAX-1:0]                    addr_slot_col,
     input logic      [      DC_MAX-1:0][            P-1:0] addr_slot_known_zero,
     input logic                                            read_busy,
@@ -58,7 +58,7 @@ module bal_core_chk
   typedef struct packed {
     logic                    valid;
     logic                    frame;
-    logic [5:0]              slot;
+    logic [SLOT_BITS-1:0]    slot;
     logic [Z_BITS-1:0]       z;
     logic [SYM_IDX_BITS-1:0] shortening;
   } addr_tag_t;

@@ -2,6 +2,7 @@
 
 module bal_encoder_chk
   import bal_pkg::*;
+  import bal_encoder_pkg::*;
 (
     input logic                            clk,
     input logic                            rst_n,
@@ -25,19 +26,19 @@ module bal_encoder_chk
     input logic        [AXI_DATA_BITS-1:0] enc_dma_wr_data,
     input logic                            enc_dma_wr_last,
     input logic                            dma_enc_wr_done,
-    input logic        [              2:0] done_count,
+    input logic        [RESULT_COUNT_BITS-1:0] done_count,
     input logic                            done_valid,
     input logic                            done_push_ready,
     input logic                            result_push_valid,
     input logic                            result_push_ready,
     input logic                            output_push_valid,
     input logic                            output_push_ready,
-    input logic        [              2:0] result_count,
+    input logic        [RESULT_COUNT_BITS-1:0] result_count,
     input logic                            beat_last,
     input logic                            setup_move,
     input logic                            input_valid,
     input logic                            input_done,
-    input logic        [              1:0] buffer_busy,
+    input logic        [      BUFFERS-1:0] buffer_busy,
     input logic                            next_buffer,
     input logic                            setup_needs_buffer,
     input logic                            update_valid,

@@ -20,7 +20,7 @@ module bal_iter_ctrl_chk
     input logic [FRAMES-1:0]                           frame_issuing,
     input logic                                        issue_now,
     input logic                                        issue_frame,
-    input logic [5:0]                                  issue_slot,
+    input logic [SLOT_BITS-1:0]                        issue_slot,
     input logic [SLOT_TAG_BITS:0]                      in_flight,
     input logic                                        job_valid,
     input logic                                        abort_valid,
@@ -36,7 +36,7 @@ module bal_iter_ctrl_chk
     input logic                                        out_ready,
     input out_cmd_t                                    out,
     input logic                                        start_frame,
-    input logic [4:0]                                  start_dc,
+    input logic [DC_BITS-1:0]                          start_dc,
     input logic [FRAMES-1:0]                           frame_finish,
     input status_e [FRAMES-1:0]                        frame_status,
     input logic [FRAMES-1:0][ITER_BITS-1:0]            frame_iterations,
@@ -48,7 +48,7 @@ module bal_iter_ctrl_chk
 
   logic [7:0] jobs_held_q;
   logic       last_issue_frame_q;
-  logic [5:0] last_issue_slot_q;
+  logic [SLOT_BITS-1:0] last_issue_slot_q;
 
   // One load at a time
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_loading));
@@ -117,7 +117,7 @@ module bal_iter_ctrl_chk
 
   // Cover points
 
-  logic [4:0] last_start_dc_q;
+  logic [DC_BITS-1:0] last_start_dc_q;
   logic       started_q;
 
   // Last started frame's dc
@@ -132,9 +132,9 @@ module bal_iter_ctrl_chk
   end
 
   dc12_after_dc24: cover property (@(posedge clk) disable iff (!rst_n)
-    start_frame && started_q && last_start_dc_q == 5'd24 && start_dc == 5'd12);
+    start_frame && started_q && last_start_dc_q == DC_BITS'(24) && start_dc == DC_BITS'(12));
   dc24_after_dc12: cover property (@(posedge clk) disable iff (!rst_n)
-    start_frame && started_q && last_start_dc_q == 5'd12 && start_dc == 5'd24);
+    start_frame && started_q && last_start_dc_q == DC_BITS'(12) && start_dc == DC_BITS'(24));
   both_frames_decoding: cover property (@(posedge clk) disable iff (!rst_n) &frame_active);
   four_jobs_held: cover property (@(posedge clk) disable iff (!rst_n) entry_free == '0);
   soft_load_seven_reads: cover property (@(posedge clk) disable iff (!rst_n)

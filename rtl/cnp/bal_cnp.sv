@@ -25,7 +25,7 @@ module bal_cnp
   // this value at elaboration.
   localparam int unsigned NETWORK_LATENCY = 49;
 
-  // Entry pipeline: weighting (1), key compare (2), rank count (3), switch (4)
+  // Entry stages weight, compare, count and switch, numbered from 0
   localparam int unsigned SWITCH_AT = 3;
   localparam int unsigned NETWORK_AT = SWITCH_AT + 1;
   localparam int unsigned COMPACT_AT = NETWORK_AT + NETWORK_LATENCY;
@@ -70,10 +70,9 @@ module bal_cnp
   logic        [                 DC_MAX-1:0]                certain_zero_now;
   logic                                                     entry_active;
   logic        [                NM_BITS-1:0]                entry_index;
-  // Phase outputs no step needs, queue status that only the bound checker reads, and the queue count
+  // The compaction phase is read only by the testbench, and the queue status
+  // and count only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                     entry_last;
-  logic                                                     switch_last;
   logic        [                 T_BITS-1:0]                compact_index;
   logic                                                     compact_last;
   logic                                                     context_push_ready;
@@ -131,6 +130,8 @@ module bal_cnp
   assign coef_now         = in_start ? in_coef : coef_q;
   assign certain_zero_now = in_start ? in_certain_zero : certain_zero_q;
 
+  // Leave open the last-position flags that no step needs
+  // verilator lint_off PINCONNECTEMPTY
   bal_cnp_phase #(
       .LENGTH(NM)
   ) u_entry_phase (
@@ -139,8 +140,9 @@ module bal_cnp
       .in_start  (in_start),
       .out_active(entry_active),
       .out_index (entry_index),
-      .out_last  (entry_last)
+      .out_last  ()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Weight couples, substitute certain zeros
   always_comb begin
@@ -155,7 +157,7 @@ module bal_cnp
     end
   end
 
-  // Parity from couple 0
+  // Sum the weighted symbols into the parity
   always_comb begin
     parity = '0;
     for (int k = 0; k < DC_MAX; k++) begin
@@ -191,6 +193,7 @@ module bal_cnp
       .out_rank(rank)
   );
 
+  // verilator lint_off PINCONNECTEMPTY
   bal_cnp_phase #(
       .LENGTH(T)
   ) u_switch_phase (
@@ -199,8 +202,9 @@ module bal_cnp
       .in_start  (start_tap[SWITCH_AT]),
       .out_active(switch_active),
       .out_index (switch_index),
-      .out_last  (switch_last)
+      .out_last  ()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Switch pi(p) to position p
   always_comb begin

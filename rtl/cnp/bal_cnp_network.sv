@@ -17,8 +17,8 @@ module bal_cnp_network
   localparam int unsigned LAST = DC_MAX - 1;
 
   typedef enum logic [1:0] {
-    ECN_FWD   = 2'd0,
-    ECN_BWD   = 2'd1,
+    ECN_FORWARD   = 2'd0,
+    ECN_BACKWARD   = 2'd1,
     ECN_MERGE = 2'd2
   } ecn_kind_e;
 
@@ -34,8 +34,8 @@ module bal_cnp_network
   // Bubble rows (a) of the ECN at sorted position p
   function automatic int unsigned ecn_rows(ecn_kind_e kind, int unsigned p);
     case (kind)
-      ECN_FWD: return (p <= 3) ? 2 : 1;
-      ECN_BWD: return (p <= 5) ? 2 : 1;
+      ECN_FORWARD: return (p <= 3) ? 2 : 1;
+      ECN_BACKWARD: return (p <= 5) ? 2 : 1;
       default: return (p <= 6) ? 2 : 1;
     endcase
   endfunction
@@ -43,8 +43,8 @@ module bal_cnp_network
   // Bubble columns (b) of the ECN at sorted position p
   function automatic int unsigned ecn_cols(ecn_kind_e kind, int unsigned p);
     case (kind)
-      ECN_FWD: return (p <= 10) ? 2 : 1;
-      ECN_BWD: return (p <= 12) ? 2 : 1;
+      ECN_FORWARD: return (p <= 10) ? 2 : 1;
+      ECN_BACKWARD: return (p <= 12) ? 2 : 1;
       default: return (p <= 14) ? 2 : 1;
     endcase
   endfunction
@@ -57,34 +57,34 @@ module bal_cnp_network
   // Times count cycles from the sorted inputs to position 0 of a stream.
 
   // Time of F_p
-  function automatic int unsigned fwd_time(int unsigned p);
+  function automatic int unsigned forward_time(int unsigned p);
     int unsigned time_sum;
     time_sum = 0;
-    for (int unsigned q = 1; q <= p; q++) time_sum += ecn_delay(ECN_FWD, q);
+    for (int unsigned q = 1; q <= p; q++) time_sum += ecn_delay(ECN_FORWARD, q);
     return time_sum;
   endfunction
 
   // Time of B_p
-  function automatic int unsigned bwd_time(int unsigned p);
+  function automatic int unsigned backward_time(int unsigned p);
     int unsigned time_sum;
     time_sum = 0;
-    for (int unsigned q = p; q < LAST; q++) time_sum += ecn_delay(ECN_BWD, q);
+    for (int unsigned q = p; q < LAST; q++) time_sum += ecn_delay(ECN_BACKWARD, q);
     return time_sum;
   endfunction
 
   // Merge input time at p
   function automatic int unsigned merge_time(int unsigned p);
-    int unsigned fwd_in;
-    int unsigned bwd_in;
-    fwd_in = fwd_time(p - 1);
-    bwd_in = bwd_time(p + 1);
-    return (fwd_in > bwd_in) ? fwd_in : bwd_in;
+    int unsigned forward_in;
+    int unsigned backward_in;
+    forward_in = forward_time(p - 1);
+    backward_in = backward_time(p + 1);
+    return (forward_in > backward_in) ? forward_in : backward_in;
   endfunction
 
   // Time of V_p
   function automatic int unsigned out_time(int unsigned p);
-    if (p == 0) return bwd_time(1);
-    if (p == LAST) return fwd_time(LAST - 1);
+    if (p == 0) return backward_time(1);
+    if (p == LAST) return forward_time(LAST - 1);
     return merge_time(p) + ecn_delay(ECN_MERGE, p);
   endfunction
 
@@ -105,8 +105,8 @@ module bal_cnp_network
 
   logic    [LATENCY-1:0] start_q;
   logic    [  LATENCY:0] start_tap;
-  stream_t               fwd_stream[  LAST];
-  stream_t               bwd_stream[1:LAST];
+  stream_t               forward_stream[  LAST];
+  stream_t               backward_stream[1:LAST];
 
   // Delay the start per ECN
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,29 +116,29 @@ module bal_cnp_network
 
   assign start_tap        = {start_q, in_start};
 
-  // Chain ends
-  assign fwd_stream[0]    = '{certain_zero: in_certain_zero[0], couple: in_couple[0]};
-  assign bwd_stream[LAST] = '{certain_zero: in_certain_zero[LAST], couple: in_couple[LAST]};
+  // Feed the chain ends
+  assign forward_stream[0]    = '{certain_zero: in_certain_zero[0], couple: in_couple[0]};
+  assign backward_stream[LAST] = '{certain_zero: in_certain_zero[LAST], couple: in_couple[LAST]};
 
   for (genvar p = 1; p < LAST; p++) begin : g_position
-    localparam int unsigned FWD_AT = fwd_time(p - 1);
-    localparam int unsigned BWD_AT = bwd_time(p + 1);
+    localparam int unsigned FORWARD_AT = forward_time(p - 1);
+    localparam int unsigned BACKWARD_AT = backward_time(p + 1);
     localparam int unsigned MERGE_AT = merge_time(p);
     localparam int unsigned MERGE_DONE = MERGE_AT + ecn_delay(ECN_MERGE, p);
-    localparam bit FWD_FIRST = (FWD_AT <= BWD_AT);
-    localparam int unsigned NEAR_AT = FWD_FIRST ? FWD_AT : BWD_AT;
-    localparam int unsigned FAR_AT = FWD_FIRST ? BWD_AT : FWD_AT;
+    localparam bit FORWARD_FIRST = (FORWARD_AT <= BACKWARD_AT);
+    localparam int unsigned NEAR_AT = FORWARD_FIRST ? FORWARD_AT : BACKWARD_AT;
+    localparam int unsigned FAR_AT = FORWARD_FIRST ? BACKWARD_AT : FORWARD_AT;
 
     stream_t     input_near;
     stream_t     input_far;
-    stream_t     fwd_input;
-    stream_t     bwd_input;
+    stream_t     forward_input;
+    stream_t     backward_input;
     stream_t     merge_a;
     stream_t     merge_b;
-    logic        fwd_certain_zero;
-    ecn_couple_t fwd_couple;
-    logic        bwd_certain_zero;
-    ecn_couple_t bwd_couple;
+    logic        forward_certain_zero;
+    ecn_couple_t forward_couple;
+    logic        backward_certain_zero;
+    ecn_couple_t backward_couple;
     ecn_couple_t merge_couple;
     // A merge result is never read as certain-zero, because a certain-zero
     // stream already carries the certain-zero message.
@@ -165,63 +165,63 @@ module bal_cnp_network
         .out_data(input_far)
     );
 
-    assign fwd_input = FWD_FIRST ? input_near : input_far;
-    assign bwd_input = FWD_FIRST ? input_far : input_near;
+    assign forward_input = FORWARD_FIRST ? input_near : input_far;
+    assign backward_input = FORWARD_FIRST ? input_far : input_near;
 
     // Forward F_p = ECN(F_(p-1), U_p)
     bal_ecn #(
         .T          (T),
-        .BUBBLE_ROWS(ecn_rows(ECN_FWD, p)),
-        .BUBBLE_COLS(ecn_cols(ECN_FWD, p))
-    ) u_fwd (
+        .BUBBLE_ROWS(ecn_rows(ECN_FORWARD, p)),
+        .BUBBLE_COLS(ecn_cols(ECN_FORWARD, p))
+    ) u_forward (
         .clk              (clk),
         .rst_n            (rst_n),
-        .in_start         (start_tap[FWD_AT]),
-        .in_a_certain_zero(fwd_stream[p-1].certain_zero),
-        .in_b_certain_zero(fwd_input.certain_zero),
-        .in_a_couple      (fwd_stream[p-1].couple),
-        .in_b_couple      (fwd_input.couple),
-        .out_certain_zero (fwd_certain_zero),
-        .out_couple       (fwd_couple)
+        .in_start         (start_tap[FORWARD_AT]),
+        .in_a_certain_zero(forward_stream[p-1].certain_zero),
+        .in_b_certain_zero(forward_input.certain_zero),
+        .in_a_couple      (forward_stream[p-1].couple),
+        .in_b_couple      (forward_input.couple),
+        .out_certain_zero (forward_certain_zero),
+        .out_couple       (forward_couple)
     );
 
-    assign fwd_stream[p] = '{certain_zero: fwd_certain_zero, couple: fwd_couple};
+    assign forward_stream[p] = '{certain_zero: forward_certain_zero, couple: forward_couple};
 
     // Backward B_p = ECN(B_(p+1), U_p)
     bal_ecn #(
         .T          (T),
-        .BUBBLE_ROWS(ecn_rows(ECN_BWD, p)),
-        .BUBBLE_COLS(ecn_cols(ECN_BWD, p))
-    ) u_bwd (
+        .BUBBLE_ROWS(ecn_rows(ECN_BACKWARD, p)),
+        .BUBBLE_COLS(ecn_cols(ECN_BACKWARD, p))
+    ) u_backward (
         .clk              (clk),
         .rst_n            (rst_n),
-        .in_start         (start_tap[BWD_AT]),
-        .in_a_certain_zero(bwd_stream[p+1].certain_zero),
-        .in_b_certain_zero(bwd_input.certain_zero),
-        .in_a_couple      (bwd_stream[p+1].couple),
-        .in_b_couple      (bwd_input.couple),
-        .out_certain_zero (bwd_certain_zero),
-        .out_couple       (bwd_couple)
+        .in_start         (start_tap[BACKWARD_AT]),
+        .in_a_certain_zero(backward_stream[p+1].certain_zero),
+        .in_b_certain_zero(backward_input.certain_zero),
+        .in_a_couple      (backward_stream[p+1].couple),
+        .in_b_couple      (backward_input.couple),
+        .out_certain_zero (backward_certain_zero),
+        .out_couple       (backward_couple)
     );
 
-    assign bwd_stream[p] = '{certain_zero: bwd_certain_zero, couple: bwd_couple};
+    assign backward_stream[p] = '{certain_zero: backward_certain_zero, couple: backward_couple};
 
     // Align F_(p-1) with B_(p+1)
     bal_cnp_delay #(
         .WIDTH(STREAM_BITS),
-        .DELAY(MERGE_AT - FWD_AT)
+        .DELAY(MERGE_AT - FORWARD_AT)
     ) u_merge_a (
         .clk     (clk),
-        .in_data (fwd_stream[p-1]),
+        .in_data (forward_stream[p-1]),
         .out_data(merge_a)
     );
 
     bal_cnp_delay #(
         .WIDTH(STREAM_BITS),
-        .DELAY(MERGE_AT - BWD_AT)
+        .DELAY(MERGE_AT - BACKWARD_AT)
     ) u_merge_b (
         .clk     (clk),
-        .in_data (bwd_stream[p+1]),
+        .in_data (backward_stream[p+1]),
         .out_data(merge_b)
     );
 
@@ -256,19 +256,19 @@ module bal_cnp_network
   // End outputs V_0 = B_1 and V_23 = F_22
   bal_cnp_delay #(
       .WIDTH(COUPLE_BITS),
-      .DELAY(LATENCY - bwd_time(1))
+      .DELAY(LATENCY - backward_time(1))
   ) u_out_first (
       .clk     (clk),
-      .in_data (bwd_stream[1].couple),
+      .in_data (backward_stream[1].couple),
       .out_data(out_couple[0])
   );
 
   bal_cnp_delay #(
       .WIDTH(COUPLE_BITS),
-      .DELAY(LATENCY - fwd_time(LAST - 1))
+      .DELAY(LATENCY - forward_time(LAST - 1))
   ) u_out_last (
       .clk     (clk),
-      .in_data (fwd_stream[LAST-1].couple),
+      .in_data (forward_stream[LAST-1].couple),
       .out_data(out_couple[LAST])
   );
 

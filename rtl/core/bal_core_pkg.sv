@@ -14,6 +14,10 @@ package bal_core_pkg;
   localparam int unsigned SYMS_PER_CYCLE = 8;
   localparam int unsigned LLR_GEN_LATENCY = 10;
 
+  // Group counts of one column and of one frame, sized for the smallest P
+  localparam int unsigned GROUPS_PER_COLUMN_BITS = $clog2(Z_MAX / build_cnps(BUILD_SMALL) + 1);
+  localparam int unsigned GROUPS_PER_FRAME_BITS = $clog2(N_MAX / build_cnps(BUILD_SMALL) + 1);
+
   // Groups of P symbols held by one bank in one frame
   function automatic int unsigned build_groups_per_bank(build_e build);
     return BANK_DEPTH_SYMBOLS / build_cnps(build);

@@ -63,7 +63,7 @@ module bal_iter_ctrl
     input  logic                       write_ctrl_release,
     input  logic                       write_ctrl_release_frame,
 
-    // Statistics
+    // Statistics outputs
     output logic                       core_stats_busy,
     output logic                       core_stats_iter_valid,
     output logic [ITER_BITS-1:0]       core_stats_iterations
@@ -72,7 +72,6 @@ module bal_iter_ctrl
   localparam int unsigned P = build_cnps(BUILD);
   localparam int unsigned NM = build_nm(BUILD);
   localparam int unsigned LANE_BITS = $clog2(P);
-  localparam int unsigned SLOT_BITS = 6;
   localparam int unsigned GAP_BITS = 7;
   localparam int unsigned FLIGHT_BITS = SLOT_TAG_BITS + 1;
 
@@ -238,7 +237,7 @@ module bal_iter_ctrl
   assign result_fire = core_scheduler_result_valid && core_scheduler_result_ready;
   assign start_frame = ready_found && frame_free_found && !entry_q[ready_entry].abort_requested;
 
-  // Code slot read
+  // Read the code slot
   always_comb begin
     core_code_rd_valid = 1'b0;
     core_code_rd_slot = '0;
@@ -260,7 +259,7 @@ module bal_iter_ctrl
   assign ctrl_load.dec_buf = load_cmd_entry;
   assign load_ctrl_done_ready = 1'b1;
 
-  // Output command
+  // Offer the output command
   assign ctrl_out_valid = out_pending_q;
   assign ctrl_out.job = job_q[out_entry_q];
   assign ctrl_out.code = code_q[out_entry_q];
@@ -269,11 +268,11 @@ module bal_iter_ctrl
   assign ctrl_out.iterations = entry_q[out_entry_q].iterations;
   assign out_ctrl_done_ready = 1'b1;
 
-  // Result
+  // Offer the result
   assign core_scheduler_result_valid = result_pending_q;
   assign core_scheduler_result = result_q[result_entry_q];
 
-  // Per-frame geometry
+  // Derive the frame geometry
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
       logic [ITER_BITS-1:0] limit;
@@ -373,7 +372,7 @@ module bal_iter_ctrl
     end
   end
 
-  // Row completion and verdict
+  // Complete rows and take the verdict
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
       logic aborted;
@@ -463,7 +462,7 @@ module bal_iter_ctrl
     end
   end
 
-  // Job entries
+  // Update job entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int e = 0; e < DEC_BUFS; e++) begin
@@ -531,7 +530,7 @@ module bal_iter_ctrl
         end
       end
 
-      // Loaded frame aborted early
+      // Drop a loaded frame aborted early
       if (ready_found && entry_q[ready_entry].abort_requested) begin
         entry_q[ready_entry].state <= ENTRY_RESULT;
         entry_q[ready_entry].status <= STATUS_ABORTED;
@@ -550,7 +549,7 @@ module bal_iter_ctrl
         end
       end
 
-      // Output handshake
+      // Start the output
       if (!out_pending_q && out_found && !output_busy) begin
         out_pending_q <= 1'b1;
         out_entry_q <= out_found_entry;
@@ -559,7 +558,7 @@ module bal_iter_ctrl
         entry_q[out_entry_q].state <= ENTRY_OUTPUT;
       end
 
-      // Result handshake
+      // Start the result
       if (!result_pending_q && result_found) begin
         result_pending_q <= 1'b1;
         result_entry_q <= result_found_entry;
@@ -570,7 +569,7 @@ module bal_iter_ctrl
     end
   end
 
-  // Results and stored jobs
+  // Store results and jobs
   always_ff @(posedge clk) begin
     if (accept) begin
       job_q[free_entry] <= scheduler_core_job;
@@ -610,7 +609,7 @@ module bal_iter_ctrl
     return decided;
   endfunction
 
-  // Statistics
+  // Report busy state and iterations
   assign core_stats_busy = |{entry_q[0].state != ENTRY_FREE, entry_q[1].state != ENTRY_FREE,
                              entry_q[2].state != ENTRY_FREE, entry_q[3].state != ENTRY_FREE};
 

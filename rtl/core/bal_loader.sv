@@ -52,12 +52,12 @@ module bal_loader
   // Frame shape
   typedef struct packed {
     logic [Z_BITS-1:0]       z;
-    logic [4:0]              dc;
-    logic [5:0]              groups_per_column;
+    logic [DC_BITS-1:0]      dc;
+    logic [GROUPS_PER_COLUMN_BITS-1:0] groups_per_column;
     logic [SYM_IDX_BITS-1:0] info_stored;
     logic [DMA_BYTES_BITS-1:0] frame_bytes;
     logic                    single_beat;
-    logic [8:0]              groups;
+    logic [GROUPS_PER_FRAME_BITS-1:0] groups;
     logic [BANK_BITS-1:0]    banks;
   } load_geometry_t;
 
@@ -71,7 +71,7 @@ module bal_loader
     LOAD_DONE
   } load_state_e;
 
-  // Control
+  // Loader control state
   load_state_e             state_q;
   load_cmd_t               cmd_q;
   load_geometry_t          geometry_q;
@@ -86,7 +86,7 @@ module bal_loader
   logic [SYM_IDX_BITS-1:0] info_stored;
   logic [SYM_IDX_BITS-1:0] stored;
   logic [SYM_IDX_BITS+2:0] stored_bits;
-  logic [8:0]              groups;
+  logic [GROUPS_PER_FRAME_BITS-1:0] groups;
 
   // Phase handshakes
   logic                    fetch_start;
@@ -130,7 +130,7 @@ module bal_loader
   assign info_stored = symbols_q - SYM_IDX_BITS'({cmd_q.code.z, 1'b0}) - cmd_q.code.shortening;
   assign stored      = symbols_q - cmd_q.code.shortening;
   assign stored_bits = (SYM_IDX_BITS + 3)'({stored, 2'b00}) + (SYM_IDX_BITS + 3)'({stored, 1'b0});
-  assign groups      = 9'(symbols_q >> P_SHIFT);
+  assign groups      = GROUPS_PER_FRAME_BITS'(symbols_q >> P_SHIFT);
 
   always_ff @(posedge clk) begin
     if (accept) cmd_q <= ctrl_load;
@@ -138,12 +138,12 @@ module bal_loader
     if (state_q == LOAD_SIZE) begin
       geometry_q.z                 <= cmd_q.code.z;
       geometry_q.dc                <= cmd_q.code.dc;
-      geometry_q.groups_per_column <= 6'(cmd_q.code.z >> P_SHIFT);
+      geometry_q.groups_per_column <= GROUPS_PER_COLUMN_BITS'(cmd_q.code.z >> P_SHIFT);
       geometry_q.info_stored       <= info_stored;
       geometry_q.frame_bytes       <= DMA_BYTES_BITS'(stored_bits + (SYM_IDX_BITS + 3)'(7)) >> 3;
       geometry_q.single_beat       <= (stored_bits <= (SYM_IDX_BITS + 3)'(AXI_DATA_BITS));
       geometry_q.groups            <= groups;
-      geometry_q.banks             <= BANK_BITS'((groups + 9'(G - 1)) >> G_SHIFT);
+      geometry_q.banks             <= BANK_BITS'((groups + GROUPS_PER_FRAME_BITS'(G - 1)) >> G_SHIFT);
       table_q                      <= regs_core_table;
     end
   end

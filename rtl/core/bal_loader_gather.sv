@@ -15,8 +15,8 @@ module bal_loader_gather
     input  logic                                       rst_n,
     input  logic                                       gather_start,
     input  logic [Z_BITS-1:0]                          gather_z,
-    input  logic [4:0]                                 gather_dc,
-    input  logic [5:0]                                 gather_width,
+    input  logic [DC_BITS-1:0]                         gather_dc,
+    input  logic [GROUPS_PER_COLUMN_BITS-1:0]          gather_width,
     input  logic [SYM_IDX_BITS-1:0]                    gather_info,
     output logic                                       gather_done,
     output logic                                       count_rd_enable,
@@ -35,6 +35,9 @@ module bal_loader_gather
   localparam int unsigned W_STEP = CHUNK / P;
   localparam int unsigned CHUNK_INDEX_BITS = 7;
   localparam int unsigned LEFT_BITS = SYM_IDX_BITS + 1;
+  localparam int unsigned CHUNK_COUNT_BITS = $clog2(ENTRIES / CHUNK + 1);
+  localparam int unsigned WIDTHS = 8;
+  localparam int unsigned WIDTH_SELECT_BITS = $clog2(WIDTHS);
 
   // Column entry, known-zero flag above six bit counts
   typedef logic [LANE_BITS-1:0] entry_t;
@@ -50,13 +53,13 @@ module bal_loader_gather
   // Fill side
   fill_state_e                   fill_state_q;
   logic [1:0]                    preload_q;
-  logic [4:0]                    fill_column_q;
+  logic [DC_BITS-1:0]            fill_column_q;
   logic signed [LEFT_BITS-1:0]   info_left_q;
   logic [SYM_IDX_BITS-1:0]       info_start_q;
   logic [SYM_IDX_BITS-1:0]       parity_start_q;
   logic [CHUNK_INDEX_BITS-1:0]   chunk_base_q;
-  logic [3:0]                    chunk_count_q;
-  logic [3:0]                    chunk_q;
+  logic [CHUNK_COUNT_BITS-1:0]   chunk_count_q;
+  logic [CHUNK_COUNT_BITS-1:0]   chunk_q;
   logic [Z_BITS-1:0]             stored_q;
   logic                          fill_buffer_q;
   logic [WORD_BITS-1:0]          window_word_q;
@@ -64,7 +67,7 @@ module bal_loader_gather
   logic [AXI_DATA_BITS-1:0][REGION_BITS-1:0] window_high_q;
 
   // Column buffers
-  entry_t [1:0][P-1:0][7:0]      column_tap;
+  entry_t [1:0][P-1:0][WIDTHS-1:0] column_tap;
   logic                          fill_info_q;
   logic [1:0]                    full_q;
   logic [1:0][3:0]               skip_q;
@@ -74,8 +77,8 @@ module bal_loader_gather
   logic                          drain_active_q;
   logic                          drain_buffer_q;
   logic [3:0]                    drain_skip_q;
-  logic [5:0]                    drain_group_q;
-  logic [4:0]                    drain_column_q;
+  logic [GROUPS_PER_COLUMN_BITS-1:0] drain_group_q;
+  logic [DC_BITS-1:0]            drain_column_q;
   logic [GROUP_BITS-1:0]         group_q;
 
   // Column setup values
@@ -100,15 +103,15 @@ module bal_loader_gather
   logic                          drain_start;
   logic                          drain_write;
   logic                          drain_last;
-  logic [2:0]                    width_select;
-  logic [5:0]                    groups_per_column;
+  logic [WIDTH_SELECT_BITS-1:0]  width_select;
+  logic [GROUPS_PER_COLUMN_BITS-1:0] groups_per_column;
 
   assign groups_per_column = gather_width;
-  assign width_select      = 3'(gather_z[Z_BITS-1:4] - 1'b1);
+  assign width_select      = WIDTH_SELECT_BITS'(gather_z[Z_BITS-1:4] - 1'b1);
 
   // Set up the next column
   always_comb begin
-    column_is_info = (fill_column_q < gather_dc - 5'd2);
+    column_is_info = (fill_column_q < gather_dc - DC_BITS'(2));
     if (column_is_info) begin
       column_start = info_start_q;
       column_skip  = '0;
@@ -185,7 +188,7 @@ module bal_loader_gather
         FILL_COLUMN: begin
           if (!full_q[fill_buffer_q]) begin
             chunk_base_q  <= CHUNK_INDEX_BITS'(column_start >> 4);
-            chunk_count_q <= 4'(column_span >> 4);
+            chunk_count_q <= CHUNK_COUNT_BITS'(column_span >> 4);
             chunk_q       <= '0;
             stored_q      <= column_stored;
             fill_info_q   <= column_is_info;
@@ -293,9 +296,9 @@ module bal_loader_gather
     always_ff @(posedge clk) begin
       if (fill_write && (fill_buffer_q == 1'(b))) begin
         for (int k = 0; k < ENTRIES; k++) begin
-          if (4'(k / CHUNK) == chunk_q) begin
+          if (CHUNK_COUNT_BITS'(k / CHUNK) == chunk_q) begin
             entry_q[k] <= {fill_info_q && (k[Z_BITS-1:0] >= stored_q), chunk_counts[(k%CHUNK)*GF_BITS+:GF_BITS]};
-          end else if (fill_last && (4'(k / CHUNK) > chunk_q)) begin
+          end else if (fill_last && (CHUNK_COUNT_BITS'(k / CHUNK) > chunk_q)) begin
             entry_q[k] <= {1'b1, (LANE_BITS - 1)'(0)};
           end
         end
@@ -305,7 +308,7 @@ module bal_loader_gather
     end
 
     for (genvar l = 0; l < P; l++) begin : g_lane
-      for (genvar j = 0; j < 8; j++) begin : g_width
+      for (genvar j = 0; j < WIDTHS; j++) begin : g_width
         assign column_tap[b][l][j] = entry_q[l*(j+1)*W_STEP];
       end
     end
@@ -316,8 +319,8 @@ module bal_loader_gather
   always_comb begin
     for (int l = 0; l < P; l++) begin
       group_wr_data[l] = '0;
-      for (int j = 0; j < 8; j++) begin
-        if (width_select == 3'(j)) group_wr_data[l] = column_tap[drain_buffer_q][l][j];
+      for (int j = 0; j < WIDTHS; j++) begin
+        if (width_select == WIDTH_SELECT_BITS'(j)) group_wr_data[l] = column_tap[drain_buffer_q][l][j];
       end
       if (all_zero_q[drain_buffer_q]) group_wr_data[l][LANE_BITS-1] = 1'b1;
     end

@@ -15,7 +15,7 @@ module bal_loader_sweep
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 sweep_start,
-    input  logic [8:0]                           sweep_groups,
+    input  logic [GROUPS_PER_FRAME_BITS-1:0]     sweep_groups,
     input  logic [BANK_BITS-1:0]                 sweep_banks,
     input  llr_table_t                           sweep_table,
     input  logic [INTRINSIC_BUF_BITS-1:0]        sweep_intrinsic_buf,
@@ -47,7 +47,7 @@ module bal_loader_sweep
   localparam int unsigned LIFE_BITS = $clog2(LIFETIME + 1);
   localparam int unsigned HALF_BITS = (HALVES > 1) ? $clog2(HALVES) : 1;
   localparam int unsigned NM_BITS = $clog2(NM);
-  localparam int unsigned GEN_LATENCY = LLR_GEN_LATENCY;
+  localparam int unsigned GENERATOR_LATENCY = LLR_GEN_LATENCY;
   localparam int unsigned OUTSTANDING_BITS = GROUP_BITS + 1;
 
   // Group travelling with the generator
@@ -67,7 +67,7 @@ module bal_loader_sweep
   logic [HALF_BITS-1:0]          issue_gap_q;
   logic [SLOTS-1:0][LIFE_BITS-1:0] slot_busy_q;
   logic [OUTSTANDING_BITS-1:0]   outstanding_q;
-  logic [8:0]                    issue_group;
+  logic [GROUPS_PER_FRAME_BITS-1:0] issue_group;
   logic                          issue_exists;
   logic [SLOT_BITS-1:0]          issue_slot;
   logic                          issue_fire;
@@ -99,16 +99,16 @@ module bal_loader_sweep
   logic [HALF_BITS-1:0]          feed_half;
   logic [HALF_LANES-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] feed_llr;
   tag_t                          feed_tag;
-  tag_t [GEN_LATENCY-1:0]        tag_q;
-  tag_t                          gen_tag;
+  tag_t [GENERATOR_LATENCY-1:0]        tag_q;
+  tag_t                          generator_tag;
   // Only lane 0's valid is read, because every lane has the same latency.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HALF_LANES-1:0]         lane_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          gen_valid;
-  couple_t [HALF_LANES-1:0][NM-1:0] gen_message;
+  logic                          generator_valid;
+  couple_t [HALF_LANES-1:0][NM-1:0] generator_message;
 
-  // Slots
+  // Slot buffers
   couple_t [SLOTS-1:0][P-1:0]         slot_head;
   logic [SLOTS-1:0]                   slot_active_q;
   logic [SLOTS-1:0][BANK_BITS-1:0]    slot_bank_q;
@@ -123,7 +123,7 @@ module bal_loader_sweep
   endfunction
 
   // Visit rows across banks
-  assign issue_group  = 9'({issue_bank_q, issue_row_q});
+  assign issue_group  = GROUPS_PER_FRAME_BITS'({issue_bank_q, issue_row_q});
   assign issue_exists = (issue_group < sweep_groups);
   assign issue_slot   = bank_slot(issue_bank_q);
   assign issue_step   = issue_active_q && (issue_gap_q == '0) && (!issue_exists || (slot_busy_q[issue_slot] == '0));
@@ -276,18 +276,18 @@ module bal_loader_sweep
         .in_valid   (feed_valid),
         .in_bit_llr (feed_llr[i]),
         .out_valid  (lane_valid[i]),
-        .out_message(gen_message[i])
+        .out_message(generator_message[i])
     );
   end
 
-  assign gen_valid = lane_valid[0];
+  assign generator_valid = lane_valid[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tag_q <= '0;
-    else tag_q <= {tag_q[GEN_LATENCY-2:0], feed_tag};
+    else tag_q <= {tag_q[GENERATOR_LATENCY-2:0], feed_tag};
   end
 
-  assign gen_tag = tag_q[GEN_LATENCY-1];
+  assign generator_tag = tag_q[GENERATOR_LATENCY-1];
 
   // Fill the slot, substituting certain zeros
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -295,17 +295,17 @@ module bal_loader_sweep
     couple_t [P-1:0][NM-1:0] message_q;
 
     always_ff @(posedge clk) begin
-      if (gen_valid && gen_tag.valid && (gen_tag.slot == SLOT_BITS'(s))) begin
+      if (generator_valid && generator_tag.valid && (generator_tag.slot == SLOT_BITS'(s))) begin
         // Enable each lane by its own half, because a lane index computed from
         // the half makes every write span the whole slot in synthesis.
         for (int l = 0; l < P; l++) begin
-          if (int'(gen_tag.half) == l / HALF_LANES) begin
+          if (int'(generator_tag.half) == l / HALF_LANES) begin
             for (int n = 0; n < NM; n++) begin
-              if (gen_tag.known_zero[l%HALF_LANES]) begin
+              if (generator_tag.known_zero[l%HALF_LANES]) begin
                 message_q[l][n].llr <= (n == 0) ? '0 : LLR_BITS'(LLR_MAX);
                 message_q[l][n].sym <= GF_BITS'(n);
               end else begin
-                message_q[l][n] <= gen_message[l%HALF_LANES][n];
+                message_q[l][n] <= generator_message[l%HALF_LANES][n];
               end
             end
           end
@@ -330,7 +330,7 @@ module bal_loader_sweep
       slot_word_q   <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (gen_valid && gen_tag.valid && (gen_tag.slot == SLOT_BITS'(s)) && (gen_tag.half == HALF_BITS'(HALVES - 1))) begin
+        if (generator_valid && generator_tag.valid && (generator_tag.slot == SLOT_BITS'(s)) && (generator_tag.half == HALF_BITS'(HALVES - 1))) begin
           slot_active_q[s] <= 1'b1;
           slot_word_q[s]   <= '0;
         end else if (slot_active_q[s]) begin
@@ -343,9 +343,9 @@ module bal_loader_sweep
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (gen_valid && gen_tag.valid && (gen_tag.slot == SLOT_BITS'(s))) begin
-        slot_bank_q[s] <= gen_tag.bank;
-        slot_row_q[s]  <= gen_tag.row;
+      if (generator_valid && generator_tag.valid && (generator_tag.slot == SLOT_BITS'(s))) begin
+        slot_bank_q[s] <= generator_tag.bank;
+        slot_row_q[s]  <= generator_tag.row;
       end
     end
   end

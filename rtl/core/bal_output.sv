@@ -68,7 +68,7 @@ module bal_output
   logic [SYM_IDX_BITS-1:0]     user_q;
   logic [DMA_BYTES_BITS-1:0]   user_bytes_q;
   logic [BEAT_COUNT_BITS-1:0]  beats_q;
-  logic [5:0]                  width_q;
+  logic [GROUPS_PER_COLUMN_BITS-1:0] width_q;
   logic [2:0]                  width_select;
   logic [SYM_IDX_BITS-1:0]     user_symbols;
   logic [SYM_IDX_BITS+2:0]     user_bits;
@@ -76,8 +76,8 @@ module bal_output
   logic                        awake_q;
 
   // Column walk
-  logic [4:0]                  column_q;
-  logic [5:0]                  group_q;
+  logic [DC_BITS-1:0]          column_q;
+  logic [GROUPS_PER_COLUMN_BITS-1:0] group_q;
   logic [SYM_IDX_BITS-1:0]     column_base_q;
   logic signed [LEFT_BITS-1:0] user_left_q;
   logic [Z_BITS-1:0]           column_user_q;
@@ -85,9 +85,9 @@ module bal_output
   logic [3:0]                  chunk_count;
   logic                        read_fire;
   logic                        read_last;
-  logic [8:0]                  read_group;
+  logic [GROUPS_PER_FRAME_BITS-1:0] read_group;
   logic                        data_valid_q;
-  logic [5:0]                  data_group_q;
+  logic [GROUPS_PER_COLUMN_BITS-1:0] data_group_q;
   logic [SYM_IDX_BITS-1:0]     data_base_q;
   logic                        column_last;
 
@@ -110,7 +110,7 @@ module bal_output
   logic [BIT_COUNT_BITS-1:0]           zero_to_one_q;
   logic [BIT_COUNT_BITS-1:0]           one_to_zero_q;
 
-  // Packer
+  // Packer state
   logic [ACCUMULATOR_BITS-1:0] accumulator_q;
   logic [LEVEL_BITS-1:0]       level_q;
   logic [ACCUMULATOR_BITS-1:0] accumulator_next;
@@ -149,12 +149,13 @@ module bal_output
       user_q       <= user_symbols;
       user_bytes_q <= DMA_BYTES_BITS'(user_bits + (SYM_IDX_BITS + 3)'(7)) >> 3;
       beats_q      <= BEAT_COUNT_BITS'((user_bits + (SYM_IDX_BITS + 3)'(AXI_DATA_BITS - 1)) >> 8);
-      width_q      <= 6'(cmd_q.code.z >> P_SHIFT);
+      width_q      <= GROUPS_PER_COLUMN_BITS'(cmd_q.code.z >> P_SHIFT);
     end
   end
 
   // Read groups, then pack symbols
-  assign read_group  = 9'(column_q) * 9'(width_q) + 9'(group_q);
+  assign read_group  = GROUPS_PER_FRAME_BITS'(column_q) * GROUPS_PER_FRAME_BITS'(width_q)
+                       + GROUPS_PER_FRAME_BITS'(group_q);
   assign read_fire   = (state_q == OUT_READ);
   assign read_last   = read_fire && (group_q == width_q - 1'b1);
   assign chunk_count = 4'((column_user_q + Z_BITS'(CHUNK - 1)) >> 4);

@@ -12,6 +12,7 @@ package bal_slot_pkg;
   localparam int unsigned ROTATION_BITS = 4;
   localparam int unsigned GROUP_BITS = 7;
   localparam int unsigned COLUMN_BITS = 5;
+  localparam int unsigned SLOT_BITS = 6;
 
   // Slots in flight
   localparam int unsigned SLOT_TAGS = 8;
@@ -46,7 +47,7 @@ package bal_slot_pkg;
     logic                          row;
     logic                          no_message;
     logic [PHASE_BITS-1:0]         phases_m1;
-    logic [4:0]                    dc;
+    logic [DC_BITS-1:0]            dc;
     logic [LLR_BITS-1:0]           offset;
   } slot_t;
 
@@ -57,9 +58,9 @@ package bal_slot_pkg;
     logic [DEC_BUF_BITS-1:0]                dec_buf;
     logic                                   row;
     logic                                   no_message;
-    logic [5:0]                             slot;
+    logic [SLOT_BITS-1:0]                   slot;
     logic [Z_BITS-1:0]                      z;
-    logic [4:0]                             dc;
+    logic [DC_BITS-1:0]                     dc;
     logic [SYM_IDX_BITS-1:0]                shortening;
     logic [LLR_BITS-1:0]                    offset;
     logic [INFO_COLS_MAX-1:0][SHIFT_BITS-1:0] shift;

@@ -2,6 +2,7 @@
 
 module bal_dma_funnel
   import bal_pkg::*;
+  import bal_dma_pkg::*;
 #(
     parameter int unsigned SIDE_BITS = 1
 ) (
@@ -10,7 +11,7 @@ module bal_dma_funnel
     input  logic                     in_valid,
     input  logic [AXI_DATA_BITS-1:0] in_low,
     input  logic [AXI_DATA_BITS-1:0] in_high,
-    input  logic [              4:0] in_shift,
+    input  logic [BYTE_OFFSET_BITS-1:0] in_shift,
     input  logic [AXI_STRB_BITS-1:0] in_keep,
     input  logic [    SIDE_BITS-1:0] in_side,
     output logic                     out_valid,
@@ -20,12 +21,13 @@ module bal_dma_funnel
 
   localparam int unsigned COARSE_STEP_BITS = 64;
   localparam int unsigned COARSE_BITS = AXI_DATA_BITS + 7 * 8;
+  localparam int unsigned FINE_BITS = $clog2(COARSE_STEP_BITS / 8);
 
   logic [2*AXI_DATA_BITS-1:0] pair;
   logic [    COARSE_BITS-1:0] coarse;
   logic                       valid_s1_q;
   logic [    COARSE_BITS-1:0] coarse_s1_q;
-  logic [                2:0] fine_s1_q;
+  logic [          FINE_BITS-1:0] fine_s1_q;
   logic [  AXI_STRB_BITS-1:0] keep_s1_q;
   logic [      SIDE_BITS-1:0] side_s1_q;
   logic [  AXI_DATA_BITS-1:0] fine;
@@ -34,7 +36,7 @@ module bal_dma_funnel
 
   // Shift by whole 8-byte steps
   assign pair   = {in_high, in_low};
-  assign coarse = pair[COARSE_STEP_BITS*in_shift[4:3]+:COARSE_BITS];
+  assign coarse = pair[COARSE_STEP_BITS*in_shift[BYTE_OFFSET_BITS-1:FINE_BITS]+:COARSE_BITS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -49,7 +51,7 @@ module bal_dma_funnel
   always_ff @(posedge clk) begin
     if (in_valid) begin
       coarse_s1_q <= coarse;
-      fine_s1_q   <= in_shift[2:0];
+      fine_s1_q   <= in_shift[FINE_BITS-1:0];
       keep_s1_q   <= in_keep;
       side_s1_q   <= in_side;
     end

@@ -60,7 +60,7 @@ module bal_dma_rd
   logic         [         CLIENTS-1:0][PENDING_BITS-1:0] pending_q;
 
   // Per-client read paths
-  for (genvar client = 0; client < CLIENTS; client++) begin : gen_client
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
     bal_dma_rd_split #(
         .BUFFER_BEATS(BUFFER_BEATS)
     ) u_split (

@@ -94,7 +94,7 @@ module bal_dma_wr
   logic          [         CLIENTS-1:0][PENDING_BITS-1:0] pending_q;
 
   // Realign and buffer per client
-  for (genvar client = 0; client < CLIENTS; client++) begin : gen_client
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
     assign resp_valid[client] = b_valid_q && (b_id_q == AXI_ID_BITS'(client));
 
     bal_dma_wr_align #(

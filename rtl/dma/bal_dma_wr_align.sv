@@ -60,7 +60,7 @@ module bal_dma_wr_align
   logic                              span_take;
   logic       [ BEAT_INDEX_BITS-1:0] span_burst_sum;
 
-  logic                              act_valid_q;
+  logic                              active_valid_q;
   logic       [BYTE_OFFSET_BITS-1:0] offset_q;
   logic       [BYTE_OFFSET_BITS-1:0] end_byte_q;
   logic                              first_q;
@@ -70,7 +70,7 @@ module bal_dma_wr_align
   logic       [  BURST_LEN_BITS-1:0] burst_position_q;
   logic       [  BURST_LEN_BITS-1:0] burst_count_q;
   logic       [   AXI_DATA_BITS-1:0] prev_q;
-  logic                              act_free;
+  logic                              active_free;
 
   logic       [       USED_BITS-1:0] used_q;
   logic       [READY_COUNT_BITS-1:0] bursts_q;
@@ -133,16 +133,16 @@ module bal_dma_wr_align
   end
 
   // Start the next request as the previous one writes its final beat
-  assign act_free = !act_valid_q || (op_step && beat_last);
-  assign span_take = span_valid_q && act_free && done_push_ready;
+  assign active_free = !active_valid_q || (op_step && beat_last);
+  assign span_take = span_valid_q && active_free && done_push_ready;
   assign span_burst_sum = BEAT_INDEX_BITS'(span_q.beat_addr[BURST_LEN_BITS-1:0]) + span_q.last_beat;
 
   // Step once per client beat, plus one flush beat when the data spills over
   assign need_input = (inputs_left_q != '0);
   assign room = (used_q < USED_BITS'(BUFFER_BEATS)) && (bursts_q < READY_COUNT_BITS'(READY_DEPTH));
-  assign data_ready = live && act_valid_q && need_input && room;
+  assign data_ready = live && active_valid_q && need_input && room;
   assign op_take = data_ready && data_valid;
-  assign op_flush = act_valid_q && !need_input && room;
+  assign op_flush = active_valid_q && !need_input && room;
   assign op_step = op_take || op_flush;
   assign beat_last = (beats_left_q == '0);
   assign burst_end = beat_last || (burst_position_q == '1);
@@ -161,7 +161,7 @@ module bal_dma_wr_align
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_valid_q      <= 1'b0;
+      active_valid_q      <= 1'b0;
       offset_q         <= '0;
       end_byte_q       <= '0;
       first_q          <= 1'b0;
@@ -171,7 +171,7 @@ module bal_dma_wr_align
       burst_position_q <= '0;
       burst_count_q    <= '0;
     end else if (span_take) begin
-      act_valid_q      <= 1'b1;
+      active_valid_q      <= 1'b1;
       offset_q         <= span_q.offset;
       end_byte_q       <= span_q.end_byte;
       first_q          <= 1'b1;
@@ -181,7 +181,7 @@ module bal_dma_wr_align
       burst_position_q <= span_q.beat_addr[BURST_LEN_BITS-1:0];
       burst_count_q    <= '0;
     end else if (op_step) begin
-      if (beat_last) act_valid_q <= 1'b0;
+      if (beat_last) active_valid_q <= 1'b0;
       first_q      <= 1'b0;
       beats_left_q <= beats_left_q - 1'b1;
       if (op_take) inputs_left_q <= inputs_left_q - 1'b1;

@@ -41,9 +41,6 @@ module bal_encoder
     input  logic                             dma_enc_wr_error
 );
 
-  localparam int unsigned RESULT_DEPTH = 4;
-  localparam int unsigned RESULT_COUNT_BITS = $clog2(RESULT_DEPTH + 1);
-
   // Job context
   typedef struct packed {
     logic [JOB_BITS-1:0]      job;

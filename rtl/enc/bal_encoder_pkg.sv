@@ -17,6 +17,8 @@ package bal_encoder_pkg;
   localparam int unsigned ROTATE_BITS = $clog2(WORD_SYMBOLS);
   localparam int unsigned CHAIN_PAIRS = WORD_SYMBOLS;
   localparam int unsigned BUFFERS = 2;
+  localparam int unsigned RESULT_DEPTH = 4;
+  localparam int unsigned RESULT_COUNT_BITS = $clog2(RESULT_DEPTH + 1);
 
   // Frame sizes
   localparam int unsigned PARITY_SYMBOLS = 2 * Z_MAX;
@@ -217,26 +219,26 @@ package bal_encoder_pkg;
   // Negation is then a bitwise inversion and doubling a rotation, because 64 = 1 mod 63.
 
   // End-around carry addition
-  function automatic logic [LOG_BITS-1:0] exp_add(logic [LOG_BITS-1:0] a, logic [LOG_BITS-1:0] b);
+  function automatic logic [LOG_BITS-1:0] exponent_add(logic [LOG_BITS-1:0] a, logic [LOG_BITS-1:0] b);
     logic [LOG_BITS:0] sum;
     sum = {1'b0, a} + {1'b0, b};
     return sum[LOG_BITS-1:0] + LOG_BITS'(sum[LOG_BITS]);
   endfunction
 
   // Negate an exponent
-  function automatic logic [LOG_BITS-1:0] exp_neg(logic [LOG_BITS-1:0] a);
+  function automatic logic [LOG_BITS-1:0] exponent_negate(logic [LOG_BITS-1:0] a);
     return ~a;
   endfunction
 
   // Multiply an exponent by 2^shift
-  function automatic logic [LOG_BITS-1:0] exp_rotate(logic [LOG_BITS-1:0] a, int unsigned shift);
+  function automatic logic [LOG_BITS-1:0] exponent_rotate(logic [LOG_BITS-1:0] a, int unsigned shift);
     int unsigned amount;
     amount = shift % LOG_BITS;
     return (a << amount) | (a >> (LOG_BITS - amount));
   endfunction
 
   // Zero test in either code
-  function automatic logic exp_zero(logic [LOG_BITS-1:0] a);
+  function automatic logic exponent_is_zero(logic [LOG_BITS-1:0] a);
     return (a == '0) || (a == '1);
   endfunction
 

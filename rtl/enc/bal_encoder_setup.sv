@@ -37,12 +37,12 @@ module bal_encoder_setup
   logic      [SYM_IDX_BITS-1:0] user_symbols_s1;
   logic      [SYM_IDX_BITS-1:0] stored_symbols_s1;
 
-  assign coef_a0 = in_code.coef[0][in_code.dc-5'd2];
-  assign coef_b0 = in_code.coef[0][in_code.dc-5'd1];
-  assign coef_a1 = in_code.coef[1][in_code.dc-5'd2];
-  assign coef_b1 = in_code.coef[1][in_code.dc-5'd1];
+  assign coef_a0 = in_code.coef[0][in_code.dc-DC_BITS'(2)];
+  assign coef_b0 = in_code.coef[0][in_code.dc-DC_BITS'(1)];
+  assign coef_a1 = in_code.coef[1][in_code.dc-DC_BITS'(2)];
+  assign coef_b1 = in_code.coef[1][in_code.dc-DC_BITS'(1)];
   assign z16 = Z16_BITS'(in_code.z >> 4);
-  assign info_symbols = ((SYM_IDX_BITS + 1)'(in_code.dc - 5'd2) * (SYM_IDX_BITS + 1)'(z16)) << 4;
+  assign info_symbols = ((SYM_IDX_BITS + 1)'(in_code.dc - DC_BITS'(2)) * (SYM_IDX_BITS + 1)'(z16)) << 4;
   assign code_symbols = ((SYM_IDX_BITS + 1)'(in_code.dc) * (SYM_IDX_BITS + 1)'(z16)) << 4;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -52,10 +52,10 @@ module bal_encoder_setup
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      even_log_s1 <= exp_add(gf_log(coef_b0), exp_neg(gf_log(coef_a0)));
-      odd_log_s1 <= exp_add(gf_log(coef_a1), exp_neg(gf_log(coef_b1)));
-      row_log_s1[0] <= exp_neg(gf_log(coef_a0));
-      row_log_s1[1] <= exp_neg(gf_log(coef_b1));
+      even_log_s1 <= exponent_add(gf_log(coef_b0), exponent_negate(gf_log(coef_a0)));
+      odd_log_s1 <= exponent_add(gf_log(coef_a1), exponent_negate(gf_log(coef_b1)));
+      row_log_s1[0] <= exponent_negate(gf_log(coef_a0));
+      row_log_s1[1] <= exponent_negate(gf_log(coef_b1));
       invalid_s1 <= !in_code.valid || (coef_a0 == '0) || (coef_b0 == '0) || (coef_a1 == '0)
                  || (coef_b1 == '0);
       z16_s1 <= z16;
@@ -83,7 +83,7 @@ module bal_encoder_setup
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      rho_log_s2 <= exp_add(even_log_s1, odd_log_s1);
+      rho_log_s2 <= exponent_add(even_log_s1, odd_log_s1);
       even_gain_s2 <= gf_alog(even_log_s1);
       odd_gain_s2 <= gf_alog(odd_log_s1);
       row_scale_s2[0] <= gf_alog(row_log_s1[0]);
@@ -122,7 +122,7 @@ module bal_encoder_setup
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       rho_log_s3 <= rho_log_s2;
-      rho_triple_s3 <= exp_add(rho_log_s2, exp_rotate(rho_log_s2, 1));
+      rho_triple_s3 <= exponent_add(rho_log_s2, exponent_rotate(rho_log_s2, 1));
       even_gain_s3 <= even_gain_s2;
       odd_gain_s3 <= odd_gain_s2;
       row_scale_s3 <= row_scale_s2;
@@ -145,17 +145,17 @@ module bal_encoder_setup
     exponent_t high;
     unique case (count[1:0])
       2'd1: low = single;
-      2'd2: low = exp_rotate(single, 1);
+      2'd2: low = exponent_rotate(single, 1);
       2'd3: low = triple;
-      default: low = count[4] ? exp_rotate(single, 4) : '0;
+      default: low = count[4] ? exponent_rotate(single, 4) : '0;
     endcase
     unique case (count[3:2])
-      2'd1: high = exp_rotate(single, 2);
-      2'd2: high = exp_rotate(single, 3);
-      2'd3: high = exp_rotate(triple, 2);
+      2'd1: high = exponent_rotate(single, 2);
+      2'd2: high = exponent_rotate(single, 3);
+      2'd3: high = exponent_rotate(triple, 2);
       default: high = '0;
     endcase
-    return exp_add(low, high);
+    return exponent_add(low, high);
   endfunction
 
   logic                                        valid_s4;
@@ -167,7 +167,7 @@ module bal_encoder_setup
   exponent_t                                   closed_log;
 
   assign closed_log = multiple(
-      exp_rotate(rho_log_s3, 4), exp_rotate(rho_triple_s3, 4), 5'(geometry_s3.z16)
+      exponent_rotate(rho_log_s3, 4), exponent_rotate(rho_triple_s3, 4), 5'(geometry_s3.z16)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,7 +184,7 @@ module bal_encoder_setup
         const_s4.rho_pow[i] <= gf_alog(multiple(rho_log_s3, rho_triple_s3, 5'(i + 1)));
       end
       rho_z_s4 <= gf_alog(closed_log);
-      singular_s4 <= invalid_s3 || exp_zero(closed_log);
+      singular_s4 <= invalid_s3 || exponent_is_zero(closed_log);
       geometry_s4 <= geometry_s3;
       row_scale_s4 <= row_scale_s3;
     end
@@ -199,7 +199,7 @@ module bal_encoder_setup
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       out_const <= const_s4;
-      out_const.close_gain <= gf_alog(exp_neg(gf_log(rho_z_s4 ^ GF_BITS'(1))));
+      out_const.close_gain <= gf_alog(exponent_negate(gf_log(rho_z_s4 ^ GF_BITS'(1))));
       out_geometry <= geometry_s4;
       out_row_scale <= row_scale_s4;
       out_singular <= singular_s4;

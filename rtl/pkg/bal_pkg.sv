@@ -33,6 +33,7 @@ package bal_pkg;
   localparam int unsigned ROWS = 2;
   localparam int unsigned DC_MIN = 12;
   localparam int unsigned DC_MAX = 24;
+  localparam int unsigned DC_BITS = $clog2(DC_MAX + 1);
   localparam int unsigned INFO_COLS_MAX = DC_MAX - 2;
   localparam int unsigned Z_BITS = 8;
   localparam int unsigned Z_MAX = 128;
@@ -52,7 +53,7 @@ package bal_pkg;
   localparam int unsigned READS_MAX = 7;
   localparam int unsigned READ_COUNT_BITS = 3;
 
-  // Jobs
+  // Job count and tag width
   localparam int unsigned JOBS = 64;
   localparam int unsigned JOB_BITS = 6;
   localparam int unsigned TAG_BITS = 16;
@@ -111,6 +112,7 @@ package bal_pkg;
     STATUS_ABORTED       = 2'd3
   } status_e;
 
+  // Descriptor opcodes
   typedef enum logic [2:0] {
     OP_ENCODE      = 3'd1,
     OP_DECODE_HARD = 3'd2,
@@ -122,7 +124,7 @@ package bal_pkg;
   typedef struct packed {
     logic                                               valid;
     logic [Z_BITS-1:0]                                  z;
-    logic [4:0]                                         dc;
+    logic [DC_BITS-1:0]                                 dc;
     logic [SYM_IDX_BITS-1:0]                            shortening;
     logic [ITER_BITS-1:0]                               iter_limit;
     logic [LLR_BITS-1:0]                                vnp_offset;
