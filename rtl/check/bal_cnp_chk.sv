@@ -157,7 +157,7 @@ module bal_cnp_chk
 
   // The output switch gets the ranks that the input switch used
   // Keep the stages unpacked, so a shift moves whole words
-  logic [DC_MAX-1:0][$clog2(DC_MAX)-1:0] rank_line_q[RANK_DELAY];
+  logic [DC_MAX-1:0][$clog2(DC_MAX)-1:0] rank_line_q   [RANK_DELAY];
   logic                                  rank_returned;
 
   always_ff @(posedge clk) begin

@@ -92,7 +92,8 @@ module bal_cnp_presort_chk
       for (int second = 0; second < DC_MAX; second++) begin
         if (first != second && check_first[second][first] == check_first[first][second]) ok = 1'b0;
         for (int third = 0; third < DC_MAX; third++) begin
-          if (check_first[second][first] && check_first[third][second] && !check_first[third][first]) ok = 1'b0;
+          if (check_first[second][first] && check_first[third][second] && !check_first[third][first])
+            ok = 1'b0;
         end
       end
     end
@@ -157,7 +158,8 @@ module bal_cnp_presort_chk
   assert property (@(posedge clk) disable iff (!rst_n) rank_check_q |-> rank_ok);
 
   // Cover points
-  second_llr_tie: cover property (@(posedge clk) disable iff (!rst_n) in_valid && key_tie);
+  second_llr_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && key_tie);
 
 endmodule
 

@@ -268,13 +268,16 @@ module bal_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !m_axi_wvalid);
 
   // Cover points
-  all_reads_outstanding: cover property (@(posedge clk) disable iff (!rst_n)
-    32'(rd_outstanding_q) == AXI_OUTSTANDING);
-  all_writes_outstanding: cover property (@(posedge clk) disable iff (!rst_n)
-    32'(wr_outstanding_q) == AXI_OUTSTANDING);
-  read_error_to_client: cover property (@(posedge clk) disable iff (!rst_n) rd_error != '0);
-  write_error_to_client: cover property (@(posedge clk) disable iff (!rst_n) wr_error != '0);
-  halt_while_busy: cover property (@(posedge clk) disable iff (!rst_n) halt && !idle);
+  all_reads_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(rd_outstanding_q) == AXI_OUTSTANDING);
+  all_writes_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(wr_outstanding_q) == AXI_OUTSTANDING);
+  read_error_to_client :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_error != '0);
+  write_error_to_client :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_error != '0);
+  halt_while_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) halt && !idle);
 
 endmodule
 

@@ -4,51 +4,51 @@ module bal_encoder_chk
   import bal_pkg::*;
   import bal_encoder_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            alive,
-    input logic                            scheduler_enc_job_valid,
-    input logic                            scheduler_enc_job_ready,
-    input logic                            enc_scheduler_result_valid,
-    input logic                            enc_scheduler_result_ready,
-    input job_result_t                     enc_scheduler_result,
-    input logic                            enc_dma_rd_req_valid,
-    input logic                            enc_dma_rd_req_ready,
-    input dma_req_t                        enc_dma_rd_req,
-    input logic                            dma_enc_rd_valid,
-    input logic                            dma_enc_rd_ready,
-    input logic                            dma_enc_rd_last,
-    input logic                            enc_dma_wr_req_valid,
-    input logic                            enc_dma_wr_req_ready,
-    input dma_req_t                        enc_dma_wr_req,
-    input logic                            enc_dma_wr_valid,
-    input logic                            enc_dma_wr_ready,
-    input logic        [AXI_DATA_BITS-1:0] enc_dma_wr_data,
-    input logic                            enc_dma_wr_last,
-    input logic                            dma_enc_wr_done,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                alive,
+    input logic                                scheduler_enc_job_valid,
+    input logic                                scheduler_enc_job_ready,
+    input logic                                enc_scheduler_result_valid,
+    input logic                                enc_scheduler_result_ready,
+    input job_result_t                         enc_scheduler_result,
+    input logic                                enc_dma_rd_req_valid,
+    input logic                                enc_dma_rd_req_ready,
+    input dma_req_t                            enc_dma_rd_req,
+    input logic                                dma_enc_rd_valid,
+    input logic                                dma_enc_rd_ready,
+    input logic                                dma_enc_rd_last,
+    input logic                                enc_dma_wr_req_valid,
+    input logic                                enc_dma_wr_req_ready,
+    input dma_req_t                            enc_dma_wr_req,
+    input logic                                enc_dma_wr_valid,
+    input logic                                enc_dma_wr_ready,
+    input logic        [    AXI_DATA_BITS-1:0] enc_dma_wr_data,
+    input logic                                enc_dma_wr_last,
+    input logic                                dma_enc_wr_done,
     input logic        [RESULT_COUNT_BITS-1:0] done_count,
-    input logic                            done_valid,
-    input logic                            done_push_ready,
-    input logic                            result_push_valid,
-    input logic                            result_push_ready,
-    input logic                            output_push_valid,
-    input logic                            output_push_ready,
+    input logic                                done_valid,
+    input logic                                done_push_ready,
+    input logic                                result_push_valid,
+    input logic                                result_push_ready,
+    input logic                                output_push_valid,
+    input logic                                output_push_ready,
     input logic        [RESULT_COUNT_BITS-1:0] result_count,
-    input logic                            beat_last,
-    input logic                            setup_move,
-    input logic                            input_valid,
-    input logic                            input_done,
-    input logic        [      BUFFERS-1:0] buffer_busy,
-    input logic                            next_buffer,
-    input logic                            setup_needs_buffer,
-    input logic                            update_valid,
-    input logic                            update_buffer,
-    input logic                            chain_active,
-    input logic                            chain_buffer,
-    input logic                            wait_valid,
-    input logic                            wait_sums,
-    input logic                            wait_start,
-    input logic                            wait_drop
+    input logic                                beat_last,
+    input logic                                setup_move,
+    input logic                                input_valid,
+    input logic                                input_done,
+    input logic        [          BUFFERS-1:0] buffer_busy,
+    input logic                                next_buffer,
+    input logic                                setup_needs_buffer,
+    input logic                                update_valid,
+    input logic                                update_buffer,
+    input logic                                chain_active,
+    input logic                                chain_buffer,
+    input logic                                wait_valid,
+    input logic                                wait_sums,
+    input logic                                wait_start,
+    input logic                                wait_drop
 );
 
   // Nothing is accepted before the unit is out of reset
@@ -121,9 +121,11 @@ module bal_encoder_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(wait_start && wait_drop));
 
   // Cover accepted and dropped jobs
-  encode_job_accepted: cover property (@(posedge clk) disable iff (!rst_n)
+  encode_job_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n)
     scheduler_enc_job_valid && scheduler_enc_job_ready);
-  encode_job_dropped: cover property (@(posedge clk) disable iff (!rst_n) wait_drop);
+  encode_job_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_drop);
 
 endmodule
 

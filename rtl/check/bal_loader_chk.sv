@@ -4,22 +4,22 @@ module bal_loader_chk
   import bal_pkg::*;
   import bal_core_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             ctrl_load_valid,
-    input logic             ctrl_load_ready,
-    input logic             load_ctrl_done_valid,
-    input logic             load_ctrl_done_ready,
-    input load_done_t       load_ctrl_done,
-    input logic             core_dma_rd_req_valid,
-    input logic             core_dma_rd_req_ready,
-    input dma_req_t         core_dma_rd_req,
-    input logic             dma_core_rd_valid,
-    input logic             dma_core_rd_ready,
-    input logic             dma_core_rd_last,
-    input logic             load_intrinsic_wr_valid,
-    input logic [BANKS-1:0] load_intrinsic_wr_bank_en,
-    input logic             load_channel_hd_wr_valid
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ctrl_load_valid,
+    input logic                   ctrl_load_ready,
+    input logic                   load_ctrl_done_valid,
+    input logic                   load_ctrl_done_ready,
+    input load_done_t             load_ctrl_done,
+    input logic                   core_dma_rd_req_valid,
+    input logic                   core_dma_rd_req_ready,
+    input dma_req_t               core_dma_rd_req,
+    input logic                   dma_core_rd_valid,
+    input logic                   dma_core_rd_ready,
+    input logic                   dma_core_rd_last,
+    input logic                   load_intrinsic_wr_valid,
+    input logic       [BANKS-1:0] load_intrinsic_wr_bank_en,
+    input logic                   load_channel_hd_wr_valid
 );
 
   localparam int unsigned READ_BITS = READ_COUNT_BITS + 1;
@@ -66,9 +66,13 @@ module bal_loader_chk
 
   // Held channels keep their payload
   assert property (@(posedge clk) disable iff (!rst_n)
-    load_ctrl_done_valid && !load_ctrl_done_ready |=> load_ctrl_done_valid && $stable(load_ctrl_done));
+    load_ctrl_done_valid && !load_ctrl_done_ready |=> load_ctrl_done_valid && $stable(
+      load_ctrl_done
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-    core_dma_rd_req_valid && !core_dma_rd_req_ready |=> core_dma_rd_req_valid && $stable(core_dma_rd_req));
+    core_dma_rd_req_valid && !core_dma_rd_req_ready |=> core_dma_rd_req_valid && $stable(
+      core_dma_rd_req
+  ));
 
   // One load at a time, at most seven reads, all drained before the answer
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_load_ready |-> !busy_q);
@@ -85,20 +89,20 @@ module bal_loader_chk
 endmodule
 
 bind bal_loader bal_loader_chk u_bal_loader_chk (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .ctrl_load_valid           (ctrl_load_valid),
-    .ctrl_load_ready           (ctrl_load_ready),
-    .load_ctrl_done_valid      (load_ctrl_done_valid),
-    .load_ctrl_done_ready      (load_ctrl_done_ready),
-    .load_ctrl_done            (load_ctrl_done),
-    .core_dma_rd_req_valid     (core_dma_rd_req_valid),
-    .core_dma_rd_req_ready     (core_dma_rd_req_ready),
-    .core_dma_rd_req           (core_dma_rd_req),
-    .dma_core_rd_valid         (dma_core_rd_valid),
-    .dma_core_rd_ready         (dma_core_rd_ready),
-    .dma_core_rd_last          (dma_core_rd_last),
-    .load_intrinsic_wr_valid   (load_intrinsic_wr_valid),
-    .load_intrinsic_wr_bank_en (load_intrinsic_wr_bank_en),
-    .load_channel_hd_wr_valid  (load_channel_hd_wr_valid)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .ctrl_load_valid          (ctrl_load_valid),
+    .ctrl_load_ready          (ctrl_load_ready),
+    .load_ctrl_done_valid     (load_ctrl_done_valid),
+    .load_ctrl_done_ready     (load_ctrl_done_ready),
+    .load_ctrl_done           (load_ctrl_done),
+    .core_dma_rd_req_valid    (core_dma_rd_req_valid),
+    .core_dma_rd_req_ready    (core_dma_rd_req_ready),
+    .core_dma_rd_req          (core_dma_rd_req),
+    .dma_core_rd_valid        (dma_core_rd_valid),
+    .dma_core_rd_ready        (dma_core_rd_ready),
+    .dma_core_rd_last         (dma_core_rd_last),
+    .load_intrinsic_wr_valid  (load_intrinsic_wr_valid),
+    .load_intrinsic_wr_bank_en(load_intrinsic_wr_bank_en),
+    .load_channel_hd_wr_valid (load_channel_hd_wr_valid)
 );

@@ -4,21 +4,21 @@ module bal_output_chk
   import bal_pkg::*;
   import bal_core_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     ctrl_out_valid,
-    input logic                     ctrl_out_ready,
-    input logic                     out_ctrl_done_valid,
-    input logic                     out_ctrl_done_ready,
-    input out_done_t                out_ctrl_done,
-    input logic                     core_dma_wr_req_valid,
-    input logic                     core_dma_wr_req_ready,
-    input dma_req_t                 core_dma_wr_req,
-    input logic                     core_dma_wr_valid,
-    input logic                     core_dma_wr_ready,
-    input logic [AXI_DATA_BITS-1:0] core_dma_wr_data,
-    input logic                     core_dma_wr_last,
-    input logic                     dma_core_wr_done
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ctrl_out_valid,
+    input logic                          ctrl_out_ready,
+    input logic                          out_ctrl_done_valid,
+    input logic                          out_ctrl_done_ready,
+    input out_done_t                     out_ctrl_done,
+    input logic                          core_dma_wr_req_valid,
+    input logic                          core_dma_wr_req_ready,
+    input dma_req_t                      core_dma_wr_req,
+    input logic                          core_dma_wr_valid,
+    input logic                          core_dma_wr_ready,
+    input logic      [AXI_DATA_BITS-1:0] core_dma_wr_data,
+    input logic                          core_dma_wr_last,
+    input logic                          dma_core_wr_done
 );
 
   localparam int unsigned BEAT_BITS = DMA_BYTES_BITS - 4;
@@ -50,7 +50,7 @@ module bal_output_chk
         beats_q     <= '0;
       end
       if (req_fire) begin
-        requested_q      <= 1'b1;
+        requested_q <= 1'b1;
         beats_expected_q <= BEAT_BITS'((core_dma_wr_req.bytes + DMA_BYTES_BITS'(AXI_BEAT_BYTES - 1)) >> 5);
       end
       if (beat_fire) beats_q <= beats_q + 1'b1;
@@ -73,12 +73,19 @@ module bal_output_chk
 
   // Held channels keep their payload
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_ctrl_done_valid && !out_ctrl_done_ready |=> out_ctrl_done_valid && $stable(out_ctrl_done));
+    out_ctrl_done_valid && !out_ctrl_done_ready |=> out_ctrl_done_valid && $stable(
+      out_ctrl_done
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-    core_dma_wr_req_valid && !core_dma_wr_req_ready |=> core_dma_wr_req_valid && $stable(core_dma_wr_req));
+    core_dma_wr_req_valid && !core_dma_wr_req_ready |=> core_dma_wr_req_valid && $stable(
+      core_dma_wr_req
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-    core_dma_wr_valid && !core_dma_wr_ready |=> core_dma_wr_valid && $stable(core_dma_wr_data)
-                                               && $stable(core_dma_wr_last));
+    core_dma_wr_valid && !core_dma_wr_ready |=> core_dma_wr_valid && $stable(
+      core_dma_wr_data
+  ) && $stable(
+      core_dma_wr_last
+  ));
 
   // One request per command
   assert property (@(posedge clk) disable iff (!rst_n) core_dma_wr_req_valid |-> busy_q && !requested_q);

@@ -17,8 +17,8 @@ module bal_cnp_network
   localparam int unsigned LAST = DC_MAX - 1;
 
   typedef enum logic [1:0] {
-    ECN_FORWARD   = 2'd0,
-    ECN_BACKWARD   = 2'd1,
+    ECN_FORWARD = 2'd0,
+    ECN_BACKWARD = 2'd1,
     ECN_MERGE = 2'd2
   } ecn_kind_e;
 
@@ -76,7 +76,7 @@ module bal_cnp_network
   function automatic int unsigned merge_time(int unsigned p);
     int unsigned forward_in;
     int unsigned backward_in;
-    forward_in = forward_time(p - 1);
+    forward_in  = forward_time(p - 1);
     backward_in = backward_time(p + 1);
     return (forward_in > backward_in) ? forward_in : backward_in;
   endfunction
@@ -105,7 +105,7 @@ module bal_cnp_network
 
   logic    [LATENCY-1:0] start_q;
   logic    [  LATENCY:0] start_tap;
-  stream_t               forward_stream[  LAST];
+  stream_t               forward_stream [  LAST];
   stream_t               backward_stream[1:LAST];
 
   // Delay the start per ECN
@@ -114,10 +114,10 @@ module bal_cnp_network
     else start_q <= {start_q[LATENCY-2:0], in_start};
   end
 
-  assign start_tap        = {start_q, in_start};
+  assign start_tap             = {start_q, in_start};
 
   // Feed the chain ends
-  assign forward_stream[0]    = '{certain_zero: in_certain_zero[0], couple: in_couple[0]};
+  assign forward_stream[0]     = '{certain_zero: in_certain_zero[0], couple: in_couple[0]};
   assign backward_stream[LAST] = '{certain_zero: in_certain_zero[LAST], couple: in_couple[LAST]};
 
   for (genvar p = 1; p < LAST; p++) begin : g_position
@@ -165,7 +165,7 @@ module bal_cnp_network
         .out_data(input_far)
     );
 
-    assign forward_input = FORWARD_FIRST ? input_near : input_far;
+    assign forward_input  = FORWARD_FIRST ? input_near : input_far;
     assign backward_input = FORWARD_FIRST ? input_far : input_near;
 
     // Forward F_p = ECN(F_(p-1), U_p)

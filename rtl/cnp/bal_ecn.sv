@@ -89,8 +89,8 @@ module bal_ecn
   logic                                     emit_take;
   logic                                     out_certain_zero_q;
   logic                                     out_valid_q;
-  logic        [           LLR_BITS-1:0]    out_llr_q;
-  logic        [            GF_BITS-1:0]    out_sym_q;
+  logic        [   LLR_BITS-1:0]            out_llr_q;
+  logic        [    GF_BITS-1:0]            out_sym_q;
 
   // Read a stream position, from the port while it arrives
   function automatic ecn_couple_t read_stream(ecn_couple_t [T-1:0] buffer, ecn_couple_t port,

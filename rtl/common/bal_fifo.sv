@@ -8,22 +8,22 @@ module bal_fifo #(
     input  logic                       rst_n,
     input  logic                       push_valid,
     output logic                       push_ready,
-    input  logic [WIDTH-1:0]           push_data,
+    input  logic [          WIDTH-1:0] push_data,
     output logic                       pop_valid,
     input  logic                       pop_ready,
-    output logic [WIDTH-1:0]           pop_data,
+    output logic [          WIDTH-1:0] pop_data,
     output logic [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam int unsigned PTR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
 
-  logic [DEPTH-1:0][WIDTH-1:0] storage_q;
-  logic [PTR_BITS-1:0]         read_ptr_q;
-  logic [PTR_BITS-1:0]         write_ptr_q;
-  logic [COUNT_BITS-1:0]       count_q;
-  logic                        push_fire;
-  logic                        pop_fire;
+  logic [     DEPTH-1:0][WIDTH-1:0] storage_q;
+  logic [  PTR_BITS-1:0]            read_ptr_q;
+  logic [  PTR_BITS-1:0]            write_ptr_q;
+  logic [COUNT_BITS-1:0]            count_q;
+  logic                             push_fire;
+  logic                             pop_fire;
 
   assign push_ready = (count_q != COUNT_BITS'(DEPTH));
   assign pop_valid  = (count_q != '0);

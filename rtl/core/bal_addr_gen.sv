@@ -7,15 +7,15 @@ module bal_addr_gen
 #(
     parameter build_e BUILD = BUILD_LARGE
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   ctrl_addr_req_valid,
-    input  slot_req_t                              ctrl_addr_req,
-    output logic                                   addr_slot_valid,
-    output slot_t                                  addr_slot,
-    output slot_col_t [DC_MAX-1:0]                 addr_slot_col,
-    output logic [DC_MAX-1:0][build_cnps(BUILD)-1:0] addr_slot_known_zero,
-    output logic [DC_MAX-1:0][GF_BITS-1:0]         addr_slot_coef
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          ctrl_addr_req_valid,
+    input  slot_req_t                                     ctrl_addr_req,
+    output logic                                          addr_slot_valid,
+    output slot_t                                         addr_slot,
+    output slot_col_t [DC_MAX-1:0]                        addr_slot_col,
+    output logic      [DC_MAX-1:0][build_cnps(BUILD)-1:0] addr_slot_known_zero,
+    output logic      [DC_MAX-1:0][          GF_BITS-1:0] addr_slot_coef
 );
 
   localparam int unsigned P = build_cnps(BUILD);
@@ -29,49 +29,49 @@ module bal_addr_gen
   typedef logic signed [TH_BITS-1:0] threshold_t;
 
   // Request stage
-  logic                                  valid_s1;
-  slot_req_t                             req_s1;
-  logic [DC_MAX-1:0][U_BITS-1:0]         offset_s1;
-  threshold_t                            remaining_s1;
-  logic [DC_MAX-1:0][U_BITS-1:0]         offset_next;
-  logic [DC_MAX-1:0][SHIFT_BITS-1:0]     shift_next;
+  logic                                            valid_s1;
+  slot_req_t                                       req_s1;
+  logic       [    DC_MAX-1:0][        U_BITS-1:0] offset_s1;
+  threshold_t                                      remaining_s1;
+  logic       [    DC_MAX-1:0][        U_BITS-1:0] offset_next;
+  logic       [    DC_MAX-1:0][    SHIFT_BITS-1:0] shift_next;
 
   // Lane quotient stage
-  logic                                  valid_s2;
-  slot_req_t                             req_s2;
-  logic [DC_MAX-1:0][U_BITS-1:0]         offset_s2;
-  logic [DC_MAX-1:0][P-1:0]              above_s2;
-  threshold_t [DC_MAX-1:0]               threshold_s2;
+  logic                                            valid_s2;
+  slot_req_t                                       req_s2;
+  logic       [    DC_MAX-1:0][        U_BITS-1:0] offset_s2;
+  logic       [    DC_MAX-1:0][             P-1:0] above_s2;
+  threshold_t [    DC_MAX-1:0]                     threshold_s2;
 
   // Group stage
-  logic                                  valid_s3;
-  slot_req_t                             req_s3;
-  logic [DC_MAX-1:0][LANE_BITS-1:0]      rotation_s3;
-  logic [DC_MAX-1:0][W_BITS-1:0]         group_s3;
-  threshold_t [DC_MAX-1:0]               threshold_s3;
-  logic [DC_MAX-1:0][LANE_BITS-1:0]      rotation_next;
-  logic [DC_MAX-1:0][W_BITS-1:0]         group_next;
+  logic                                            valid_s3;
+  slot_req_t                                       req_s3;
+  logic       [    DC_MAX-1:0][     LANE_BITS-1:0] rotation_s3;
+  logic       [    DC_MAX-1:0][        W_BITS-1:0] group_s3;
+  threshold_t [    DC_MAX-1:0]                     threshold_s3;
+  logic       [    DC_MAX-1:0][     LANE_BITS-1:0] rotation_next;
+  logic       [    DC_MAX-1:0][        W_BITS-1:0] group_next;
 
   // Bank stage, where the shifts and lifting size are no longer read
-  logic                                  valid_s4;
+  logic                                            valid_s4;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_req_t                             req_s4;
+  slot_req_t                                       req_s4;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [DC_MAX-1:0][LANE_BITS-1:0]      rotation_s4;
-  logic [DC_MAX-1:0][BANK_BITS-1:0]      bank_s4;
-  logic [DC_MAX-1:0][GROUP_ROW_BITS-1:0] row_s4;
-  logic [DC_MAX-1:0][P-1:0]              known_zero_s4;
-  logic [DC_MAX-1:0][BANK_BITS-1:0]      bank_next;
-  logic [DC_MAX-1:0][GROUP_ROW_BITS-1:0] row_next;
-  logic [DC_MAX-1:0][P-1:0]              known_zero_next;
+  logic       [    DC_MAX-1:0][     LANE_BITS-1:0] rotation_s4;
+  logic       [    DC_MAX-1:0][     BANK_BITS-1:0] bank_s4;
+  logic       [    DC_MAX-1:0][GROUP_ROW_BITS-1:0] row_s4;
+  logic       [    DC_MAX-1:0][             P-1:0] known_zero_s4;
+  logic       [    DC_MAX-1:0][     BANK_BITS-1:0] bank_next;
+  logic       [    DC_MAX-1:0][GROUP_ROW_BITS-1:0] row_next;
+  logic       [    DC_MAX-1:0][             P-1:0] known_zero_next;
 
   // Phase stage
-  logic [DC_MAX-1:0][PHASE_BITS-1:0]     phase_next;
-  logic [PHASE_BITS-1:0]                 phases_m1_next;
+  logic       [    DC_MAX-1:0][    PHASE_BITS-1:0] phase_next;
+  logic       [PHASE_BITS-1:0]                     phases_m1_next;
 
-  logic [W_BITS-1:0] width_s1;
-  logic [W_BITS-1:0] width_s2;
-  logic [W_BITS-1:0] width_s3;
+  logic       [    W_BITS-1:0]                     width_s1;
+  logic       [    W_BITS-1:0]                     width_s2;
+  logic       [    W_BITS-1:0]                     width_s3;
 
   assign width_s1 = W_BITS'(req_s1.z >> LANE_BITS);
   assign width_s2 = W_BITS'(req_s2.z >> LANE_BITS);

@@ -11,15 +11,15 @@ module bal_c2v_mem
     localparam int unsigned DEPTH = FRAMES * (BANK_DEPTH_SYMBOLS / P) * build_nm(BUILD),
     localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
-    input  logic                                  clk,
-    input  logic                                  engine_c2v_rd_row,
-    input  logic [BANKS-1:0]                      engine_c2v_rd_bank_en,
-    input  logic [BANKS-1:0][ADDR_BITS-1:0]       engine_c2v_rd_addr,
-    output logic [BANKS-1:0][WORD_BITS-1:0]       c2v_engine_rd_data,
-    input  logic                                  engine_c2v_wr_row,
-    input  logic [BANKS-1:0]                      engine_c2v_wr_bank_en,
-    input  logic [BANKS-1:0][ADDR_BITS-1:0]       engine_c2v_wr_addr,
-    input  logic [BANKS-1:0][WORD_BITS-1:0]       engine_c2v_wr_data
+    input  logic                            clk,
+    input  logic                            engine_c2v_rd_row,
+    input  logic [BANKS-1:0]                engine_c2v_rd_bank_en,
+    input  logic [BANKS-1:0][ADDR_BITS-1:0] engine_c2v_rd_addr,
+    output logic [BANKS-1:0][WORD_BITS-1:0] c2v_engine_rd_data,
+    input  logic                            engine_c2v_wr_row,
+    input  logic [BANKS-1:0]                engine_c2v_wr_bank_en,
+    input  logic [BANKS-1:0][ADDR_BITS-1:0] engine_c2v_wr_addr,
+    input  logic [BANKS-1:0][WORD_BITS-1:0] engine_c2v_wr_data
 );
 
   logic                                      rd_row_q;

@@ -8,25 +8,25 @@ module bal_chd_mem
     localparam int unsigned P = build_cnps(BUILD),
     localparam int unsigned ROW_BITS = build_row_bits(BUILD)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      load_channel_hd_wr_valid,
-    input  logic [DEC_BUF_BITS-1:0]                   load_channel_hd_wr_buf,
-    input  logic [BANK_BITS-1:0]                      load_channel_hd_wr_bank,
-    input  logic [ROW_BITS-1:0]                       load_channel_hd_wr_row,
-    input  logic [P-1:0][GF_BITS-1:0]                 load_channel_hd_wr_data,
-    input  logic                                      out_channel_hd_rd_valid,
-    input  logic [DEC_BUF_BITS-1:0]                   out_channel_hd_rd_buf,
-    input  logic [BANK_BITS-1:0]                      out_channel_hd_rd_bank,
-    input  logic [ROW_BITS-1:0]                       out_channel_hd_rd_row,
-    output logic [P-1:0][GF_BITS-1:0]                 channel_hd_out_rd_data
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 load_channel_hd_wr_valid,
+    input  logic [DEC_BUF_BITS-1:0]              load_channel_hd_wr_buf,
+    input  logic [   BANK_BITS-1:0]              load_channel_hd_wr_bank,
+    input  logic [    ROW_BITS-1:0]              load_channel_hd_wr_row,
+    input  logic [           P-1:0][GF_BITS-1:0] load_channel_hd_wr_data,
+    input  logic                                 out_channel_hd_rd_valid,
+    input  logic [DEC_BUF_BITS-1:0]              out_channel_hd_rd_buf,
+    input  logic [   BANK_BITS-1:0]              out_channel_hd_rd_bank,
+    input  logic [    ROW_BITS-1:0]              out_channel_hd_rd_row,
+    output logic [           P-1:0][GF_BITS-1:0] channel_hd_out_rd_data
 );
 
   localparam int unsigned G = build_groups_per_bank(BUILD);
   localparam int unsigned DEPTH = DEC_BUFS * G;
 
-  logic [BANK_BITS-1:0]                        out_bank_q;
-  logic [BANKS-1:0][P-1:0][GF_BITS-1:0]        out_bank_data;
+  logic [BANK_BITS-1:0]                     out_bank_q;
+  logic [    BANKS-1:0][P-1:0][GF_BITS-1:0] out_bank_data;
 
   // Remember the requested bank
   always_ff @(posedge clk or negedge rst_n) begin

@@ -61,18 +61,18 @@ package bal_core_pkg;
 
   // Output command from the engine
   typedef struct packed {
-    core_job_t                 job;
-    code_slot_t                code;
-    logic [DEC_BUF_BITS-1:0]   dec_buf;
-    status_e                   status;
-    logic [ITER_BITS-1:0]      iterations;
+    core_job_t               job;
+    code_slot_t              code;
+    logic [DEC_BUF_BITS-1:0] dec_buf;
+    status_e                 status;
+    logic [ITER_BITS-1:0]    iterations;
   } out_cmd_t;
 
   // Output answer
   typedef struct packed {
-    job_result_t               result;
-    logic [DEC_BUF_BITS-1:0]   dec_buf;
-    logic                      error;
+    job_result_t             result;
+    logic [DEC_BUF_BITS-1:0] dec_buf;
+    logic                    error;
   } out_done_t;
 
 endpackage

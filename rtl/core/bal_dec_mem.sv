@@ -11,32 +11,32 @@ module bal_dec_mem
     localparam int unsigned DEPTH = BANK_DEPTH_SYMBOLS / P,
     localparam int unsigned ROW_BITS = $clog2(DEPTH)
 ) (
-    input  logic                               clk,
-    input  logic [DEC_BUF_BITS-1:0]            engine_dec_rd_buf,
-    input  logic [BANKS-1:0]                   engine_dec_rd_bank_en,
-    input  logic [BANKS-1:0][ROW_BITS-1:0]     engine_dec_rd_row,
-    output logic [BANKS-1:0][WORD_BITS-1:0]    dec_engine_rd_data,
-    input  logic [DEC_BUF_BITS-1:0]            engine_dec_wr_buf,
-    input  logic [BANKS-1:0]                   engine_dec_wr_bank_en,
-    input  logic [BANKS-1:0][ROW_BITS-1:0]     engine_dec_wr_row,
-    input  logic [BANKS-1:0][WORD_BITS-1:0]    engine_dec_wr_data,
-    input  logic                               out_dec_rd_valid,
-    input  logic [DEC_BUF_BITS-1:0]            out_dec_rd_buf,
-    input  logic [BANK_BITS-1:0]               out_dec_rd_bank,
-    input  logic [ROW_BITS-1:0]                out_dec_rd_row,
-    output logic [WORD_BITS-1:0]               dec_out_rd_data
+    input  logic                                   clk,
+    input  logic [DEC_BUF_BITS-1:0]                engine_dec_rd_buf,
+    input  logic [       BANKS-1:0]                engine_dec_rd_bank_en,
+    input  logic [       BANKS-1:0][ ROW_BITS-1:0] engine_dec_rd_row,
+    output logic [       BANKS-1:0][WORD_BITS-1:0] dec_engine_rd_data,
+    input  logic [DEC_BUF_BITS-1:0]                engine_dec_wr_buf,
+    input  logic [       BANKS-1:0]                engine_dec_wr_bank_en,
+    input  logic [       BANKS-1:0][ ROW_BITS-1:0] engine_dec_wr_row,
+    input  logic [       BANKS-1:0][WORD_BITS-1:0] engine_dec_wr_data,
+    input  logic                                   out_dec_rd_valid,
+    input  logic [DEC_BUF_BITS-1:0]                out_dec_rd_buf,
+    input  logic [   BANK_BITS-1:0]                out_dec_rd_bank,
+    input  logic [    ROW_BITS-1:0]                out_dec_rd_row,
+    output logic [   WORD_BITS-1:0]                dec_out_rd_data
 );
 
-  logic [DEC_BUF_BITS-1:0]                          engine_rd_buf_q;
-  logic [DEC_BUF_BITS-1:0]                          out_rd_buf_q;
-  logic [BANK_BITS-1:0]                             out_rd_bank_q;
-  logic [DEC_BUFS-1:0][BANKS-1:0][WORD_BITS-1:0]    bank_rd_data;
+  logic [DEC_BUF_BITS-1:0]                           engine_rd_buf_q;
+  logic [DEC_BUF_BITS-1:0]                           out_rd_buf_q;
+  logic [   BANK_BITS-1:0]                           out_rd_bank_q;
+  logic [    DEC_BUFS-1:0][BANKS-1:0][WORD_BITS-1:0] bank_rd_data;
 
   // Remember each port's buffer
   always_ff @(posedge clk) begin
     engine_rd_buf_q <= engine_dec_rd_buf;
     if (out_dec_rd_valid) begin
-      out_rd_buf_q <= out_dec_rd_buf;
+      out_rd_buf_q  <= out_dec_rd_buf;
       out_rd_bank_q <= out_dec_rd_bank;
     end
   end

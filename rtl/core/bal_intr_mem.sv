@@ -8,24 +8,24 @@ module bal_intr_mem
     localparam int unsigned P = build_cnps(BUILD),
     localparam int unsigned ADDR_BITS = build_intrinsic_addr_bits(BUILD)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 engine_intrinsic_rd_valid,
-    input  logic [INTRINSIC_BUF_BITS-1:0]        engine_intrinsic_rd_buf,
-    input  logic [BANKS-1:0]                     engine_intrinsic_rd_bank_en,
-    input  logic [BANKS-1:0][ADDR_BITS-1:0]      engine_intrinsic_rd_addr,
-    output couple_t [BANKS-1:0][P-1:0]           intrinsic_engine_rd_data,
-    input  logic                                 load_intrinsic_wr_valid,
-    input  logic [INTRINSIC_BUF_BITS-1:0]        load_intrinsic_wr_buf,
-    input  logic [BANKS-1:0]                     load_intrinsic_wr_bank_en,
-    input  logic [BANKS-1:0][ADDR_BITS-1:0]      load_intrinsic_wr_addr,
-    input  couple_t [BANKS-1:0][P-1:0]           load_intrinsic_wr_data
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            engine_intrinsic_rd_valid,
+    input  logic    [INTRINSIC_BUF_BITS-1:0]                engine_intrinsic_rd_buf,
+    input  logic    [             BANKS-1:0]                engine_intrinsic_rd_bank_en,
+    input  logic    [             BANKS-1:0][ADDR_BITS-1:0] engine_intrinsic_rd_addr,
+    output couple_t [             BANKS-1:0][        P-1:0] intrinsic_engine_rd_data,
+    input  logic                                            load_intrinsic_wr_valid,
+    input  logic    [INTRINSIC_BUF_BITS-1:0]                load_intrinsic_wr_buf,
+    input  logic    [             BANKS-1:0]                load_intrinsic_wr_bank_en,
+    input  logic    [             BANKS-1:0][ADDR_BITS-1:0] load_intrinsic_wr_addr,
+    input  couple_t [             BANKS-1:0][        P-1:0] load_intrinsic_wr_data
 );
 
   localparam int unsigned DEPTH = build_intrinsic_depth(BUILD);
 
-  logic [INTRINSIC_BUF_BITS-1:0]                  read_buf_q;
-  couple_t [INTRINSIC_BUFS-1:0][BANKS-1:0][P-1:0] bank_data;
+  logic    [INTRINSIC_BUF_BITS-1:0]                   read_buf_q;
+  couple_t [    INTRINSIC_BUFS-1:0][BANKS-1:0][P-1:0] bank_data;
 
   // Remember the returning buffer
   always_ff @(posedge clk or negedge rst_n) begin

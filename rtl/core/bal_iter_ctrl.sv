@@ -7,52 +7,52 @@ module bal_iter_ctrl
 #(
     parameter build_e BUILD = BUILD_LARGE
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Jobs and results
     input  logic                       scheduler_core_job_valid,
     output logic                       scheduler_core_job_ready,
     input  core_job_t                  scheduler_core_job,
     input  logic                       scheduler_core_abort_valid,
-    input  logic [JOB_BITS-1:0]        scheduler_core_abort_job,
+    input  logic        [JOB_BITS-1:0] scheduler_core_abort_job,
     output logic                       core_scheduler_result_valid,
     input  logic                       core_scheduler_result_ready,
     output job_result_t                core_scheduler_result,
 
     // Code slot read
-    output logic                       core_code_rd_valid,
-    output logic [CODE_SLOT_BITS-1:0]  core_code_rd_slot,
-    input  code_slot_t                 code_core_rd_data,
+    output logic                            core_code_rd_valid,
+    output logic       [CODE_SLOT_BITS-1:0] core_code_rd_slot,
+    input  code_slot_t                      code_core_rd_data,
 
     // Load commands
-    output logic                       ctrl_load_valid,
-    input  logic                       ctrl_load_ready,
-    output load_cmd_t                  ctrl_load,
-    output logic                       ctrl_load_abort,
-    input  logic                       load_ctrl_done_valid,
-    output logic                       load_ctrl_done_ready,
+    output logic       ctrl_load_valid,
+    input  logic       ctrl_load_ready,
+    output load_cmd_t  ctrl_load,
+    output logic       ctrl_load_abort,
+    input  logic       load_ctrl_done_valid,
+    output logic       load_ctrl_done_ready,
     // Only one load is in flight, so the answer needs no index.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  load_done_t                 load_ctrl_done,
+    input  load_done_t load_ctrl_done,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Output commands
-    output logic                       ctrl_out_valid,
-    input  logic                       ctrl_out_ready,
-    output out_cmd_t                   ctrl_out,
-    input  logic                       out_ctrl_done_valid,
-    output logic                       out_ctrl_done_ready,
+    output logic      ctrl_out_valid,
+    input  logic      ctrl_out_ready,
+    output out_cmd_t  ctrl_out,
+    input  logic      out_ctrl_done_valid,
+    output logic      out_ctrl_done_ready,
     // Only one output is in flight, so the answer needs no index.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  out_done_t                  out_ctrl_done,
+    input  out_done_t out_ctrl_done,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Slot issue and slot events
     output logic                       ctrl_addr_req_valid,
     output slot_req_t                  ctrl_addr_req,
     input  logic                       addr_slot_valid,
-    input  logic [PHASE_BITS-1:0]      addr_slot_phases_m1,
+    input  logic      [PHASE_BITS-1:0] addr_slot_phases_m1,
     input  logic                       decide_ctrl_valid,
     input  logic                       decide_ctrl_frame,
     input  logic                       decide_ctrl_changed,
@@ -64,9 +64,9 @@ module bal_iter_ctrl
     input  logic                       write_ctrl_release_frame,
 
     // Statistics outputs
-    output logic                       core_stats_busy,
-    output logic                       core_stats_iter_valid,
-    output logic [ITER_BITS-1:0]       core_stats_iterations
+    output logic                 core_stats_busy,
+    output logic                 core_stats_iter_valid,
+    output logic [ITER_BITS-1:0] core_stats_iterations
 );
 
   localparam int unsigned P = build_cnps(BUILD);
@@ -105,74 +105,74 @@ module bal_iter_ctrl
   } entry_t;
 
   typedef struct packed {
-    frame_state_e             state;
-    logic [DEC_BUF_BITS-1:0]  entry;
-    logic [ITER_BITS-1:0]     iteration;
-    logic                     row;
-    logic [FLIGHT_BITS-1:0]   outstanding;
-    logic                     parity_bad;
-    logic                     changed;
+    frame_state_e            state;
+    logic [DEC_BUF_BITS-1:0] entry;
+    logic [ITER_BITS-1:0]    iteration;
+    logic                    row;
+    logic [FLIGHT_BITS-1:0]  outstanding;
+    logic                    parity_bad;
+    logic                    changed;
   } frame_t;
 
-  entry_t      [DEC_BUFS-1:0]       entry_q;
-  core_job_t   [DEC_BUFS-1:0]       job_q;
-  code_slot_t  [DEC_BUFS-1:0]       code_q;
-  job_result_t [DEC_BUFS-1:0]       result_q;
-  logic        [INTRINSIC_BUFS-1:0] intrinsic_busy_q;
-  frame_t      [FRAMES-1:0]         frame_q;
+  entry_t      [          DEC_BUFS-1:0]                entry_q;
+  core_job_t   [          DEC_BUFS-1:0]                job_q;
+  code_slot_t  [          DEC_BUFS-1:0]                code_q;
+  job_result_t [          DEC_BUFS-1:0]                result_q;
+  logic        [    INTRINSIC_BUFS-1:0]                intrinsic_busy_q;
+  frame_t      [            FRAMES-1:0]                frame_q;
 
   // Issue state
-  logic                        issuing_q;
-  logic                        issue_frame_q;
-  logic [SLOT_BITS-1:0]        issue_slot_q;
-  logic                        last_frame_q;
-  logic [GAP_BITS-1:0]         gap_count_q;
-  logic [GAP_BITS-1:0]         gap_target_q;
-  logic                        gap_wait_q;
-  logic [FLIGHT_BITS-1:0]      in_flight_q;
+  logic                                                issuing_q;
+  logic                                                issue_frame_q;
+  logic        [         SLOT_BITS-1:0]                issue_slot_q;
+  logic                                                last_frame_q;
+  logic        [          GAP_BITS-1:0]                gap_count_q;
+  logic        [          GAP_BITS-1:0]                gap_target_q;
+  logic                                                gap_wait_q;
+  logic        [       FLIGHT_BITS-1:0]                in_flight_q;
 
   // Held handshake selections
-  logic                        out_pending_q;
-  logic [DEC_BUF_BITS-1:0]     out_entry_q;
-  logic                        result_pending_q;
-  logic [DEC_BUF_BITS-1:0]     result_entry_q;
+  logic                                                out_pending_q;
+  logic        [      DEC_BUF_BITS-1:0]                out_entry_q;
+  logic                                                result_pending_q;
+  logic        [      DEC_BUF_BITS-1:0]                result_entry_q;
 
-  logic                          accept;
-  logic                          free_entry_found;
-  logic [DEC_BUF_BITS-1:0]       free_entry;
-  logic                          free_intrinsic_found;
-  logic [INTRINSIC_BUF_BITS-1:0] free_intrinsic;
-  logic                          load_busy;
-  logic                          load_cmd_found;
-  logic [DEC_BUF_BITS-1:0]       load_cmd_entry;
-  logic                          output_busy;
-  logic                          out_found;
-  logic [DEC_BUF_BITS-1:0]       out_found_entry;
-  logic                          result_found;
-  logic [DEC_BUF_BITS-1:0]       result_found_entry;
-  logic                          ready_found;
-  logic [DEC_BUF_BITS-1:0]       ready_entry;
-  logic                          frame_free_found;
-  logic                          frame_free;
-  logic                          start_frame;
-  logic                          gap_open;
-  logic                          issue_now;
-  logic                          issue_last;
-  logic                          select_valid;
-  logic                          select_frame;
-  logic [FRAMES-1:0]             frame_ready;
-  logic [FRAMES-1:0]             frame_drained;
-  logic [FRAMES-1:0]             frame_finish;
-  status_e [FRAMES-1:0]          frame_status;
-  logic [FRAMES-1:0][ITER_BITS-1:0] frame_iterations;
-  logic [FRAMES-1:0][ITER_BITS-1:0] frame_limit;
-  logic [FRAMES-1:0][SLOT_BITS-1:0] frame_slots;
-  logic                        out_fire;
-  logic                        result_fire;
-  logic                        load_fire;
-  logic [DEC_BUF_BITS-1:0]     issue_entry;
-  logic                        issue_frame;
-  logic [SLOT_BITS-1:0]        issue_slot;
+  logic                                                accept;
+  logic                                                free_entry_found;
+  logic        [      DEC_BUF_BITS-1:0]                free_entry;
+  logic                                                free_intrinsic_found;
+  logic        [INTRINSIC_BUF_BITS-1:0]                free_intrinsic;
+  logic                                                load_busy;
+  logic                                                load_cmd_found;
+  logic        [      DEC_BUF_BITS-1:0]                load_cmd_entry;
+  logic                                                output_busy;
+  logic                                                out_found;
+  logic        [      DEC_BUF_BITS-1:0]                out_found_entry;
+  logic                                                result_found;
+  logic        [      DEC_BUF_BITS-1:0]                result_found_entry;
+  logic                                                ready_found;
+  logic        [      DEC_BUF_BITS-1:0]                ready_entry;
+  logic                                                frame_free_found;
+  logic                                                frame_free;
+  logic                                                start_frame;
+  logic                                                gap_open;
+  logic                                                issue_now;
+  logic                                                issue_last;
+  logic                                                select_valid;
+  logic                                                select_frame;
+  logic        [            FRAMES-1:0]                frame_ready;
+  logic        [            FRAMES-1:0]                frame_drained;
+  logic        [            FRAMES-1:0]                frame_finish;
+  status_e     [            FRAMES-1:0]                frame_status;
+  logic        [            FRAMES-1:0][ITER_BITS-1:0] frame_iterations;
+  logic        [            FRAMES-1:0][ITER_BITS-1:0] frame_limit;
+  logic        [            FRAMES-1:0][SLOT_BITS-1:0] frame_slots;
+  logic                                                out_fire;
+  logic                                                result_fire;
+  logic                                                load_fire;
+  logic        [      DEC_BUF_BITS-1:0]                issue_entry;
+  logic                                                issue_frame;
+  logic        [         SLOT_BITS-1:0]                issue_slot;
 
   // Find free resources and work
   always_comb begin
@@ -240,11 +240,11 @@ module bal_iter_ctrl
   // Read the code slot
   always_comb begin
     core_code_rd_valid = 1'b0;
-    core_code_rd_slot = '0;
+    core_code_rd_slot  = '0;
     for (int e = 0; e < DEC_BUFS; e++) begin
       if (entry_q[e].state == ENTRY_CODE) begin
         core_code_rd_valid = 1'b1;
-        core_code_rd_slot = job_q[e].code_slot;
+        core_code_rd_slot  = job_q[e].code_slot;
       end
     end
   end
@@ -336,7 +336,7 @@ module bal_iter_ctrl
     end else begin
       if (select_valid) begin
         issue_frame_q <= select_frame;
-        last_frame_q <= select_frame;
+        last_frame_q  <= select_frame;
       end
       if ((issuing_q || select_valid) && (issue_last || entry_q[issue_entry].abort_requested)) begin
         issuing_q <= 1'b0;
@@ -348,12 +348,12 @@ module bal_iter_ctrl
 
       if (issue_now) begin
         gap_count_q <= GAP_BITS'(1);
-        gap_wait_q <= 1'b1;
+        gap_wait_q  <= 1'b1;
       end else if (gap_count_q != '1) begin
         gap_count_q <= gap_count_q + 1'b1;
       end
       if (addr_slot_valid) begin
-        gap_wait_q <= 1'b0;
+        gap_wait_q   <= 1'b0;
         gap_target_q <= GAP_BITS'(slot_period(NM, int'(addr_slot_phases_m1) + 1));
       end
 
@@ -448,7 +448,7 @@ module bal_iter_ctrl
               frame_q[f].state <= FRAME_FREE;
             end else if (frame_drained[f]) begin
               frame_q[f].state <= FRAME_READY;
-              frame_q[f].row <= !frame_q[f].row;
+              frame_q[f].row   <= !frame_q[f].row;
               if (frame_q[f].row) begin
                 frame_q[f].iteration <= frame_q[f].iteration + 1'b1;
                 frame_q[f].parity_bad <= 1'b0;
@@ -541,9 +541,10 @@ module bal_iter_ctrl
       // Abort a running job
       if (scheduler_core_abort_valid) begin
         for (int e = 0; e < DEC_BUFS; e++) begin
-          if (job_q[e].job == scheduler_core_abort_job && !frame_decided(DEC_BUF_BITS'(e))
-              && entry_q[e].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD,
-                                          ENTRY_READY, ENTRY_DECODE}) begin
+          if (job_q[e].job == scheduler_core_abort_job && !frame_decided(
+                  DEC_BUF_BITS'(e)
+              ) && entry_q[e].state inside {ENTRY_CODE, ENTRY_CODE_WAIT, ENTRY_LOAD_CMD, ENTRY_LOAD,
+                                            ENTRY_READY, ENTRY_DECODE}) begin
             entry_q[e].abort_requested <= 1'b1;
           end
         end
@@ -552,7 +553,7 @@ module bal_iter_ctrl
       // Start the output
       if (!out_pending_q && out_found && !output_busy) begin
         out_pending_q <= 1'b1;
-        out_entry_q <= out_found_entry;
+        out_entry_q   <= out_found_entry;
       end else if (out_fire) begin
         out_pending_q <= 1'b0;
         entry_q[out_entry_q].state <= ENTRY_OUTPUT;
@@ -561,7 +562,7 @@ module bal_iter_ctrl
       // Start the result
       if (!result_pending_q && result_found) begin
         result_pending_q <= 1'b1;
-        result_entry_q <= result_found_entry;
+        result_entry_q   <= result_found_entry;
       end else if (result_fire) begin
         result_pending_q <= 1'b0;
         entry_q[result_entry_q].state <= ENTRY_FREE;

@@ -9,35 +9,35 @@ module bal_loader
     localparam int unsigned ROW_BITS = build_row_bits(BUILD),
     localparam int unsigned ADDR_BITS = build_intrinsic_addr_bits(BUILD)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 ctrl_load_valid,
-    output logic                                 ctrl_load_ready,
-    input  load_cmd_t                            ctrl_load,
-    input  logic                                 ctrl_load_abort,
-    output logic                                 load_ctrl_done_valid,
-    input  logic                                 load_ctrl_done_ready,
-    output load_done_t                           load_ctrl_done,
-    output logic [LLR_TABLE_BITS-1:0]            core_regs_table_sel,
-    input  llr_table_t                           regs_core_table,
-    output logic                                 core_dma_rd_req_valid,
-    input  logic                                 core_dma_rd_req_ready,
-    output dma_req_t                             core_dma_rd_req,
-    input  logic                                 dma_core_rd_valid,
-    output logic                                 dma_core_rd_ready,
-    input  logic [AXI_DATA_BITS-1:0]             dma_core_rd_data,
-    input  logic                                 dma_core_rd_last,
-    input  logic                                 dma_core_rd_error,
-    output logic                                 load_intrinsic_wr_valid,
-    output logic [INTRINSIC_BUF_BITS-1:0]        load_intrinsic_wr_buf,
-    output logic [BANKS-1:0]                     load_intrinsic_wr_bank_en,
-    output logic [BANKS-1:0][ADDR_BITS-1:0]      load_intrinsic_wr_addr,
-    output couple_t [BANKS-1:0][P-1:0]           load_intrinsic_wr_data,
-    output logic                                 load_channel_hd_wr_valid,
-    output logic [DEC_BUF_BITS-1:0]              load_channel_hd_wr_buf,
-    output logic [BANK_BITS-1:0]                 load_channel_hd_wr_bank,
-    output logic [ROW_BITS-1:0]                  load_channel_hd_wr_row,
-    output logic [P-1:0][GF_BITS-1:0]            load_channel_hd_wr_data
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               ctrl_load_valid,
+    output logic                                               ctrl_load_ready,
+    input  load_cmd_t                                          ctrl_load,
+    input  logic                                               ctrl_load_abort,
+    output logic                                               load_ctrl_done_valid,
+    input  logic                                               load_ctrl_done_ready,
+    output load_done_t                                         load_ctrl_done,
+    output logic       [    LLR_TABLE_BITS-1:0]                core_regs_table_sel,
+    input  llr_table_t                                         regs_core_table,
+    output logic                                               core_dma_rd_req_valid,
+    input  logic                                               core_dma_rd_req_ready,
+    output dma_req_t                                           core_dma_rd_req,
+    input  logic                                               dma_core_rd_valid,
+    output logic                                               dma_core_rd_ready,
+    input  logic       [     AXI_DATA_BITS-1:0]                dma_core_rd_data,
+    input  logic                                               dma_core_rd_last,
+    input  logic                                               dma_core_rd_error,
+    output logic                                               load_intrinsic_wr_valid,
+    output logic       [INTRINSIC_BUF_BITS-1:0]                load_intrinsic_wr_buf,
+    output logic       [             BANKS-1:0]                load_intrinsic_wr_bank_en,
+    output logic       [             BANKS-1:0][ADDR_BITS-1:0] load_intrinsic_wr_addr,
+    output couple_t    [             BANKS-1:0][        P-1:0] load_intrinsic_wr_data,
+    output logic                                               load_channel_hd_wr_valid,
+    output logic       [      DEC_BUF_BITS-1:0]                load_channel_hd_wr_buf,
+    output logic       [         BANK_BITS-1:0]                load_channel_hd_wr_bank,
+    output logic       [          ROW_BITS-1:0]                load_channel_hd_wr_row,
+    output logic       [                 P-1:0][  GF_BITS-1:0] load_channel_hd_wr_data
 );
 
   localparam int unsigned WORDS = (N_MAX * GF_BITS) / AXI_DATA_BITS;
@@ -51,14 +51,14 @@ module bal_loader
 
   // Frame shape
   typedef struct packed {
-    logic [Z_BITS-1:0]       z;
-    logic [DC_BITS-1:0]      dc;
+    logic [Z_BITS-1:0]                 z;
+    logic [DC_BITS-1:0]                dc;
     logic [GROUPS_PER_COLUMN_BITS-1:0] groups_per_column;
-    logic [SYM_IDX_BITS-1:0] info_stored;
-    logic [DMA_BYTES_BITS-1:0] frame_bytes;
-    logic                    single_beat;
-    logic [GROUPS_PER_FRAME_BITS-1:0] groups;
-    logic [BANK_BITS-1:0]    banks;
+    logic [SYM_IDX_BITS-1:0]           info_stored;
+    logic [DMA_BYTES_BITS-1:0]         frame_bytes;
+    logic                              single_beat;
+    logic [GROUPS_PER_FRAME_BITS-1:0]  groups;
+    logic [BANK_BITS-1:0]              banks;
   } load_geometry_t;
 
   typedef enum logic [2:0] {
@@ -72,50 +72,50 @@ module bal_loader
   } load_state_e;
 
   // Loader control state
-  load_state_e             state_q;
-  load_cmd_t               cmd_q;
-  load_geometry_t          geometry_q;
-  llr_table_t              table_q;
-  logic                    abort_q;
-  logic                    error_q;
-  logic [SYM_IDX_BITS-1:0] symbols_q;
-  logic                    accept;
-  logic                    awake_q;
+  load_state_e                                                 state_q;
+  load_cmd_t                                                   cmd_q;
+  load_geometry_t                                              geometry_q;
+  llr_table_t                                                  table_q;
+  logic                                                        abort_q;
+  logic                                                        error_q;
+  logic           [         SYM_IDX_BITS-1:0]                  symbols_q;
+  logic                                                        accept;
+  logic                                                        awake_q;
 
   // Frame shape
-  logic [SYM_IDX_BITS-1:0] info_stored;
-  logic [SYM_IDX_BITS-1:0] stored;
-  logic [SYM_IDX_BITS+2:0] stored_bits;
-  logic [GROUPS_PER_FRAME_BITS-1:0] groups;
+  logic           [         SYM_IDX_BITS-1:0]                  info_stored;
+  logic           [         SYM_IDX_BITS-1:0]                  stored;
+  logic           [         SYM_IDX_BITS+2:0]                  stored_bits;
+  logic           [GROUPS_PER_FRAME_BITS-1:0]                  groups;
 
   // Phase handshakes
-  logic                    fetch_start;
-  logic                    fetch_done;
-  logic                    fetch_error;
-  logic                    gather_start;
-  logic                    gather_done;
-  logic                    sweep_start;
-  logic                    sweep_done;
+  logic                                                        fetch_start;
+  logic                                                        fetch_done;
+  logic                                                        fetch_error;
+  logic                                                        gather_start;
+  logic                                                        gather_done;
+  logic                                                        sweep_start;
+  logic                                                        sweep_done;
 
   // Count memory ports
-  logic                    fetch_count_rd_enable;
-  logic [WORD_BITS-1:0]    fetch_count_rd_addr;
-  logic                    gather_count_rd_enable;
-  logic [WORD_BITS-1:0]    gather_count_rd_addr;
-  logic                    count_rd_enable;
-  logic [WORD_BITS-1:0]    count_rd_addr;
-  logic [AXI_DATA_BITS-1:0][REGION_BITS-1:0] count_rd_data;
-  logic                    count_wr_enable;
-  logic [WORD_BITS-1:0]    count_wr_addr;
-  logic [AXI_DATA_BITS-1:0][REGION_BITS-1:0] count_wr_data;
+  logic                                                        fetch_count_rd_enable;
+  logic           [            WORD_BITS-1:0]                  fetch_count_rd_addr;
+  logic                                                        gather_count_rd_enable;
+  logic           [            WORD_BITS-1:0]                  gather_count_rd_addr;
+  logic                                                        count_rd_enable;
+  logic           [            WORD_BITS-1:0]                  count_rd_addr;
+  logic           [        AXI_DATA_BITS-1:0][REGION_BITS-1:0] count_rd_data;
+  logic                                                        count_wr_enable;
+  logic           [            WORD_BITS-1:0]                  count_wr_addr;
+  logic           [        AXI_DATA_BITS-1:0][REGION_BITS-1:0] count_wr_data;
 
   // Group memory ports
-  logic                    group_wr_enable;
-  logic [GROUP_BITS-1:0]   group_wr_addr;
-  logic [P-1:0][LANE_BITS-1:0] group_wr_data;
-  logic                    group_rd_enable;
-  logic [GROUP_BITS-1:0]   group_rd_addr;
-  logic [P-1:0][LANE_BITS-1:0] group_rd_data;
+  logic                                                        group_wr_enable;
+  logic           [           GROUP_BITS-1:0]                  group_wr_addr;
+  logic           [                    P-1:0][  LANE_BITS-1:0] group_wr_data;
+  logic                                                        group_rd_enable;
+  logic           [           GROUP_BITS-1:0]                  group_rd_addr;
+  logic           [                    P-1:0][  LANE_BITS-1:0] group_rd_data;
 
   // Accept nothing until the cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -124,27 +124,27 @@ module bal_loader
   end
 
   assign ctrl_load_ready = awake_q && (state_q == LOAD_IDLE);
-  assign accept          = ctrl_load_valid && ctrl_load_ready;
+  assign accept = ctrl_load_valid && ctrl_load_ready;
 
   // Derive the frame shape over two cycles
   assign info_stored = symbols_q - SYM_IDX_BITS'({cmd_q.code.z, 1'b0}) - cmd_q.code.shortening;
-  assign stored      = symbols_q - cmd_q.code.shortening;
+  assign stored = symbols_q - cmd_q.code.shortening;
   assign stored_bits = (SYM_IDX_BITS + 3)'({stored, 2'b00}) + (SYM_IDX_BITS + 3)'({stored, 1'b0});
-  assign groups      = GROUPS_PER_FRAME_BITS'(symbols_q >> P_SHIFT);
+  assign groups = GROUPS_PER_FRAME_BITS'(symbols_q >> P_SHIFT);
 
   always_ff @(posedge clk) begin
     if (accept) cmd_q <= ctrl_load;
     if (state_q == LOAD_SHAPE) symbols_q <= SYM_IDX_BITS'(cmd_q.code.dc * cmd_q.code.z);
     if (state_q == LOAD_SIZE) begin
-      geometry_q.z                 <= cmd_q.code.z;
-      geometry_q.dc                <= cmd_q.code.dc;
+      geometry_q.z <= cmd_q.code.z;
+      geometry_q.dc <= cmd_q.code.dc;
       geometry_q.groups_per_column <= GROUPS_PER_COLUMN_BITS'(cmd_q.code.z >> P_SHIFT);
-      geometry_q.info_stored       <= info_stored;
-      geometry_q.frame_bytes       <= DMA_BYTES_BITS'(stored_bits + (SYM_IDX_BITS + 3)'(7)) >> 3;
-      geometry_q.single_beat       <= (stored_bits <= (SYM_IDX_BITS + 3)'(AXI_DATA_BITS));
-      geometry_q.groups            <= groups;
-      geometry_q.banks             <= BANK_BITS'((groups + GROUPS_PER_FRAME_BITS'(G - 1)) >> G_SHIFT);
-      table_q                      <= regs_core_table;
+      geometry_q.info_stored <= info_stored;
+      geometry_q.frame_bytes <= DMA_BYTES_BITS'(stored_bits + (SYM_IDX_BITS + 3)'(7)) >> 3;
+      geometry_q.single_beat <= (stored_bits <= (SYM_IDX_BITS + 3)'(AXI_DATA_BITS));
+      geometry_q.groups <= groups;
+      geometry_q.banks <= BANK_BITS'((groups + GROUPS_PER_FRAME_BITS'(G - 1)) >> G_SHIFT);
+      table_q <= regs_core_table;
     end
   end
 
@@ -167,7 +167,7 @@ module bal_loader
           end
         end
         LOAD_SHAPE: state_q <= LOAD_SIZE;
-        LOAD_SIZE:  state_q <= LOAD_FETCH;
+        LOAD_SIZE: state_q <= LOAD_FETCH;
         LOAD_FETCH: begin
           if (fetch_done) begin
             error_q <= fetch_error;
@@ -189,17 +189,17 @@ module bal_loader
     end
   end
 
-  assign fetch_start  = (state_q == LOAD_SIZE);
+  assign fetch_start = (state_q == LOAD_SIZE);
   assign gather_start = (state_q == LOAD_FETCH) && fetch_done && !fetch_error && !abort_q && !ctrl_load_abort;
-  assign sweep_start  = (state_q == LOAD_GATHER) && gather_done && !abort_q && !ctrl_load_abort;
+  assign sweep_start = (state_q == LOAD_GATHER) && gather_done && !abort_q && !ctrl_load_abort;
 
   // Answer the engine
-  assign load_ctrl_done_valid         = (state_q == LOAD_DONE);
-  assign load_ctrl_done.job           = cmd_q.job.job;
+  assign load_ctrl_done_valid = (state_q == LOAD_DONE);
+  assign load_ctrl_done.job = cmd_q.job.job;
   assign load_ctrl_done.intrinsic_buf = cmd_q.intrinsic_buf;
-  assign load_ctrl_done.dec_buf       = cmd_q.dec_buf;
-  assign load_ctrl_done.error         = error_q;
-  assign load_ctrl_done.aborted       = abort_q;
+  assign load_ctrl_done.dec_buf = cmd_q.dec_buf;
+  assign load_ctrl_done.error = error_q;
+  assign load_ctrl_done.aborted = abort_q;
 
   bal_loader_fetch #(
       .WORDS(WORDS)
@@ -232,7 +232,7 @@ module bal_loader
 
   // Share the count read port
   assign count_rd_enable = (state_q == LOAD_GATHER) ? gather_count_rd_enable : fetch_count_rd_enable;
-  assign count_rd_addr   = (state_q == LOAD_GATHER) ? gather_count_rd_addr : fetch_count_rd_addr;
+  assign count_rd_addr = (state_q == LOAD_GATHER) ? gather_count_rd_addr : fetch_count_rd_addr;
 
   bal_ram_1r1w #(
       .WIDTH(AXI_DATA_BITS * REGION_BITS),
@@ -251,20 +251,20 @@ module bal_loader
       .BUILD(BUILD),
       .WORDS(WORDS)
   ) u_gather (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .gather_start     (gather_start),
-      .gather_z         (geometry_q.z),
-      .gather_dc        (geometry_q.dc),
-      .gather_width     (geometry_q.groups_per_column),
-      .gather_info      (geometry_q.info_stored),
-      .gather_done      (gather_done),
-      .count_rd_enable  (gather_count_rd_enable),
-      .count_rd_addr    (gather_count_rd_addr),
-      .count_rd_data    (count_rd_data),
-      .group_wr_enable  (group_wr_enable),
-      .group_wr_addr    (group_wr_addr),
-      .group_wr_data    (group_wr_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .gather_start   (gather_start),
+      .gather_z       (geometry_q.z),
+      .gather_dc      (geometry_q.dc),
+      .gather_width   (geometry_q.groups_per_column),
+      .gather_info    (geometry_q.info_stored),
+      .gather_done    (gather_done),
+      .count_rd_enable(gather_count_rd_enable),
+      .count_rd_addr  (gather_count_rd_addr),
+      .count_rd_data  (count_rd_data),
+      .group_wr_enable(group_wr_enable),
+      .group_wr_addr  (group_wr_addr),
+      .group_wr_data  (group_wr_data)
   );
 
   bal_ram_1r1w #(

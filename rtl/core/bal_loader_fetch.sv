@@ -7,30 +7,30 @@ module bal_loader_fetch
     parameter int unsigned WORDS = 36,
     localparam int unsigned WORD_BITS = $clog2(WORDS)
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        fetch_start,
-    input  logic [READ_COUNT_BITS-1:0]                  fetch_reads,
-    input  logic [READS_MAX-1:0][AXI_ADDR_BITS-1:0]     fetch_src,
-    input  logic [DMA_BYTES_BITS-1:0]                   fetch_bytes,
-    input  logic                                        fetch_single_beat,
-    input  logic                                        fetch_abort,
-    output logic                                        fetch_done,
-    output logic                                        fetch_error,
-    output logic                                        core_dma_rd_req_valid,
-    input  logic                                        core_dma_rd_req_ready,
-    output dma_req_t                                    core_dma_rd_req,
-    input  logic                                        dma_core_rd_valid,
-    output logic                                        dma_core_rd_ready,
-    input  logic [AXI_DATA_BITS-1:0]                    dma_core_rd_data,
-    input  logic                                        dma_core_rd_last,
-    input  logic                                        dma_core_rd_error,
-    output logic                                        count_rd_enable,
-    output logic [WORD_BITS-1:0]                        count_rd_addr,
-    input  logic [AXI_DATA_BITS-1:0][REGION_BITS-1:0]   count_rd_data,
-    output logic                                        count_wr_enable,
-    output logic [WORD_BITS-1:0]                        count_wr_addr,
-    output logic [AXI_DATA_BITS-1:0][REGION_BITS-1:0]   count_wr_data
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              fetch_start,
+    input  logic     [READ_COUNT_BITS-1:0]                    fetch_reads,
+    input  logic     [      READS_MAX-1:0][AXI_ADDR_BITS-1:0] fetch_src,
+    input  logic     [ DMA_BYTES_BITS-1:0]                    fetch_bytes,
+    input  logic                                              fetch_single_beat,
+    input  logic                                              fetch_abort,
+    output logic                                              fetch_done,
+    output logic                                              fetch_error,
+    output logic                                              core_dma_rd_req_valid,
+    input  logic                                              core_dma_rd_req_ready,
+    output dma_req_t                                          core_dma_rd_req,
+    input  logic                                              dma_core_rd_valid,
+    output logic                                              dma_core_rd_ready,
+    input  logic     [  AXI_DATA_BITS-1:0]                    dma_core_rd_data,
+    input  logic                                              dma_core_rd_last,
+    input  logic                                              dma_core_rd_error,
+    output logic                                              count_rd_enable,
+    output logic     [      WORD_BITS-1:0]                    count_rd_addr,
+    input  logic     [  AXI_DATA_BITS-1:0][  REGION_BITS-1:0] count_rd_data,
+    output logic                                              count_wr_enable,
+    output logic     [      WORD_BITS-1:0]                    count_wr_addr,
+    output logic     [  AXI_DATA_BITS-1:0][  REGION_BITS-1:0] count_wr_data
 );
 
   // Request and completion state
@@ -42,7 +42,7 @@ module bal_loader_fetch
   logic                       req_waiting_q;
   logic                       req_fire;
   logic                       beat_fire;
-  logic [WORD_BITS-1:0]       beat_index_q;
+  logic [      WORD_BITS-1:0] beat_index_q;
   logic                       all_issued;
   logic                       finished;
 
@@ -50,20 +50,20 @@ module bal_loader_fetch
   logic                       merge_valid_q;
   logic                       merge_first_q;
   logic                       merge_keep_q;
-  logic [WORD_BITS-1:0]       merge_addr_q;
-  logic [AXI_DATA_BITS-1:0]   merge_bits_q;
+  logic [      WORD_BITS-1:0] merge_addr_q;
+  logic [  AXI_DATA_BITS-1:0] merge_bits_q;
 
   assign all_issued = (issued_q == fetch_reads);
 
   // Keep a request up until it is taken, then stop on abort or error
   assign core_dma_rd_req_valid = active_q && !all_issued && (!stop_q || req_waiting_q);
-  assign core_dma_rd_req.addr  = fetch_src[issued_q];
+  assign core_dma_rd_req.addr = fetch_src[issued_q];
   assign core_dma_rd_req.bytes = fetch_bytes;
-  assign req_fire              = core_dma_rd_req_valid && core_dma_rd_req_ready;
+  assign req_fire = core_dma_rd_req_valid && core_dma_rd_req_ready;
 
   // One-beat frames wait a cycle so a read never meets its own write.
   assign dma_core_rd_ready = active_q && !(fetch_single_beat && merge_valid_q);
-  assign beat_fire         = dma_core_rd_valid && dma_core_rd_ready;
+  assign beat_fire = dma_core_rd_valid && dma_core_rd_ready;
 
   assign finished = active_q && (completed_q == issued_q) && (all_issued || (stop_q && !req_waiting_q))
                     && !merge_valid_q && !beat_fire && !req_fire;
@@ -101,12 +101,12 @@ module bal_loader_fetch
     end
   end
 
-  assign fetch_done  = finished;
+  assign fetch_done = finished;
   assign fetch_error = error_q;
 
   // Read this beat's counts
   assign count_rd_enable = beat_fire && (completed_q != '0);
-  assign count_rd_addr   = beat_index_q;
+  assign count_rd_addr = beat_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) merge_valid_q <= 1'b0;

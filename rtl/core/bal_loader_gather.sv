@@ -11,20 +11,20 @@ module bal_loader_gather
     localparam int unsigned GROUP_BITS = $clog2(build_groups(BUILD)),
     localparam int unsigned LANE_BITS = GF_BITS * REGION_BITS + 1
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       gather_start,
-    input  logic [Z_BITS-1:0]                          gather_z,
-    input  logic [DC_BITS-1:0]                         gather_dc,
-    input  logic [GROUPS_PER_COLUMN_BITS-1:0]          gather_width,
-    input  logic [SYM_IDX_BITS-1:0]                    gather_info,
-    output logic                                       gather_done,
-    output logic                                       count_rd_enable,
-    output logic [WORD_BITS-1:0]                       count_rd_addr,
-    input  logic [AXI_DATA_BITS-1:0][REGION_BITS-1:0]  count_rd_data,
-    output logic                                       group_wr_enable,
-    output logic [GROUP_BITS-1:0]                      group_wr_addr,
-    output logic [P-1:0][LANE_BITS-1:0]                group_wr_data
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               gather_start,
+    input  logic [                Z_BITS-1:0]                  gather_z,
+    input  logic [               DC_BITS-1:0]                  gather_dc,
+    input  logic [GROUPS_PER_COLUMN_BITS-1:0]                  gather_width,
+    input  logic [          SYM_IDX_BITS-1:0]                  gather_info,
+    output logic                                               gather_done,
+    output logic                                               count_rd_enable,
+    output logic [             WORD_BITS-1:0]                  count_rd_addr,
+    input  logic [         AXI_DATA_BITS-1:0][REGION_BITS-1:0] count_rd_data,
+    output logic                                               group_wr_enable,
+    output logic [            GROUP_BITS-1:0]                  group_wr_addr,
+    output logic [                     P-1:0][  LANE_BITS-1:0] group_wr_data
 );
 
   localparam int unsigned CHUNK = 16;
@@ -51,60 +51,60 @@ module bal_loader_gather
   } fill_state_e;
 
   // Fill side
-  fill_state_e                   fill_state_q;
-  logic [1:0]                    preload_q;
-  logic [DC_BITS-1:0]            fill_column_q;
-  logic signed [LEFT_BITS-1:0]   info_left_q;
-  logic [SYM_IDX_BITS-1:0]       info_start_q;
-  logic [SYM_IDX_BITS-1:0]       parity_start_q;
-  logic [CHUNK_INDEX_BITS-1:0]   chunk_base_q;
-  logic [CHUNK_COUNT_BITS-1:0]   chunk_count_q;
-  logic [CHUNK_COUNT_BITS-1:0]   chunk_q;
-  logic [Z_BITS-1:0]             stored_q;
-  logic                          fill_buffer_q;
-  logic [WORD_BITS-1:0]          window_word_q;
-  logic [AXI_DATA_BITS-1:0][REGION_BITS-1:0] window_low_q;
-  logic [AXI_DATA_BITS-1:0][REGION_BITS-1:0] window_high_q;
+  fill_state_e                                                           fill_state_q;
+  logic        [                       1:0]                              preload_q;
+  logic        [               DC_BITS-1:0]                              fill_column_q;
+  logic signed [             LEFT_BITS-1:0]                              info_left_q;
+  logic        [          SYM_IDX_BITS-1:0]                              info_start_q;
+  logic        [          SYM_IDX_BITS-1:0]                              parity_start_q;
+  logic        [      CHUNK_INDEX_BITS-1:0]                              chunk_base_q;
+  logic        [      CHUNK_COUNT_BITS-1:0]                              chunk_count_q;
+  logic        [      CHUNK_COUNT_BITS-1:0]                              chunk_q;
+  logic        [                Z_BITS-1:0]                              stored_q;
+  logic                                                                  fill_buffer_q;
+  logic        [             WORD_BITS-1:0]                              window_word_q;
+  logic        [         AXI_DATA_BITS-1:0][REGION_BITS-1:0]             window_low_q;
+  logic        [         AXI_DATA_BITS-1:0][REGION_BITS-1:0]             window_high_q;
 
   // Column buffers
-  entry_t [1:0][P-1:0][WIDTHS-1:0] column_tap;
-  logic                          fill_info_q;
-  logic [1:0]                    full_q;
-  logic [1:0][3:0]               skip_q;
-  logic [1:0]                    all_zero_q;
+  entry_t      [                       1:0][          P-1:0][WIDTHS-1:0] column_tap;
+  logic                                                                  fill_info_q;
+  logic        [                       1:0]                              full_q;
+  logic        [                       1:0][            3:0]             skip_q;
+  logic        [                       1:0]                              all_zero_q;
 
   // Transpose side
-  logic                          drain_active_q;
-  logic                          drain_buffer_q;
-  logic [3:0]                    drain_skip_q;
-  logic [GROUPS_PER_COLUMN_BITS-1:0] drain_group_q;
-  logic [DC_BITS-1:0]            drain_column_q;
-  logic [GROUP_BITS-1:0]         group_q;
+  logic                                                                  drain_active_q;
+  logic                                                                  drain_buffer_q;
+  logic        [                       3:0]                              drain_skip_q;
+  logic        [GROUPS_PER_COLUMN_BITS-1:0]                              drain_group_q;
+  logic        [               DC_BITS-1:0]                              drain_column_q;
+  logic        [            GROUP_BITS-1:0]                              group_q;
 
   // Column setup values
-  logic                          column_is_info;
-  logic [SYM_IDX_BITS-1:0]       column_start;
-  logic [Z_BITS-1:0]             column_stored;
-  logic [3:0]                    column_skip;
-  logic [Z_BITS:0]               column_span;
+  logic                                                                  column_is_info;
+  logic        [          SYM_IDX_BITS-1:0]                              column_start;
+  logic        [                Z_BITS-1:0]                              column_stored;
+  logic        [                       3:0]                              column_skip;
+  logic        [                  Z_BITS:0]                              column_span;
 
   // Chunk extraction
-  logic [CHUNK_INDEX_BITS-1:0]   chunk_index;
-  logic [CHUNK_INDEX_BITS+1:0]   chunk_times_three;
-  logic [WORD_BITS-1:0]          chunk_word;
-  logic                          window_advance;
-  logic [WINDOW-1:0][REGION_BITS-1:0] window;
-  logic [2:0]                    chunk_select;
-  logic [CHUNK_POSITIONS-1:0][REGION_BITS-1:0] chunk_counts;
-  logic                          fill_write;
-  logic                          fill_last;
+  logic        [      CHUNK_INDEX_BITS-1:0]                              chunk_index;
+  logic        [      CHUNK_INDEX_BITS+1:0]                              chunk_times_three;
+  logic        [             WORD_BITS-1:0]                              chunk_word;
+  logic                                                                  window_advance;
+  logic        [                WINDOW-1:0][REGION_BITS-1:0]             window;
+  logic        [                       2:0]                              chunk_select;
+  logic        [       CHUNK_POSITIONS-1:0][REGION_BITS-1:0]             chunk_counts;
+  logic                                                                  fill_write;
+  logic                                                                  fill_last;
 
   // Transpose values
-  logic                          drain_start;
-  logic                          drain_write;
-  logic                          drain_last;
-  logic [WIDTH_SELECT_BITS-1:0]  width_select;
-  logic [GROUPS_PER_COLUMN_BITS-1:0] groups_per_column;
+  logic                                                                  drain_start;
+  logic                                                                  drain_write;
+  logic                                                                  drain_last;
+  logic        [     WIDTH_SELECT_BITS-1:0]                              width_select;
+  logic        [GROUPS_PER_COLUMN_BITS-1:0]                              groups_per_column;
 
   assign groups_per_column = gather_width;
   assign width_select      = WIDTH_SELECT_BITS'(gather_z[Z_BITS-1:4] - 1'b1);
@@ -127,12 +127,12 @@ module bal_loader_gather
   end
 
   // Locate the chunk
-  assign chunk_index       = chunk_base_q + CHUNK_INDEX_BITS'(chunk_q);
+  assign chunk_index = chunk_base_q + CHUNK_INDEX_BITS'(chunk_q);
   assign chunk_times_three = (CHUNK_INDEX_BITS + 2)'(chunk_index) * 3;
-  assign chunk_word        = WORD_BITS'(chunk_times_three >> 3);
-  assign chunk_select      = chunk_times_three[2:0];
-  assign window_advance    = (fill_state_q == FILL_CHUNKS) && (chunk_word != window_word_q);
-  assign window            = window_advance ? {count_rd_data, window_high_q} : {window_high_q, window_low_q};
+  assign chunk_word = WORD_BITS'(chunk_times_three >> 3);
+  assign chunk_select = chunk_times_three[2:0];
+  assign window_advance = (fill_state_q == FILL_CHUNKS) && (chunk_word != window_word_q);
+  assign window = window_advance ? {count_rd_data, window_high_q} : {window_high_q, window_low_q};
 
   always_comb begin
     chunk_counts = '0;
@@ -142,13 +142,14 @@ module bal_loader_gather
   end
 
   assign fill_write = (fill_state_q == FILL_CHUNKS);
-  assign fill_last  = fill_write && (chunk_q == chunk_count_q - 1'b1);
+  assign fill_last = fill_write && (chunk_q == chunk_count_q - 1'b1);
 
   // Keep the word after the window in flight
   assign count_rd_enable = (fill_state_q != FILL_IDLE);
   always_comb begin
     if (fill_state_q == FILL_PRELOAD) count_rd_addr = WORD_BITS'(preload_q);
-    else if (window_word_q + WORD_BITS'(2) >= WORD_BITS'(WORDS)) count_rd_addr = WORD_BITS'(WORDS - 1);
+    else if (window_word_q + WORD_BITS'(2) >= WORD_BITS'(WORDS))
+      count_rd_addr = WORD_BITS'(WORDS - 1);
     else count_rd_addr = window_word_q + WORD_BITS'(2);
   end
 
@@ -297,7 +298,9 @@ module bal_loader_gather
       if (fill_write && (fill_buffer_q == 1'(b))) begin
         for (int k = 0; k < ENTRIES; k++) begin
           if (CHUNK_COUNT_BITS'(k / CHUNK) == chunk_q) begin
-            entry_q[k] <= {fill_info_q && (k[Z_BITS-1:0] >= stored_q), chunk_counts[(k%CHUNK)*GF_BITS+:GF_BITS]};
+            entry_q[k] <= {
+              fill_info_q && (k[Z_BITS-1:0] >= stored_q), chunk_counts[(k%CHUNK)*GF_BITS+:GF_BITS]
+            };
           end else if (fill_last && (CHUNK_COUNT_BITS'(k / CHUNK) > chunk_q)) begin
             entry_q[k] <= {1'b1, (LANE_BITS - 1)'(0)};
           end
@@ -320,7 +323,8 @@ module bal_loader_gather
     for (int l = 0; l < P; l++) begin
       group_wr_data[l] = '0;
       for (int j = 0; j < WIDTHS; j++) begin
-        if (width_select == WIDTH_SELECT_BITS'(j)) group_wr_data[l] = column_tap[drain_buffer_q][l][j];
+        if (width_select == WIDTH_SELECT_BITS'(j))
+          group_wr_data[l] = column_tap[drain_buffer_q][l][j];
       end
       if (all_zero_q[drain_buffer_q]) group_wr_data[l][LANE_BITS-1] = 1'b1;
     end

@@ -12,29 +12,29 @@ module bal_loader_sweep
     localparam int unsigned GROUP_BITS = $clog2(build_groups(BUILD)),
     localparam int unsigned LANE_BITS = GF_BITS * REGION_BITS + 1
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 sweep_start,
-    input  logic [GROUPS_PER_FRAME_BITS-1:0]     sweep_groups,
-    input  logic [BANK_BITS-1:0]                 sweep_banks,
-    input  llr_table_t                           sweep_table,
-    input  logic [INTRINSIC_BUF_BITS-1:0]        sweep_intrinsic_buf,
-    input  logic [DEC_BUF_BITS-1:0]              sweep_dec_buf,
-    input  logic                                 sweep_abort,
-    output logic                                 sweep_done,
-    output logic                                 group_rd_enable,
-    output logic [GROUP_BITS-1:0]                group_rd_addr,
-    input  logic [P-1:0][LANE_BITS-1:0]          group_rd_data,
-    output logic                                 load_intrinsic_wr_valid,
-    output logic [INTRINSIC_BUF_BITS-1:0]        load_intrinsic_wr_buf,
-    output logic [BANKS-1:0]                     load_intrinsic_wr_bank_en,
-    output logic [BANKS-1:0][ADDR_BITS-1:0]      load_intrinsic_wr_addr,
-    output couple_t [BANKS-1:0][P-1:0]           load_intrinsic_wr_data,
-    output logic                                 load_channel_hd_wr_valid,
-    output logic [DEC_BUF_BITS-1:0]              load_channel_hd_wr_buf,
-    output logic [BANK_BITS-1:0]                 load_channel_hd_wr_bank,
-    output logic [ROW_BITS-1:0]                  load_channel_hd_wr_row,
-    output logic [P-1:0][GF_BITS-1:0]            load_channel_hd_wr_data
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  sweep_start,
+    input  logic       [GROUPS_PER_FRAME_BITS-1:0]                sweep_groups,
+    input  logic       [            BANK_BITS-1:0]                sweep_banks,
+    input  llr_table_t                                            sweep_table,
+    input  logic       [   INTRINSIC_BUF_BITS-1:0]                sweep_intrinsic_buf,
+    input  logic       [         DEC_BUF_BITS-1:0]                sweep_dec_buf,
+    input  logic                                                  sweep_abort,
+    output logic                                                  sweep_done,
+    output logic                                                  group_rd_enable,
+    output logic       [           GROUP_BITS-1:0]                group_rd_addr,
+    input  logic       [                    P-1:0][LANE_BITS-1:0] group_rd_data,
+    output logic                                                  load_intrinsic_wr_valid,
+    output logic       [   INTRINSIC_BUF_BITS-1:0]                load_intrinsic_wr_buf,
+    output logic       [                BANKS-1:0]                load_intrinsic_wr_bank_en,
+    output logic       [                BANKS-1:0][ADDR_BITS-1:0] load_intrinsic_wr_addr,
+    output couple_t    [                BANKS-1:0][        P-1:0] load_intrinsic_wr_data,
+    output logic                                                  load_channel_hd_wr_valid,
+    output logic       [         DEC_BUF_BITS-1:0]                load_channel_hd_wr_buf,
+    output logic       [            BANK_BITS-1:0]                load_channel_hd_wr_bank,
+    output logic       [             ROW_BITS-1:0]                load_channel_hd_wr_row,
+    output logic       [                    P-1:0][  GF_BITS-1:0] load_channel_hd_wr_data
 );
 
   localparam int unsigned G = build_groups_per_bank(BUILD);
@@ -52,68 +52,68 @@ module bal_loader_sweep
 
   // Group travelling with the generator
   typedef struct packed {
-    logic                   valid;
-    logic [HALF_BITS-1:0]   half;
-    logic [SLOT_BITS-1:0]   slot;
-    logic [BANK_BITS-1:0]   bank;
-    logic [ROW_BITS-1:0]    row;
-    logic [HALF_LANES-1:0]  known_zero;
+    logic                  valid;
+    logic [HALF_BITS-1:0]  half;
+    logic [SLOT_BITS-1:0]  slot;
+    logic [BANK_BITS-1:0]  bank;
+    logic [ROW_BITS-1:0]   row;
+    logic [HALF_LANES-1:0] known_zero;
   } tag_t;
 
   // Issue state
-  logic                          issue_active_q;
-  logic [ROW_BITS-1:0]           issue_row_q;
-  logic [BANK_BITS-1:0]          issue_bank_q;
-  logic [HALF_BITS-1:0]          issue_gap_q;
-  logic [SLOTS-1:0][LIFE_BITS-1:0] slot_busy_q;
-  logic [OUTSTANDING_BITS-1:0]   outstanding_q;
-  logic [GROUPS_PER_FRAME_BITS-1:0] issue_group;
-  logic                          issue_exists;
-  logic [SLOT_BITS-1:0]          issue_slot;
-  logic                          issue_fire;
-  logic                          issue_step;
-  logic                          issue_last;
-  logic                          drain_finish_any;
-  logic [SLOTS-1:0]              drain_finish;
-  logic                          done_armed_q;
+  logic                                                                 issue_active_q;
+  logic    [             ROW_BITS-1:0]                                  issue_row_q;
+  logic    [            BANK_BITS-1:0]                                  issue_bank_q;
+  logic    [            HALF_BITS-1:0]                                  issue_gap_q;
+  logic    [                SLOTS-1:0][LIFE_BITS-1:0]                   slot_busy_q;
+  logic    [     OUTSTANDING_BITS-1:0]                                  outstanding_q;
+  logic    [GROUPS_PER_FRAME_BITS-1:0]                                  issue_group;
+  logic                                                                 issue_exists;
+  logic    [            SLOT_BITS-1:0]                                  issue_slot;
+  logic                                                                 issue_fire;
+  logic                                                                 issue_step;
+  logic                                                                 issue_last;
+  logic                                                                 drain_finish_any;
+  logic    [                SLOTS-1:0]                                  drain_finish;
+  logic                                                                 done_armed_q;
 
   // Read and lookup stages
-  logic                          read_valid_q;
-  logic [SLOT_BITS-1:0]          read_slot_q;
-  logic [BANK_BITS-1:0]          read_bank_q;
-  logic [ROW_BITS-1:0]           read_row_q;
-  logic                          look_valid_q;
-  logic [SLOT_BITS-1:0]          look_slot_q;
-  logic [BANK_BITS-1:0]          look_bank_q;
-  logic [ROW_BITS-1:0]           look_row_q;
-  logic [P-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] look_llr_q;
-  logic [P-1:0]                  look_known_zero_q;
-  logic [P-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] look_llr;
-  logic [P-1:0][GF_BITS-1:0]     look_hard;
-  logic [P-1:0][GF_BITS-1:0]     look_hard_q;
+  logic                                                                 read_valid_q;
+  logic    [            SLOT_BITS-1:0]                                  read_slot_q;
+  logic    [            BANK_BITS-1:0]                                  read_bank_q;
+  logic    [             ROW_BITS-1:0]                                  read_row_q;
+  logic                                                                 look_valid_q;
+  logic    [            SLOT_BITS-1:0]                                  look_slot_q;
+  logic    [            BANK_BITS-1:0]                                  look_bank_q;
+  logic    [             ROW_BITS-1:0]                                  look_row_q;
+  logic    [                    P-1:0][  GF_BITS-1:0][BIT_LLR_BITS-1:0] look_llr_q;
+  logic    [                    P-1:0]                                  look_known_zero_q;
+  logic    [                    P-1:0][  GF_BITS-1:0][BIT_LLR_BITS-1:0] look_llr;
+  logic    [                    P-1:0][  GF_BITS-1:0]                   look_hard;
+  logic    [                    P-1:0][  GF_BITS-1:0]                   look_hard_q;
 
   // Generator feed
-  logic                          feed_active_q;
-  logic [HALF_BITS-1:0]          feed_half_q;
-  logic                          feed_valid;
-  logic [HALF_BITS-1:0]          feed_half;
-  logic [HALF_LANES-1:0][GF_BITS-1:0][BIT_LLR_BITS-1:0] feed_llr;
-  tag_t                          feed_tag;
-  tag_t [GENERATOR_LATENCY-1:0]        tag_q;
-  tag_t                          generator_tag;
+  logic                                                                 feed_active_q;
+  logic    [            HALF_BITS-1:0]                                  feed_half_q;
+  logic                                                                 feed_valid;
+  logic    [            HALF_BITS-1:0]                                  feed_half;
+  logic    [           HALF_LANES-1:0][  GF_BITS-1:0][BIT_LLR_BITS-1:0] feed_llr;
+  tag_t                                                                 feed_tag;
+  tag_t    [    GENERATOR_LATENCY-1:0]                                  tag_q;
+  tag_t                                                                 generator_tag;
   // Only lane 0's valid is read, because every lane has the same latency.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [HALF_LANES-1:0]         lane_valid;
+  logic    [           HALF_LANES-1:0]                                  lane_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          generator_valid;
-  couple_t [HALF_LANES-1:0][NM-1:0] generator_message;
+  logic                                                                 generator_valid;
+  couple_t [           HALF_LANES-1:0][       NM-1:0]                   generator_message;
 
   // Slot buffers
-  couple_t [SLOTS-1:0][P-1:0]         slot_head;
-  logic [SLOTS-1:0]                   slot_active_q;
-  logic [SLOTS-1:0][BANK_BITS-1:0]    slot_bank_q;
-  logic [SLOTS-1:0][ROW_BITS-1:0]     slot_row_q;
-  logic [SLOTS-1:0][NM_BITS-1:0]      slot_word_q;
+  couple_t [                SLOTS-1:0][        P-1:0]                   slot_head;
+  logic    [                SLOTS-1:0]                                  slot_active_q;
+  logic    [                SLOTS-1:0][BANK_BITS-1:0]                   slot_bank_q;
+  logic    [                SLOTS-1:0][ ROW_BITS-1:0]                   slot_row_q;
+  logic    [                SLOTS-1:0][  NM_BITS-1:0]                   slot_word_q;
 
   // Map banks to slots
   function automatic logic [SLOT_BITS-1:0] bank_slot(logic [BANK_BITS-1:0] bank);
@@ -123,11 +123,11 @@ module bal_loader_sweep
   endfunction
 
   // Visit rows across banks
-  assign issue_group  = GROUPS_PER_FRAME_BITS'({issue_bank_q, issue_row_q});
+  assign issue_group = GROUPS_PER_FRAME_BITS'({issue_bank_q, issue_row_q});
   assign issue_exists = (issue_group < sweep_groups);
-  assign issue_slot   = bank_slot(issue_bank_q);
+  assign issue_slot = bank_slot(issue_bank_q);
   assign issue_step   = issue_active_q && (issue_gap_q == '0) && (!issue_exists || (slot_busy_q[issue_slot] == '0));
-  assign issue_fire   = issue_step && issue_exists && !sweep_abort;
+  assign issue_fire = issue_step && issue_exists && !sweep_abort;
   assign issue_last   = issue_step && (issue_row_q == ROW_BITS'(G - 1)) &&
                         (issue_bank_q == sweep_banks - 1'b1);
 
@@ -230,7 +230,8 @@ module bal_loader_sweep
     load_channel_hd_wr_buf   = sweep_dec_buf;
     load_channel_hd_wr_bank  = look_bank_q;
     load_channel_hd_wr_row   = look_row_q;
-    for (int l = 0; l < P; l++) load_channel_hd_wr_data[l] = look_known_zero_q[l] ? '0 : look_hard_q[l];
+    for (int l = 0; l < P; l++)
+    load_channel_hd_wr_data[l] = look_known_zero_q[l] ? '0 : look_hard_q[l];
   end
 
   // Feed the generator one half group a cycle
@@ -251,15 +252,15 @@ module bal_loader_sweep
   assign feed_half  = look_valid_q ? '0 : feed_half_q;
 
   always_comb begin
-    feed_llr            = '0;
-    feed_tag            = '0;
-    feed_tag.valid      = feed_valid;
-    feed_tag.half       = feed_half;
-    feed_tag.slot       = look_slot_q;
-    feed_tag.bank       = look_bank_q;
-    feed_tag.row        = look_row_q;
+    feed_llr       = '0;
+    feed_tag       = '0;
+    feed_tag.valid = feed_valid;
+    feed_tag.half  = feed_half;
+    feed_tag.slot  = look_slot_q;
+    feed_tag.bank  = look_bank_q;
+    feed_tag.row   = look_row_q;
     for (int i = 0; i < HALF_LANES; i++) begin
-      feed_llr[i]           = look_llr_q[int'(feed_half)*HALF_LANES+i];
+      feed_llr[i]            = look_llr_q[int'(feed_half)*HALF_LANES+i];
       feed_tag.known_zero[i] = look_known_zero_q[int'(feed_half)*HALF_LANES+i];
     end
   end

@@ -8,33 +8,33 @@ module bal_output
     localparam int unsigned P = build_cnps(BUILD),
     localparam int unsigned ROW_BITS = build_row_bits(BUILD)
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          ctrl_out_valid,
-    output logic                          ctrl_out_ready,
-    input  out_cmd_t                      ctrl_out,
-    output logic                          out_ctrl_done_valid,
-    input  logic                          out_ctrl_done_ready,
-    output out_done_t                     out_ctrl_done,
-    output logic                          out_dec_rd_valid,
-    output logic [DEC_BUF_BITS-1:0]       out_dec_rd_buf,
-    output logic [BANK_BITS-1:0]          out_dec_rd_bank,
-    output logic [ROW_BITS-1:0]           out_dec_rd_row,
-    input  logic [P-1:0][GF_BITS-1:0]     dec_out_rd_data,
-    output logic                          out_channel_hd_rd_valid,
-    output logic [DEC_BUF_BITS-1:0]       out_channel_hd_rd_buf,
-    output logic [BANK_BITS-1:0]          out_channel_hd_rd_bank,
-    output logic [ROW_BITS-1:0]           out_channel_hd_rd_row,
-    input  logic [P-1:0][GF_BITS-1:0]     channel_hd_out_rd_data,
-    output logic                          core_dma_wr_req_valid,
-    input  logic                          core_dma_wr_req_ready,
-    output dma_req_t                      core_dma_wr_req,
-    output logic                          core_dma_wr_valid,
-    input  logic                          core_dma_wr_ready,
-    output logic [AXI_DATA_BITS-1:0]      core_dma_wr_data,
-    output logic                          core_dma_wr_last,
-    input  logic                          dma_core_wr_done,
-    input  logic                          dma_core_wr_error
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       ctrl_out_valid,
+    output logic                                       ctrl_out_ready,
+    input  out_cmd_t                                   ctrl_out,
+    output logic                                       out_ctrl_done_valid,
+    input  logic                                       out_ctrl_done_ready,
+    output out_done_t                                  out_ctrl_done,
+    output logic                                       out_dec_rd_valid,
+    output logic      [ DEC_BUF_BITS-1:0]              out_dec_rd_buf,
+    output logic      [    BANK_BITS-1:0]              out_dec_rd_bank,
+    output logic      [     ROW_BITS-1:0]              out_dec_rd_row,
+    input  logic      [            P-1:0][GF_BITS-1:0] dec_out_rd_data,
+    output logic                                       out_channel_hd_rd_valid,
+    output logic      [ DEC_BUF_BITS-1:0]              out_channel_hd_rd_buf,
+    output logic      [    BANK_BITS-1:0]              out_channel_hd_rd_bank,
+    output logic      [     ROW_BITS-1:0]              out_channel_hd_rd_row,
+    input  logic      [            P-1:0][GF_BITS-1:0] channel_hd_out_rd_data,
+    output logic                                       core_dma_wr_req_valid,
+    input  logic                                       core_dma_wr_req_ready,
+    output dma_req_t                                   core_dma_wr_req,
+    output logic                                       core_dma_wr_valid,
+    input  logic                                       core_dma_wr_ready,
+    output logic      [AXI_DATA_BITS-1:0]              core_dma_wr_data,
+    output logic                                       core_dma_wr_last,
+    input  logic                                       dma_core_wr_done,
+    input  logic                                       dma_core_wr_error
 );
 
   localparam int unsigned CHUNK = 16;
@@ -62,71 +62,71 @@ module bal_output
   } out_state_e;
 
   // Command and frame shape
-  out_state_e                  state_q;
-  out_cmd_t                    cmd_q;
-  logic [SYM_IDX_BITS-1:0]     symbols_q;
-  logic [SYM_IDX_BITS-1:0]     user_q;
-  logic [DMA_BYTES_BITS-1:0]   user_bytes_q;
-  logic [BEAT_COUNT_BITS-1:0]  beats_q;
-  logic [GROUPS_PER_COLUMN_BITS-1:0] width_q;
-  logic [2:0]                  width_select;
-  logic [SYM_IDX_BITS-1:0]     user_symbols;
-  logic [SYM_IDX_BITS+2:0]     user_bits;
-  logic                        accept;
-  logic                        awake_q;
+  out_state_e                                                    state_q;
+  out_cmd_t                                                      cmd_q;
+  logic        [          SYM_IDX_BITS-1:0]                      symbols_q;
+  logic        [          SYM_IDX_BITS-1:0]                      user_q;
+  logic        [        DMA_BYTES_BITS-1:0]                      user_bytes_q;
+  logic        [       BEAT_COUNT_BITS-1:0]                      beats_q;
+  logic        [GROUPS_PER_COLUMN_BITS-1:0]                      width_q;
+  logic        [                       2:0]                      width_select;
+  logic        [          SYM_IDX_BITS-1:0]                      user_symbols;
+  logic        [          SYM_IDX_BITS+2:0]                      user_bits;
+  logic                                                          accept;
+  logic                                                          awake_q;
 
   // Column walk
-  logic [DC_BITS-1:0]          column_q;
-  logic [GROUPS_PER_COLUMN_BITS-1:0] group_q;
-  logic [SYM_IDX_BITS-1:0]     column_base_q;
-  logic signed [LEFT_BITS-1:0] user_left_q;
-  logic [Z_BITS-1:0]           column_user_q;
-  logic [3:0]                  chunk_q;
-  logic [3:0]                  chunk_count;
-  logic                        read_fire;
-  logic                        read_last;
-  logic [GROUPS_PER_FRAME_BITS-1:0] read_group;
-  logic                        data_valid_q;
-  logic [GROUPS_PER_COLUMN_BITS-1:0] data_group_q;
-  logic [SYM_IDX_BITS-1:0]     data_base_q;
-  logic                        column_last;
+  logic        [               DC_BITS-1:0]                      column_q;
+  logic        [GROUPS_PER_COLUMN_BITS-1:0]                      group_q;
+  logic        [          SYM_IDX_BITS-1:0]                      column_base_q;
+  logic signed [             LEFT_BITS-1:0]                      user_left_q;
+  logic        [                Z_BITS-1:0]                      column_user_q;
+  logic        [                       3:0]                      chunk_q;
+  logic        [                       3:0]                      chunk_count;
+  logic                                                          read_fire;
+  logic                                                          read_last;
+  logic        [ GROUPS_PER_FRAME_BITS-1:0]                      read_group;
+  logic                                                          data_valid_q;
+  logic        [GROUPS_PER_COLUMN_BITS-1:0]                      data_group_q;
+  logic        [          SYM_IDX_BITS-1:0]                      data_base_q;
+  logic                                                          column_last;
 
   // Column decision buffer
-  logic [ENTRIES-1:0][GF_BITS-1:0] column_buffer_q;
+  logic        [               ENTRIES-1:0][        GF_BITS-1:0] column_buffer_q;
 
   // Correction counts
-  logic [P-1:0]                        lane_known_zero;
-  logic [GROUP_COUNT_BITS-1:0]         group_corrected;
-  logic [GROUP_COUNT_BITS-1:0]         group_zero_to_one;
-  logic [GROUP_COUNT_BITS-1:0]         group_one_to_zero;
-  logic                                count_valid_q;
-  logic [P-1:0]                        lane_corrected;
-  logic [P-1:0][LANE_COUNT_BITS-1:0]   lane_zero_to_one;
-  logic [P-1:0][LANE_COUNT_BITS-1:0]   lane_one_to_zero;
-  logic [P-1:0]                        lane_corrected_q;
-  logic [P-1:0][LANE_COUNT_BITS-1:0]   lane_zero_to_one_q;
-  logic [P-1:0][LANE_COUNT_BITS-1:0]   lane_one_to_zero_q;
-  logic [SYM_IDX_BITS-1:0]             corrected_q;
-  logic [BIT_COUNT_BITS-1:0]           zero_to_one_q;
-  logic [BIT_COUNT_BITS-1:0]           one_to_zero_q;
+  logic        [                     P-1:0]                      lane_known_zero;
+  logic        [      GROUP_COUNT_BITS-1:0]                      group_corrected;
+  logic        [      GROUP_COUNT_BITS-1:0]                      group_zero_to_one;
+  logic        [      GROUP_COUNT_BITS-1:0]                      group_one_to_zero;
+  logic                                                          count_valid_q;
+  logic        [                     P-1:0]                      lane_corrected;
+  logic        [                     P-1:0][LANE_COUNT_BITS-1:0] lane_zero_to_one;
+  logic        [                     P-1:0][LANE_COUNT_BITS-1:0] lane_one_to_zero;
+  logic        [                     P-1:0]                      lane_corrected_q;
+  logic        [                     P-1:0][LANE_COUNT_BITS-1:0] lane_zero_to_one_q;
+  logic        [                     P-1:0][LANE_COUNT_BITS-1:0] lane_one_to_zero_q;
+  logic        [          SYM_IDX_BITS-1:0]                      corrected_q;
+  logic        [        BIT_COUNT_BITS-1:0]                      zero_to_one_q;
+  logic        [        BIT_COUNT_BITS-1:0]                      one_to_zero_q;
 
   // Packer state
-  logic [ACCUMULATOR_BITS-1:0] accumulator_q;
-  logic [LEVEL_BITS-1:0]       level_q;
-  logic [ACCUMULATOR_BITS-1:0] accumulator_next;
-  logic [LEVEL_BITS-1:0]       level_next;
-  logic [4:0]                  chunk_symbols;
-  logic                        pack_fire;
-  logic                        beat_valid_q;
-  logic [AXI_DATA_BITS-1:0]    beat_data_q;
-  logic                        beat_last_q;
-  logic                        beat_free;
-  logic [BEAT_COUNT_BITS-1:0]  beats_sent_q;
-  logic                        flush_fire;
-  logic                        req_sent_q;
-  logic                        write_done_q;
-  logic                        error_q;
-  logic                        write_skip;
+  logic        [      ACCUMULATOR_BITS-1:0]                      accumulator_q;
+  logic        [            LEVEL_BITS-1:0]                      level_q;
+  logic        [      ACCUMULATOR_BITS-1:0]                      accumulator_next;
+  logic        [            LEVEL_BITS-1:0]                      level_next;
+  logic        [                       4:0]                      chunk_symbols;
+  logic                                                          pack_fire;
+  logic                                                          beat_valid_q;
+  logic        [         AXI_DATA_BITS-1:0]                      beat_data_q;
+  logic                                                          beat_last_q;
+  logic                                                          beat_free;
+  logic        [       BEAT_COUNT_BITS-1:0]                      beats_sent_q;
+  logic                                                          flush_fire;
+  logic                                                          req_sent_q;
+  logic                                                          write_done_q;
+  logic                                                          error_q;
+  logic                                                          write_skip;
 
   // Accept nothing until the cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -135,8 +135,8 @@ module bal_output
   end
 
   assign ctrl_out_ready = awake_q && (state_q == OUT_IDLE);
-  assign accept         = ctrl_out_valid && ctrl_out_ready;
-  assign width_select   = 3'(cmd_q.code.z[Z_BITS-1:4] - 1'b1);
+  assign accept = ctrl_out_valid && ctrl_out_ready;
+  assign width_select = 3'(cmd_q.code.z[Z_BITS-1:4] - 1'b1);
 
   // Derive the frame shape
   assign user_symbols = symbols_q - SYM_IDX_BITS'({cmd_q.code.z, 1'b0}) - cmd_q.code.shortening;
@@ -156,13 +156,13 @@ module bal_output
   // Read groups, then pack symbols
   assign read_group  = GROUPS_PER_FRAME_BITS'(column_q) * GROUPS_PER_FRAME_BITS'(width_q)
                        + GROUPS_PER_FRAME_BITS'(group_q);
-  assign read_fire   = (state_q == OUT_READ);
-  assign read_last   = read_fire && (group_q == width_q - 1'b1);
+  assign read_fire = (state_q == OUT_READ);
+  assign read_last = read_fire && (group_q == width_q - 1'b1);
   assign chunk_count = 4'((column_user_q + Z_BITS'(CHUNK - 1)) >> 4);
   assign column_last = (column_q == cmd_q.code.dc - 1'b1);
-  assign beat_free   = !beat_valid_q || (core_dma_wr_ready && req_sent_q) || write_skip;
+  assign beat_free = !beat_valid_q || (core_dma_wr_ready && req_sent_q) || write_skip;
   assign pack_fire   = (state_q == OUT_PACK) && !data_valid_q && beat_free && (chunk_q != chunk_count);
-  assign flush_fire  = (state_q == OUT_FLUSH) && beat_free && (level_q != '0);
+  assign flush_fire = (state_q == OUT_FLUSH) && beat_free && (level_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,7 +175,7 @@ module bal_output
       chunk_q       <= '0;
     end else begin
       case (state_q)
-        OUT_IDLE: if (accept) state_q <= OUT_SHAPE;
+        OUT_IDLE:  if (accept) state_q <= OUT_SHAPE;
         OUT_SHAPE: state_q <= OUT_SIZE;
         OUT_SIZE: begin
           state_q       <= OUT_READ;
@@ -210,8 +210,8 @@ module bal_output
         OUT_WAIT: begin
           if ((write_done_q || (user_q == '0) || write_skip) && !beat_valid_q) state_q <= OUT_DONE;
         end
-        OUT_DONE: if (out_ctrl_done_ready) state_q <= OUT_IDLE;
-        default: state_q <= OUT_IDLE;
+        OUT_DONE:  if (out_ctrl_done_ready) state_q <= OUT_IDLE;
+        default:   state_q <= OUT_IDLE;
       endcase
     end
   end
@@ -245,7 +245,8 @@ module bal_output
       for (int j = 0; j < 8; j++) begin
         if (width_select == 3'(j)) begin
           for (int l = 0; l < P; l++) begin
-            if ((l + 1) * (j + 1) * W_STEP - 1 < ENTRIES) column_buffer_q[(l+1)*(j+1)*W_STEP-1] <= dec_out_rd_data[l];
+            if ((l + 1) * (j + 1) * W_STEP - 1 < ENTRIES)
+              column_buffer_q[(l+1)*(j+1)*W_STEP-1] <= dec_out_rd_data[l];
           end
         end
       end
@@ -257,12 +258,12 @@ module bal_output
   // Count corrections of each lane
   always_comb begin
     logic [SYM_IDX_BITS-1:0] symbol;
-    logic [GF_BITS-1:0]      flips;
+    logic [     GF_BITS-1:0] flips;
     for (int l = 0; l < P; l++) begin
       symbol = data_base_q + SYM_IDX_BITS'(l) * SYM_IDX_BITS'(width_q) + SYM_IDX_BITS'(data_group_q);
       lane_known_zero[l] = (symbol >= user_q) && (symbol < symbols_q - SYM_IDX_BITS'({cmd_q.code.z, 1'b0}));
       flips = (dec_out_rd_data[l] ^ channel_hd_out_rd_data[l]) & {GF_BITS{!lane_known_zero[l]}};
-      lane_corrected[l]   = (flips != '0);
+      lane_corrected[l] = (flips != '0);
       lane_zero_to_one[l] = '0;
       lane_one_to_zero[l] = '0;
       for (int i = 0; i < GF_BITS; i++) begin
@@ -371,8 +372,8 @@ module bal_output
 
   // Hold beats for the request
   assign core_dma_wr_valid = beat_valid_q && req_sent_q;
-  assign core_dma_wr_data  = beat_data_q;
-  assign core_dma_wr_last  = beat_last_q;
+  assign core_dma_wr_data = beat_data_q;
+  assign core_dma_wr_last = beat_last_q;
 
   // Drop the data of a failed attempt that another ladder rung will retry
   assign write_skip = (cmd_q.status != STATUS_OK) && cmd_q.job.retry_follows;
@@ -380,7 +381,7 @@ module bal_output
   // Request the user bytes
   assign core_dma_wr_req_valid = !req_sent_q && (state_q > OUT_SIZE) && (state_q < OUT_DONE) && (user_q != '0) &&
                                  !write_skip;
-  assign core_dma_wr_req.addr  = cmd_q.job.dst;
+  assign core_dma_wr_req.addr = cmd_q.job.dst;
   assign core_dma_wr_req.bytes = user_bytes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -402,15 +403,15 @@ module bal_output
   end
 
   // Answer with the counts
-  assign out_ctrl_done_valid                        = (state_q == OUT_DONE);
-  assign out_ctrl_done.result.job                   = cmd_q.job.job;
-  assign out_ctrl_done.result.status                = error_q ? STATUS_AXI_ERROR : cmd_q.status;
-  assign out_ctrl_done.result.invalid               = 1'b0;
-  assign out_ctrl_done.result.iterations            = cmd_q.iterations;
-  assign out_ctrl_done.result.corrected_symbols     = corrected_q;
-  assign out_ctrl_done.result.zero_to_one           = zero_to_one_q;
-  assign out_ctrl_done.result.one_to_zero           = one_to_zero_q;
-  assign out_ctrl_done.dec_buf                      = cmd_q.dec_buf;
-  assign out_ctrl_done.error                        = error_q;
+  assign out_ctrl_done_valid                    = (state_q == OUT_DONE);
+  assign out_ctrl_done.result.job               = cmd_q.job.job;
+  assign out_ctrl_done.result.status            = error_q ? STATUS_AXI_ERROR : cmd_q.status;
+  assign out_ctrl_done.result.invalid           = 1'b0;
+  assign out_ctrl_done.result.iterations        = cmd_q.iterations;
+  assign out_ctrl_done.result.corrected_symbols = corrected_q;
+  assign out_ctrl_done.result.zero_to_one       = zero_to_one_q;
+  assign out_ctrl_done.result.one_to_zero       = one_to_zero_q;
+  assign out_ctrl_done.dec_buf                  = cmd_q.dec_buf;
+  assign out_ctrl_done.error                    = error_q;
 
 endmodule

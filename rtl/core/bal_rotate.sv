@@ -5,8 +5,8 @@ module bal_rotate #(
     parameter int unsigned WIDTH = 12,
     parameter bit          BACK  = 1'b0
 ) (
-    input  logic [$clog2(LANES)-1:0]   amount,
-    input  logic [LANES-1:0][WIDTH-1:0] in_lanes,
+    input logic [$clog2(LANES)-1:0] amount,
+    input logic [LANES-1:0][WIDTH-1:0] in_lanes,
     output logic [LANES-1:0][WIDTH-1:0] out_lanes
 );
 

@@ -8,22 +8,22 @@ module bal_slot_align
     parameter build_e BUILD = BUILD_LARGE,
     localparam int unsigned P = build_cnps(BUILD)
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  vnp_align_start,
-    input  couple_t [DC_MAX-1:0][P-1:0]           vnp_align_couple,
-    output logic [SLOT_TAG_BITS-1:0]              align_ring_tag,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       vnp_align_start,
+    input  couple_t   [       DC_MAX-1:0][      P-1:0] vnp_align_couple,
+    output logic      [SLOT_TAG_BITS-1:0]              align_ring_tag,
     // Only the phase count and each column's phase, mark and rotation are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_t                                 ring_align_slot,
-    input  slot_col_t [DC_MAX-1:0]                ring_align_col,
+    input  slot_t                                      ring_align_slot,
+    input  slot_col_t [       DC_MAX-1:0]              ring_align_col,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [DC_MAX-1:0][P-1:0]              ring_align_known_zero,
-    input  logic [DC_MAX-1:0][GF_BITS-1:0]        ring_align_coef,
-    output logic                                  align_cnp_start,
-    output logic [DC_MAX-1:0][GF_BITS-1:0]        align_cnp_coef,
-    output logic [P-1:0][DC_MAX-1:0]              align_cnp_certain_zero,
-    output couple_t [P-1:0][DC_MAX-1:0]           align_cnp_couple
+    input  logic      [       DC_MAX-1:0][      P-1:0] ring_align_known_zero,
+    input  logic      [       DC_MAX-1:0][GF_BITS-1:0] ring_align_coef,
+    output logic                                       align_cnp_start,
+    output logic      [       DC_MAX-1:0][GF_BITS-1:0] align_cnp_coef,
+    output logic      [            P-1:0][ DC_MAX-1:0] align_cnp_certain_zero,
+    output couple_t   [            P-1:0][ DC_MAX-1:0] align_cnp_couple
 );
 
   localparam int unsigned NM = build_nm(BUILD);
@@ -33,21 +33,21 @@ module bal_slot_align
   localparam int unsigned COUNT_BITS = 7;
   localparam int unsigned WORD_BITS = P * $bits(couple_t);
 
-  logic [SLOT_TAG_BITS-1:0]           tag_q;
-  logic                               running_q;
-  logic [COUNT_BITS-1:0]              count_q;
-  logic [COUNT_BITS-1:0]              count;
-  logic [COUNT_BITS-1:0]              window_first;
-  logic [COUNT_BITS-1:0]              window_end;
-  logic                               in_window;
-  logic                               running_ahead;
-  logic [COUNT_BITS-1:0]              count_ahead;
-  logic                               read_window_ahead;
-  logic [DC_MAX-1:0][WORD_BITS-1:0]   delayed;
-  couple_t [DC_MAX-1:0][P-1:0]        aligned;
-  logic                               first;
-  couple_t [DC_MAX-1:0][P-1:0]        rotated;
-  logic [DC_MAX-1:0][P-1:0]           zero_rotated;
+  logic    [SLOT_TAG_BITS-1:0]                tag_q;
+  logic                                       running_q;
+  logic    [   COUNT_BITS-1:0]                count_q;
+  logic    [   COUNT_BITS-1:0]                count;
+  logic    [   COUNT_BITS-1:0]                window_first;
+  logic    [   COUNT_BITS-1:0]                window_end;
+  logic                                       in_window;
+  logic                                       running_ahead;
+  logic    [   COUNT_BITS-1:0]                count_ahead;
+  logic                                       read_window_ahead;
+  logic    [       DC_MAX-1:0][WORD_BITS-1:0] delayed;
+  couple_t [       DC_MAX-1:0][        P-1:0] aligned;
+  logic                                       first;
+  couple_t [       DC_MAX-1:0][        P-1:0] rotated;
+  logic    [       DC_MAX-1:0][        P-1:0] zero_rotated;
 
   // Column 0 is never delayed in a slot, so its first VNP result marks the slot.
   assign align_ring_tag = vnp_align_start ? tag_q + 1'b1 : tag_q;
@@ -64,7 +64,7 @@ module bal_slot_align
     end else begin
       tag_q <= align_ring_tag;
       if (vnp_align_start || running_q) begin
-        count_q <= count + 1'b1;
+        count_q   <= count + 1'b1;
         running_q <= (count + 1'b1 < window_end);
       end
     end
@@ -87,7 +87,7 @@ module bal_slot_align
     logic                 read_q;
 
     assign live = (ring_align_col[c].phase == ring_align_slot.phases_m1);
-    assign lag = TIME_BITS'(ring_align_slot.phases_m1 - ring_align_col[c].phase) * TIME_BITS'(NM);
+    assign lag  = TIME_BITS'(ring_align_slot.phases_m1 - ring_align_col[c].phase) * TIME_BITS'(NM);
 
     // Give each delay RAM its own time count and registered read, so that
     // no count bit drives the address pins of every column.

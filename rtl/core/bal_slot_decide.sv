@@ -10,42 +10,42 @@ module bal_slot_decide
     localparam int unsigned G = BANK_DEPTH_SYMBOLS / P,
     localparam int unsigned G_BITS = $clog2(G)
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic [DC_MAX-1:0]                      vnp_decide_start,
-    input  logic [DC_MAX-1:0][P-1:0][GF_BITS-1:0]  vnp_decide_decision,
-    output logic [SLOT_TAG_BITS-1:0]               decide_ring_tag,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic      [       DC_MAX-1:0]                             vnp_decide_start,
+    input  logic      [       DC_MAX-1:0][        P-1:0][GF_BITS-1:0] vnp_decide_decision,
+    output logic      [SLOT_TAG_BITS-1:0]                             decide_ring_tag,
     // Only the buffers, frame and each column's mark and placement are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_t                                  ring_decide_slot,
-    input  slot_col_t [DC_MAX-1:0]                 ring_decide_col,
+    input  slot_t                                                     ring_decide_slot,
+    input  slot_col_t [       DC_MAX-1:0]                             ring_decide_col,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [DEC_BUF_BITS-1:0]                engine_dec_rd_buf,
-    output logic [BANKS-1:0]                       engine_dec_rd_bank_en,
-    output logic [BANKS-1:0][G_BITS-1:0]           engine_dec_rd_row,
-    input  logic [BANKS-1:0][P*GF_BITS-1:0]        dec_engine_rd_data,
-    output logic [DEC_BUF_BITS-1:0]                engine_dec_wr_buf,
-    output logic [BANKS-1:0]                       engine_dec_wr_bank_en,
-    output logic [BANKS-1:0][G_BITS-1:0]           engine_dec_wr_row,
-    output logic [BANKS-1:0][P*GF_BITS-1:0]        engine_dec_wr_data,
-    output logic                                   decide_ctrl_valid,
-    output logic                                   decide_ctrl_frame,
-    output logic                                   decide_ctrl_changed
+    output logic      [ DEC_BUF_BITS-1:0]                             engine_dec_rd_buf,
+    output logic      [        BANKS-1:0]                             engine_dec_rd_bank_en,
+    output logic      [        BANKS-1:0][   G_BITS-1:0]              engine_dec_rd_row,
+    input  logic      [        BANKS-1:0][P*GF_BITS-1:0]              dec_engine_rd_data,
+    output logic      [ DEC_BUF_BITS-1:0]                             engine_dec_wr_buf,
+    output logic      [        BANKS-1:0]                             engine_dec_wr_bank_en,
+    output logic      [        BANKS-1:0][   G_BITS-1:0]              engine_dec_wr_row,
+    output logic      [        BANKS-1:0][P*GF_BITS-1:0]              engine_dec_wr_data,
+    output logic                                                      decide_ctrl_valid,
+    output logic                                                      decide_ctrl_frame,
+    output logic                                                      decide_ctrl_changed
 );
 
   localparam bank_map_t REACH = bank_reach_table(P);
 
-  logic [SLOT_TAG_BITS-1:0]               tag_q;
-  logic [DC_MAX-1:0]                      pending_q;
-  logic [DC_MAX-1:0][BANK_BITS-1:0]       bank_q;
-  logic [DC_MAX-1:0][G_BITS-1:0]          row_q;
-  logic [DC_MAX-1:0][P*GF_BITS-1:0]       decision_q;
-  logic [DEC_BUF_BITS-1:0]                buf_q;
-  logic                                   frame_q;
-  logic                                   no_message_q;
-  logic [DC_MAX-1:0][BANKS-1:0]           read_hit;
-  logic [DC_MAX-1:0][BANKS-1:0]           write_hit;
-  logic [DC_MAX-1:0]                      column_changed;
+  logic [SLOT_TAG_BITS-1:0]                tag_q;
+  logic [       DC_MAX-1:0]                pending_q;
+  logic [       DC_MAX-1:0][BANK_BITS-1:0] bank_q;
+  logic [       DC_MAX-1:0][   G_BITS-1:0] row_q;
+  logic [       DC_MAX-1:0][P*GF_BITS-1:0] decision_q;
+  logic [ DEC_BUF_BITS-1:0]                buf_q;
+  logic                                    frame_q;
+  logic                                    no_message_q;
+  logic [       DC_MAX-1:0][    BANKS-1:0] read_hit;
+  logic [       DC_MAX-1:0][    BANKS-1:0] write_hit;
+  logic [       DC_MAX-1:0]                column_changed;
 
   // Column 0 always reads first, so its result opens the next slot.
   assign decide_ring_tag = vnp_decide_start[0] ? tag_q + 1'b1 : tag_q;
@@ -56,7 +56,8 @@ module bal_slot_decide
       pending_q <= '0;
     end else begin
       tag_q <= decide_ring_tag;
-      for (int c = 0; c < DC_MAX; c++) pending_q[c] <= vnp_decide_start[c] && ring_decide_col[c].used;
+      for (int c = 0; c < DC_MAX; c++)
+      pending_q[c] <= vnp_decide_start[c] && ring_decide_col[c].used;
     end
   end
 
@@ -122,8 +123,8 @@ module bal_slot_decide
   end
 
   // The first read of a frame decides the channel symbol, which needs no compare.
-  assign decide_ctrl_valid = |pending_q;
-  assign decide_ctrl_frame = frame_q;
+  assign decide_ctrl_valid   = |pending_q;
+  assign decide_ctrl_frame   = frame_q;
   assign decide_ctrl_changed = (|column_changed) && !no_message_q;
 
 endmodule

@@ -53,18 +53,18 @@ package bal_slot_pkg;
 
   // Slot issue request
   typedef struct packed {
-    logic                                   frame;
-    logic [INTRINSIC_BUF_BITS-1:0]          intrinsic_buf;
-    logic [DEC_BUF_BITS-1:0]                dec_buf;
-    logic                                   row;
-    logic                                   no_message;
-    logic [SLOT_BITS-1:0]                   slot;
-    logic [Z_BITS-1:0]                      z;
-    logic [DC_BITS-1:0]                     dc;
-    logic [SYM_IDX_BITS-1:0]                shortening;
-    logic [LLR_BITS-1:0]                    offset;
+    logic                                     frame;
+    logic [INTRINSIC_BUF_BITS-1:0]            intrinsic_buf;
+    logic [DEC_BUF_BITS-1:0]                  dec_buf;
+    logic                                     row;
+    logic                                     no_message;
+    logic [SLOT_BITS-1:0]                     slot;
+    logic [Z_BITS-1:0]                        z;
+    logic [DC_BITS-1:0]                       dc;
+    logic [SYM_IDX_BITS-1:0]                  shortening;
+    logic [LLR_BITS-1:0]                      offset;
     logic [INFO_COLS_MAX-1:0][SHIFT_BITS-1:0] shift;
-    logic [DC_MAX-1:0][GF_BITS-1:0]         coef;
+    logic [DC_MAX-1:0][GF_BITS-1:0]           coef;
   } slot_req_t;
 
   // Cycles between slot starts for a slot read in a given number of phases

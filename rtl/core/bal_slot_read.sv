@@ -12,32 +12,32 @@ module bal_slot_read
     localparam int unsigned INTRINSIC_ADDR_BITS = $clog2(G * NM),
     localparam int unsigned C2V_ADDR_BITS = $clog2(FRAMES * G * NM)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      addr_read_start,
-    output logic                                      read_busy,
-    output logic [SLOT_TAG_BITS-1:0]                  read_ring_tag,
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        addr_read_start,
+    output logic                                                        read_busy,
+    output logic      [     SLOT_TAG_BITS-1:0]                          read_ring_tag,
     // The decision buffer and dc are not read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_t                                     ring_read_slot,
+    input  slot_t                                                       ring_read_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  slot_col_t [DC_MAX-1:0]                    ring_read_col,
-    input  logic [DC_MAX-1:0][P-1:0]                  ring_read_known_zero,
-    output logic                                      engine_intrinsic_rd_valid,
-    output logic [INTRINSIC_BUF_BITS-1:0]             engine_intrinsic_rd_buf,
-    output logic [BANKS-1:0]                          engine_intrinsic_rd_bank_en,
-    output logic [BANKS-1:0][INTRINSIC_ADDR_BITS-1:0] engine_intrinsic_rd_addr,
-    input  couple_t [BANKS-1:0][P-1:0]                intrinsic_engine_rd_data,
-    output logic                                      engine_c2v_rd_row,
-    output logic [BANKS-1:0]                          engine_c2v_rd_bank_en,
-    output logic [BANKS-1:0][C2V_ADDR_BITS-1:0]       engine_c2v_rd_addr,
-    input  couple_t [BANKS-1:0][P-1:0]                c2v_engine_rd_data,
-    output logic [DC_MAX-1:0]                         read_vnp_start,
-    output couple_t [DC_MAX-1:0][P-1:0]               read_vnp_intrinsic,
-    output couple_t [DC_MAX-1:0][P-1:0]               read_vnp_c2v,
-    output logic                                      read_vnp_no_message,
-    output logic [DC_MAX-1:0][P-1:0]                  read_vnp_known_zero,
-    output logic [LLR_BITS-1:0]                       read_vnp_offset
+    input  slot_col_t [            DC_MAX-1:0]                          ring_read_col,
+    input  logic      [            DC_MAX-1:0][                  P-1:0] ring_read_known_zero,
+    output logic                                                        engine_intrinsic_rd_valid,
+    output logic      [INTRINSIC_BUF_BITS-1:0]                          engine_intrinsic_rd_buf,
+    output logic      [             BANKS-1:0]                          engine_intrinsic_rd_bank_en,
+    output logic      [             BANKS-1:0][INTRINSIC_ADDR_BITS-1:0] engine_intrinsic_rd_addr,
+    input  couple_t   [             BANKS-1:0][                  P-1:0] intrinsic_engine_rd_data,
+    output logic                                                        engine_c2v_rd_row,
+    output logic      [             BANKS-1:0]                          engine_c2v_rd_bank_en,
+    output logic      [             BANKS-1:0][      C2V_ADDR_BITS-1:0] engine_c2v_rd_addr,
+    input  couple_t   [             BANKS-1:0][                  P-1:0] c2v_engine_rd_data,
+    output logic      [            DC_MAX-1:0]                          read_vnp_start,
+    output couple_t   [            DC_MAX-1:0][                  P-1:0] read_vnp_intrinsic,
+    output couple_t   [            DC_MAX-1:0][                  P-1:0] read_vnp_c2v,
+    output logic                                                        read_vnp_no_message,
+    output logic      [            DC_MAX-1:0][                  P-1:0] read_vnp_known_zero,
+    output logic      [          LLR_BITS-1:0]                          read_vnp_offset
 );
 
   localparam int unsigned WORD_BITS = $clog2(NM);
@@ -46,23 +46,23 @@ module bal_slot_read
   localparam int unsigned GROUP_BANKS = 4;
   localparam int unsigned GROUPS = BANKS / GROUP_BANKS;
 
-  logic                                      busy_q;
-  logic [PHASE_BITS-1:0]                     phase_q;
-  logic [WORD_BITS-1:0]                      word_q;
-  logic [GROUPS-1:0][WORD_BITS-1:0]          group_word_q;
-  logic [SLOT_TAG_BITS-1:0]                  tag_q;
-  logic                                      last_word;
-  logic [DC_MAX-1:0][BANKS-1:0]              hit_s0;
-  logic [BANKS-1:0]                          bank_en_s0;
-  logic [BANKS-1:0][INTRINSIC_ADDR_BITS-1:0] intrinsic_addr_s0;
-  logic [BANKS-1:0][C2V_ADDR_BITS-1:0]       c2v_addr_s0;
-  logic [DC_MAX-1:0][BANKS-1:0]              hit_s1;
-  logic [DC_MAX-1:0][BANKS-1:0]              hit_s2;
-  logic                                      first_word_s1;
-  logic                                      first_word_s2;
-  logic [DC_MAX-1:0]                         column_s2;
-  couple_t [DC_MAX-1:0][P-1:0]               intrinsic_s2;
-  couple_t [DC_MAX-1:0][P-1:0]               c2v_s2;
+  logic                                                 busy_q;
+  logic    [   PHASE_BITS-1:0]                          phase_q;
+  logic    [    WORD_BITS-1:0]                          word_q;
+  logic    [       GROUPS-1:0][          WORD_BITS-1:0] group_word_q;
+  logic    [SLOT_TAG_BITS-1:0]                          tag_q;
+  logic                                                 last_word;
+  logic    [       DC_MAX-1:0][              BANKS-1:0] hit_s0;
+  logic    [        BANKS-1:0]                          bank_en_s0;
+  logic    [        BANKS-1:0][INTRINSIC_ADDR_BITS-1:0] intrinsic_addr_s0;
+  logic    [        BANKS-1:0][      C2V_ADDR_BITS-1:0] c2v_addr_s0;
+  logic    [       DC_MAX-1:0][              BANKS-1:0] hit_s1;
+  logic    [       DC_MAX-1:0][              BANKS-1:0] hit_s2;
+  logic                                                 first_word_s1;
+  logic                                                 first_word_s2;
+  logic    [       DC_MAX-1:0]                          column_s2;
+  couple_t [       DC_MAX-1:0][                  P-1:0] intrinsic_s2;
+  couple_t [       DC_MAX-1:0][                  P-1:0] c2v_s2;
 
   assign last_word = (word_q == WORD_BITS'(NM - 1));
 
@@ -89,7 +89,7 @@ module bal_slot_read
           phase_q <= phase_q + 1'b1;
           if (phase_q == ring_read_slot.phases_m1) begin
             busy_q <= 1'b0;
-            tag_q <= tag_q + 1'b1;
+            tag_q  <= tag_q + 1'b1;
           end
         end
       end

@@ -11,27 +11,27 @@ module bal_slot_write
     localparam int unsigned G = BANK_DEPTH_SYMBOLS / P,
     localparam int unsigned C2V_ADDR_BITS = $clog2(FRAMES * G * NM)
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  cnp_write_start,
-    input  couple_t [P-1:0][DC_MAX-1:0]           cnp_write_couple,
-    input  logic [P-1:0][GF_BITS-1:0]             cnp_write_parity,
-    output logic [SLOT_TAG_BITS-1:0]              write_ring_tag,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             cnp_write_start,
+    input  couple_t   [            P-1:0][       DC_MAX-1:0] cnp_write_couple,
+    input  logic      [            P-1:0][      GF_BITS-1:0] cnp_write_parity,
+    output logic      [SLOT_TAG_BITS-1:0]                    write_ring_tag,
     // Buffers, dc, offset and the no-message flag are not needed on the way back
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_t                                 ring_write_slot,
+    input  slot_t                                            ring_write_slot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  slot_col_t [DC_MAX-1:0]                ring_write_col,
-    output logic                                  engine_c2v_wr_row,
-    output logic [BANKS-1:0]                      engine_c2v_wr_bank_en,
-    output logic [BANKS-1:0][C2V_ADDR_BITS-1:0]   engine_c2v_wr_addr,
-    output couple_t [BANKS-1:0][P-1:0]            engine_c2v_wr_data,
-    output logic                                  write_ctrl_done,
-    output logic                                  write_ctrl_release,
-    output logic                                  write_ctrl_release_frame,
-    output logic                                  write_ctrl_parity_valid,
-    output logic                                  write_ctrl_parity_frame,
-    output logic                                  write_ctrl_parity_bad
+    input  slot_col_t [       DC_MAX-1:0]                    ring_write_col,
+    output logic                                             engine_c2v_wr_row,
+    output logic      [        BANKS-1:0]                    engine_c2v_wr_bank_en,
+    output logic      [        BANKS-1:0][C2V_ADDR_BITS-1:0] engine_c2v_wr_addr,
+    output couple_t   [        BANKS-1:0][            P-1:0] engine_c2v_wr_data,
+    output logic                                             write_ctrl_done,
+    output logic                                             write_ctrl_release,
+    output logic                                             write_ctrl_release_frame,
+    output logic                                             write_ctrl_parity_valid,
+    output logic                                             write_ctrl_parity_frame,
+    output logic                                             write_ctrl_parity_bad
 );
 
   localparam int unsigned LANE_BITS = $clog2(P);
@@ -42,33 +42,33 @@ module bal_slot_write
   localparam int unsigned LANE_WORD_BITS = P * $bits(couple_t);
   localparam bank_map_t REACH = bank_reach_table(P);
 
-  logic [SLOT_TAG_BITS-1:0]              tag_q;
-  logic [DC_MAX-1:0][TIME_BITS-1:0]      column_time_q;
-  logic [DC_MAX-1:0][TIME_BITS-1:0]      column_read_addr_q;
-  logic [DC_MAX-1:0]                     column_read_q;
-  logic                                  running_q;
-  logic [PHASE_BITS-1:0]                 phase_q;
-  logic [WORD_BITS-1:0]                  word_q;
-  logic                                  generate_valid;
-  logic [PHASE_BITS-1:0]                 phase;
-  logic [WORD_BITS-1:0]                  word;
-  logic                                  word_last;
-  logic                                  last;
-  logic [PHASE_BITS-1:0]                 next_phase;
-  logic                                  running_ahead;
-  logic [PHASE_BITS-1:0]                 phase_ahead;
-  logic [WORD_BITS-1:0]                  word_ahead;
-  logic                                  word_last_ahead;
-  logic                                  last_ahead;
-  logic [PHASE_BITS-1:0]                 next_phase_ahead;
-  logic [TIME_BITS-1:0]                  lag_ahead;
-  couple_t [DC_MAX-1:0][P-1:0]           by_column;
-  couple_t [DC_MAX-1:0][P-1:0]           rotated;
-  logic [DC_MAX-1:0][LANE_WORD_BITS-1:0] delayed;
-  logic                                  last_q;
-  logic                                  release_q;
-  logic [DC_MAX-1:0][BANKS-1:0]          column_bank;
-  logic                                  frame_q;
+  logic    [SLOT_TAG_BITS-1:0]                     tag_q;
+  logic    [       DC_MAX-1:0][     TIME_BITS-1:0] column_time_q;
+  logic    [       DC_MAX-1:0][     TIME_BITS-1:0] column_read_addr_q;
+  logic    [       DC_MAX-1:0]                     column_read_q;
+  logic                                            running_q;
+  logic    [   PHASE_BITS-1:0]                     phase_q;
+  logic    [    WORD_BITS-1:0]                     word_q;
+  logic                                            generate_valid;
+  logic    [   PHASE_BITS-1:0]                     phase;
+  logic    [    WORD_BITS-1:0]                     word;
+  logic                                            word_last;
+  logic                                            last;
+  logic    [   PHASE_BITS-1:0]                     next_phase;
+  logic                                            running_ahead;
+  logic    [   PHASE_BITS-1:0]                     phase_ahead;
+  logic    [    WORD_BITS-1:0]                     word_ahead;
+  logic                                            word_last_ahead;
+  logic                                            last_ahead;
+  logic    [   PHASE_BITS-1:0]                     next_phase_ahead;
+  logic    [    TIME_BITS-1:0]                     lag_ahead;
+  couple_t [       DC_MAX-1:0][             P-1:0] by_column;
+  couple_t [       DC_MAX-1:0][             P-1:0] rotated;
+  logic    [       DC_MAX-1:0][LANE_WORD_BITS-1:0] delayed;
+  logic                                            last_q;
+  logic                                            release_q;
+  logic    [       DC_MAX-1:0][         BANKS-1:0] column_bank;
+  logic                                            frame_q;
 
   assign write_ring_tag = cnp_write_start ? tag_q + 1'b1 : tag_q;
   assign generate_valid = cnp_write_start || running_q;
@@ -200,12 +200,12 @@ module bal_slot_write
       frame_q <= ring_write_slot.frame;
       for (int b = 0; b < BANKS; b++) begin
         logic [G_BITS-1:0] row;
-        couple_t [P-1:0]   data;
-        row = '0;
+        couple_t [P-1:0] data;
+        row  = '0;
         data = '0;
         for (int c = 0; c < DC_MAX; c++) begin
           if (column_bank[c][b]) begin
-            row = row | ring_write_col[c].row[G_BITS-1:0];
+            row  = row | ring_write_col[c].row[G_BITS-1:0];
             data = data | ((phase == '0) ? rotated[c] : delayed[c]);
           end
         end

@@ -6,17 +6,17 @@ module bal_dma_funnel
 #(
     parameter int unsigned SIDE_BITS = 1
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     in_valid,
-    input  logic [AXI_DATA_BITS-1:0] in_low,
-    input  logic [AXI_DATA_BITS-1:0] in_high,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        in_valid,
+    input  logic [   AXI_DATA_BITS-1:0] in_low,
+    input  logic [   AXI_DATA_BITS-1:0] in_high,
     input  logic [BYTE_OFFSET_BITS-1:0] in_shift,
-    input  logic [AXI_STRB_BITS-1:0] in_keep,
-    input  logic [    SIDE_BITS-1:0] in_side,
-    output logic                     out_valid,
-    output logic [AXI_DATA_BITS-1:0] out_data,
-    output logic [    SIDE_BITS-1:0] out_side
+    input  logic [   AXI_STRB_BITS-1:0] in_keep,
+    input  logic [       SIDE_BITS-1:0] in_side,
+    output logic                        out_valid,
+    output logic [   AXI_DATA_BITS-1:0] out_data,
+    output logic [       SIDE_BITS-1:0] out_side
 );
 
   localparam int unsigned COARSE_STEP_BITS = 64;
@@ -27,7 +27,7 @@ module bal_dma_funnel
   logic [    COARSE_BITS-1:0] coarse;
   logic                       valid_s1_q;
   logic [    COARSE_BITS-1:0] coarse_s1_q;
-  logic [          FINE_BITS-1:0] fine_s1_q;
+  logic [      FINE_BITS-1:0] fine_s1_q;
   logic [  AXI_STRB_BITS-1:0] keep_s1_q;
   logic [      SIDE_BITS-1:0] side_s1_q;
   logic [  AXI_DATA_BITS-1:0] fine;

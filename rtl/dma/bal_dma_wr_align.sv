@@ -161,7 +161,7 @@ module bal_dma_wr_align
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_valid_q      <= 1'b0;
+      active_valid_q   <= 1'b0;
       offset_q         <= '0;
       end_byte_q       <= '0;
       first_q          <= 1'b0;
@@ -171,7 +171,7 @@ module bal_dma_wr_align
       burst_position_q <= '0;
       burst_count_q    <= '0;
     end else if (span_take) begin
-      active_valid_q      <= 1'b1;
+      active_valid_q   <= 1'b1;
       offset_q         <= span_q.offset;
       end_byte_q       <= span_q.end_byte;
       first_q          <= 1'b1;

@@ -219,7 +219,8 @@ package bal_encoder_pkg;
   // Negation is then a bitwise inversion and doubling a rotation, because 64 = 1 mod 63.
 
   // End-around carry addition
-  function automatic logic [LOG_BITS-1:0] exponent_add(logic [LOG_BITS-1:0] a, logic [LOG_BITS-1:0] b);
+  function automatic logic [LOG_BITS-1:0] exponent_add(logic [LOG_BITS-1:0] a,
+                                                       logic [LOG_BITS-1:0] b);
     logic [LOG_BITS:0] sum;
     sum = {1'b0, a} + {1'b0, b};
     return sum[LOG_BITS-1:0] + LOG_BITS'(sum[LOG_BITS]);
@@ -231,7 +232,8 @@ package bal_encoder_pkg;
   endfunction
 
   // Multiply an exponent by 2^shift
-  function automatic logic [LOG_BITS-1:0] exponent_rotate(logic [LOG_BITS-1:0] a, int unsigned shift);
+  function automatic logic [LOG_BITS-1:0] exponent_rotate(logic [LOG_BITS-1:0] a,
+                                                          int unsigned shift);
     int unsigned amount;
     amount = shift % LOG_BITS;
     return (a << amount) | (a >> (LOG_BITS - amount));

@@ -138,13 +138,13 @@ package bal_pkg;
 
   // Decode job handed to a core, retry_follows set for a ladder rung below the last
   typedef struct packed {
-    logic [JOB_BITS-1:0]                       job;
-    logic [CODE_SLOT_BITS-1:0]                 code_slot;
-    logic [READ_COUNT_BITS-1:0]                read_count;
-    logic [LLR_TABLE_BITS-1:0]                 llr_table;
-    logic                                      retry_follows;
-    logic [AXI_ADDR_BITS-1:0]                  dst;
-    logic [READS_MAX-1:0][AXI_ADDR_BITS-1:0]   src;
+    logic [JOB_BITS-1:0]                     job;
+    logic [CODE_SLOT_BITS-1:0]               code_slot;
+    logic [READ_COUNT_BITS-1:0]              read_count;
+    logic [LLR_TABLE_BITS-1:0]               llr_table;
+    logic                                    retry_follows;
+    logic [AXI_ADDR_BITS-1:0]                dst;
+    logic [READS_MAX-1:0][AXI_ADDR_BITS-1:0] src;
   } core_job_t;
 
   // Encode job
@@ -177,10 +177,10 @@ package bal_pkg;
     logic [2*GF_BITS-2:0] product;
     product = '0;
     for (int i = 0; i < GF_BITS; i++) begin
-      if (b[i]) product ^= (2*GF_BITS-1)'(a) << i;
+      if (b[i]) product ^= (2 * GF_BITS - 1)'(a) << i;
     end
     for (int i = 2 * GF_BITS - 2; i >= GF_BITS; i--) begin
-      if (product[i]) product ^= (2*GF_BITS-1)'(7'b1000011) << (i - GF_BITS);
+      if (product[i]) product ^= (2 * GF_BITS - 1)'(7'b1000011) << (i - GF_BITS);
     end
     return product[GF_BITS-1:0];
   endfunction
