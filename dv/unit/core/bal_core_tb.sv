@@ -46,11 +46,15 @@ module bal_core_tb;
   localparam int STALL_LIMIT = 100000;
 
   // Clock and reset
-  logic clk = 1'b1;
+  logic clk = 1'b0;
   logic rst_n = 1'b1;
   longint cycle = 0;
 
-  always #1 clk = !clk;
+  // Start the clock after reset has fallen
+  initial begin
+    #2;
+    forever #1 clk = !clk;
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
