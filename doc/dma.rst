@@ -194,7 +194,25 @@ write data while the others stream, and reset the DMA four times in the
 middle of traffic with requests offered across the reset. The checker
 ``bal_dma_chk`` is bound in and checks the AXI and client handshakes, burst
 shape, the outstanding limit, W data order and ``wlast``, ``halt``, the
-first cycle after reset and the meaning of ``idle``.
+first cycle after reset and the meaning of ``idle``. ``bal_dma_rd_chk`` is
+bound to ``bal_dma_rd`` and checks that each client's plan stays valid with
+a stable payload until the realigner takes it.
+
+The plan assertion was shown to fail on a deliberate test bug. It was
+applied to a copy of ``bal_dma_rd_split.sv`` outside ``rtl/``, and the
+bench was built against the copy with three clients and seed 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Planted fault (new text)
+     - Result
+   * - ``assign fifo_pop_ready = !span_valid_q || plan_valid;``, so the
+       splitter takes the next request while its plan waits for the realigner
+     - fails in the directed corners test (log time 103000) on the assertion
+       of ``bal_dma_rd_chk`` for client 1, before any other check of the bench
+       had failed
 
 The throughput tests stream 4,096-byte buffers at random byte offsets with a
 memory latency of 20 to 40 cycles and no backpressure. A rate is the beats on
