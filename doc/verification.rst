@@ -763,7 +763,7 @@ A second deliberate test bug, in a copy of ``bal_loader_fetch.sv``, let the
 fetch stage finish as soon as it was stopped, with ``|| stop_q`` added to
 ``completed_q == issued_q`` in ``assign finished``, so an aborted load is
 answered before its issued reads drain. Both tests failed in every phase on
-the assertion at line 75 of ``bal_loader_chk`` and on their own checks: the
+the drain assertion of ``bal_loader_chk`` and on their own checks: the
 record was written while the load's reads were held, its status was
 ABORTED, and the later DECODE_HARD job, which the core now took during the
 hold, completed AXI_ERROR on the drained SLVERR beats. ``abort_decode`` fails
