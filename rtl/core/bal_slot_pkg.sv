@@ -12,6 +12,7 @@ package bal_slot_pkg;
   localparam int unsigned ROTATION_BITS = 4;
   localparam int unsigned GROUP_BITS = 7;
   localparam int unsigned COLUMN_BITS = 5;
+  localparam int unsigned SLOT_BITS = 6;
 
   // Slots in flight
   localparam int unsigned SLOT_TAGS = 8;
@@ -46,24 +47,24 @@ package bal_slot_pkg;
     logic                          row;
     logic                          no_message;
     logic [PHASE_BITS-1:0]         phases_m1;
-    logic [4:0]                    dc;
+    logic [DC_BITS-1:0]            dc;
     logic [LLR_BITS-1:0]           offset;
   } slot_t;
 
   // Slot issue request
   typedef struct packed {
-    logic                                   frame;
-    logic [INTRINSIC_BUF_BITS-1:0]          intrinsic_buf;
-    logic [DEC_BUF_BITS-1:0]                dec_buf;
-    logic                                   row;
-    logic                                   no_message;
-    logic [5:0]                             slot;
-    logic [Z_BITS-1:0]                      z;
-    logic [4:0]                             dc;
-    logic [SYM_IDX_BITS-1:0]                shortening;
-    logic [LLR_BITS-1:0]                    offset;
+    logic                                     frame;
+    logic [INTRINSIC_BUF_BITS-1:0]            intrinsic_buf;
+    logic [DEC_BUF_BITS-1:0]                  dec_buf;
+    logic                                     row;
+    logic                                     no_message;
+    logic [SLOT_BITS-1:0]                     slot;
+    logic [Z_BITS-1:0]                        z;
+    logic [DC_BITS-1:0]                       dc;
+    logic [SYM_IDX_BITS-1:0]                  shortening;
+    logic [LLR_BITS-1:0]                      offset;
     logic [INFO_COLS_MAX-1:0][SHIFT_BITS-1:0] shift;
-    logic [DC_MAX-1:0][GF_BITS-1:0]         coef;
+    logic [DC_MAX-1:0][GF_BITS-1:0]           coef;
   } slot_req_t;
 
   // Cycles between slot starts for a slot read in a given number of phases

@@ -47,10 +47,14 @@ module bal_core_tb;
 
   // Clock and reset
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle = 0;
 
-  always #1 clk = !clk;
+  // Start the clock after reset has fallen
+  initial begin
+    #2;
+    forever #1 clk = !clk;
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -1072,7 +1076,10 @@ module bal_core_tb;
     scheduler_core_job = '0;
     scheduler_core_abort_valid = 1'b0;
     scheduler_core_abort_job = '0;
-    rst_n = 1'b0;
+
+    // Drop reset after time zero and before the first clock edge, because a
+    // change at time zero is not seen as an edge by the asynchronous resets
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
