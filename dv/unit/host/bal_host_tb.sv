@@ -1084,6 +1084,7 @@ module bal_host_tb
   bit flash_error_pair = 1'b0;
   bit flash_refuse = 1'b0;
   bit flash_exact = 1'b0;
+  bit flash_release_block = 1'b0;
   int flash_accept_cycle = -1;
   logic [15:0] flash_req_id[int];
   int flash_req_cycle[int];
@@ -1138,7 +1139,7 @@ module bal_host_tb
       if (answer_taken) rr_rsp_valid = 1'b0;
       answer_taken = 1'b0;
       rr_req_ready = rst_n && (flash_refuse ? (cycle == flash_accept_cycle) : ($urandom % 4 != 0));
-      rr_rel_ready = rst_n && ($urandom % 3 != 0);
+      rr_rel_ready = rst_n && !flash_release_block && ($urandom % 3 != 0);
 
       // Hold the aimed request until its ladder has ended and the delay has run out
       if (!rst_n) begin
@@ -1235,6 +1236,24 @@ module bal_host_tb
           else flash_held.delete(rr_rel_addr);
         end
       end
+    end
+  end
+
+  // Answers taken and buffers released, and rr_rsp_ready low with fewer than 16 answers taken
+  int rsp_taken_count = 0;
+  int rel_count = 0;
+  bit rsp_low_watch = 1'b0;
+  int rsp_watch_taken = 0;
+  int rsp_low_early = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (rsp_low_watch && rr_rsp_valid && !rr_rsp_ready && rsp_watch_taken < 16) rsp_low_early++;
+      if (rr_rsp_valid && rr_rsp_ready) begin
+        rsp_taken_count++;
+        rsp_watch_taken++;
+      end
+      if (rr_rel_valid && rr_rel_ready) rel_count++;
     end
   end
 
@@ -1525,11 +1544,10 @@ module bal_host_tb
     end
   endtask
 
-  // Consume every new record in the completion ring
-  task automatic drain_some();
+  // Check every new record in the completion ring without handing entries back
+  task automatic read_new_records(output int taken);
     longint unsigned addr;
     logic [31:0] w0;
-    int taken;
     taken = 0;
     forever begin
       addr = CQ_BASE + CPL_BYTES * longint'(fw_cq_head);
@@ -1540,6 +1558,12 @@ module bal_host_tb
       if (fw_cq_head == 0) fw_cq_phase = !fw_cq_phase;
       taken++;
     end
+  endtask
+
+  // Consume every new record in the completion ring
+  task automatic drain_some();
+    int taken;
+    read_new_records(taken);
     if (taken != 0) write_ok(CQ_HEAD, 32'(fw_cq_head));
     else wait_cycles(4);
   endtask
@@ -3144,9 +3168,18 @@ module bal_host_tb
   bit fetch_error_seen = 1'b0;
   bit cpl_error_seen = 1'b0;
   bit fail_seen = 1'b0;
+  int log_tail[$];
+  bit log_fail_timeout[$];
+  logic [RING_INDEX_BITS-1:0] tail_seen = '0;
+
+  // Cut between taken and stale answers found by the timeout answer test, in cycles after the
+  // timed-out read's acceptance
+  int timeout_answer_cut = -1;
 
   always @(negedge clk) begin
     if (rst_n && order_log) begin
+      if (cq_tail != tail_seen) log_tail.push_back(cycle);
+      if (recovery_fail_valid && !fail_seen) log_fail_timeout.push_back(recovery_fail_timeout);
       if (desc_valid && desc_ready) log_accept.push_back(cycle);
       if (desc_valid && !desc_ready) log_offer.push_back(cycle);
       if (fetch_req_valid && !fetch_offer_seen) log_fetch_offer.push_back(cycle);
@@ -3164,6 +3197,7 @@ module bal_host_tb
     fetch_error_seen = fetch_error;
     cpl_error_seen   = cq_error;
     fail_seen        = recovery_fail_valid;
+    tail_seen        = cq_tail;
   end
 
   // Forget the logged port events
@@ -3177,6 +3211,8 @@ module bal_host_tb
     log_cpl_done.delete();
     log_cpl_error.delete();
     log_fail.delete();
+    log_fail_timeout.delete();
+    log_tail.delete();
     log_rr_req.delete();
     log_rr_rsp.delete();
     log_rr_rel.delete();
@@ -3575,6 +3611,7 @@ module bal_host_tb
     end else begin
       $display("order timeout answer: last answer taken %0d cycles after read 1, failure after %0d against %0d",
                offsets[meeting], fails[meeting], baseline);
+      timeout_answer_cut = offsets[meeting];
       checks++;
       if (fails[meeting] <= baseline)
         fail($sformatf("%s: answer %0d cycles after read 1 taken, and the timeout applied as without it (%0d cycles)",
@@ -3909,6 +3946,626 @@ module bal_host_tb
     read_expect(ERR_STATUS, 32'h0);
   endtask
 
+  // Test: a re-read error answer and a timeout of another read of the same job in one cycle. The
+  // timeout answer test found the last cycle in which a good answer is still taken, which is the
+  // cycle the timeout applies in. Read 2's error answer is placed from two cycles before that cut
+  // to two after it
+  task automatic test_order_error_timeout();
+    localparam int TRIALS = 5;
+    string rule;
+    int counts[RUNGS];
+    int timeout;
+    int id;
+    int since;
+    int first_accept;
+    int offset;
+    int aimed;
+    int hits_cut;
+    int hits_after;
+    bit error_wins;
+    logic [15:0] read_id;
+    logic [15:0] answer_id;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    rule = "re-read error meets a timeout of the same job";
+    $display("test order error timeout: %s", rule);
+    checks++;
+    if (timeout_answer_cut < 0) begin
+      fail({rule, ": the timeout answer test found no cut to aim at"});
+      return;
+    end
+    counts = '{1, 3, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    timeout = 100;
+    write_ok(RR_TIMEOUT, 32'(timeout));
+    flash_late_cycles = 300;
+    flash_slow_cycles = 1000000;
+    flash_exact = 1'b1;
+    order_log = 1'b1;
+    clear_flash_log();
+    hits_cut = 0;
+    hits_after = 0;
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      aimed = timeout_answer_cut + trial - 2;
+
+      // Rung 0 fails, read 1 of rung 1 comes late and read 2 has an error answer held for its cycle
+      clear_order_log();
+      read_reg(RR_STALE, stale_before);
+      id = next_id;
+      place(0, OP_RECOVER, 0, 1, 16'(16'hA640 + trial), STATUS_OK, 1'b0, 1, 2, 1);
+      db[id].slow_read = 2;
+      doorbell(0);
+      since = cycle;
+      while (!(flash_req_id.exists(id) && flash_req_id[id][6:4] == 3'd2) && cycle - since < 4000) wait_cycles(1);
+      checks++;
+      if (!flash_req_id.exists(id) || flash_req_id[id][6:4] != 3'd2) begin
+        fail($sformatf("%s: rung 1 of trial %0d requested no read 2", rule, trial));
+        break;
+      end
+      answer_id = flash_req_id[id];
+      read_id = answer_id;
+      read_id[6:4] = 3'd1;
+      wait_cycles(1);
+      first_accept = log_rr_req.exists(int'(read_id)) ? log_rr_req[int'(read_id)] : -1;
+      checks++;
+      if (first_accept < 0) begin
+        fail($sformatf("%s: read 1 of trial %0d not seen", rule, trial));
+        break;
+      end
+      foreach (flash_queue[i]) if (flash_queue[i].id == answer_id) flash_queue[i].due = first_accept + aimed;
+
+      // Wait for the failure offer and judge the trial by the answer's cycle as seen
+      since = cycle;
+      while (log_fail_timeout.size() == 0 && cycle - since < 1000) wait_cycles(1);
+      offset = log_rr_rsp.exists(int'(answer_id)) ? log_rr_rsp[int'(answer_id)] - first_accept : -1;
+      error_wins = offset >= 0 && offset <= timeout_answer_cut;
+      if (offset == timeout_answer_cut) hits_cut++;
+      if (offset == timeout_answer_cut + 1) hits_after++;
+      if (!error_wins) db[id].error_read = -1;
+      checks++;
+      if (log_fail_timeout.size() == 0) begin
+        fail($sformatf("%s: trial %0d offered no failure", rule, trial));
+      end else begin
+        $display("order error timeout: error answered %0d cycles after read 1's acceptance, cut at %0d, failure with RR_%s",
+                 offset, timeout_answer_cut, string'(log_fail_timeout[0] ? "TIMEOUT" : "ERROR"));
+        expect_eq($sformatf("%s: timeout flag of the failure with the error %0d cycles after read 1", rule, offset),
+                  log_fail_timeout[0], !error_wins);
+      end
+
+      // The record names the winner, and a losing error answer is stale like read 1's late answer
+      run_until_recorded(id);
+      while (cycle < first_accept + flash_late_cycles + 20) wait_cycles(1);
+      read_reg(RR_STALE, stale_after);
+      expect_eq($sformatf("%s: record with the error %0d cycles after read 1", rule, offset), db[id].recorded, 1);
+      expect_eq($sformatf("%s: stale answers with the error %0d cycles after read 1", rule, offset),
+                stale_after - stale_before, error_wins ? 1 : 2);
+    end
+    checks++;
+    if (hits_cut == 0 || hits_after == 0)
+      fail($sformatf("%s: error answered at the cut %0d times and one cycle after it %0d times", rule, hits_cut,
+                     hits_after));
+    drain_all("order error timeout");
+    wait_cycles(200);
+    expect_eq("buffers not released after the error timeout test", flash_held.size(), 0);
+    write_ok(RR_TIMEOUT, 32'd0);
+    flash_exact = 1'b0;
+    flash_late_cycles = 0;
+    flash_slow_cycles = 0;
+    order_log = 1'b0;
+  endtask
+
+  // Hold the write response of the record now being written
+  task automatic hold_record(string rule);
+    int since;
+    cpl_done_at = -1;
+    since = cycle;
+    while (!cpl_done_held && cycle - since < 4000) wait_cycles(1);
+    checks++;
+    if (!cpl_done_held) fail($sformatf("%s: no record write held", rule));
+  endtask
+
+  // Measure the cycles from a record's write response to the move of CQ_TAIL
+  task automatic measure_tail(string rule, logic [15:0] tag, output int latency);
+    int id;
+    id = next_id;
+    submit(3, OP_DECODE_HARD, 0, 1, tag, STATUS_OK);
+    hold_record(rule);
+    clear_order_log();
+    cpl_done_at = cycle + 2;
+    wait_cycles(20);
+    latency = 0;
+    checks++;
+    if (log_tail.size() == 0 || log_cpl_done.size() == 0) fail({rule, ": no CQ_TAIL move to measure"});
+    else latency = log_tail[0] - log_cpl_done[0];
+    $display("%s: CQ_TAIL moves %0d cycles after the record's write response", rule, latency);
+    run_until_recorded(id);
+  endtask
+
+  // Offer a register read from the drive phase of cycle start and take its data in the cycle it
+  // is offered
+  task automatic timed_read(logic [15:0] addr, int start, output int handshake, output logic [31:0] data);
+    do drive_phase(); while (cycle < start);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    s_axil_rready  = 1'b1;
+    handshake      = -1;
+    data           = '0;
+    for (int step = 0; step < 200; step++) begin
+      @(negedge clk);
+      if (handshake < 0 && s_axil_arready) handshake = cycle;
+      if (handshake >= 0 && s_axil_rvalid) begin
+        data = s_axil_rdata;
+        expect_eq($sformatf("timed read response at 0x%0h", addr), s_axil_rresp, OKAY);
+        drive_phase();
+        break;
+      end
+      drive_phase();
+      if (handshake >= 0) s_axil_arvalid = 1'b0;
+    end
+    s_axil_arvalid = 1'b0;
+    s_axil_rready = 1'b0;
+    checks++;
+    if (handshake < 0) fail($sformatf("timed read at 0x%0h got no data", addr));
+  endtask
+
+  // Test: CQ_HEAD written to acknowledge every record read while the next record lands. The
+  // record's CQ_TAIL move is made from the cycle before the handshake to two cycles after the
+  // effect cycle. After every trial the new record must hold IRQ_STATUS.CPL, and when the move is
+  // made before the effect cycle, P never reaches 0 and irq must stay high
+  task automatic test_order_head_landing();
+    localparam int TRIALS = 5;
+    string rule;
+    int latency;
+    int id;
+    int start;
+    int handshake;
+    int response;
+    int moved;
+    int since;
+    int taken;
+    int hits[TRIALS];
+    bit irq_fell;
+    logic [31:0] value;
+    logic [1:0] resp;
+    rule = "CQ_HEAD write meets a record landing";
+    $display("test order head landing: %s", rule);
+    for (int t = 0; t < TRIALS; t++) hits[t] = 0;
+    write_ok(COAL_COUNT, 32'd1);
+    write_ok(COAL_TIME, 32'd0);
+    write_ok(IRQ_ENABLE, 32'h1);
+    cpl_exact = 1'b1;
+    order_log = 1'b1;
+    measure_tail(rule, 16'hA660, latency);
+    drain_all("order head landing, first record");
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      // Leave one record unacknowledged and hold the next one's write response
+      id = next_id;
+      submit(3, OP_DECODE_HARD, 0, 1, 16'(16'hA661 + 2 * trial), STATUS_OK);
+      since = cycle;
+      while (!db[id].recorded && cycle - since < 4000) begin
+        read_new_records(taken);
+        wait_cycles(4);
+      end
+      expect_eq($sformatf("%s: record before trial %0d", rule, trial), db[id].recorded, 1);
+      wait_cycles(8);
+      expect_eq($sformatf("%s: irq with one record before trial %0d", rule, trial), irq, 1);
+      id = next_id;
+      submit(3, OP_DECODE_HARD, 0, 1, 16'(16'hA662 + 2 * trial), STATUS_OK);
+      hold_record(rule);
+      clear_order_log();
+
+      // Write CQ_HEAD up to the record read. CQ_TAIL shows a move in the cycle after it is made,
+      // so aim one cycle later
+      start = cycle + 6;
+      cpl_done_at = start + trial - 1 + 1 - latency;
+      irq_fell = 1'b0;
+      fork
+        timed_write(CQ_HEAD, 32'(fw_cq_head), start, handshake, response, resp);
+        begin
+          do begin
+            @(negedge clk);
+            if (!irq) irq_fell = 1'b1;
+          end while (cycle < start + TRIALS + 8);
+        end
+      join
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      moved = (log_tail.size() != 0) ? log_tail[0] - 1 : -1;
+      checks++;
+      if (moved < 0) begin
+        fail($sformatf("%s: trial %0d record never landed", rule, trial));
+        break;
+      end
+      if (moved - handshake >= -1 && moved - handshake < TRIALS - 1) hits[moved-handshake+1]++;
+      wait_cycles(8);
+      read_reg(IRQ_STATUS, value);
+      $display("order head landing: CQ_TAIL moved %0d cycles after the CQ_HEAD handshake, irq %s, CPL reads %0d",
+               moved - handshake, string'(irq_fell ? "fell" : "stayed high"), value[0]);
+
+      // The new record is announced, and with the move before the effect cycle irq never falls
+      expect_eq($sformatf("%s: IRQ_STATUS.CPL with CQ_TAIL moved %0d cycles after the handshake", rule,
+                          moved - handshake), value[0], 1);
+      expect_eq($sformatf("%s: irq with CQ_TAIL moved %0d cycles after the handshake", rule, moved - handshake),
+                irq, 1);
+      if (moved <= handshake)
+        expect_eq($sformatf("%s: irq fell with CQ_TAIL moved %0d cycles after the handshake", rule,
+                            moved - handshake), irq_fell, 0);
+      run_until_recorded(id);
+      wait_cycles(8);
+      expect_eq($sformatf("%s: irq after trial %0d is acknowledged", rule, trial), irq, 0);
+    end
+    checks++;
+    if (hits[1] == 0 || hits[2] == 0 || hits[3] == 0)
+      fail($sformatf("%s: CQ_TAIL moved in the handshake cycle %0d times, the effect cycle %0d times, one after %0d times",
+                     rule, hits[1], hits[2], hits[3]));
+    cpl_exact = 1'b0;
+    cpl_done_at = -1;
+    order_log = 1'b0;
+    write_ok(IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Test: STAT_CLEAR written as a record moves CQ_TAIL. The move is placed from the handshake
+  // cycle to two cycles after the effect cycle. A move made in the effect cycle or later is
+  // counted after the clear, and an earlier one is cleared
+  task automatic test_order_stat_clear();
+    localparam int TRIALS = 4;
+    string rule;
+    int latency;
+    int id;
+    int start;
+    int handshake;
+    int response;
+    int moved;
+    int hits[TRIALS];
+    bit counted;
+    job_result_t want;
+    logic [31:0] value;
+    logic [1:0] resp;
+    rule = "STAT_CLEAR meets a counter update";
+    $display("test order statistics clear: %s", rule);
+    for (int t = 0; t < TRIALS; t++) hits[t] = 0;
+    cpl_exact = 1'b1;
+    order_log = 1'b1;
+    measure_tail(rule, 16'hA680, latency);
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      id = next_id;
+      submit(3, OP_DECODE_HARD, 0, 1, 16'(16'hA681 + trial), STATUS_OK);
+      hold_record(rule);
+      write_ok(STAT_CLEAR, 32'h1);
+      clear_order_log();
+
+      // CQ_TAIL shows the move in the cycle after it is made, so aim one cycle later
+      start = cycle + 6;
+      cpl_done_at = start + trial + 1 - latency;
+      timed_write(STAT_CLEAR, 32'h1, start, handshake, response, resp);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      wait_cycles(8);
+      moved = (log_tail.size() != 0) ? log_tail[0] - 1 : -1;
+      checks++;
+      if (moved < 0) begin
+        fail($sformatf("%s: trial %0d record never landed", rule, trial));
+        break;
+      end
+      if (moved - handshake >= 0 && moved - handshake < TRIALS) hits[moved-handshake]++;
+
+      // The record counts once when its move is made in the effect cycle or later
+      counted = moved > handshake;
+      want = planned_result(id, '0);
+      read_reg(STAT_OK, value);
+      $display("order statistics clear: CQ_TAIL moved %0d cycles after the STAT_CLEAR handshake, STAT_OK reads %0d",
+               moved - handshake, value);
+      expect_eq($sformatf("%s: STAT_OK with the move %0d cycles after the handshake", rule, moved - handshake),
+                value, counted);
+      read_reg(STAT_ZERO_TO_ONE_LO, value);
+      expect_eq($sformatf("%s: ZERO_TO_ONE sum with the move %0d cycles after the handshake", rule,
+                          moved - handshake), value, counted ? 32'(want.zero_to_one) : 0);
+      run_until_recorded(id);
+    end
+    checks++;
+    if (hits[0] == 0 || hits[1] == 0 || hits[2] == 0)
+      fail($sformatf("%s: CQ_TAIL moved in the handshake cycle %0d times, the effect cycle %0d times, one after %0d times",
+                     rule, hits[0], hits[1], hits[2]));
+    cpl_exact = 1'b0;
+    cpl_done_at = -1;
+    order_log = 1'b0;
+  endtask
+
+  // Test: STAT_OK read as a record moves CQ_TAIL. The move is placed from six cycles before the
+  // read's address handshake to the cycle after it. A move made four or more cycles before the
+  // handshake is seen, one made in the cycle after it is not, and once a move is seen every
+  // earlier one must be
+  task automatic test_order_stat_read();
+    localparam int TRIALS = 8;
+    string rule;
+    int latency;
+    int id;
+    int start;
+    int handshake;
+    int moved;
+    int distance;
+    int seen_at[int];
+    bit seen;
+    logic [31:0] count_before;
+    logic [31:0] value;
+    rule = "counter read meets a counter update";
+    $display("test order statistics read: %s", rule);
+    cpl_exact = 1'b1;
+    order_log = 1'b1;
+    measure_tail(rule, 16'hA690, latency);
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      id = next_id;
+      submit(3, OP_DECODE_HARD, 0, 1, 16'(16'hA691 + trial), STATUS_OK);
+      hold_record(rule);
+      wait_cycles(8);
+      read_reg(STAT_OK, count_before);
+      clear_order_log();
+
+      // CQ_TAIL shows the move in the cycle after it is made, so aim one cycle later
+      start = cycle + 12;
+      cpl_done_at = start + trial - 6 + 1 - latency;
+      timed_read(STAT_OK, start, handshake, value);
+      wait_cycles(8);
+      moved = (log_tail.size() != 0) ? log_tail[0] - 1 : -1;
+      checks++;
+      if (moved < 0) begin
+        fail($sformatf("%s: trial %0d record never landed", rule, trial));
+        break;
+      end
+      distance = moved - handshake;
+      checks++;
+      if (value != count_before && value != count_before + 1) begin
+        fail($sformatf("%s: STAT_OK read %0d with %0d before the move", rule, value, count_before));
+      end
+      seen = value == count_before + 1;
+      seen_at[distance] = seen;
+      $display("order statistics read: CQ_TAIL moved %0d cycles after the read's handshake, %s", distance,
+               string'(seen ? "seen" : "not seen"));
+      if (distance <= -4) expect_eq($sformatf("%s: move %0d cycles before the handshake seen", rule, -distance), seen, 1);
+      if (distance >= 1) expect_eq($sformatf("%s: move %0d cycles after the handshake seen", rule, distance), seen, 0);
+      run_until_recorded(id);
+    end
+
+    // Seen moves lie before unseen ones, and both ends of the rule were met
+    foreach (seen_at[d]) begin
+      foreach (seen_at[e]) begin
+        checks++;
+        if (e < d && seen_at[d] && !seen_at[e])
+          fail($sformatf("%s: a move %0d cycles after the handshake seen and one at %0d not", rule, d, e));
+      end
+    end
+    checks++;
+    if (!seen_at.exists(-4) || !seen_at.exists(1))
+      fail($sformatf("%s: no move four cycles before the handshake or in the cycle after it", rule));
+    cpl_exact = 1'b0;
+    cpl_done_at = -1;
+    order_log = 1'b0;
+  endtask
+
+  // Test: stale answers with buffers while the sequencer holds rr_rel_ready low. Releases queue,
+  // rr_rsp_ready stays high until the queue holds 16 and then low, and every buffer is released
+  // once after rr_rel_ready returns
+  task automatic test_order_release_full();
+    localparam int ANSWERS = 24;
+    string rule;
+    int taken_blocked;
+    int released_blocked;
+    int taken_before;
+    int released_before;
+    int early_low;
+    int since;
+    flash_answer_t answer;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    rule = "buffer release meets rr_rel_ready low";
+    $display("test order release full: %s", rule);
+    wait_cycles(100);
+    expect_eq({rule, ": flash answers pending at the start"}, flash_queue.size(), 0);
+    read_reg(RR_STALE, stale_before);
+    flash_exact = 1'b1;
+    flash_release_block = 1'b1;
+    wait_cycles(2);
+
+    // Offer stale answers of another epoch back to back
+    taken_before = rsp_taken_count;
+    released_before = rel_count;
+    rsp_watch_taken = 0;
+    rsp_low_early = 0;
+    rsp_low_watch = 1'b1;
+    for (int i = 0; i < ANSWERS; i++) begin
+      answer.id    = {fw_epoch ^ 4'h3, 5'(i), 3'(i % 7), 4'h0};
+      answer.error = 1'b0;
+      answer.addr  = STALE_BASE + 64'h20_0000 + 64'h40 * longint'(i);
+      answer.due   = cycle;
+      flash_queue.push_back(answer);
+    end
+    wait_cycles(200);
+    taken_blocked = rsp_taken_count - taken_before;
+    released_blocked = rel_count - released_before;
+    early_low = rsp_low_early;
+    rsp_low_watch = 1'b0;
+    $display("order release full: %0d answers taken and %0d released while rr_rel_ready was low, rr_rsp_ready low %0d times before 16",
+             taken_blocked, released_blocked, early_low);
+    checks++;
+    if (taken_blocked < 16 || taken_blocked >= ANSWERS)
+      fail($sformatf("%s: %0d answers taken while rr_rel_ready was low, expected 16 to %0d", rule, taken_blocked,
+                     ANSWERS - 1));
+    expect_eq({rule, ": rr_rsp_ready low before the queue held 16"}, early_low, 0);
+    expect_eq({rule, ": releases while rr_rel_ready was low"}, released_blocked, 0);
+    expect_eq({rule, ": rr_rsp_ready with the queue full"}, rr_rsp_ready, 0);
+    expect_eq({rule, ": release offered with the queue full"}, rr_rel_valid, 1);
+
+    // Let the releases go, and every answer is taken and its buffer released once
+    flash_release_block = 1'b0;
+    since = cycle;
+    while ((rsp_taken_count - taken_before < ANSWERS || rel_count - released_before < ANSWERS) &&
+           cycle - since < 2000) begin
+      wait_cycles(1);
+    end
+    wait_cycles(20);
+    expect_eq({rule, ": answers taken"}, rsp_taken_count - taken_before, ANSWERS);
+    expect_eq({rule, ": buffers released"}, rel_count - released_before, ANSWERS);
+    expect_eq({rule, ": buffers still held"}, flash_held.size(), 0);
+    expect_eq({rule, ": rr_rsp_ready after the releases"}, rr_rsp_ready, 1);
+    read_reg(RR_STALE, stale_after);
+    expect_eq({rule, ": stale answers counted"}, stale_after - stale_before, ANSWERS);
+    flash_exact = 1'b0;
+  endtask
+
+  // Test: a doorbell written as the fetcher decides the next burst of its ring. The first burst of
+  // eight is held at its last beat and let go so that the second burst is offered from the
+  // handshake cycle to six cycles after the effect cycle. The fetcher's decision is not seen at
+  // its ports, so a burst offered by the effect cycle must carry only the descriptors of the old
+  // tail, and in every trial each descriptor is fetched and recorded once
+  task automatic test_order_doorbell_fetch();
+    localparam int TRIALS = 9;
+    localparam int FIRST = 10;
+    localparam int LATER = 3;
+    string rule;
+    int first;
+    int start;
+    int handshake;
+    int response;
+    int latency;
+    int offer;
+    int fetched;
+    int hits_effect;
+    int hits_new;
+    logic [1:0] resp;
+    rule = "doorbell meets a fetch decision";
+    $display("test order doorbell fetch: %s", rule);
+    hits_effect = 0;
+    hits_new = 0;
+    // Give ring 0 a weight of exactly one trial's descriptors, so that every trial starts a visit
+    write_ok(sq_reg(0, 'h14), 32'(FIRST + LATER));
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    order_log = 1'b1;
+
+    latency = 0;
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      // Hold the first burst of eight at its last beat, then place three more without a doorbell
+      write_ok(sq_reg(0, 'h08), 32'd6);
+      fw_sq_tail[0] = 0;
+      first = next_id;
+      for (int i = 0; i < FIRST; i++) place(0, OP_DECODE_HARD, 0, 1, 16'(16'hA6A0 + i), STATUS_OK);
+      hold_fetch(0, rule);
+      for (int i = 0; i < LATER; i++) place(0, OP_DECODE_HARD, 0, 1, 16'(16'hA6B0 + i), STATUS_OK);
+      clear_order_log();
+      fetch_burst_count.delete();
+      fetch_burst_ring.delete();
+
+      // Measure the cycles from the last beat to the next offer in the first trial, then aim the
+      // offer at the handshake cycle and the seven cycles after it
+      start = cycle + 40;
+      fetch_last_at = (trial == 0) ? start - 30 : start + trial - 1 - latency;
+      timed_write(sq_reg(0, 'h10), 32'(fw_sq_tail[0]), start, handshake, response, resp);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      wait_cycles(200);
+      if (trial == 0 && log_fetch_offer.size() != 0 && log_fetch_last.size() != 0)
+        latency = log_fetch_offer[0] - log_fetch_last[0];
+      checks++;
+      if (log_fetch_offer.size() == 0 || fetch_burst_count.size() == 0) begin
+        fail($sformatf("%s: trial %0d fetched no second burst", rule, trial));
+        break;
+      end
+      offer = log_fetch_offer[0];
+      fetched = 0;
+      foreach (fetch_burst_count[i]) fetched += fetch_burst_count[i];
+      if (offer == handshake + 1) hits_effect++;
+      if (fetch_burst_count[0] == FIRST - 8 + LATER) hits_new++;
+      $display("order doorbell fetch: second burst offered %0d cycles after the handshake with %0d descriptors, %0d bursts after the first",
+               offer - handshake, fetch_burst_count[0], fetch_burst_count.size());
+
+      // A burst offered by the effect cycle uses the old tail, and nothing is skipped or fetched twice
+      if (offer <= handshake + 1)
+        expect_eq($sformatf("%s: descriptors of the burst offered %0d cycles after the handshake", rule,
+                            offer - handshake), fetch_burst_count[0], FIRST - 8);
+      expect_eq({rule, ": descriptors fetched after the first burst"}, fetched, FIRST - 8 + LATER);
+      expect_eq({rule, ": descriptors accepted"}, log_accept.size(), FIRST + LATER);
+      read_expect(sq_reg(0, 'h0C), 32'(FIRST + LATER));
+      drain_all("order doorbell fetch");
+      for (int id = first; id < next_id; id++) expect_eq({rule, ": job recorded once"}, db[id].recorded, 1);
+    end
+    checks++;
+    if (hits_effect == 0 || hits_new == 0)
+      fail($sformatf("%s: second burst offered in the effect cycle %0d times, with the new tail %0d times", rule,
+                     hits_effect, hits_new));
+    write_ok(sq_reg(0, 'h14), 32'd1);
+    order_log = 1'b0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
+    fetch_last_at = -1;
+  endtask
+
+  // Test: a RECOVER job that finds all 32 waiting entries held. The holders were accepted while
+  // RR_TIMEOUT was 0 and their answers are held. The job must wait without requesting or timing
+  // out, far past RR_TIMEOUT + 8, and take the first entry freed
+  task automatic test_order_entries_held();
+    string rule;
+    int counts[RUNGS];
+    int first;
+    int waiter;
+    int since;
+    int freed;
+    logic [31:0] status;
+    rule = "RECOVER job meets 32 held entries";
+    $display("test order entries held: %s", rule);
+    counts = '{1, 0, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_TIMEOUT, 32'd0);
+    flash_slow_cycles = 1000000;
+    clear_flash_log();
+
+    // Hold every entry with an unanswered read
+    first = next_id;
+    for (int i = 0; i < RR_ENTRIES; i++) begin
+      place(2, OP_RECOVER, 0, 0, 16'(16'hA6C0 + i), STATUS_OK);
+      db[next_id-1].slow_read = 0;
+    end
+    doorbell(2);
+    since = cycle;
+    while (!flash_req_id.exists(next_id - 1) && cycle - since < 4000) wait_cycles(4);
+    expect_eq({rule, ": every holder requested"}, flash_req_id.exists(next_id - 1), 1);
+
+    // The waiting job neither requests nor times out
+    write_ok(RR_TIMEOUT, 32'd200);
+    waiter = next_id;
+    place(0, OP_RECOVER, 0, 0, 16'hA6E0, STATUS_OK);
+    doorbell(0);
+    wait_cycles(1000);
+    read_reg(STATUS, status);
+    expect_eq({rule, ": jobs in the table"}, status[22:16], RR_ENTRIES + 1);
+    expect_eq({rule, ": waiting job requested"}, flash_req_id.exists(waiter), 0);
+    drain_some();
+    expect_eq({rule, ": waiting job recorded"}, db[waiter].recorded, 0);
+
+    // Answer one holder, and the waiting job takes the entry it frees
+    freed = cycle;
+    answer_now(flash_req_id[first]);
+    since = cycle;
+    while (!db[waiter].recorded && cycle - since < 4000) drain_some();
+    expect_eq({rule, ": first holder recorded"}, db[first].recorded, 1);
+    expect_eq({rule, ": waiting job recorded"}, db[waiter].recorded, 1);
+    checks++;
+    if (!flash_req_id.exists(waiter) || flash_req_cycle[waiter] <= freed)
+      fail({rule, ": waiting job requested before an entry was freed"});
+    else if (flash_req_id[waiter][11:7] != flash_req_id[first][11:7])
+      fail({rule, ": waiting job took an entry that was not freed"});
+    else $display("order entries held: waiting job requested %0d cycles after the answer that freed its entry",
+                  flash_req_cycle[waiter] - freed);
+
+    // Answer the other holders
+    foreach (flash_queue[i]) flash_queue[i].due = cycle;
+    drain_all("order entries held");
+    wait_cycles(200);
+    expect_eq("buffers not released after the entries held test", flash_held.size(), 0);
+    write_ok(RR_TIMEOUT, 32'd0);
+    flash_slow_cycles = 0;
+  endtask
+
   // Test: read back the ring, interrupt and staging registers
   task automatic test_register_readback();
     logic [31:0] saved;
@@ -4024,6 +4681,13 @@ module bal_host_tb
     test_order_timeout_answer();
     test_order_enable_burst();
     test_order_error_cycles();
+    test_order_error_timeout();
+    test_order_release_full();
+    test_order_head_landing();
+    test_order_stat_clear();
+    test_order_stat_read();
+    test_order_doorbell_fetch();
+    test_order_entries_held();
     test_register_readback();
 
     // Reset under traffic after the halt sequence
@@ -4052,7 +4716,7 @@ module bal_host_tb
   end
 
   // End a hung run after 800,000 cycles, almost three times the longest whole run
-  // (271,066 cycles, small build, seed 7)
+  // (284,695 cycles, small build, seed 7)
   initial begin
     #(2 * 800000);
     $display("ERROR: global timeout");
