@@ -270,6 +270,36 @@ order error cycles            ERR_STATUS.FETCH cleared, SQ_ERROR written to a ru
                               retried at its entry when the error is in the effect cycle or
                               earlier, a later error leaves the ring stopped or the writer
                               stalled, and ERR_STATUS keeps the cause
+order error timeout           read 2 of a rung answered with an error from two cycles before to
+                              two after the last cycle in which ``order timeout answer`` saw a
+                              good answer taken, while read 1 times out: the failure offer and
+                              the record carry RR_ERROR up to that cycle and RR_TIMEOUT after
+                              it, and an error answer that loses is counted in RR_STALE
+order release full            24 stale answers with buffers while ``rr_rel_ready`` is low:
+                              ``rr_rsp_ready`` stays high until 16 are taken and then low,
+                              nothing is released meanwhile, and every buffer is released once
+                              after ``rr_rel_ready`` returns
+order head landing            CQ_HEAD written up to the records read while the next record's
+                              CQ_TAIL move is made from the cycle before the handshake to two
+                              after the effect cycle: IRQ_STATUS.CPL and ``irq`` are set after
+                              every trial, and ``irq`` never falls when the move is made
+                              before the effect cycle
+order statistics clear        STAT_CLEAR written with a record's CQ_TAIL move made from the
+                              handshake cycle to two after the effect cycle: STAT_OK and the
+                              ZERO_TO_ONE sum count the record when the move is in the effect
+                              cycle or later, and read 0 when it is earlier
+order statistics read         STAT_OK read with a record's CQ_TAIL move made from six cycles
+                              before the address handshake to the cycle after it: a move four
+                              or more cycles before is seen, one in the cycle after is not,
+                              and every seen move comes before every unseen one
+order doorbell fetch          SQ_TAIL written as ring 0's second burst is offered, from the
+                              handshake cycle to six cycles after the effect cycle: a burst
+                              offered by the effect cycle carries only the old tail's two
+                              descriptors, and all 13 are fetched, accepted and recorded once
+order entries held            a RECOVER job placed while 32 ladders hold every waiting entry,
+                              with RR_TIMEOUT at 200: no request and no record for 1,000
+                              cycles, then a request on the entry that the first answered
+                              holder frees, and an OK record
 register readback             ring, interrupt enable and staging registers, HI counter words
 reset                         the reset sequence in mid-traffic, reset values, then traffic
                               and a full completion ring
@@ -333,12 +363,84 @@ write in a given cycle, and the flash model answers a read in its due cycle.
 Each test first measures the cycles from the model's event to the port it
 aims at (the last beat to the acceptance on ``job_table_fetch_desc_ready``, the
 failing last beat to ``fetch_regs_error``, the failing write response to
-``cpl_regs_error``), and then places the event so that it lands in the
-aimed cycle. Every trial is judged by the cycles that were seen, and a test
-fails when a meeting that it aims at was never reached. The five tests
-lengthen the small build's run with seed 7 from 251,098 to 271,066 cycles
-and its simulation from 10.7 CPU-seconds to 11.4 and 13.1 in two runs on
-a loaded machine.
+``cpl_regs_error``, the last beat to the next burst offer, a record's write
+response to the move on ``cpl_regs_tail``), and then places the event so that
+it lands in the aimed cycle. Every trial is judged by the cycles that were
+seen, and a test fails when a meeting that it aims at was never reached. The
+first five tests lengthened the small build's run with seed 7 from 251,098 to
+271,066 cycles and its simulation from 10.7 CPU-seconds to 11.4 and 13.1 in
+two runs on a loaded machine. The seven
+tests added after them (``order error timeout`` to ``order entries held``)
+lengthen the run with seed 7 from 271,066 to 284,695 cycles in the small build
+and from 249,520 to 261,772 in the large build. In runs of the two binaries
+side by side on a loaded machine, the simulation took 12.6 and 12.3
+CPU-seconds before them and 13.5 and 13.3 after them in the small build, and
+12.2 and 11.9 before and 13.2 and 13.0 after in the large build.
+
+The table below gives, for each row of the Ordering table of the interface
+specification that these tests share with the host units, the tests that
+check it and how. A row is named only where the checking code of the test
+was read. No host test overlaps two register accesses, because the bench's
+AXI4-Lite master runs one at a time.
+
+====================================  ==========================  ==================================================
+Requests that meet                    Tests                       What is checked
+====================================  ==========================  ==================================================
+register read and write               none
+two register writes                   none
+ERR_STATUS clear and a new error      ``order error clear``,      CPL and FETCH read 1 after a clear whose effect
+                                      ``order error cycles``      cycle or a later one holds the error and 0 after an
+                                                                  earlier error, IRQ_STATUS.ERR follows FETCH
+ENABLE cleared and a fetch burst      ``order enable burst``      at most one burst offered after the effect cycle,
+                                                                  none behind a burst in flight in it, and every
+                                                                  burst runs to its end with its descriptors accepted
+doorbell and a fetch decision on one  ``order doorbell fetch``    a burst offered by the effect cycle carries the old
+ring                                                              tail, and nothing is skipped or fetched twice
+doorbell on a stopped ring            ``slverr_desc``             five decodes on a ring whose fetches fail complete
+                                      (subsystem)                 after the restart. The test does not show that a
+                                                                  doorbell came after the stop
+SQ_ERROR write while the ring is not  ``order idle restart``,     OKAY and no change, an error in the effect cycle or
+stopped                               ``order error cycles``      before is restarted and a later one stops the ring
+SQ_BASE or SQ_SIZE and a fetch        ``registers``, ``resize``   SQ_SIZE and SQ_BASE_LO refused with three
+                                                                  descriptors not fetched, SQ_SIZE taken once HEAD
+                                                                  has reached TAIL. Never with a fetch in flight
+descriptors and a full job table      none
+slot write and a job naming the slot  ``slot busy``,              SLOT_COMMIT refused while a job names the slot, not
+                                      ``slot_busy`` (subsystem)   at the cycle of an acceptance
+LLR table write and a job naming it   ``recover``                 a write to a table in use refused and one to a free
+                                                                  table taken, not at the cycle of an acceptance
+ladder commit and a RECOVER job       ``order recover accept``    cause 4 for a RECOVER accepted up to the handshake,
+                                                                  the new ladder for one offered in the effect cycle
+RR_EPOCH write and a RECOVER job      ``order recover accept``    as for the ladder commit, with the epoch of the
+                                                                  requests
+abort and a descriptor acceptance     ``order abort accept``      accepted up to the handshake is aborted, offered in
+                                                                  the effect cycle is accepted after the response
+re-read response and its timeout      ``order timeout answer``    an answer below RR_TIMEOUT is taken and one past
+                                                                  RR_TIMEOUT + 8 is stale, one record each
+re-read error and timeout of one job  ``order error timeout``     RR_ERROR when the error meets the timeout
+in one cycle
+good answer to one read and a         ``order timeout answer``    the answer that meets the timeout is taken and
+timeout of another read of one job                                delays the failure, its buffer released after it
+RR_TIMEOUT write and a re-read        ``order timeout write``     a request accepted in the effect cycle uses the old
+request                                                           value and one in the cycle after it the new value.
+                                                                  Earlier cycles are not tried
+RECOVER job and 32 held entries       ``order entries held``      no request and no timeout while every entry is
+                                                                  held, then the freed entry is taken
+release and ``rr_rel_ready`` low      ``order release full``      releases queue, ``rr_rsp_ready`` low only with 16
+                                                                  taken, every buffer released once. The flash model
+                                                                  also drops ``rr_rel_ready`` at random in every test
+CQ_ERROR write while the writer is    ``order idle restart``,     OKAY and no change, an error in the effect cycle or
+not stalled                           ``order error cycles``      before is retried at its entry, a later one stalls
+CQ_HEAD write past CQ_TAIL            ``order head past tail``    read back as written, CPL set with no new record,
+                                                                  two records written and the third held
+CQ_HEAD write and a record landing    ``order head landing``      CPL set after every trial, ``irq`` never falls
+                                                                  while P stays above 0
+STAT_CLEAR and a counter update       ``order statistics clear``  a move in the effect cycle or later counted after
+                                                                  the clear, an earlier one cleared. ``statistics``
+                                                                  also clears during busy cycles within four cycles
+counter read and a counter update     ``order statistics read``   seen from four cycles before the handshake, not
+                                                                  seen in the cycle after it
+====================================  ==========================  ==================================================
 
 Some rules name a cycle that is not seen at the unit ports, and the tests
 read them as follows:
@@ -357,6 +459,35 @@ read them as follows:
   applied. It takes the failure offer on ``recovery_job_table_fail_valid`` as that
   cycle's mark and requires the failure of the trial whose answer met the
   timeout to come later than in the other trials, which must all agree.
+* ``order error timeout`` takes the last cycle in which ``order timeout
+  answer`` saw a good answer taken as the cycle in which the timeout applies.
+  It reads a good answer and an error answer handed over on ``rr_rsp`` in one
+  cycle as seen by the job in one cycle. In the design that cycle was 99
+  cycles after the timed-out read's acceptance with RR_TIMEOUT at 100.
+* A move of CQ_TAIL is made in the cycle before ``cpl_regs_tail`` shows it,
+  as a register write takes effect in the cycle before the register holds the
+  new value. The statistics tests and ``order head landing`` place the move
+  there.
+* The Statistics section lets a clear take effect in any cycle up to its write
+  response. ``order statistics clear`` reads the clear cycle as the effect
+  cycle of the write (section Register access), so a design that clears in
+  the response cycle would fail it with the move in the effect cycle. In the
+  design a move in the handshake cycle was cleared and one in the effect cycle
+  was counted.
+* The counter update of an event is not seen. ``order statistics read``
+  checks only the two ends that the rule fixes. In the design a move one cycle
+  before the handshake was seen and one in the handshake cycle was not.
+* The fetcher's decision is not seen, so ``order doorbell fetch`` checks the
+  tail only for bursts offered by the effect cycle. In the design the new tail
+  was first used by a burst offered five cycles after the handshake.
+
+``order release full`` fails on the design in both builds. With ``rr_rel_ready`` held low,
+``rr_rsp_ready`` fell once 15 stale answers had been taken and stayed low, so
+the release queue never held 16 addresses, while the interface specification
+(Recovery ladder, section Re-read port) keeps ``rr_rsp_ready`` high until the
+queue is full. No answer or buffer was lost, and every buffer was released
+once after ``rr_rel_ready`` returned. The test is listed in
+``dv/tests/known_issues.txt``.
 
 Deliberate test bugs of the ordering tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -397,7 +528,56 @@ order error cycles        ``bal_cpl_writer.sv``: a retry in the first     fails 
 (CQ_ERROR write)          cycle of the stall is ignored, so an error in   stalled after an error in the effect cycle, and
                           the effect cycle is not retried                 the record is never written. No test before it
                                                                           fails
+order error timeout       ``bal_recovery.sv``: ``!rsp_error_q &&`` added  fails at cycle 265,640. The error answered 99
+                          to ``assign timeout_suppress``, so an error     cycles after read 1, at the cut, gives a failure
+                          answer no longer holds back a timeout of its    with RR_TIMEOUT and a record that matches no plan.
+                          cycle and the timeout wins                      No test before it fails, and ``order release
+                                                                          full`` after it fails as on the design
+order doorbell fetch      ``bal_ring_fetch.sv``: the fetcher keeps its    fails at cycle 336,527. The burst offered four
+                          own copy of each tail and drops a change that   cycles after the handshake takes the old tail, and
+                          arrives while it sizes a burst of that ring     the three new descriptors are never fetched (HEAD
+                                                                          reads 10, not 13). ``resize`` fails too, at cycle
+                                                                          76,880, and the run ends at the global timeout
+order head landing        ``bal_regs.sv``: P kept as a count that a       fails at cycle 267,965 with the move made in the
+                          CQ_HEAD write sets from the tail of the cycle   handshake cycle. IRQ_STATUS.CPL and ``irq`` read 0
+                          before and that a CQ_TAIL move increments       with one record unacknowledged, and ``irq`` fell.
+                          only when there is no CQ_HEAD write             No other test fails apart from ``order release
+                                                                          full``, as on the design
+order statistics clear    ``bal_stats.sv``: a clear sets the record       the ``bal_stats_chk`` assertion at line 189 stops
+                          counts to 0 also when a record is counted in    the run at cycle 269,272 with the move in the
+                          its cycle                                       effect cycle. With the run continued past
+                                                                          assertion failures, the test fails at cycle
+                                                                          269,274 with STAT_OK at 0, and no other test
+                                                                          fails apart from ``order release full``
+order statistics read     ``bal_stats.sv``: the record events reach the   the ``bal_stats_chk`` assertion at line 189 stops
+                          record counts four cycles later, through a      the run at cycle 269,117 in ``order statistics
+                          shift register                                  clear``. With the run continued past assertion
+                                                                          failures, ``order statistics clear`` fails at
+                                                                          cycle 269,119 with a move in the handshake cycle
+                                                                          counted, and this test at cycle 270,110 with a
+                                                                          move four cycles before the handshake not seen
+order entries held        ``bal_recovery.sv``: ``assign                   the ``bal_job_table_chk`` assertion at line 559
+                          recovery_job_table_entry_available`` also set   stops the run at cycle 229,779 in ``recover
+                          while every entry is held and RR_TIMEOUT is     reserved generation``, which holds every entry
+                          from 1 to 999                                   with RR_TIMEOUT at 50. With the run continued past
+                                                                          assertion failures, the test fails at cycle
+                                                                          276,778 with the waiting job requested and
+                                                                          recorded before an entry was freed, and no other
+                                                                          check fails apart from ``order release full``
+order release full        ``bal_recovery.sv``: ``assign rr_rsp_ready``    the ``bal_recovery_chk`` assertion at line 117
+                          set to ``awake_q`` alone, so answers are taken  stops the run at cycle 78,711 in ``recover abort
+                          with the release queue full                     while issuing``. With the run continued past
+                                                                          assertion failures, the test fails at cycle
+                                                                          267,295 with all 24 answers taken and
+                                                                          ``rr_rsp_ready`` high, and at 269,315 with 16
+                                                                          buffers released and 8 lost
 ========================  ==============================================  ==================================================
+
+The first fault tried for ``order entries held`` set
+``recovery_job_table_entry_available`` to ``awake_q`` alone. The job table
+checker stopped that run in ``recover`` at cycle 19,321, and a run continued
+past assertion failures reached its error limit in the same test, so the fault
+was narrowed to the one in the table.
 
 Removing only ``!regs_jt_abort_valid && (abort_q == ABORT_IDLE)`` from
 ``assign accept_open`` was tried first and did not fail ``order abort
