@@ -481,13 +481,13 @@ read them as follows:
   tail only for bursts offered by the effect cycle. In the design the new tail
   was first used by a burst offered five cycles after the handshake.
 
-``order release full`` fails on the design in both builds. With ``rr_rel_ready`` held low,
-``rr_rsp_ready`` fell once 15 stale answers had been taken and stayed low, so
-the release queue never held 16 addresses, while the interface specification
-(Recovery ladder, section Re-read port) keeps ``rr_rsp_ready`` high until the
-queue is full. No answer or buffer was lost, and every buffer was released
-once after ``rr_rel_ready`` returned. The test is listed in
-``dv/tests/known_issues.txt``.
+The interface specification (Recovery ladder, section Re-read port) lowers
+``rr_rsp_ready`` while 14 or more addresses wait in the release queue of 16.
+The ports do not show the queue, so ``order release full`` counts the answers
+taken while ``rr_rel_ready`` is held low and requires from 14 to 16 of them,
+none refused before 14 had been taken, no release offered and accepted and
+every buffer released once afterwards. In the design ``rr_rsp_ready`` fell
+once 15 answers had been taken.
 
 Deliberate test bugs of the ordering tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

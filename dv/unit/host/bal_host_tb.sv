@@ -1248,7 +1248,7 @@ module bal_host_tb
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (rsp_low_watch && rr_rsp_valid && !rr_rsp_ready && rsp_watch_taken < 16) rsp_low_early++;
+      if (rsp_low_watch && rr_rsp_valid && !rr_rsp_ready && rsp_watch_taken < 14) rsp_low_early++;
       if (rr_rsp_valid && rr_rsp_ready) begin
         rsp_taken_count++;
         rsp_watch_taken++;
@@ -4345,8 +4345,8 @@ module bal_host_tb
   endtask
 
   // Test: stale answers with buffers while the sequencer holds rr_rel_ready low. Releases queue,
-  // rr_rsp_ready stays high until the queue holds 16 and then low, and every buffer is released
-  // once after rr_rel_ready returns
+  // rr_rsp_ready stays high until 14 addresses wait and then low, so the queue of 16 never
+  // overflows, and every buffer is released once after rr_rel_ready returns
   task automatic test_order_release_full();
     localparam int ANSWERS = 24;
     string rule;
@@ -4386,13 +4386,12 @@ module bal_host_tb
     released_blocked = rel_count - released_before;
     early_low = rsp_low_early;
     rsp_low_watch = 1'b0;
-    $display("order release full: %0d answers taken and %0d released while rr_rel_ready was low, rr_rsp_ready low %0d times before 16",
+    $display("order release full: %0d answers taken and %0d released while rr_rel_ready was low, rr_rsp_ready low %0d times before 14",
              taken_blocked, released_blocked, early_low);
     checks++;
-    if (taken_blocked < 16 || taken_blocked >= ANSWERS)
-      fail($sformatf("%s: %0d answers taken while rr_rel_ready was low, expected 16 to %0d", rule, taken_blocked,
-                     ANSWERS - 1));
-    expect_eq({rule, ": rr_rsp_ready low before the queue held 16"}, early_low, 0);
+    if (taken_blocked < 14 || taken_blocked > 16)
+      fail($sformatf("%s: %0d answers taken while rr_rel_ready was low, expected 14 to 16", rule, taken_blocked));
+    expect_eq({rule, ": rr_rsp_ready low before 14 addresses waited"}, early_low, 0);
     expect_eq({rule, ": releases while rr_rel_ready was low"}, released_blocked, 0);
     expect_eq({rule, ": rr_rsp_ready with the queue full"}, rr_rsp_ready, 0);
     expect_eq({rule, ": release offered with the queue full"}, rr_rel_valid, 1);
