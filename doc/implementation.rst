@@ -319,8 +319,12 @@ several shapes (the three elementary check node shapes are all
   Liberty files added to both)
 * the macro LEF and Liberty files of the wrappers, ``MACRO_PLACE_HALO = 2 2``
   and ``GDS_ALLOW_EMPTY = fake.*``
-* ``HOLD_SLACK_MARGIN = 40`` (ps) with the hold repair's default buffer
-  limit, see Routing and hold.
+* ``HOLD_SLACK_MARGIN = 40`` (ps), and a hold repair buffer limit of the
+  instance count (``BAL_MAX_BUFFER_PERCENT = 100`` through
+  ``syn/repair_limit.tcl``), see Routing and hold
+* for the units with the deepest clock trees, ``CTS_ARGS`` with ``BUFx12f``
+  tree buffers and sink clusters of up to 40 sinks within 80 um, and for
+  the two that stopped in detailed routing, one site of cell padding
 
 By default ``PNR_UNITS`` holds every run of the README's Layout table, 43
 in all, among them the units that missed under earlier constraints
@@ -641,8 +645,8 @@ before the clock tree and global route steps that raised the limit to 50 %
 (``-max_buffer_percent``).
 
 The constraint file now splits each port's hold budget at 0.5 % of the
-period, and the repair runs with its default buffer limit of 20 % of the
-instances and a 40 ps margin. The first runs under the split budget had a
+period, and the repair runs with a 40 ps margin and a buffer limit of the
+instance count (Second attempts under the split hold budget). The first runs under the split budget had a
 20 ps margin, and two of them routed with hold at BC a few picoseconds
 short on paths that lost about 25 ps after detailed routing (Layout under
 the split hold budget). There are no timing exceptions.
@@ -725,6 +729,129 @@ on with that setting. The repair after global routing found 9 hold
 endpoints, and the detailed router left 9,298 violations after its first
 pass and was stopped at 14 GB, so the unit's routing at 30 % utilization
 is a second problem, as in ``bal_loader_gather`` and ``bal_slot_decide``.
+
+Second attempts under the split hold budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were made with ``make pnr BUILD=small`` on copies of
+commit 8a71321 (the RTL before the style edits of the next revision), with
+the configuration changes named below, pinned to six cores
+(``taskset -c 2-7``) with ``PNR_CORES=2`` and several commands side by side,
+while tests ran on the other two cores. The RTL changed after them (names,
+named widths, formatting, the job table's record arbiter in its own module
+``bal_job_record`` and ``bal_cnp``'s output start driven from its flop
+alone), so they are attempts and not the release record, and every unit is
+laid out again on the released RTL.
+
+Under the split budget, the port clock's fixed 135 ps decides which side of
+a unit needs hold delay. The trees of the smallest units are two or three
+buffers deep, so their registered outputs change about 40 ps before the
+neighbours' hold edge and need delay buffers. The trees of the largest
+units are five to seven buffers deep, 164 to 309 ps at BC and 248 to 420 ps
+at WC, so every flop that takes an input directly needs up to 200 ps of
+delay at WC. The repair's default limit of 20 % of the instances stopped
+both kinds (RSZ-0060). ``syn/common.mk`` now lets the repair add buffers up
+to the instance count (``BAL_MAX_BUFFER_PERCENT = 100``, sourced through
+``syn/repair_limit.tcl`` before the clock tree and global route steps), and
+the deep-tree units build their trees with ``BUFx12f`` buffers and larger
+sink clusters (``CTS_ARGS`` in their configurations). The Limit column of
+the table gives the buffer limit that each run had.
+
+These units routed with every net routed, no router violation and no
+negative slack at WC and BC (hold margin 40 ps):
+
+=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =====
+Unit                           Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB  Limit
+=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =====
+bal_cnp_compact                   586      71.6    35.6  +560.5 ps   +55.5 ps   +848.2 ps   +35.0 ps      223     1.24  50 %
+bal_recovery_entry              3,359     347.0    47.2  +454.8 ps   +44.6 ps   +816.8 ps   +25.4 ps      513     3.71  100 %
+bal_job_usage                   4,025     500.4    33.8  +761.0 ps   +59.4 ps   +939.8 ps   +15.1 ps      808     2.20  20 %
+bal_ecn_2x2                     7,683     943.7    31.3  +38.4 ps    +64.8 ps   +983.1 ps   +16.1 ps    1,708     3.41  20 %
+bal_loader_fetch                7,718     765.0    24.2  +763.8 ps   +71.2 ps   +944.6 ps   +14.3 ps    1,664     3.50  20 %
+bal_vnp                         8,141   1,083.0    30.8  +578.3 ps   +82.4 ps   +1262.9 ps  +27.0 ps    2,452     3.92  20 %
+bal_cnp_presort                 9,008   1,141.4    33.1  +1178.6 ps  +66.1 ps   +1481.2 ps  +21.9 ps    1,350     3.65  20 %
+bal_chd_mem/bal_ram_1r1w        9,303   1,274.1    33.7  +826.2 ps   +80.2 ps   +1361.2 ps  +17.5 ps    2,354     3.93  20 %
+bal_job_dispatch (3 macros)    10,329   1,766.1    38.7  +508.7 ps   +52.1 ps   +829.6 ps   +17.3 ps    1,813     4.48  100 %
+bal_output                     15,215   1,880.0    34.8  +985.5 ps   +80.4 ps   +1443.5 ps  +14.0 ps    3,198     5.51  20 %
+bal_stats                      22,459   2,760.0    36.4  +902.5 ps   +87.2 ps   +1386.6 ps  +13.8 ps    2,891     7.11  100 %
+=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =====
+
+The last three ran as one command, ``make pnr BUILD=small PNR_UNITS="bal_stats
+bal_job_dispatch bal_recovery_entry" PNR_MEMORY_GB=16``, which passed in
+2,913 s with the flows together at most 10.8 GB. With the default limit the
+clock tree steps of ``bal_cnp_compact``, ``bal_recovery_entry``,
+``bal_stats`` and ``bal_job_dispatch`` had stopped at RSZ-0060 after 115,
+468, 3,773 and 1,493 buffers, and ``bal_cnp_compact`` also stopped at 50 %
+before it ran with the value in the table. ``bal_loader_fetch`` is its
+second attempt under the split budget, now clean with the 40 ps margin.
+
+These did not finish:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Step and figures
+   * - ``bal_iter_ctrl``
+     - Second attempt, at 24 % utilization and density 0.40 with the
+       deeper-tree settings and the raised limit. The clock tree step met
+       hold with its margin using 15,205 buffers on 5,120 endpoints, and
+       global routing had no overflow (14.9 % of the routing resources).
+       Detailed routing ended its first pass with 9,430 violations at
+       15.6 GB after 35 minutes and was stopped because the machine's
+       memory ran out. Missed twice (known issue 4).
+   * - ``bal_dma_1``
+     - Second attempt with the deeper-tree settings and a 70 % limit. The
+       clock tree step met hold with its margin using 17,994 buffers on
+       6,076 endpoints (8,305 um2, 36 % utilization), and global routing had
+       no overflow (13.2 %). Stopped at the start of detailed routing to
+       free memory for the other runs.
+   * - ``bal_intr_mem``
+     - Second attempt. The flow's macro placer found no placement of the
+       432 macros at 30 % (MPL-0040), so ``syn/bal_intr_mem/macro_grid.tcl``
+       now places the 72 banks in a 9 by 8 grid of blocks, each two macros
+       wide facing a pin channel, and the floorplan and power grid pass.
+       The clock tree to the macros is seven buffers deep, and the hold
+       repair found 13,972 endpoints, the macros' write data and address
+       pins up to 809 ps short, and stopped at the default limit after
+       13,303 buffers with 549 ps still missing. Missed twice (known
+       issue 4).
+   * - ``bal_slot_decide``
+     - Second attempt with cell padding of one site (``CELL_PAD_IN_SITES``)
+       at 20 % and density 0.35. The clock tree step met hold with 2,555
+       buffers. Detailed routing ended its first pass with 9,844
+       violations, against 11,135 without the padding.
+   * - ``bal_chd_mem``
+     - First hierarchical run. Its block ``bal_chd_mem/bal_ram_1r1w``
+       routed clean (table above) and wrote its abstract. The parent's die
+       is 592 um square for 1,231 cells of its own and 24 blocks, and its
+       detailed router reached 12.5 GB at 20 % of its first pass, when it
+       was stopped for memory.
+   * - ``bal_loader_sweep/bal_llr_gen``
+     - Killed by the kernel when the machine's memory ran out, in detailed
+       routing after its first pass (6,609 violations, 8.3 GB). This is
+       not a failure of the unit, which routed under the same budget
+       before (Layout under the split hold budget).
+   * - ``bal_encoder_chain``
+     - Stopped in detailed routing to free memory.
+
+The deeper-tree settings were chosen by running the clock tree step and
+the hold repair alone on the placed databases of the first attempts, with
+no buffer limit:
+
+=====================  =========================  =========================  ===============
+Unit                   Tree at BC, stock (ps)     Tree at BC, BUFx12f (ps)   Hold buffers
+=====================  =========================  =========================  ===============
+``bal_iter_ctrl``      196 to 235                 164 to 213                 13,122 (32 %)
+``bal_dma_1``          272 to 343                 236 to 309                 17,994 (46 %)
+``bal_slot_read``      209 to 298                 172 to 255                 18,757 (61 %)
+=====================  =========================  =========================  ===============
+
+Each repair met hold with its 40 ps margin at both corners. The hold
+buffer counts are with the BUFx12f trees, as a share of the instances
+before the repair. Smaller root buffers, BUFx4 trees and smaller sink
+clusters gave longer trees.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -256,61 +256,61 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
    accumulator, the code table and the slot ring, so its figures are those
    of the earlier RTL, whose signals the implementation chapter cites by
    their new names.
-4. Layout is not complete, and no unit has a clean run under the
-   constraint file of this revision. The file now splits each port's hold
-   budget at 0.5 % of the period after the neighbours' edge, in place of
-   the earlier -5 % output and +5 % input minimum delays, and the repair
-   runs with a 40 ps margin and its default buffer limit. Under the
-   earlier budget, twelve units (`bal_ecn_1x1`, `bal_ecn_1x2`,
-   `bal_ecn_2x2`, `bal_vnp`, `bal_encoder_setup`, `bal_cpl_writer`,
-   `bal_encoder_unpack`, `bal_output`, `bal_ring_fetch`,
-   `bal_encoder_output`, `bal_job_table_8` and `bal_regs`) routed clean in
-   one passing command (`make pnr BUILD=small PNR_MEMORY_GB=23
-   PNR_CORES=3` on df71bce, 3 h 26 min), and they must be laid out again.
-   The first attempts under the split budget, on the RTL before this
-   revision's renames and splits (implementation chapter, Layout under the
-   split hold budget):
-   - `bal_loader_fetch`, `bal_llr_gen` (one symbol a cycle) and
-     `bal_encoder_chain` routed with every net routed and no router
-     violation, and missed hold at BC by 4.6, 2.9 and 7.8 ps on paths that
-     came out faster after detailed routing than the repair estimated with
-     its 20 ps margin (37, 100 and 1,327 hold buffers, against 3,360 in
-     `bal_loader_fetch` under the earlier budget). The margin is now 40 ps.
-   - `bal_slot_read` failed pin placement at 30 % utilization (5,702
-     pins), and at 18 %, as its configuration now draws it, stopped in the
-     clock tree step at the hold buffer limit with its inputs up to 232 ps
-     early, so it has missed twice.
-   - `bal_iter_ctrl` and `bal_dma_1` stopped in the clock tree step at the
-     hold buffer limit. Their clock trees reach their flops in 196 to 474
-     ps, far later than the 135 ps that the port clock assumes, so their
-     inputs arrive up to 157 ps (`bal_iter_ctrl`) and 286 ps (`bal_dma_1`)
-     too early for the flops that register them. A small unit's tree
-     (65 to 76 ps in `bal_loader_fetch`) has the opposite problem on its
-     outputs. No split point up to 5 % of the period serves both kinds of
-     unit. With the port clock's latency set after clock tree synthesis to
-     the unit's own earliest insertion delay plus 30 ps, the two units met
-     hold in the clock tree step within the default buffer limit (2,601
-     and 7,130 buffers), which points at a per-unit port latency as the
-     fix. That setting is not in the constraint file.
-   - `bal_loader_gather` and `bal_slot_decide` passed the clock tree step
-     and were stopped in detailed routing, with 17,369 and 11,135
-     violations after about an hour, `bal_slot_decide` as under the
-     earlier constraints. `bal_iter_ctrl`, carried on to routing with the
-     per-unit port latency, stopped the same way (9,298 violations after the first
-     pass, 14 GB). These units need a lower placement density or another
-     change for routing, which has not been tried.
-   - `bal_addr_gen` passed the clock tree step with 721 hold buffers on
-     265 endpoints, and its first run did not finish detailed routing.
+4. Layout is not complete, and no unit has a clean run on this revision's
+   RTL. The constraint file splits each port's hold budget at 0.5 % of the
+   period after the neighbours' edge, and the repair runs with a 40 ps
+   margin and a buffer limit of the instance count. Because the port clock's
+   latency is fixed at 135 ps, the smallest units delay their registered
+   outputs and the largest delay every registered input, by up to 200 ps at
+   WC. On the RTL before this revision's style edits (commit 8a71321, with
+   this revision's layout settings), eleven units routed with every net
+   routed, no router violation and no negative slack at WC and BC:
+   `bal_cnp_compact`, `bal_recovery_entry`, `bal_job_usage`, `bal_ecn_2x2`,
+   `bal_loader_fetch`, `bal_vnp`, `bal_cnp_presort`, the channel decision
+   memory's bank block, `bal_job_dispatch`, `bal_output` and `bal_stats`
+   (implementation chapter, Second attempts under the split hold budget).
+   The style edits changed the RTL of every unit in names, widths or
+   formatting, so every run of the Layout table must be made again on this
+   revision. Under the earlier budget the twelve units of df71bce routed
+   clean (Layout results). Misses and unfinished runs:
+   - `bal_iter_ctrl` missed twice. Its second attempt met hold in the clock
+     tree step with 15,205 buffers and had no global routing overflow, and
+     detailed routing ended its first pass with 9,430 violations at 15.6 GB
+     and was stopped when the machine's memory ran out.
+   - `bal_intr_mem` missed twice. Its floorplan now passes with a grid of
+     its 72 banks (`syn/bal_intr_mem/macro_grid.tcl`), and the clock tree
+     step stopped at the default buffer limit with the macros' write data
+     and address pins up to 809 ps short of hold (549 ps after 13,303
+     buffers), behind a clock tree to the macros seven buffers deep. Its
+     run predates the raised limit.
+   - `bal_slot_read` missed twice (pin placement at 30 %, buffer limit at
+     18 %). With the deeper-tree settings and no limit, its clock tree step
+     met hold with 18,757 buffers, 61 % of its instances, and it has not
+     been routed.
+   - `bal_dma_1` met hold in the clock tree step of its second attempt
+     with 17,994 buffers and no global routing overflow, and was stopped
+     before detailed routing to free memory.
+   - `bal_slot_decide` ended the first detailed routing pass of its second
+     attempt, with one site of cell padding, at 9,844 violations (11,135
+     without). `bal_loader_gather` has not run with the padding.
+   - `bal_loader_sweep/bal_llr_gen` and `bal_encoder_chain` were stopped in
+     detailed routing when the machine ran short of memory, after routing
+     clean but for 2.9 and 7.8 ps of hold at BC in their first attempts.
+   - `bal_chd_mem`'s hierarchical parent reached 12.5 GB in detailed
+     routing on a 592 um die for its 1,231 cells and 24 blocks and was
+     stopped. The other hierarchical parents and blocks, `bal_addr_gen`,
+     `bal_recovery_timeout`, `bal_recovery_release_8`, `bal_code_table_8`,
+     `bal_slot_ring_4`, `bal_encoder_accum_row`, `bal_c2v_mem` and the
+     units laid out clean under the earlier budget but not yet under this
+     one have no finished run under this budget.
 
-   `bal_intr_mem`'s floorplan fails (no macro placement at 30 %
-   utilization, MPL-0040, and no power grid at 20 %, PDN-0179), so `make
-   pnr BUILD=small` with its default list fails on it. The units of the
-   layout table that have no finished run are marked there, and these
+   The detailed router's memory, 7 to 16 GB for the larger units, limits
+   how many flows run at once on the 23 GB machine, so `make pnr
+   BUILD=small` over the whole table takes more than one session. These
    have no layout configuration: `bal_cnp`'s own logic, its switches and
    its network's delay lines, `bal_loader`'s own logic, `bal_encoder`'s
    own logic, `bal_encoder_accum`'s own logic and `bal_recovery`'s own
-   logic. The hierarchical runs passed synthesis and some passed
-   floorplan with placeholder abstracts, and none has been laid out.
+   logic.
    `make gls BUILD=small` over the whole table has not been run, because
    its parents need the abstracts that `make pnr` writes. It passed on
    53d19b4 over the 14 units of that revision's configurations in 21 min
