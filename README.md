@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | no unit clean under this revision's constraint file. Under the earlier port hold budget, twelve units routed with no router violation and no negative setup or hold slack at WC and BC in one command that passed (known issue 4, Layout table) | `make pnr BUILD=small` |
+| Layout at 360 MHz on ASAP7 | not run | no unit laid out on this revision's RTL. Under this revision's constraint file and layout settings, eleven units routed clean on the RTL before the style edits (8a71321); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no finished run (known issue 4) | `make pnr BUILD=small` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.6 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -131,49 +131,49 @@ implementation chapter (Layout results).
 
 | Module | Cells | Layout run and size | State |
 |--------|-------|---------------------|-------|
-| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | configured, not run |
-| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | configured, not run |
+| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | 2 x 2 routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision; 1 x 2 and 1 x 1 routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_cnp` own logic (weighting, division, context FIFO), its two switches (`bal_cnp_switch`) and four phase counters (`bal_cnp_phase`) | 18,652, 19,407 and 116 flow | none | not laid out, see the note below |
 | `bal_cnp_network` own logic, its delay lines (`bal_cnp_delay`) | 20,353 flow | none | not laid out, see the note below |
-| `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | hold at BC -2.9 ps in its first run under this budget, laid out alone (known issue 4) |
-| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | missed twice under the earlier budget, hold at BC -4.6 ps in its first run under this one (known issue 4) |
-| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | stopped in detailed routing in its first run under this budget (known issue 4) |
+| `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | hold at BC -2.9 ps in its first run under this budget, laid out alone; its second run was killed in detailed routing when the machine ran out of memory (known issue 4) |
+| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision, its second attempt under this budget |
+| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | stopped in detailed routing in its first run under this budget, configured with cell padding and not run (known issue 4) |
 | `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
 | `bal_loader` own logic (load sequencer and RAM ports), with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 2,684 flow, and 1 and 283 | none | not configured, see the note below |
-| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | stopped at the hold buffer limit in its first run under this budget (known issue 4) |
+| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | missed twice under this budget: the buffer limit, then detailed routing at 15.6 GB with 9,430 violations after the first pass (known issue 4) |
 | `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | first run under this budget not finished (known issue 4) |
-| `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | missed twice under this budget (known issue 4) |
-| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | stopped in detailed routing under both budgets (known issue 4) |
+| `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | missed twice under this budget; met hold in a clock tree trial with 18,757 buffers (known issue 4) |
+| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | stopped in detailed routing under both budgets, 9,844 violations after the first pass with cell padding (known issue 4) |
 | `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | configured, not run |
 | `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | configured, through synthesis |
 | `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | configured, through floorplan with placeholder abstracts of its blocks |
 | `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | configured, not run |
 | `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | configured, through synthesis |
 | `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | configured, not run |
-| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | configured, through synthesis |
-| `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | configured, not run |
+| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | its parent stopped in detailed routing at 12.5 GB (known issue 4) |
+| `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | block routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | configured, through floorplan |
-| `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | configured, through synthesis, its floorplan failed (implementation chapter, Reduced sizes and parts) |
+| `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | missed twice under this budget: floorplan (MPL-0040), then with its macro grid the buffer limit at 549 ps short (known issue 4) |
 | `bal_core` own logic | 0 flow (41 instances) | none | wiring only |
 | `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,695 | `bal_regs`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_job_table` with its dispatch and usage logic | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | configured, not run |
-| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | configured, not run |
+| `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | configured, not run |
+| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | configured, not run |
 | `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | configured, not run |
 | `bal_recovery` own logic (entry selection, request and response stages) | not measured at 32 entries | none | not configured |
 | `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | configured, not run |
-| `bal_stats` | 16,082 flow | `bal_stats`, whole | configured, not run |
-| `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | stopped at the hold buffer limit in its first run under this budget (known issue 4) |
+| `bal_stats` | 16,082 flow | `bal_stats`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | met hold in the clock tree step of its second attempt under this budget and was stopped before detailed routing (known issue 4) |
 | `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | hold at BC -7.8 ps in its first run under this budget (known issue 4) |
+| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | hold at BC -7.8 ps in its first run under this budget; its second run was stopped in detailed routing for memory (known issue 4) |
 | `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | `bal_encoder_accum_row`, whole | configured, not run |
 | `bal_encoder_accum` own logic (word data and stage control) | not measured | none | not configured |
 | `bal_encoder` own logic (job registers, result FIFOs) | 5,801 flow | none | not configured, see the note below |
