@@ -460,6 +460,11 @@ package bal_tb_env_pkg;
       outstanding--;
       bound_record(entry);
 
+      // Hold RING to the ring the descriptor was written to
+      if (record.ring != entry.ring)
+        fail($sformatf("tag 0x%04h: RING %0d, its descriptor was written to ring %0d", record.tag, record.ring,
+                       entry.ring));
+
       void'(tb_job_check(entry.handle, entry.accept, record.status, record.invalid, record.iterations, record.rung,
                          record.corrected, record.zero_to_one, record.one_to_zero));
       records_seen++;
