@@ -202,6 +202,9 @@ module bal_tb_axi_mem
           read_errors_given++;
           cover_hit("axi read SLVERR");
         end
+        for (int w = 0; w < WATCHES; w++)
+          if (watch_hit(w, m_axi_araddr, burst_end(m_axi_araddr, int'(m_axi_arlen))) && watch_first_issue[w] < 0)
+            watch_first_issue[w] = longint'(cycle);
         if (m_axi_araddr[4:0] != 0) cover_hit("axi read unaligned start");
         if (m_axi_arlen == 8'd15) cover_hit("axi read 16 beats");
         if (read_queue.size() >= 8) cover_hit("axi 8 or more reads outstanding");
@@ -247,6 +250,12 @@ module bal_tb_axi_mem
         index = find_read(read_current);
         if (m_axi_rresp == RESP_SLVERR) read_error_beats++;
         if (index >= 0) begin
+          for (int w = 0; w < WATCHES; w++) begin
+            if (watch_hit(w, read_queue[index].addr, burst_end(read_queue[index].addr, read_queue[index].len))) begin
+              watch_last_beat[w] = longint'(cycle);
+              if (read_queue[index].beat == read_queue[index].len) watch_done[w]++;
+            end
+          end
           read_queue[index].beat++;
           if (read_queue[index].beat > read_queue[index].len) read_queue.delete(index);
         end

@@ -143,6 +143,17 @@ package bal_tb_pkg;
   longint unsigned read_hold_hi;
   int unsigned reads_held;
 
+  // Read bursts of watched address ranges, inclusive low and exclusive high:
+  // bursts answered in full, the cycle of the first address handshake and of
+  // the last beat handed over
+  localparam int unsigned WATCHES = 2;
+
+  longint unsigned watch_lo[WATCHES];
+  longint unsigned watch_hi[WATCHES];
+  int unsigned watch_done[WATCHES];
+  longint watch_first_issue[WATCHES];
+  longint watch_last_beat[WATCHES];
+
   // Shared run state
   longint unsigned cycle;
   longint unsigned progress_cycle;
@@ -271,6 +282,18 @@ package bal_tb_pkg;
   function automatic void release_reads();
     read_hold_lo = 0;
     read_hold_hi = 0;
+  endfunction
+
+  function automatic void watch_reads(int index, longint unsigned lo, longint unsigned bytes);
+    watch_lo[index] = lo;
+    watch_hi[index] = lo + bytes;
+    watch_done[index] = 0;
+    watch_first_issue[index] = -1;
+    watch_last_beat[index] = -1;
+  endfunction
+
+  function automatic bit watch_hit(int index, longint unsigned lo, longint unsigned hi);
+    return lo < watch_hi[index] && watch_lo[index] < hi;
   endfunction
 
   function automatic bit beat_held(longint unsigned beat_addr);
