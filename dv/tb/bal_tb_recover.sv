@@ -155,6 +155,7 @@ package bal_tb_recover_tests_pkg;
         "recover_mid_soft": test_recover_mid_soft();
         "recover_timeouts": test_recover_timeouts();
         "abort_slverr_recover": test_abort_slverr_recover();
+        "recover_abort_error": test_recover_abort_error();
         default: known = 0;
       endcase
     endtask
@@ -915,6 +916,137 @@ package bal_tb_recover_tests_pkg;
       for (int rung = 0; rung < 2; rung++)
         submit_recover(draw_page(nominal, LADDER_RUNGS - 1, rung, 1), nominal, LADDER_RUNGS - 1, rung, handle, tag);
       finish_phase("after the failed loads");
+      check_flash_quiet();
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // An abort meeting a re-read error or timeout of one ladder
+
+    // Stop the completion writer on the next record, a decode's
+    task automatic stall_writer();
+      int handle;
+      clear_errors();
+      set_write_error(0, cq_base + 16 * cq_head, 16);
+      write_errors_given = 0;
+      submit_decode(nominal, 0, 3, 32, 32, handle);
+      poll("STATUS", tb_const("STATUS_CQ_STALLED"), tb_const("STATUS_CQ_STALLED"), 8000);
+    endtask
+
+    // Queue the records of invalid descriptors behind the stopped writer until
+    // the record path is full and fetching stops
+    task automatic fill_records(int count);
+      int handle;
+      int fetched;
+      int head;
+      int first_head[RINGS];
+      for (int r = 0; r < RINGS; r++) reg_read("SQ_HEAD", first_head[r], r);
+      for (int i = 0; i < count; i++) begin
+        handle = tb_job_invalid(nominal, slot_of(nominal));
+        submit(i % RINGS, handle, 0, slot_of(nominal), new_tag(), 1 << STATUS_ABORTED, 0);
+      end
+      for (int r = 0; r < RINGS; r++) ring_doorbell(r);
+      wait_cycles(600);
+      fetched = 0;
+      for (int r = 0; r < RINGS; r++) begin
+        reg_read("SQ_HEAD", head, r);
+        fetched += (head - first_head[r] + (1 << sq_log[r])) % (1 << sq_log[r]);
+      end
+      $display("[%0d] %0d of %0d descriptors fetched behind the stopped writer", cycle, fetched, count);
+      $fflush();
+    endtask
+
+    task automatic retry_writer();
+      clear_errors();
+      reg_write("ERR_STATUS", tb_const("ERR_CPL"));
+      reg_write("CQ_ERROR", tb_const("CQ_ERROR_RETRY"));
+    endtask
+
+    // Rung 0's only read fails or times out before or after the abort. An
+    // error or timeout that comes first ends the ladder while the completion
+    // writer is stopped and 40 records queue behind it, so the failure waits
+    // for the record path when ABORT is written. An abort that comes first
+    // leaves the answer or the timeout nothing to end.
+    task automatic recover_abort_meets_failure(bit abort_first, bit timeout, int ring);
+      int page;
+      int handle;
+      int tag;
+      int stale;
+      int flags;
+      int timeout_cycles;
+      longint requested;
+      string failure;
+      string label;
+      flags = timeout ? RR_TIMEOUT : RR_ERROR;
+      failure = timeout ? "timeout" : "re-read error";
+      label = abort_first ? {"abort, then ", failure} : {failure, ", then abort"};
+      timeout_cycles = abort_first ? 400 : 2000;
+      rreg_read("RR_STALE", stale);
+      if (timeout) set_rr_timeout(timeout_cycles);
+      page = draw_page(nominal, LADDER_RUNGS - 1, 0, 1);
+      if (!timeout) tb_page_error_on(page, 0);
+      tb_page_hold(page, 1);
+      if (!abort_first) stall_writer();
+      if (abort_first) begin
+        submit_recover(page, nominal, LADDER_RUNGS - 1, ring, handle, tag, 1 << STATUS_ABORTED, 0);
+        recover_jobs[tag].abort_rung = 0;
+      end else begin
+        submit_recover(page, nominal, LADDER_RUNGS - 1, ring, handle, tag, 0, 0, flags, 0);
+      end
+      $display("[%0d] RECOVER tag 0x%04h: %s", cycle, tag, label);
+      $fflush();
+      wait_requests(page, 1);
+      requested = longint'(cycle);
+
+      // Bring the first event to the job
+      if (abort_first) begin
+        wait_cycles(100);
+        reg_write("ABORT", tag);
+        finish_phase($sformatf("%s, aborted", label));
+        if (timeout) wait_cycles(1000);
+        tb_page_hold(page, 0);
+        wait_responses(page, 1);
+        expect_stale(stale, 1);
+      end else begin
+        fill_records(40);
+        if (timeout) begin
+          while (longint'(cycle) < requested + timeout_cycles + TIMEOUT_SLACK + 100) @(vif.cb);
+        end else begin
+          tb_page_hold(page, 0);
+          wait_responses(page, 1);
+          wait_cycles(100);
+        end
+        if (outstanding != 42)
+          fail($sformatf("%0d jobs outstanding behind the stopped writer, expected 42", outstanding));
+        reg_write("ABORT", tag);
+        wait_cycles(100);
+        retry_writer();
+        finish_phase($sformatf("%s, record written", label));
+        if (timeout) begin
+          tb_page_hold(page, 0);
+          wait_responses(page, 1);
+          expect_stale(stale, 1);
+        end
+      end
+      if (timeout) set_rr_timeout(0);
+      if (tb_page_requests(page) != 1)
+        fail($sformatf("tag 0x%04h: %0d re-reads requested, its ladder ended on read 0", tag, tb_page_requests(page)));
+      cover_hit({"RECOVER ", label});
+    endtask
+
+    task automatic test_recover_abort_error();
+      int codes[$];
+      int handle;
+      int tag;
+      mem_random();
+      recover_codes(codes);
+      recover_start(default_setup(), codes);
+      for (int order = 0; order < 4; order++) recover_abort_meets_failure(order < 2, order % 2 == 1, order);
+
+      // Later ladders run normally
+      for (int rung = 0; rung < count_of(2, 1); rung++)
+        submit_recover(draw_page(nominal, LADDER_RUNGS - 1, rung, 1), nominal, LADDER_RUNGS - 1, rung, handle, tag);
+      finish_phase("after the ended ladders");
       check_flash_quiet();
       check_quiet();
     endtask

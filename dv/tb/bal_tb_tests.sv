@@ -15,6 +15,7 @@ package bal_tb_tests_pkg;
     int watch_count;
     longint released_cycle;
     record_t watch_record;
+    longint watch_record_cycle;
 
     function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
       super.new(vif, is_large, cases_dir);
@@ -45,6 +46,8 @@ package bal_tb_tests_pkg;
         "abort_decode": test_abort_decode();
         "abort_full_ring": test_abort_full_ring();
         "abort_slverr_decode": test_abort_slverr_decode();
+        "abort_slverr_encode": test_abort_slverr_encode();
+        "abort_load_overlap": test_abort_load_overlap();
         "tag_reuse": test_tag_reuse();
         "slot_busy": test_slot_busy();
         "reset_traffic": test_reset_traffic();
@@ -71,6 +74,7 @@ package bal_tb_tests_pkg;
     virtual function void process_record(record_t record);
       if (record.tag == watch_tag) begin
         watch_record = record;
+        watch_record_cycle = longint'(cycle);
         watch_count++;
       end
       if (expect_codeword && (record.status != STATUS_OK || record.iterations != 1 || record.corrected != 0 ||
@@ -703,6 +707,207 @@ package bal_tb_tests_pkg;
           if (!follower_on_core(follower, core)) decode_on_core(core, ring, "after the drained load");
         end
       end
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // An abort and an input read error meeting in the encoder
+
+    // The encoder's source answers SLVERR on every read. With abort_first the
+    // reads are held from the start, so ABORT comes before any SLVERR beat.
+    // Otherwise the rest of the source is held once a whole read burst has
+    // been answered SLVERR, and ABORT follows 400 cycles later, long after
+    // that response has reached the encoder.
+    task automatic encode_abort_meets_error(bit abort_first, int ring, int dst_align);
+      int handle;
+      int tag;
+      int expected;
+      longint src;
+      int bytes;
+      string order;
+      handle = tb_job_encode(nominal, slot_of(nominal), 32, dst_align);
+      src = tb_job_src(handle);
+      bytes = tb_job_src_bytes(handle);
+      expected = abort_first ? STATUS_ABORTED : STATUS_AXI_ERROR;
+      order = abort_first ? "abort before the read error" : "read error before the abort";
+      clear_errors();
+      set_read_error(0, src, bytes);
+      watch_reads(0, src, bytes);
+      if (abort_first) hold_reads(src, bytes);
+      read_errors_given = 0;
+      read_error_beats = 0;
+      submit_job(ring, handle, nominal, 1, 1 << expected);
+      tag = next_tag;
+      watch_tag = tag;
+      watch_count = 0;
+      $display("[%0d] ENCODE tag 0x%04h: %s", cycle, tag, order);
+      $fflush();
+
+      // Bring the first event to the encoder
+      for (int i = 0; i < 200000; i++) begin
+        if (abort_first ? read_errors_given > 0 : watch_done[0] > 0) break;
+        @(vif.cb);
+      end
+      if (!abort_first) hold_reads(src, bytes);
+      if (read_errors_given == 0) fail($sformatf("tag 0x%04h: no read of its source was answered SLVERR", tag));
+      if (!abort_first && watch_done[0] == 0)
+        fail($sformatf("tag 0x%04h: no read burst of its source was answered in full", tag));
+      wait_cycles(abort_first ? 32 : 400);
+      if (abort_first && read_error_beats != 0)
+        fail($sformatf("tag 0x%04h: an SLVERR beat was handed over before the abort", tag));
+      if (reads_held == 0) fail($sformatf("tag 0x%04h: no read of its source is outstanding before the abort", tag));
+      if (tb_job_record_addr(handle) >= 0) fail($sformatf("tag 0x%04h: record written before the abort", tag));
+      reg_write("ABORT", tag);
+      $display("[%0d] tag 0x%04h: abort answered with %0d SLVERR beats and %0d whole bursts handed over, %0d bursts held",
+               cycle, tag, read_error_beats, watch_done[0], reads_held);
+      $fflush();
+
+      // The job completes only after its issued reads have drained
+      wait_cycles(400);
+      if (tb_job_record_addr(handle) >= 0)
+        fail($sformatf("tag 0x%04h: record written while reads of its source were still held", tag));
+      release_reads();
+      finish_phase(order);
+      if (read_error_beats == 0) fail($sformatf("tag 0x%04h: no SLVERR beat was handed over", tag));
+      if (watch_count != 1) fail($sformatf("tag 0x%04h: %0d records, expected 1", tag, watch_count));
+      else if (watch_record.status != expected)
+        fail($sformatf("tag 0x%04h: status %0d, expected %0d with the %s", tag, watch_record.status, expected, order));
+      else cover_hit($sformatf("ENCODE %s", order));
+      watch_tag = -1;
+      clear_errors();
+
+      // The encoder runs its next jobs normally
+      for (int i = 0; i < 2; i++) begin
+        int next;
+        submit_encode(nominal, ring, random_align(), random_align(), next);
+      end
+      finish_phase("encodes after the failed load");
+    endtask
+
+    task automatic test_abort_slverr_encode();
+      int codes[$];
+      mem_fast();
+      clear_errors();
+      release_reads();
+      codes = '{nominal};
+      start(default_setup(), codes);
+      for (int round = 0; round < count_of(2, 1); round++)
+        for (int order = 0; order < 2; order++)
+          encode_abort_meets_error(order == 0, (2 * round + order) % RINGS, round == 0 ? 32 : 1);
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // A job loading while an aborted job's load drains
+
+    // Each round places a job that is aborted while it loads and, behind it
+    // in the same doorbell, a job that must run normally. Reads are slow and
+    // the abort moves later from round to round, so that most aborts land with
+    // reads of the first job outstanding. A core takes its next job only once
+    // the reads of an aborted load have drained, so on one core the later job
+    // starts loading while the aborted job still holds the core, before its
+    // record. In the large build every other round holds the reads of a third
+    // job placed first, so that its core cannot take the later job. The rounds
+    // without it let the other core load the later job while the aborted
+    // reads drain.
+    task automatic test_abort_load_overlap();
+      int codes[$];
+      int long_code;
+      int rounds;
+      int same_core;
+      int draining;
+      mem_fast();
+      clear_errors();
+      release_reads();
+      slot_set(codes, SLOTS - 1);
+      long_code = tb_code_derive(nominal, 0, 63, -1, -1);
+      codes.push_back(long_code);
+      start(default_setup(), codes);
+      rounds = count_of(12, 6);
+      same_core = 0;
+      draining = 0;
+
+      for (int round = 0; round < rounds; round++) begin
+        int blocker;
+        int victim;
+        int follower;
+        int victim_tag;
+        int core;
+        int delay;
+        int ring;
+        longint abort_cycle;
+        longint taken;
+        bit on_core;
+        bit drained;
+        string note;
+        ring = round % RINGS;
+        delay = 8 + round * 160 / rounds;
+        mem_fast();
+        mem_cfg.r_valid_pct = 25;
+
+        // Keep the other core loading
+        blocker = -1;
+        if (is_large && round % 2 == 0) begin
+          blocker = make_decode(nominal, 5, 32, 32);
+          hold_reads(tb_job_src(blocker), tb_job_src_bytes(blocker));
+          submit_job(ring, blocker, nominal, 0, 0);
+          for (int i = 0; i < 20000 && tb_job_core(blocker) < 0; i++) @(vif.cb);
+          if (tb_job_core(blocker) < 0) fail("the held job never reached a core");
+        end
+
+        // Abort a job with reads outstanding, a job queued behind it
+        victim = make_hopeless(long_code, 32);
+        follower = make_decode(nominal, 5, random_align(), random_align());
+        watch_reads(0, tb_job_src(victim), tb_job_src_bytes(victim));
+        watch_reads(1, tb_job_src(follower), tb_job_src_bytes(follower));
+        submit_job(ring, victim, long_code, 0, 1 << STATUS_ABORTED, 0);
+        victim_tag = next_tag;
+        submit_job(ring, follower, nominal, 0, 0);
+        watch_tag = victim_tag;
+        watch_count = 0;
+        for (int i = 0; i < 20000 && watch_first_issue[0] < 0; i++) @(vif.cb);
+        if (watch_first_issue[0] < 0) fail($sformatf("tag 0x%04h: no read of its source was issued", victim_tag));
+        wait_cycles(delay);
+        abort_cycle = longint'(cycle);
+        reg_write("ABORT", victim_tag);
+
+        // Free the other core once the later job has a core
+        if (blocker >= 0) begin
+          for (int i = 0; i < 20000 && tb_job_core(follower) < 0; i++) @(vif.cb);
+          release_reads();
+        end
+        finish_phase($sformatf("overlap round %0d", round));
+        if (watch_count != 1) fail($sformatf("tag 0x%04h: %0d records, expected 1", victim_tag, watch_count));
+        watch_tag = -1;
+
+        // Find where and when the later job loaded
+        core = tb_job_core(victim);
+        taken = tb_job_dispatch_cycle(follower);
+        on_core = core >= 0 && tb_job_core(follower) == core && taken >= abort_cycle && taken < watch_record_cycle;
+        drained = watch_first_issue[1] >= 0 && watch_first_issue[1] < watch_last_beat[0] &&
+            watch_last_beat[1] > abort_cycle;
+        note = "";
+        if (on_core) begin
+          same_core++;
+          note = {note, ", same core before the record"};
+        end
+        if (drained) begin
+          draining++;
+          note = {note, ", read during the drain"};
+        end
+        $display("[%0d] round %0d: abort at %0d; aborted job on core %0d, reads %0d to %0d, record at %0d; later job on core %0d from %0d, reads from %0d%s",
+                 cycle, round, abort_cycle, core, watch_first_issue[0], watch_last_beat[0], watch_record_cycle,
+                 tb_job_core(follower), taken, watch_first_issue[1], note);
+        $fflush();
+      end
+
+      $display("[%0d] later job taken by the aborted job's core before its record in %0d of %0d rounds, reading during the drain in %0d",
+               cycle, same_core, rounds, draining);
+      $fflush();
+      if (same_core == 0) fail("no round had the later job taken by the aborted job's core before its record");
+      else cover_hit("job taken by the core of an aborted job before its record");
+      if (is_large && draining == 0) fail("no round had the later job read its source while the aborted reads drained");
+      mem_fast();
       check_quiet();
     endtask
 
