@@ -305,6 +305,7 @@ Test                     Records (small)  Largest ratio (small)  Records (large)
 =======================  ===============  =====================  ===============  =====================
 ``abort_decode``         17               0.0546
 ``abort_full_ring``      9                0.0002
+``abort_load_overlap``   12               0.0096
 ``abort_queued``         14               0.0499
 ``backpressure``         12               0.0267
 ``codeword``             10               0.0127
@@ -321,6 +322,7 @@ Test                     Records (small)  Largest ratio (small)  Records (large)
 ``mixed_dc``             16               0.0497
 ``parity_errors``        50               0.0403
 ``recover_abort``        7                0.0255                 7                0.0262
+``recover_abort_error``  87               0.0119
 ``recover_errors``       6                0.0289
 ``recover_ladder``       11               0.0538
 ``recover_many``         36               0.0135
@@ -341,6 +343,10 @@ Test                     Records (small)  Largest ratio (small)  Records (large)
 ``throughput_hard``      16               0.0181
 ``unaligned``            12               0.0264
 =======================  ===============  =====================  ===============  =====================
+
+The rows of ``abort_load_overlap`` and ``recover_abort_error`` come from the
+same command on a later revision, which added these tests (section Ordering
+rows and their tests).
 
 The bound is loose by a factor of about 6 or more. Most of it is the iteration
 allowance, since every attempt is allowed the slot's full ITER_LIMIT at
@@ -631,6 +637,12 @@ abort_slverr_decode     an abort and an SLVERR on the frame load of a DECODE_HAR
                         in both orders, described below
 abort_slverr_recover    the same for the attempt of a RECOVER job, loading from a re-read buffer
                         that answers SLVERR, at rung 1 and (full form) at rung 0
+abort_slverr_encode     an abort and an SLVERR on the source reads of an ENCODE job, in both
+                        orders, described under Ordering rows and their tests
+abort_load_overlap      a job that loads while an aborted job's load drains must run as the
+                        model says, described under Ordering rows and their tests
+recover_abort_error     an abort before and after a re-read error and a re-read timeout of one
+                        ladder, described under Ordering rows and their tests
 tag_reuse               tags reused after completion, several jobs in flight with one tag, and
                         an abort that hits every job with a shared tag
 slot_busy               SLOT_COMMIT and CLEAR on a busy slot answer SLVERR and change nothing,
@@ -769,6 +781,189 @@ ABORTED, and the later DECODE_HARD job, which the core now took during the
 hold, completed AXI_ERROR on the drained SLVERR beats. ``abort_decode`` fails
 on the same assertion.
 
+Ordering rows and their tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface specification gives the outcome wherever two requests meet
+(section Ordering). The table lists the rows that concern jobs, records and
+reset, with the tests that check them. The register rows are checked in the
+host unit bench (unit verification chapter). A test is named only where its
+checking code holds the outcome. Where two events must meet in one cycle,
+the subsystem tests cannot place them there from the ports, and no test
+counts whether such a cycle occurred.
+
+==================================  ===========================================================================
+Row                                 Tests and what they check
+==================================  ===========================================================================
+abort and a job finishing           ``abort_decode``: aborts while loading, decoding and encoding complete
+                                    ABORTED with the destination untouched, and the next jobs of the unit
+                                    match the model. ``abort_full_ring``: aborts of jobs whose records
+                                    wait on a full completion ring are ignored, and their records are the
+                                    model's. ``recover_abort``: an abort while a ladder writes its output,
+                                    and one while its record is held by a stopped writer, are ignored. Host
+                                    ``abort``: the bench's units keep a result that they present in the
+                                    abort's cycle, or are about to present, and the record must carry it
+abort and an AXI error of one job   ``abort_slverr_decode`` and ``abort_slverr_recover``: AXI_ERROR in both
+                                    orders for a job in a core (section Abort meeting a load error).
+                                    ``abort_slverr_encode``: ABORTED with the abort first, AXI_ERROR with the
+                                    read error first. It fails on the design (below)
+abort and a re-read response        ``recover_abort``: aborts while a ladder waits on rung 0's read, and on
+                                    rung 1's read after rung 0's answer was taken. Each late answer is
+                                    counted in RR_STALE, and every buffer is released by the end of the
+                                    test. Host ``recover abort`` and ``recover abort while issuing``: every
+                                    buffer released and no answer left waiting
+abort and a re-read error or        ``recover_abort_error``: the four orders, described below. Host
+timeout                             ``recover abort decided``: an abort after a re-read error, while the
+                                    failure waits for a record slot, leaves the failure's record
+two units finishing together        every subsystem test holds each tag to exactly one record. ``unaligned``,
+                                    ``backpressure``, ``slverr_read``, ``slverr_write``, ``reset_traffic``
+                                    and ``decode_soft`` run ENCODE and decode jobs side by side, and
+                                    ``dual_core`` runs both cores of the large build. Host ``traffic``
+                                    runs every opcode over four rings
+completion ring full                ``abort_full_ring``: a ring of four entries holds three records while
+                                    eight jobs have finished, and every tag completes exactly once after
+                                    the entries are handed back. Host ``full ring``: 40 jobs through a ring
+                                    of four entries
+record and its job's data           every subsystem test: the memory model commits write data with its
+                                    response, and a record's write address must follow the last data
+                                    response of its job (section Checks in every test). ``slverr_cpl``:
+                                    the failing record write comes after the job's data has landed
+completion write error and later    ``slverr_cpl``: CQ_TAIL stays, no record lands during the stall, three
+records                             later jobs wait, and the retry writes the held record once at its entry
+                                    before the others. ``recover_abort_error``: records of ended ladders
+                                    wait behind the stall and are written after the retry. Host
+                                    ``completion error``
+a job's data write and another      no test. ``encode_decode`` decodes the encoder's output only after its
+job's read of the same bytes        record. The row promises no order, so a test could only accept any mix
+                                    of old and new bytes
+reset and traffic                   ``reset_traffic``: reset with jobs in flight, twice, after which a
+                                    record of a discarded job would name a tag with no job and fail, and
+                                    register accesses from the first cycle after the reset. Every test:
+                                    no ready, valid or irq while ``rst_n`` is low and for three cycles after
+                                    it, and no burst outstanding at the reset. ``recover_stale``: answers
+                                    of the old epoch after a reset are dropped as stale
+==================================  ===========================================================================
+
+Three subsystem tests were added for the gaps of the table.
+
+``abort_slverr_encode`` arms SLVERR on the whole source of an ENCODE job
+and brings the abort and the error to the encoder in a fixed order, twice
+in the full form and once in the short form. With the abort first, the
+source reads are held from the start, ABORT is written once an erroring
+burst has been issued, and the record must be ABORTED. With the error first,
+the reads run until one whole burst has been answered SLVERR, the rest of
+the source is then held, and ABORT is written 400 cycles later. The
+interface specification gives AXI_ERROR for this order (section Abort). In
+both orders the test checks that reads of the source are still held when
+ABORT is written, that no record is written while they stay held for 400
+more cycles, and that two later ENCODE jobs match the model.
+
+On the design the error-first order completes ABORTED. In the small build
+the abort was written with 11 and 14 SLVERR beats and one whole burst
+handed over, and two bursts still held. The test is therefore listed in
+``dv/tests/known_issues.txt``. The encoder unit bench expects the same
+behaviour as the design: it requires ABORTED whenever the abort comes before
+the last input beat, also after an erroring beat.
+
+``abort_load_overlap`` aborts a job while its source reads are slow (read
+data valid in a quarter of the cycles), with a DECODE_HARD job behind it in the same
+doorbell. The aborted job uses a slot with an iteration limit of 63 and a
+frame beyond correction, so it is still in its core when ABORT is written.
+The abort moves from 8 to 154 cycles after the job's first read, over 12
+rounds (6 in the short form). The later job must complete with the model's
+status, iterations, counts and data, and the aborted job with one ABORTED
+record. The test records which core took each job and when (from the core
+probe), and the read bursts of both sources at the AXI port. It fails unless
+the later job was taken by the aborted job's core after the abort and before
+the aborted job's record in at least one round. In the large build every
+other round first places a job whose reads are held until the later job has
+a core, so that the later job must wait for the aborted job's core, and the
+other rounds leave the second core free. The large build must also have a
+round in which the later job's reads run while the aborted reads drain.
+
+In the small build (seed 7, full form) 11 of the 12 aborts came while
+reads of the aborted load were outstanding, and in each of these rounds the
+core took the later job 13 cycles after the last read beat of that load. In
+the other round the abort came 24 cycles after that beat, and the core took
+the later job 429 cycles after it. In every round the later job was taken
+20 to 35 cycles before the aborted job's record. No round had a core take a
+job while reads of its own aborted load were outstanding, so that case was
+not reached from the ports.
+
+``recover_abort_error`` runs four ladders whose only read of rung 0 ends
+them:
+
+* Abort, then re-read error. The error answer is held until the job is
+  ABORTED at rung 0, and it must then be counted in RR_STALE.
+* Abort, then timeout (RR_TIMEOUT 400). The job is ABORTED, and no second
+  record may follow during the next 1,000 cycles. The answer, sent after
+  that, must be counted in RR_STALE.
+* Re-read error, then abort. The completion writer is stopped on a
+  DECODE_HARD job's record before the ladder is placed. Once its read has
+  been requested, 40 invalid descriptors are placed, whose records fill the
+  record path until fetching stops. The error answer is then sent, so the
+  ladder's failure waits for the record path when ABORT is written 100
+  cycles later. After the retry the record must be UNCORRECTABLE with
+  RR_ERROR and RUNG 0.
+* Timeout, then abort. The same with RR_TIMEOUT 2,000 and the answer held,
+  and ABORT written 100 cycles after RR_TIMEOUT + 8. The record must be
+  UNCORRECTABLE with RR_TIMEOUT, and the late answer must then be counted in
+  RR_STALE.
+
+Each ladder must request one read, every buffer must be released, and one
+or two later ladders (short and full form) must match the model.
+
+Before these tests, the scoreboard compared a record's RING only to tell
+jobs that share a tag apart. It now fails every record whose RING differs
+from the submission ring that the test wrote the descriptor to.
+
+On the design, ``abort_load_overlap`` and ``recover_abort_error`` pass in
+the small build with seed 7, in the full and the short form, and
+``abort_slverr_encode`` fails in its error-first rounds in both forms. The
+three tests have not run in the large build.
+``make test BUILD=small SEED=7 TEST=top FORM=short`` then ran every
+subsystem test with the RING check. It reported 41 tests passed and
+``abort_slverr_encode`` failing as a known issue, with 686 records checked
+and a largest ladder bound ratio of 0.1681 (``recover_timeouts``).
+
+Deliberate test bugs for the ordering tests
+"
+
+These are deliberate test bugs. Each was applied to a copy of one RTL file
+outside ``rtl/``, and the small build's bench was built from a file list
+that named the copies in place of the originals (seed 7, short form). To
+save builds, one bench carried the faults of several units. The loader copy
+was built with copies of ``bal_encoder.sv`` and ``bal_job_table.sv`` whose
+faults touch only ENCODE jobs and RECOVER jobs, which
+``abort_load_overlap`` does not run, and the last three rows share one
+bench. The failure messages show which fault each test caught.
+
+============================  ===========================================  ========================  ==========================================
+Copy of                       Change                                       Test                      Result
+============================  ===========================================  ========================  ==========================================
+``bal_loader_fetch.sv``       ``|| stop_q`` added to ``completed_q ==      ``abort_load_overlap``    fails in all 6 rounds. The later
+                              issued_q`` in ``assign finished``, so an                               DECODE_HARD job completes UNCORRECTABLE
+                              aborted load is answered before its reads                              after 20 iterations, where the model
+                              drain                                                                  gives OK in 3. In round 0 the core took
+                                                                                                     it while the aborted reads drained.
+                                                                                                     The assertion at line 75 of
+                                                                                                     ``bal_loader_chk`` fails as well
+``bal_encoder.sv``            the status of a job ended without output     ``abort_slverr_encode``   fails in its abort-first round with
+                              set to ``STATUS_AXI_ERROR`` in place of                                ``status 2, expected 3 with the abort
+                              ``wait_context.read_error ?                                            before the read error``
+                              STATUS_AXI_ERROR : STATUS_ABORTED``
+``bal_job_table.sv``          ``&& !(entry_valid_q[abort_pick] &&          ``recover_abort_error``   the ladders ended by the re-read error
+                              recovery_job_table_failed[...])`` removed                              and by the timeout complete ABORTED,
+                              from ``assign abort_hit_waiting``, so an                               where UNCORRECTABLE is expected, and the
+                              abort ends a ladder whose failure waits                                assertions at lines 589 and 599 of
+                              for the record path                                                    ``bal_job_table_chk`` fail
+``bal_host_pkg.sv``           ``image[97:96] = record.ring`` replaced by   every test with records   ``unaligned`` fails with 9 errors, each
+                              ``image[97:96] = 2'd0``, so every record     of rings 1 to 3           ``RING 0, its descriptor was written to
+                              names ring 0                                                           ring N`` and no other error.
+                                                                                                     ``smoke_decode_hard``, on ring 0 only,
+                                                                                                     passes
+============================  ===========================================  ========================  ==========================================
+
 Throughput
 ~~~~~~~~~~
 
@@ -883,6 +1078,11 @@ record OK in iteration 1                    codeword
 record while its tag is shared              tag_reuse
 completion ring wrap                        abort_full_ring, throughput_hard
 reset with jobs in flight                   reset_traffic
+job taken by the core of an aborted job     abort_load_overlap
+before its record
+RECOVER abort, then re-read error or        recover_abort_error
+timeout, and the two failures before an
+abort
 ==========================================  =============================================
 
 Running
@@ -1439,7 +1639,15 @@ Test                     Short form                                             
                          2,500 to 4,000, because the large build's rung of eight
                          iterations had ended 3,576 cycles after its dispatch
 other RECOVER tests      the RECOVER code change
+``abort_slverr_encode``  one round of both orders instead of two                     3 s       2 s
+``abort_load_overlap``   6 rounds instead of 12                                      32 s      15 s
+``recover_abort_error``  one ladder after the four instead of two                    23 s      11 s
 =======================  ==========================================================  ========  ============
+
+The rows of ``abort_slverr_encode``, ``abort_load_overlap`` and
+``recover_abort_error`` were measured on this revision, beside a build. They
+take 4,778, 47,649 and 41,525 cycles in the full form and 2,694, 23,960 and
+20,718 in the short form.
 
 A RECOVER test draws each page through the ladder model and keeps it only
 when the model's ladder ends at the wanted rung with the wanted status. The
