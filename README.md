@@ -229,7 +229,8 @@ its commit bound, on an eight-core machine shared with other runs.
 
 Each line is a failing test, a missed or unmeasured target, a feature not
 yet built or a known weakness of the checks. The failing tests are listed by
-name in `dv/tests/known_issues.txt`, which lists none at present.
+name in `dv/tests/known_issues.txt`, which lists `abort_slverr_encode` (known
+issue 16).
 
 1. CI runs `throughput_hard` with 16 jobs, not the 500 of target 2. The
    500-job runs (`make test TEST=throughput_hard THROUGHPUT_JOBS=500
@@ -401,22 +402,33 @@ name in `dv/tests/known_issues.txt`, which lists none at present.
     coverage data file (`tb_<test>.dat`). Runs of `dv/tb/run.sh` side by
     side in one `OUT` otherwise keep their own logs and results, each in a
     folder of its own under the testbench folder.
-15. The host tests `order abort accept`, `order recover accept`, `order
-    timeout answer`, `order enable burst` and `order error cycles` check
-    the Ordering table's rows for a descriptor accepted around an ABORT
-    write, LADDER_COMMIT and RR_EPOCH writes around a RECOVER acceptance,
-    a timeout and another read's answer of one job in one cycle, ENABLE
-    cleared around a fetch burst, and the ERR_STATUS clear, SQ_ERROR and
-    CQ_ERROR writes around a new error. The fetcher's own start of a burst
-    is not seen at its ports, so `order enable burst` allows one burst to
-    be offered after the effect cycle when none was in flight in it, and
-    the cycle in which a timeout is applied is seen only through the
-    failure offer to the job table (unit verification chapter, Ordering
-    tests at exact cycles). The subsystem tests `abort_slverr_decode` and
-    `abort_slverr_recover` check the abort and AXI error row for a
-    DECODE_HARD job and a RECOVER attempt in a core, in both orders. In
-    them the aborted job's core took its next job only after the drained
-    load had ended, so a job loading on that core while an aborted load
-    drains has been seen only on a planted copy (verification chapter,
-    Abort meeting a load error). For the encoder the row is checked with
-    the abort first only.
+15. The host tests named `order ...` check the Ordering table's register,
+    fetch, re-read, release, interrupt and statistics rows at exact cycles,
+    and the subsystem tests `abort_slverr_decode`, `abort_slverr_recover`,
+    `abort_load_overlap` and `recover_abort_error` check the rows where an
+    abort meets a load error, a draining load, a re-read error or a
+    timeout (the unit verification and verification chapters map every
+    row to its tests). Cycles that the ports do not show are read as the
+    interface chapter's sections on clearing ENABLE and on abort and
+    descriptor acceptance give them, and some rules are checked only at
+    their ends (unit verification chapter, Ordering tests at exact
+    cycles). No test places two register accesses at once, because the
+    bench's AXI4-Lite master makes one access at a time, so the rows for a
+    read meeting a write, two writes and descriptors meeting a full job
+    table are checked by ordinary traffic only. A core never took a job
+    while its own aborted load was still draining, because the design takes
+    the next job 13 cycles after the drained load's last beat, so
+    `abort_load_overlap` requires the next job to be taken between the
+    abort and the aborted job's record instead. No test checks a job's
+    data write meeting another job's read of the same bytes, whose order
+    is free.
+16. `abort_slverr_encode` fails on the small build (and is listed for the
+    large build, where it has not run). An ENCODE job whose first input
+    burst was answered SLVERR and which is aborted 400 cycles later, while
+    two of its bursts are still held by the memory model, completes
+    ABORTED, and the interface specification (Abort) gives AXI_ERROR when
+    the error response reaches the encoder before the abort. The encoder
+    takes a read error with the last beat of its input, and its unit bench
+    expects that, so the specification's wording, which names a point
+    inside the design, and the encoder disagree. Which one changes is not
+    settled. The test's other order, the abort first, passes.
