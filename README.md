@@ -427,8 +427,9 @@ issue 16).
     burst was answered SLVERR and which is aborted 400 cycles later, while
     two of its bursts are still held by the memory model, completes
     ABORTED, and the interface specification (Abort) gives AXI_ERROR when
-    the error response reaches the encoder before the abort. The encoder
-    takes a read error with the last beat of its input, and its unit bench
-    expects that, so the specification's wording, which names a point
-    inside the design, and the encoder disagree. Which one changes is not
+    the error response reaches the encoder before the abort. The encoder's
+    unit bench expects ABORTED whenever the abort comes before the last
+    beat of the input, also after an error beat, so the specification's
+    wording, which names a point inside the design, and the encoder
+    disagree. Which one changes is not
     settled. The test's other order, the abort first, passes.
