@@ -868,8 +868,9 @@ cells and include the hold buffers, and utilization is the cell area over
 the core area. The wall time is that of the unit's whole flow from
 synthesis, and the peak memory is that of its largest step. Every unit in
 this table has every net routed, no router violation and no negative slack,
-so the total negative slack is zero at both corners. Since df71bce the RTL
-has changed in its comments only, and ``syn/`` only in ``syn/gls.mk``.
+so the total negative slack is zero at both corners. These runs were made
+under the earlier port hold budget, and the RTL, the constraint file and
+the layout settings have changed since df71bce.
 
 ====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
 Unit                  Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Violations  Wall s  Peak GB
@@ -1172,7 +1173,7 @@ and 10 minutes without finishing. The hierarchical build peaks at about
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-On this revision ``make gls BUILD=small`` passed as one command with
+On commit 53d19b4 ``make gls BUILD=small`` passed as one command with
 ``FLOW_HOME`` and ``OUT`` set, niced, on a machine shared with a layout run
 and other jobs. From an empty build folder it synthesized the 14 units with
 the flow and passed every reset check and all five benches in 21 min 32 s

@@ -292,7 +292,7 @@ the small build, 1 and 7 on the large build) and in the subsystem tests
 and ``recover_errors`` (small build, seed 1, short form).
 
 With the check in place, ``make test BUILD=small FORM=short SEED=7 TEST=top``
-passed all 37 subsystem tests and checked 571 records, and ``make test
+passed all 37 subsystem tests of commit 53d19b4 and checked 571 records, and ``make test
 BUILD=large FORM=short SEED=7
 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort`` passed its four
 tests. No job passed its bound. The table gives the records each test
@@ -1585,7 +1585,7 @@ Step                     What it runs
                          and ``recover_abort``, after ``ci-formal``
 =======================  ==========================================================
 
-The large build's unit suites, its core bench and its other 33 subsystem
+The large build's unit suites, its core bench and its other 38 subsystem
 tests run only under ``make test BUILD=large``, because two cores cannot
 hold them within CI's hour. In a two-core run before the LLR generator was
 recoded, with the other chain beside it, the large subsystem bench took

@@ -495,7 +495,11 @@ Deliberate test bugs of the ordering tests
 Each fault below is a deliberate test bug, applied to a copy of the named
 file outside ``rtl/``, never to the design. The small build's bench was
 built against the copy and run with seed 7. A cycle is the bench's clock
-cycle.
+cycle. The faults of the first five tests were planted before the RTL's
+signals were renamed to whole words, and they name the signals as they were
+then (``regs_jt_hold`` is now ``regs_job_table_hold``, ``tq_suppress`` is
+``timeout_suppress`` and ``regs_jt_abort_valid`` is
+``regs_job_table_abort_valid``).
 
 ========================  ==============================================  ==================================================
 Test                      Planted fault                                   Result

@@ -70,7 +70,7 @@ subsystem tests of the large build (`smoke_decode_hard`, `dual_core`,
 ladder and DECODE_SOFT), skipping the tests listed in
 `dv/tests/known_issues.txt`. Every test runs with seed 7 and the subsystem
 tests in their short form. The full forms and the large build's unit
-suites, core bench and other 35 subsystem tests run only under `make
+suites, core bench and other 38 subsystem tests run only under `make
 test`, because CI must finish within an hour on two cores (known issue 8
 gives the measured run).
 
@@ -375,7 +375,7 @@ issue 16).
     to bound of 0.168 (`make test BUILD=small FORM=short SEED=7 TEST=top`),
     and it does not count the cycles that a test stops on purpose
     (verification chapter, Ladder bound). The full forms and the large
-    build's other 35 subsystem tests have not run with it.
+    build's other 38 subsystem tests have not run with it.
 12. The variable node lane's lists stayed unpacked after the check node
     speed changes, which made the lane slower to simulate, and the symbol
     LLR generator's merge networks are continuous assignments, which the
