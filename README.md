@@ -252,11 +252,13 @@ issue 16).
    and `bal_top` meet timed with their held units as models. These are
    figures before placement, with an ideal clock and no wire load, and only
    the units of the layout table have been timed after routing (known
-   issue 4). `make synth` has not been run since this revision renamed the
+   issue 4). `make synth` has not been run since the previous revision renamed the
    RTL's signals and split the recovery sequencer, the encoder's check-sum
-   accumulator, the code table and the slot ring, so its figures are those
-   of the earlier RTL, whose signals the implementation chapter cites by
-   their new names.
+   accumulator, the code table and the slot ring, nor since this revision's
+   style edits (named widths, names, formatting, the job table's record
+   arbiter in its own module and `bal_cnp`'s output start driven from its
+   flop alone), so its figures are those of the earlier RTL, whose signals
+   the implementation chapter cites by their new names.
 4. Layout is not complete, and no unit has a clean run on this revision's
    RTL. The constraint file splits each port's hold budget at 0.5 % of the
    period after the neighbours' edge, and the repair runs with a 40 ps
