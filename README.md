@@ -424,8 +424,7 @@ issue 16).
     abort and the aborted job's record instead. No test checks a job's
     data write meeting another job's read of the same bytes, whose order
     is free.
-16. `abort_slverr_encode` fails on the small build (and is listed for the
-    large build, where it has not run). An ENCODE job whose first input
+16. `abort_slverr_encode` fails on both builds. An ENCODE job whose first input
     burst was answered SLVERR and which is aborted 400 cycles later, while
     two of its bursts are still held by the memory model, completes
     ABORTED, and the interface specification (Abort) gives AXI_ERROR when
