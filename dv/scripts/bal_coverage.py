@@ -14,6 +14,7 @@ TARGET = 90.0
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
+LABEL = re.compile(r"^\s*(\w+)\s*:\s*$")
 report = []
 
 
@@ -124,13 +125,18 @@ def main(args):
                        if re.match(r"\s*endfunction\b", text[number - 1]))
             functions.setdefault(name, set()).update(range(start, end + 1))
     labels = {}
+    # Take a cover's label from its own line or, as Verible formats it, the line above
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "check", "*.sv"))):
+        previous = ""
         for number, line in enumerate(open(path), 1):
-            if re.match(r"^\s*cover\s+property\b", line):
-                raise ReadError(f"{path}:{number}: cover property without a label")
             match = COVER.match(line)
+            if not match and re.match(r"^\s*cover\s+property\b", line):
+                match = LABEL.match(previous)
+                if not match:
+                    raise ReadError(f"{path}:{number}: cover property without a label")
             if match:
                 labels[f"{os.path.basename(path)[:-3]}.{match.group(1)}"] = 0
+            previous = line
     labels = {label: None for label in labels if not excluded(f"cover:{label}")}
     raw = os.path.join(data, "measured_points.dat")
     merged = os.path.join(data, "measured.dat")
