@@ -773,6 +773,7 @@ bal_cnp_presort                 9,008   1,141.4    33.1  +1178.6 ps  +66.1 ps   
 bal_chd_mem/bal_ram_1r1w        9,303   1,274.1    33.7  +826.2 ps   +80.2 ps   +1361.2 ps  +17.5 ps    2,354     3.93  20 %
 bal_job_dispatch (3 macros)    10,329   1,766.1    38.7  +508.7 ps   +52.1 ps   +829.6 ps   +17.3 ps    1,813     4.48  100 %
 bal_output                     15,215   1,880.0    34.8  +985.5 ps   +80.4 ps   +1443.5 ps  +14.0 ps    3,198     5.51  20 %
+bal_slot_decide                18,253   2,046.1    23.8  +245.9 ps   +72.7 ps   +698.0 ps   +18.5 ps    4,762     8.84  100 %
 bal_stats                      22,459   2,760.0    36.4  +902.5 ps   +87.2 ps   +1386.6 ps  +13.8 ps    2,891     7.11  100 %
 =============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =====
 
@@ -784,6 +785,11 @@ clock tree steps of ``bal_cnp_compact``, ``bal_recovery_entry``,
 468, 3,773 and 1,493 buffers, and ``bal_cnp_compact`` also stopped at 50 %
 before it ran with the value in the table. ``bal_loader_fetch`` is its
 second attempt under the split budget, now clean with the 40 ps margin.
+``bal_slot_decide``, stopped in detailed routing under both budgets before,
+ran with one site of cell padding (``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and
+``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``) at 20 % and density 0.35. Its clock
+tree step met hold with 2,555 buffers, and the detailed router's passes
+left 9,844, 2,663 and 2,070 violations, then 5 and then none.
 
 These did not finish:
 
@@ -817,11 +823,6 @@ These did not finish:
        pins up to 809 ps short, and stopped at the default limit after
        13,303 buffers with 549 ps still missing. Missed twice (known
        issue 4).
-   * - ``bal_slot_decide``
-     - Second attempt with cell padding of one site (``CELL_PAD_IN_SITES``)
-       at 20 % and density 0.35. The clock tree step met hold with 2,555
-       buffers. Detailed routing ended its first pass with 9,844
-       violations, against 11,135 without the padding.
    * - ``bal_chd_mem``
      - First hierarchical run. Its block ``bal_chd_mem/bal_ram_1r1w``
        routed clean (table above) and wrote its abstract. The parent's die

@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | no unit laid out on this revision's RTL. Under this revision's constraint file and layout settings, eleven units routed clean on the RTL before the style edits (8a71321); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no finished run (known issue 4) | `make pnr BUILD=small` |
+| Layout at 360 MHz on ASAP7 | not run | no unit laid out on this revision's RTL. Under this revision's constraint file and layout settings, twelve units routed clean on the RTL before the style edits (8a71321); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no finished run (known issue 4) | `make pnr BUILD=small` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.6 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -146,7 +146,7 @@ implementation chapter (Layout results).
 | `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | missed twice under this budget: the buffer limit, then detailed routing at 15.6 GB with 9,430 violations after the first pass (known issue 4) |
 | `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | first run under this budget not finished (known issue 4) |
 | `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | missed twice under this budget; met hold in a clock tree trial with 18,757 buffers (known issue 4) |
-| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | stopped in detailed routing under both budgets, 9,844 violations after the first pass with cell padding (known issue 4) |
+| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | routed clean under this budget on 8a71321 with one site of cell padding (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | configured, not run |
 | `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | configured, through synthesis |
 | `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | configured, through floorplan with placeholder abstracts of its blocks |
@@ -195,35 +195,38 @@ block, which has no shape under 40,000 cells yet.
 
 ## Runs of this revision
 
-This revision renames the RTL's abbreviated signals to whole words and
-splits four units into parts that can be laid out: the recovery sequencer
-into its waiting entries, deadline queue and buffer release, and the
-encoder's check-sum accumulator into one lane per check row, while the code
-table and the slot ring take their slot and tag counts as parameters. For
-the 48 renamed files, `verilator -E -P` of each file at the previous
-revision, with the rename map applied to its tokens, gives the same token
-stream as at this revision. The splits change the RTL. Runs marked with a
-commit were made on that commit, before these changes, and have not been
-repeated. The others are on this revision, whose last change to code,
-tests or CI scripts is commit cf46fb6. Every run had every checker of
-its commit bound, on an eight-core machine shared with other runs.
+This revision edits the RTL for the release's style reading: named widths
+and states in place of literal ones, whole-word names, the top's nets named
+after their ports, step labels, Verible formatting, the job table's record
+arbiter and queue moved into `bal_job_record`, the ring fetcher's burst size
+registered once, and `bal_cnp`'s output start driven from its flop alone,
+without `rst_n`. The job table split and the ring fetcher change were shown
+equivalent with Yosys (`equiv_simple` and `equiv_induct`), every other
+renamed file is token-identical after the rename map or has the same Yosys
+cell counts, and `bal_cnp` differs by the one AND gate. It also adds host
+ordering tests, three subsystem tests and a RING check of every completion
+record. Runs marked with a commit were made on that commit and have not
+been repeated; commit bdd1de0 has this revision's RTL and layout settings
+with the testbench before the new tests. Every run had every checker of its
+commit bound, on an eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
-| `make test BUILD=large SEED=7` | 59 of 59 passed | about 48 min, two jobs on six shared cores |
-| `make test BUILD=small SEED=7` | 59 of 59 passed, among them `recover_abort` | about 27 min, two jobs on six shared cores |
-| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.06, 1.02 and 1.00, and the RTL's 300 frames as the model | about 31 min on two cores |
+| `make lint` and `make elab` | clean (bdd1de0) | 3 min and 4 min on two shared cores |
+| `make test BUILD=large SEED=7` | LARGE_RESULT | LARGE_TIME |
+| `make test BUILD=small TEST=recover_abort` | passed | 306 s with the build, on six shared cores |
+| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 114,946 and 113,231 checks in 284,695 and 261,772 cycles | 205 s and 337 s with the build |
+| `make test BUILD=large SEED=7 TEST=abort_slverr_encode,abort_load_overlap,recover_abort_error` | two passed, `abort_slverr_encode` failed as listed (known issue 16) | 529 s with the build |
+| `make test BUILD=small SEED=7 TEST=top FORM=short` | 41 of 42 passed, `abort_slverr_encode` failed as listed, 686 records within the ladder bound, largest ratio 0.168 (the ordering tests' branch, RTL of 8a71321) | 50 min beside a build |
+| `make test BUILD=small SEED=7` | 59 of 59 passed (cf46fb6) | about 27 min, two jobs on six shared cores |
+| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.06, 1.02 and 1.00, and the RTL's 300 frames as the model (cf46fb6) | about 31 min on two cores |
 | `make fer BUILD=large FRAMES=2000` | 6 of 6 checks passed (9224752) | 27 min, 21 of them in the RTL part |
-| `make test BUILD=large SEED=1 TEST=top` | 37 of 37 passed (53d19b4) | 23 min 54 s, two jobs on two cores |
-| `make test BUILD=small FORM=short SEED=7 TEST=top` | 37 of 37 passed, 571 records checked against the ladder bound (53d19b4) | 7 min 27 s, two jobs |
-| `make test BUILD=large FORM=short SEED=7 TEST=smoke_decode_hard,dual_core,decode_soft,recover_abort` | 4 of 4 passed (53d19b4) | 2 min 58 s, two jobs |
-| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 112,098 and 110,520 checks (the ordering tests' branch, before the renames and splits) | 176 s and 184 s with the build, two jobs |
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found (53d19b4) | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists (53d19b4) | 21 min 32 s |
-| `JOBS=1 dv/gls/bal_gls_top.sh small bal_core` after `make synth SYNTH_BUILDS=small SYNTH_ONLY=bal_core` | `smoke_decode_hard` passed with the core's own netlist (53d19b4) | 7 min 52 s synthesis, 32 min build, 11 s run |
-| `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
-| `make pnr BUILD=small OUT=<folder> PNR_MEMORY_GB=19 PNR_CORES=3` over 14 units (6d25cec) | 12 routed clean, two failed, so it failed (known issue 4) | 3 h 32 min on six cores, 19.5 GB peak |
-| `.ci/run` under `taskset -c 0,1` | passed, coverage 2,478 of 2,510 lines, 1,840 of 1,867 branches, 45 of 45 cover points, mutants 28 killed, 1 proved, 1 waived | 58 min 7 s on two cores (known issue 8) |
+| `make pnr BUILD=small PNR_UNITS="bal_stats bal_job_dispatch bal_recovery_entry" PNR_MEMORY_GB=16` (8a71321 with this revision's layout settings) | passed, 3 of 3 routed clean | 2,913 s on six shared cores, 10.8 GB peak |
+| `make pnr BUILD=small PNR_UNITS=...` on bdd1de0 | PNR_BDD | PNR_BDD_TIME |
+| `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce, earlier port hold budget) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
+| `.ci/run` under `taskset -c 0,1` | CI_RESULT | CI_TIME |
 
 ## Known issues
 
@@ -266,12 +269,13 @@ issue 16).
    latency is fixed at 135 ps, the smallest units delay their registered
    outputs and the largest delay every registered input, by up to 200 ps at
    WC. On the RTL before this revision's style edits (commit 8a71321, with
-   this revision's layout settings), eleven units routed with every net
+   this revision's layout settings), twelve units routed with every net
    routed, no router violation and no negative slack at WC and BC:
    `bal_cnp_compact`, `bal_recovery_entry`, `bal_job_usage`, `bal_ecn_2x2`,
    `bal_loader_fetch`, `bal_vnp`, `bal_cnp_presort`, the channel decision
-   memory's bank block, `bal_job_dispatch`, `bal_output` and `bal_stats`
-   (implementation chapter, Second attempts under the split hold budget).
+   memory's bank block, `bal_job_dispatch`, `bal_output`, `bal_slot_decide`
+   (with cell padding) and `bal_stats` (implementation chapter, Second
+   attempts under the split hold budget).
    The style edits changed the RTL of every unit in names, widths or
    formatting, so every run of the Layout table must be made again on this
    revision. Under the earlier budget the twelve units of df71bce routed
@@ -293,9 +297,8 @@ issue 16).
    - `bal_dma_1` met hold in the clock tree step of its second attempt
      with 17,994 buffers and no global routing overflow, and was stopped
      before detailed routing to free memory.
-   - `bal_slot_decide` ended the first detailed routing pass of its second
-     attempt, with one site of cell padding, at 9,844 violations (11,135
-     without). `bal_loader_gather` has not run with the padding.
+   - `bal_loader_gather` has not run with the cell padding that let
+     `bal_slot_decide` route.
    - `bal_loader_sweep/bal_llr_gen` and `bal_encoder_chain` were stopped in
      detailed routing when the machine ran short of memory, after routing
      clean but for 2.9 and 7.8 ps of hold at BC in their first attempts.
