@@ -854,6 +854,34 @@ buffer counts are with the BUFx12f trees, as a share of the instances
 before the repair. Smaller root buffers, BUFx4 trees and smaller sink
 clusters gave longer trees.
 
+Runs on this revision's RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After the style edits, these units were laid out on a copy of commit bdd1de0,
+which has this revision's RTL, constraint file and layout settings, with the
+same pinning, by two commands: ``make pnr BUILD=small PNR_UNITS="bal_recovery_timeout
+bal_dec_mem/bal_ram_1r1w bal_encoder_chain" PNR_MEMORY_GB=14`` and ``make pnr
+BUILD=small PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage"
+PNR_MEMORY_GB=8``. The second passed in 844 s with the flows together at
+most 3.7 GB. The first had not finished ``bal_encoder_chain`` when these
+figures were taken. Each unit below has every net routed, no router
+violation and no negative slack at WC and BC. The three units of the second
+command gave the same cells, area and slack as on 8a71321.
+
+=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+Unit                           Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
+=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+bal_cnp_compact                   586      71.6    35.6  +560.5 ps   +55.5 ps   +848.2 ps   +35.0 ps      199     1.22
+bal_dec_mem/bal_ram_1r1w        2,591     338.4    34.3  +1383.6 ps  +64.6 ps   +1610.4 ps  +28.2 ps      515     1.84
+bal_recovery_entry              3,359     347.0    47.2  +454.8 ps   +44.6 ps   +816.8 ps   +25.4 ps      681     3.68
+bal_job_usage                   4,025     500.4    33.8  +761.0 ps   +59.4 ps   +939.8 ps   +15.1 ps      626     2.05
+bal_recovery_timeout           19,531   2,689.9    32.3  +418.3 ps   +86.4 ps   +951.4 ps   +9.5 ps     3,004     7.07
+=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+
+These runs were started during a session and not at its start, so they are
+on the release's RTL but are not the release record, which is made of
+commands started at a session's start.
+
 Layout results
 ~~~~~~~~~~~~~~
 

@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | no unit laid out on this revision's RTL. Under this revision's constraint file and layout settings, twelve units routed clean on the RTL before the style edits (8a71321); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no finished run (known issue 4) | `make pnr BUILD=small` |
+| Layout at 360 MHz on ASAP7 | not run | five runs of the Layout table clean on this revision's RTL, not as the release record. Under this revision's constraint file and layout settings, twelve units routed clean on the RTL before the style edits (8a71321); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no finished run (known issue 4) | `make pnr BUILD=small` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.6 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -134,7 +134,7 @@ implementation chapter (Layout results).
 | `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | 2 x 2 routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision; 1 x 2 and 1 x 1 routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
-| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
 | `bal_cnp` own logic (weighting, division, context FIFO), its two switches (`bal_cnp_switch`) and four phase counters (`bal_cnp_phase`) | 18,652, 19,407 and 116 flow | none | not laid out, see the note below |
 | `bal_cnp_network` own logic, its delay lines (`bal_cnp_delay`) | 20,353 flow | none | not laid out, see the note below |
 | `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | hold at BC -2.9 ps in its first run under this budget, laid out alone; its second run was killed in detailed routing when the machine ran out of memory (known issue 4) |
@@ -152,7 +152,7 @@ implementation chapter (Layout results).
 | `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | configured, through floorplan with placeholder abstracts of its blocks |
 | `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | configured, not run |
 | `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | configured, through synthesis |
-| `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | configured, not run |
+| `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | block routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
 | `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | its parent stopped in detailed routing at 12.5 GB (known issue 4) |
 | `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | block routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | configured, through floorplan |
@@ -162,10 +162,10 @@ implementation chapter (Layout results).
 | `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
-| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
 | `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
-| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | configured, not run |
+| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
+| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL), its first run |
 | `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | configured, not run |
 | `bal_recovery` own logic (entry selection, request and response stages) | not measured at 32 entries | none | not configured |
 | `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | configured, not run |
@@ -213,7 +213,7 @@ commit bound, on an eight-core machine shared with other runs.
 | Command | Result | Wall time |
 |---------|--------|-----------|
 | `make lint` and `make elab` | clean (bdd1de0) | 3 min and 4 min on two shared cores |
-| `make test BUILD=large SEED=7` | LARGE_RESULT | LARGE_TIME |
+| `make test BUILD=large SEED=7` | 59 of 59 passed (bdd1de0, the testbench before the new tests) | 45 min 16 s, two jobs on six shared cores beside layout runs |
 | `make test BUILD=small TEST=recover_abort` | passed | 306 s with the build, on six shared cores |
 | `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 114,946 and 113,231 checks in 284,695 and 261,772 cycles | 205 s and 337 s with the build |
 | `make test BUILD=large SEED=7 TEST=abort_slverr_encode,abort_load_overlap,recover_abort_error` | two passed, `abort_slverr_encode` failed as listed (known issue 16) | 529 s with the build |
@@ -224,7 +224,8 @@ commit bound, on an eight-core machine shared with other runs.
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found (53d19b4) | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists (53d19b4) | 21 min 32 s |
 | `make pnr BUILD=small PNR_UNITS="bal_stats bal_job_dispatch bal_recovery_entry" PNR_MEMORY_GB=16` (8a71321 with this revision's layout settings) | passed, 3 of 3 routed clean | 2,913 s on six shared cores, 10.8 GB peak |
-| `make pnr BUILD=small PNR_UNITS=...` on bdd1de0 | PNR_BDD | PNR_BDD_TIME |
+| `make pnr BUILD=small PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage" PNR_MEMORY_GB=8` (bdd1de0) | passed, 3 of 3 routed clean | 844 s on six shared cores, 3.7 GB peak |
+| `make pnr BUILD=small PNR_UNITS="bal_recovery_timeout bal_dec_mem/bal_ram_1r1w bal_encoder_chain" PNR_MEMORY_GB=14` (bdd1de0) | the first two routed clean, `bal_encoder_chain` not finished at the stop | more than an hour on six shared cores |
 | `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce, earlier port hold budget) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
 | `.ci/run` under `taskset -c 0,1` | CI_RESULT | CI_TIME |
 
@@ -262,8 +263,10 @@ issue 16).
    arbiter in its own module and `bal_cnp`'s output start driven from its
    flop alone), so its figures are those of the earlier RTL, whose signals
    the implementation chapter cites by their new names.
-4. Layout is not complete, and no unit has a clean run on this revision's
-   RTL. The constraint file splits each port's hold budget at 0.5 % of the
+4. Layout is not complete. Five runs of the Layout table are clean on this
+   revision's RTL (`bal_cnp_compact`, `bal_recovery_entry`, `bal_job_usage`,
+   `bal_recovery_timeout` and the decision memory's bank block, on bdd1de0
+   in commands started during the session, so not the release record). The constraint file splits each port's hold budget at 0.5 % of the
    period after the neighbours' edge, and the repair runs with a 40 ps
    margin and a buffer limit of the instance count. Because the port clock's
    latency is fixed at 135 ps, the smallest units delay their registered
@@ -278,7 +281,7 @@ issue 16).
    attempts under the split hold budget).
    The style edits changed the RTL of every unit in names, widths or
    formatting, so every run of the Layout table must be made again on this
-   revision. Under the earlier budget the twelve units of df71bce routed
+   revision, in commands started at a session's start. Under the earlier budget the twelve units of df71bce routed
    clean (Layout results). Misses and unfinished runs:
    - `bal_iter_ctrl` missed twice. Its second attempt met hold in the clock
      tree step with 15,205 buffers and had no global routing overflow, and
@@ -305,7 +308,7 @@ issue 16).
    - `bal_chd_mem`'s hierarchical parent reached 12.5 GB in detailed
      routing on a 592 um die for its 1,231 cells and 24 blocks and was
      stopped. The other hierarchical parents and blocks, `bal_addr_gen`,
-     `bal_recovery_timeout`, `bal_recovery_release_8`, `bal_code_table_8`,
+     `bal_recovery_release_8`, `bal_code_table_8`,
      `bal_slot_ring_4`, `bal_encoder_accum_row`, `bal_c2v_mem` and the
      units laid out clean under the earlier budget but not yet under this
      one have no finished run under this budget.
