@@ -382,8 +382,9 @@ issue 16).
     another. So the bound is loose, with a largest ratio of counted cycles
     to bound of 0.168 (`make test BUILD=small FORM=short SEED=7 TEST=top`),
     and it does not count the cycles that a test stops on purpose
-    (verification chapter, Ladder bound). The full forms and the large
-    build's other 38 subsystem tests have not run with it.
+    (verification chapter, Ladder bound). The ratio is that of the small
+    build's short forms, and the ratios of the full forms and of the large
+    build were not read.
 12. The variable node lane's lists stayed unpacked after the check node
     speed changes, which made the lane slower to simulate, and the symbol
     LLR generator's merge networks are continuous assignments, which the
