@@ -227,7 +227,7 @@ commit bound, on an eight-core machine shared with other runs.
 | `make pnr BUILD=small PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage" PNR_MEMORY_GB=8` (bdd1de0) | passed, 3 of 3 routed clean | 844 s on six shared cores, 3.7 GB peak |
 | `make pnr BUILD=small PNR_UNITS="bal_recovery_timeout bal_dec_mem/bal_ram_1r1w bal_encoder_chain" PNR_MEMORY_GB=14` (bdd1de0) | the first two routed clean, `bal_encoder_chain` not finished at the stop | more than an hour on six shared cores |
 | `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce, earlier port hold budget) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
-| `.ci/run` under `taskset -c 0,1` | CI_RESULT | CI_TIME |
+| `.ci/run` under `taskset -c 0,1` on 81f54a1 | every step passed but the coverage report, which could not read the cover labels that Verible puts on the line above; with the script's fix (5fd87d6) the report passed on that run's data: 2,478 of 2,510 lines, 1,840 of 1,867 branches, 45 of 45 cover points; mutants 28 killed, 1 proved, 1 waived | 56 min 0 s on two cores, beside layout runs and tests (known issue 8) |
 
 ## Known issues
 
@@ -354,19 +354,22 @@ issue 16).
    a proof). Of the other rows, 28 are killed and row 13 is proved
    equivalent by eqy in both builds (`make mutants`).
 8. CI fits on two cores with little room. `.ci/run` on a clean clone with
-   an empty HOME under `taskset -c 0,1` passed on commit cf46fb6, the last
-   that changes code, tests or CI scripts, in 58 minutes 7 seconds of wall
-   time, while the machine's other six cores ran two layout flows and the
-   large build's full `make test`. Its steps took: lint 131 s, elab 144 s,
-   formal 1,136 s and the large build's four tests 2,067 s in one chain,
-   which set the wall time, and the small build's instrumented tests
-   1,825 s, the coverage report 2 s and the mutants 1,348 s (2,322
-   CPU-seconds) in the other. The previous revision's run took 51 minutes
-   50 seconds beside one layout run, with formal at 812 s and the large
-   tests at 1,429 s. How much of the difference is the heavier load and
-   how much the split recovery sequencer's proofs and the two new tests was
-   not measured apart. `.ci/run` stops at once when less than 4 GB of disk
-   is free. The requirements aim at 30 minutes, which this does not meet.
+   an empty HOME under `taskset -c 0,1` took 56 minutes 0 seconds of wall
+   time on commit 81f54a1, while the machine's other six cores ran layout
+   flows and the large build's full `make test`. Its steps took: lint
+   147 s, elab 160 s, formal 1,021 s and the large build's four tests
+   2,024 s in one chain, which set the wall time, and the small build's
+   instrumented tests 1,861 s, the coverage report 1 s and the mutants
+   1,371 s (2,336 CPU-seconds) in the other. The coverage report failed in
+   that run, because Verible's formatting had moved the cover labels of the
+   checkers to the line above their `cover property`. The report script
+   reads them there since 5fd87d6, and
+   `python3 dv/scripts/bal_coverage.py --data build/coverage/data/small
+   --build small` with the fixed script passed on that run's data. The
+   whole of `.ci/run` has not been timed again with the fix, which changes
+   only that 1-second step. `.ci/run` stops at once when less than 4 GB of
+   disk is free. The requirements aim at 30 minutes, which this does not
+   meet.
 9. Target 3 on the hardware rests on the model beyond the 100 RTL frames
    of each point. `make fer` takes 23 to 27 minutes per build (Runs of
    this revision), so CI runs `fer_rtl` with one frame a point.
