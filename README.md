@@ -212,7 +212,7 @@ commit bound, on an eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
-| `make lint` and `make elab` | clean (bdd1de0) | 3 min and 4 min on two shared cores |
+| `make lint` and `make elab` | clean (bdd1de0, and in `.ci/run` on 81f54a1) | 3 min and 4 min on two shared cores |
 | `make test BUILD=large SEED=7` | 59 of 59 passed (bdd1de0, the testbench before the new tests) | 45 min 16 s, two jobs on six shared cores beside layout runs |
 | `make test BUILD=small TEST=recover_abort` | passed | 306 s with the build, on six shared cores |
 | `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 114,946 and 113,231 checks in 284,695 and 261,772 cycles | 205 s and 337 s with the build |
