@@ -859,20 +859,25 @@ Runs on this revision's RTL
 
 After the style edits, these units were laid out on a copy of commit bdd1de0,
 which has this revision's RTL, constraint file and layout settings, with the
-same pinning, by two commands: ``make pnr BUILD=small PNR_UNITS="bal_recovery_timeout
-bal_dec_mem/bal_ram_1r1w bal_encoder_chain" PNR_MEMORY_GB=14`` and ``make pnr
+same pinning, by three commands: ``make pnr BUILD=small PNR_UNITS="bal_recovery_timeout
+bal_dec_mem/bal_ram_1r1w bal_encoder_chain" PNR_MEMORY_GB=14``, ``make pnr
 BUILD=small PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage"
-PNR_MEMORY_GB=8``. The second passed in 844 s with the flows together at
-most 3.7 GB. The first had not finished ``bal_encoder_chain`` when these
-figures were taken. Each unit below has every net routed, no router
-violation and no negative slack at WC and BC. The three units of the second
-command gave the same cells, area and slack as on 8a71321.
+PNR_MEMORY_GB=8`` and ``make pnr BUILD=small PNR_UNITS="bal_cnp_presort
+bal_ecn_1x1 bal_ecn_1x2" PNR_MEMORY_GB=14``. The second passed in 844 s with
+the flows together at most 3.7 GB, and the third in 1,388 s with at most
+9.1 GB. The first had not finished ``bal_encoder_chain`` when these figures
+were taken. Each unit below has every net routed, no router
+violation and no negative slack at WC and BC. The units that also ran on 8a71321
+gave the same cells, area and slack there.
 
 =============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
 Unit                           Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
 =============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
 bal_cnp_compact                   586      71.6    35.6  +560.5 ps   +55.5 ps   +848.2 ps   +35.0 ps      199     1.22
 bal_dec_mem/bal_ram_1r1w        2,591     338.4    34.3  +1383.6 ps  +64.6 ps   +1610.4 ps  +28.2 ps      515     1.84
+bal_ecn_1x1                     5,784     738.2    31.9  +64.0 ps    +56.4 ps   +989.4 ps   +23.5 ps    1,146     2.74
+bal_ecn_1x2                     6,801     849.0    31.8  +44.3 ps    +76.1 ps   +989.9 ps   +21.5 ps    1,371     3.20
+bal_cnp_presort                 9,008   1,141.4    33.1  +1178.6 ps  +66.1 ps   +1481.2 ps  +21.9 ps    1,298     3.68
 bal_recovery_entry              3,359     347.0    47.2  +454.8 ps   +44.6 ps   +816.8 ps   +25.4 ps      681     3.68
 bal_job_usage                   4,025     500.4    33.8  +761.0 ps   +59.4 ps   +939.8 ps   +15.1 ps      626     2.05
 bal_recovery_timeout           19,531   2,689.9    32.3  +418.3 ps   +86.4 ps   +951.4 ps   +9.5 ps     3,004     7.07

@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | five runs of the Layout table clean on this revision's RTL, not as the release record. Under this revision's constraint file and layout settings, twelve units routed clean on the RTL before the style edits (8a71321); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no finished run (known issue 4) | `make pnr BUILD=small` |
+| Layout at 360 MHz on ASAP7 | not run | eight runs of the Layout table clean on this revision's RTL, not as the release record. Under this revision's constraint file and layout settings, twelve units routed clean on the RTL before the style edits (8a71321); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no finished run (known issue 4) | `make pnr BUILD=small` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.6 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -131,9 +131,9 @@ implementation chapter (Layout results).
 
 | Module | Cells | Layout run and size | State |
 |--------|-------|---------------------|-------|
-| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | 2 x 2 routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision; 1 x 2 and 1 x 1 routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | 1 x 1 and 1 x 2 routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL); 2 x 2 routed clean under this budget on 8a71321, not run on this revision |
 | `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
-| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
 | `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
 | `bal_cnp` own logic (weighting, division, context FIFO), its two switches (`bal_cnp_switch`) and four phase counters (`bal_cnp_phase`) | 18,652, 19,407 and 116 flow | none | not laid out, see the note below |
 | `bal_cnp_network` own logic, its delay lines (`bal_cnp_delay`) | 20,353 flow | none | not laid out, see the note below |
@@ -225,6 +225,7 @@ commit bound, on an eight-core machine shared with other runs.
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists (53d19b4) | 21 min 32 s |
 | `make pnr BUILD=small PNR_UNITS="bal_stats bal_job_dispatch bal_recovery_entry" PNR_MEMORY_GB=16` (8a71321 with this revision's layout settings) | passed, 3 of 3 routed clean | 2,913 s on six shared cores, 10.8 GB peak |
 | `make pnr BUILD=small PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage" PNR_MEMORY_GB=8` (bdd1de0) | passed, 3 of 3 routed clean | 844 s on six shared cores, 3.7 GB peak |
+| `make pnr BUILD=small PNR_UNITS="bal_cnp_presort bal_ecn_1x1 bal_ecn_1x2" PNR_MEMORY_GB=14` (bdd1de0) | passed, 3 of 3 routed clean | 1,388 s on six shared cores, 9.1 GB peak |
 | `make pnr BUILD=small PNR_UNITS="bal_recovery_timeout bal_dec_mem/bal_ram_1r1w bal_encoder_chain" PNR_MEMORY_GB=14` (bdd1de0) | the first two routed clean, `bal_encoder_chain` not finished at the stop | more than an hour on six shared cores |
 | `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce, earlier port hold budget) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
 | `.ci/run` under `taskset -c 0,1` on 81f54a1 | every step passed but the coverage report, which could not read the cover labels that Verible puts on the line above; with the script's fix (5fd87d6) the report passed on that run's data: 2,478 of 2,510 lines, 1,840 of 1,867 branches, 45 of 45 cover points; mutants 28 killed, 1 proved, 1 waived | 56 min 0 s on two cores, beside layout runs and tests (known issue 8) |
@@ -263,10 +264,11 @@ issue 16).
    arbiter in its own module and `bal_cnp`'s output start driven from its
    flop alone), so its figures are those of the earlier RTL, whose signals
    the implementation chapter cites by their new names.
-4. Layout is not complete. Five runs of the Layout table are clean on this
+4. Layout is not complete. Eight runs of the Layout table are clean on this
    revision's RTL (`bal_cnp_compact`, `bal_recovery_entry`, `bal_job_usage`,
-   `bal_recovery_timeout` and the decision memory's bank block, on bdd1de0
-   in commands started during the session, so not the release record). The constraint file splits each port's hold budget at 0.5 % of the
+   `bal_recovery_timeout`, `bal_cnp_presort`, `bal_ecn_1x1`, `bal_ecn_1x2`
+   and the decision memory's bank block, on bdd1de0 in commands started
+   during the session, so not the release record). The constraint file splits each port's hold budget at 0.5 % of the
    period after the neighbours' edge, and the repair runs with a 40 ps
    margin and a buffer limit of the instance count. Because the port clock's
    latency is fixed at 135 ps, the smallest units delay their registered
