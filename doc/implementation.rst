@@ -883,9 +883,9 @@ bal_job_usage                   4,025     500.4    33.8  +761.0 ps   +59.4 ps   
 bal_recovery_timeout           19,531   2,689.9    32.3  +418.3 ps   +86.4 ps   +951.4 ps   +9.5 ps     3,004     7.07
 =============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
 
-These runs were started during a session and not at its start, so they are
-on the release's RTL but are not the release record, which is made of
-commands started at a session's start.
+These commands were started while other layout runs and tests shared the
+machine, so they are on the release's RTL but are not the release record,
+whose commands are started together on an otherwise idle machine.
 
 Layout results
 ~~~~~~~~~~~~~~

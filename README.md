@@ -267,8 +267,9 @@ issue 16).
 4. Layout is not complete. Eight runs of the Layout table are clean on this
    revision's RTL (`bal_cnp_compact`, `bal_recovery_entry`, `bal_job_usage`,
    `bal_recovery_timeout`, `bal_cnp_presort`, `bal_ecn_1x1`, `bal_ecn_1x2`
-   and the decision memory's bank block, on bdd1de0 in commands started
-   during the session, so not the release record). The constraint file splits each port's hold budget at 0.5 % of the
+   and the decision memory's bank block, on bdd1de0), but their commands
+   were started while other work ran, so they are not the release record.
+   The constraint file splits each port's hold budget at 0.5 % of the
    period after the neighbours' edge, and the repair runs with a 40 ps
    margin and a buffer limit of the instance count. Because the port clock's
    latency is fixed at 135 ps, the smallest units delay their registered
@@ -283,8 +284,9 @@ issue 16).
    attempts under the split hold budget).
    The style edits changed the RTL of every unit in names, widths or
    formatting, so every run of the Layout table must be made again on this
-   revision, in commands started at a session's start. Under the earlier budget the twelve units of df71bce routed
-   clean (Layout results). Misses and unfinished runs:
+   revision, in commands started together on an otherwise idle machine.
+   Under the earlier budget the twelve units of df71bce routed clean
+   (Layout results). Misses and unfinished runs:
    - `bal_iter_ctrl` missed twice. Its second attempt met hold in the clock
      tree step with 15,205 buffers and had no global routing overflow, and
      detailed routing ended its first pass with 9,430 violations at 15.6 GB
@@ -317,7 +319,8 @@ issue 16).
 
    The detailed router's memory, 7 to 16 GB for the larger units, limits
    how many flows run at once on the 23 GB machine, so `make pnr
-   BUILD=small` over the whole table takes more than one session. These
+   BUILD=small` over the whole table takes longer than one working stretch
+   on this machine. These
    have no layout configuration: `bal_cnp`'s own logic, its switches and
    its network's delay lines, `bal_loader`'s own logic, `bal_encoder`'s
    own logic, `bal_encoder_accum`'s own logic and `bal_recovery`'s own
