@@ -67,3 +67,9 @@ export BAL_MAX_BUFFER_PERCENT ?= 100
 export PRE_CTS_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(BAL_SYN_DIR)/repair_limit.tcl
 
+# Build a shallower clock tree in the units with the deepest trees
+# Stronger tree buffers and larger sink clusters shorten the tree, so fewer
+# inputs need hold delay. A configuration takes it as its CTS_ARGS.
+BAL_SHALLOW_TREE_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -buf_list BUFx12f_ASAP7_75t_R \
+                            -sink_clustering_size 40 -sink_clustering_max_diameter 80
+

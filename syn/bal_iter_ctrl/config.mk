@@ -17,5 +17,4 @@ BAL_PEAK_GB = 13
 # Build a shallower clock tree
 # Stronger tree buffers and larger sink clusters bring the tree's latency at
 # BC from 196-235 ps to 164-213 ps, so fewer inputs need hold delay.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -buf_list BUFx12f_ASAP7_75t_R \
-                  -sink_clustering_size 40 -sink_clustering_max_diameter 80
+export CTS_ARGS = $(BAL_SHALLOW_TREE_CTS_ARGS)

@@ -15,7 +15,4 @@ export PLACE_DENSITY = 0.50
 BAL_PEAK_GB = 8.5
 
 # Build a shallower clock tree
-# Stronger tree buffers and larger sink clusters shorten the tree, so fewer
-# inputs need hold delay.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -buf_list BUFx12f_ASAP7_75t_R \
-                  -sink_clustering_size 40 -sink_clustering_max_diameter 80
+export CTS_ARGS = $(BAL_SHALLOW_TREE_CTS_ARGS)
