@@ -798,9 +798,10 @@ reaches is given in section Abort and descriptor acceptance.
      - completes ABORTED at once, its outstanding requests become stale and its
        buffers are released
    * - loading, decoding or encoding
-     - dropped at its next slot or beat boundary, then completes ABORTED after
-       its issued DMA transfers have drained (a RECOVER then releases its
-       buffers)
+     - dropped at its next slot or beat boundary, then completes after its
+       issued DMA transfers have drained (a RECOVER then releases its
+       buffers). The status is AXI_ERROR when one of those transfers had an
+       error response and ABORTED otherwise
    * - RECOVER ended by a re-read error or timeout, record waiting
      - ignored, the job completes UNCORRECTABLE with RR_ERROR or RR_TIMEOUT
    * - writing output
@@ -810,25 +811,72 @@ reaches is given in section Abort and descriptor acceptance.
 
 An aborted RECOVER record has RUNG set to the rung it had reached and all
 counts 0. The first event to reach the job decides its terminal status,
-which is set exactly once. AXI error responses follow their own rule, which
-depends on the unit:
+which is set exactly once. An error response is the exception, because an
+abort never hides one. A job that returns its result in the same cycle as
+the abort reaches it keeps that result, and so does a RECOVER whose re-read
+error or timeout is seen in the same cycle. A re-read response taken before
+the abort reaches the job, or in the same cycle, is released with the job's
+other buffers, and one that arrives later is stale.
 
-* A decode job, or a RECOVER attempt in a core, completes AXI_ERROR when any
-  read of its frame load has an error response, also one that arrives after
-  the abort has reached the job. The reads issued before the abort still
-  drain, and their responses are checked. Without an error response it
-  completes ABORTED.
-* An ENCODE job completes AXI_ERROR when the error response of an input
-  read reaches the encoder before the abort, and ABORTED when the abort
-  reaches it first or in the same cycle.
-* A job writing its output ignores the abort, so an error response to one of
-  its writes gives AXI_ERROR.
+Abort at the ports
+~~~~~~~~~~~~~~~~~~
 
-A job that returns its result in the same cycle as the abort reaches it
-keeps that result, and so does a RECOVER whose re-read error or timeout is
-seen in the same cycle. A re-read response taken before the abort reaches
-the job, or in the same cycle, is released with the job's other buffers,
-and one that arrives later is stale.
+The states above are inside the subsystem. What you see of an abort at the
+ports, and what the record then holds, is given below in terms of these
+events, for every opcode alike.
+
+==========================  ======================================================================
+Event                       Cycle at the ports
+==========================  ======================================================================
+abort handshake             the address and data handshake of the ABORT write on ``s_axil_*``
+abort response              the first cycle in which ``s_axil_bvalid`` is high for that write
+source beat                 a read data beat (``m_axi_rvalid`` and ``m_axi_rready`` high) of a
+                            burst that reads the job's source. The source is SRC for ENCODE and
+                            DECODE_HARD, the reads of a DECODE_SOFT job and the re-read buffers
+                            of a RECOVER job's attempt
+last source beat            the source beat after which the job, or for a RECOVER job the attempt
+                            it is running or waiting to run, has read every byte of its source
+first output write          the first write address handshake (``m_axi_awvalid`` and
+                            ``m_axi_awready`` high) of a burst in the job's DST
+==========================  ======================================================================
+
+Every burst issued for a job is answered in full before its record is
+written, also when the job is aborted. An error response is ``m_axi_rresp``
+or ``m_axi_bresp`` other than OKAY.
+
+#. A job completes AXI_ERROR when one of its source beats, or one write
+   response of its output, has an error response. This holds whether the
+   error response comes before the abort handshake, between the abort
+   handshake and the abort response, or after the abort response while the
+   job's issued reads drain.
+#. Without an error response, a job completes ABORTED when the abort response
+   comes before its last source beat. A job that has not read its source yet
+   (waiting for dispatch, or a RECOVER job waiting for an entry or on
+   re-reads) is aborted in this way.
+#. A job whose first output write comes before the abort handshake ignores
+   the abort and completes as it would have without it, AXI_ERROR included.
+#. Between these points, from an abort response at or after the last source
+   beat up to an abort handshake at or before the first output write, the
+   job completes either ABORTED or as it would have without the abort. A
+   job that completes ABORTED has made no output write.
+
+Rule 1 covers every burst issued for the job, also one issued after the
+abort response. So you can tell the status of an aborted job from the bursts
+of its source and destination alone, except in the window of rule 4.
+
+A RECOVER job also meets the abort on its re-reads. A re-read response whose
+handshake on ``rr_rsp_*`` comes after the abort response is stale. It is
+counted in RR_STALE, its buffer is released, and the job completes ABORTED.
+While the job has requests that were accepted on ``rr_req_*`` and not
+answered, and RR_TIMEOUT is unchanged since their acceptance, it completes
+ABORTED when the abort response comes fewer than RR_TIMEOUT cycles after the
+acceptance of each of them. It completes UNCORRECTABLE with RR_TIMEOUT when
+the abort handshake comes RR_TIMEOUT + 8 or more cycles after the acceptance
+of one of them (section Timeout). Between the two, either status can occur.
+An error answer ends the ladder with RR_ERROR when it reaches the job before
+the abort or in the same cycle, and this chapter gives no cycle in which an
+answer accepted on ``rr_rsp_*`` reaches its job. So for an error answer
+accepted before the abort response, either status can occur.
 
 Abort and descriptor acceptance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -845,6 +893,12 @@ The response is offered four cycles after the handshake at the earliest.
 It comes later while a job is being handed to a core or the encoder, and by
 one cycle for each job that matches the tag.
 
+Acceptance is not seen at the ports. A descriptor whose fetch has its last
+read beat at or after the abort response is accepted after the response is
+offered, so it runs normally. A descriptor fetched earlier can be accepted
+before the abort handshake or after the response, so the abort may or may
+not reach it.
+
 Errors
 ------
 
@@ -854,7 +908,8 @@ Error response on                    Effect
 a descriptor fetch                   the fetch is discarded and HEAD stays put, the ring stops
                                      (SQ_ERROR.STOPPED), ERR_STATUS.FETCH is set. Writing 1 to
                                      SQ_ERROR restarts the ring at HEAD
-a data read or write of a job        the job completes AXI_ERROR once its transfers have drained
+a data read or write of a job        the job completes AXI_ERROR once its transfers have drained,
+                                     also when it was aborted (section Abort at the ports)
 a completion write                   the writer stops with the record held, CQ_ERROR.STALLED and
                                      ERR_STATUS.CPL are set. Writing 1 to CQ_ERROR writes the
                                      record again at the same entry
@@ -1055,26 +1110,32 @@ the rule. Where the outcome is "either order", you must not rely on one.
    * - abort and a descriptor acceptance
      - a descriptor accepted up to the cycle of the ABORT write's handshake is
        aborted, none is accepted from the effect cycle until the response is
-       offered, and one accepted from then on runs normally
+       offered, and one accepted from then on runs normally. One whose fetch
+       ends at or after the abort response runs normally
      - Abort and descriptor acceptance
    * - abort and a job finishing
-     - the first event to reach the job decides its status, and a result in the
-       same cycle wins
-     - Abort
+     - ABORTED when the abort response comes before the job's last source
+       beat, ignored when the first output write comes before the abort
+       handshake, and either in between
+     - Abort at the ports
    * - abort and an AXI error of one job
-     - a core's job completes AXI_ERROR after any error response to its load
-       reads, also one after the abort, and an ENCODE job completes AXI_ERROR
-       only when its read error reaches the encoder before the abort, ABORTED
-       in the same cycle
-     - Abort
+     - AXI_ERROR for every opcode when a source beat or output write response
+       of the job has an error response, before or after the abort
+     - Abort at the ports
    * - abort and a re-read response
-     - a response taken before the abort reaches the job or in the same cycle
-       is released with its buffers, and a later one is stale
-     - Abort
-   * - abort and a re-read error or timeout
-     - the first to reach the job wins, and the error or timeout wins in the
-       same cycle
-     - Abort
+     - a response accepted after the abort response is stale, and one taken
+       before the abort reaches the job is released with its buffers
+     - Abort at the ports
+   * - abort and a re-read timeout
+     - ABORTED when the abort response comes fewer than RR_TIMEOUT cycles after
+       each unanswered request's acceptance, RR_TIMEOUT when the abort
+       handshake comes RR_TIMEOUT + 8 or more cycles after one, and either in
+       between
+     - Abort at the ports
+   * - abort and a re-read error
+     - ABORTED when the error answer is accepted after the abort response, and
+       either status when it is accepted before
+     - Abort at the ports
    * - re-read response and its timeout
      - taken below RR_TIMEOUT cycles, timed out from RR_TIMEOUT + 8, either in
        between, never both
