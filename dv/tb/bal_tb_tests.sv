@@ -713,68 +713,119 @@ package bal_tb_tests_pkg;
     // ------------------------------------------------------------------
     // An abort and an input read error meeting in the encoder
 
-    // The encoder's source answers SLVERR on every read. With abort_first the
-    // reads are held from the start, so ABORT comes before any SLVERR beat.
-    // Otherwise the rest of the source is held once a whole read burst has
-    // been answered SLVERR, and ABORT follows 400 cycles later, long after
-    // that response has reached the encoder.
-    task automatic encode_abort_meets_error(bit abort_first, int ring, int dst_align);
+    // Every read of the encoder's source answers SLVERR, and the abort comes
+    // at one of three points of the source read: before any SLVERR beat, with
+    // the reads held from the start; after a whole burst was answered SLVERR
+    // and before the last source beat, with the rest held; or after the last
+    // source beat, with the record held back by a stopped completion writer
+    // so that the abort still finds the job. An error response decides the
+    // status over the abort, so every order must end AXI_ERROR.
+    localparam int ENCODE_ABORT_FIRST = 0;
+    localparam int ENCODE_ABORT_MID = 1;
+    localparam int ENCODE_ABORT_LAST = 2;
+
+    task automatic encode_abort_meets_error(int order, int ring, int dst_align);
       int handle;
       int tag;
-      int expected;
+      int stalled;
+      int beats;
       longint src;
+      longint last_beat;
+      longint abort_response;
       int bytes;
-      string order;
+      string label;
       handle = tb_job_encode(nominal, slot_of(nominal), 32, dst_align);
       src = tb_job_src(handle);
       bytes = tb_job_src_bytes(handle);
-      expected = abort_first ? STATUS_ABORTED : STATUS_AXI_ERROR;
-      order = abort_first ? "abort before the read error" : "read error before the abort";
+      beats = int'(((src + longint'(bytes) + 31) >> 5) - (src >> 5));
+      case (order)
+        ENCODE_ABORT_FIRST: label = "abort before the first SLVERR beat";
+        ENCODE_ABORT_MID: label = "abort between an SLVERR burst and the last source beat";
+        default: label = "abort after the last source beat";
+      endcase
       clear_errors();
+
+      // Hold the next record in a stopped completion writer
+      if (order == ENCODE_ABORT_LAST) begin
+        set_write_error(0, cq_base + 16 * cq_head, 16);
+        write_errors_given = 0;
+        submit_decode(nominal, ring, 3, 32, 32, stalled);
+        poll("STATUS", tb_const("STATUS_CQ_STALLED"), tb_const("STATUS_CQ_STALLED"), 8000);
+      end
+
+      // Submit the job with its source failing
       set_read_error(0, src, bytes);
       watch_reads(0, src, bytes);
-      if (abort_first) hold_reads(src, bytes);
+      if (order == ENCODE_ABORT_FIRST) hold_reads(src, bytes);
       read_errors_given = 0;
       read_error_beats = 0;
-      submit_job(ring, handle, nominal, 1, 1 << expected);
+      submit_job(ring, handle, nominal, 1, 1 << STATUS_AXI_ERROR);
       tag = next_tag;
       watch_tag = tag;
       watch_count = 0;
-      $display("[%0d] ENCODE tag 0x%04h: %s", cycle, tag, order);
+      $display("[%0d] ENCODE tag 0x%04h: %s, %0d source beats", cycle, tag, label, beats);
       $fflush();
 
-      // Bring the first event to the encoder
+      // Bring the source read to the chosen point
       for (int i = 0; i < 200000; i++) begin
-        if (abort_first ? read_errors_given > 0 : watch_done[0] > 0) break;
+        if (order == ENCODE_ABORT_FIRST && read_errors_given > 0) break;
+        if (order == ENCODE_ABORT_MID && watch_done[0] > 0) break;
+        if (order == ENCODE_ABORT_LAST && read_error_beats >= beats && reads_outstanding == 0) break;
         @(vif.cb);
       end
-      if (!abort_first) hold_reads(src, bytes);
+      if (order == ENCODE_ABORT_MID) hold_reads(src, bytes);
+      last_beat = watch_last_beat[0];
       if (read_errors_given == 0) fail($sformatf("tag 0x%04h: no read of its source was answered SLVERR", tag));
-      if (!abort_first && watch_done[0] == 0)
+      if (order == ENCODE_ABORT_MID && watch_done[0] == 0)
         fail($sformatf("tag 0x%04h: no read burst of its source was answered in full", tag));
-      wait_cycles(abort_first ? 32 : 400);
-      if (abort_first && read_error_beats != 0)
+      if (order == ENCODE_ABORT_LAST && read_error_beats < beats)
+        fail($sformatf("tag 0x%04h: %0d of %0d source beats answered", tag, read_error_beats, beats));
+      wait_cycles(order == ENCODE_ABORT_MID ? 400 : 32);
+      if (order == ENCODE_ABORT_FIRST && read_error_beats != 0)
         fail($sformatf("tag 0x%04h: an SLVERR beat was handed over before the abort", tag));
-      if (reads_held == 0) fail($sformatf("tag 0x%04h: no read of its source is outstanding before the abort", tag));
+      if (order != ENCODE_ABORT_LAST && reads_held == 0)
+        fail($sformatf("tag 0x%04h: no read of its source is outstanding before the abort", tag));
+      if (order == ENCODE_ABORT_LAST && watch_last_beat[0] != last_beat)
+        fail($sformatf("tag 0x%04h: a source beat came after the last one", tag));
       if (tb_job_record_addr(handle) >= 0) fail($sformatf("tag 0x%04h: record written before the abort", tag));
       reg_write("ABORT", tag);
-      $display("[%0d] tag 0x%04h: abort answered with %0d SLVERR beats and %0d whole bursts handed over, %0d bursts held",
-               cycle, tag, read_error_beats, watch_done[0], reads_held);
+      abort_response = longint'(cycle);
+      $display("[%0d] tag 0x%04h: abort answered with %0d SLVERR beats and %0d whole bursts handed over, %0d bursts held, last source beat at %0d",
+               cycle, tag, read_error_beats, watch_done[0], reads_held, watch_last_beat[0]);
       $fflush();
 
       // The job completes only after its issued reads have drained
-      wait_cycles(400);
-      if (tb_job_record_addr(handle) >= 0)
-        fail($sformatf("tag 0x%04h: record written while reads of its source were still held", tag));
-      release_reads();
-      finish_phase(order);
-      if (read_error_beats == 0) fail($sformatf("tag 0x%04h: no SLVERR beat was handed over", tag));
-      if (watch_count != 1) fail($sformatf("tag 0x%04h: %0d records, expected 1", tag, watch_count));
-      else if (watch_record.status != expected)
-        fail($sformatf("tag 0x%04h: status %0d, expected %0d with the %s", tag, watch_record.status, expected, order));
-      else cover_hit($sformatf("ENCODE %s", order));
-      watch_tag = -1;
+      if (order != ENCODE_ABORT_LAST) begin
+        wait_cycles(400);
+        if (reads_held == 0) fail($sformatf("tag 0x%04h: the held reads drained while held", tag));
+        if (tb_job_record_addr(handle) >= 0)
+          fail($sformatf("tag 0x%04h: record written while reads of its source were still held", tag));
+        release_reads();
+      end else begin
+        wait_cycles(200);
+        if (tb_job_record_addr(handle) >= 0)
+          fail($sformatf("tag 0x%04h: record written while the completion writer was stopped", tag));
+        clear_errors();
+        reg_write("ERR_STATUS", tb_const("ERR_CPL"));
+        reg_write("CQ_ERROR", tb_const("CQ_ERROR_RETRY"));
+      end
+      finish_phase(label);
       clear_errors();
+
+      // Check the order met and the record against the rule
+      if (read_error_beats == 0) fail($sformatf("tag 0x%04h: no SLVERR beat was handed over", tag));
+      if (order != ENCODE_ABORT_LAST && watch_last_beat[0] <= abort_response)
+        fail($sformatf("tag 0x%04h: last source beat at %0d, not after the abort response at %0d", tag,
+                       watch_last_beat[0], abort_response));
+      if (tb_job_dst_written(handle) != 0)
+        fail($sformatf("tag 0x%04h: %0d destination bytes written after a read error", tag,
+                       tb_job_dst_written(handle)));
+      if (watch_count != 1) fail($sformatf("tag 0x%04h: %0d records, expected 1", tag, watch_count));
+      else if (watch_record.status != STATUS_AXI_ERROR)
+        fail($sformatf("tag 0x%04h: status %0d, expected AXI_ERROR (%0d) with the %s", tag, watch_record.status,
+                       STATUS_AXI_ERROR, label));
+      else cover_hit($sformatf("ENCODE %s", label));
+      watch_tag = -1;
 
       // The encoder runs its next jobs normally
       for (int i = 0; i < 2; i++) begin
@@ -792,8 +843,8 @@ package bal_tb_tests_pkg;
       codes = '{nominal};
       start(default_setup(), codes);
       for (int round = 0; round < count_of(2, 1); round++)
-        for (int order = 0; order < 2; order++)
-          encode_abort_meets_error(order == 0, (2 * round + order) % RINGS, round == 0 ? 32 : 1);
+        for (int order = ENCODE_ABORT_FIRST; order <= ENCODE_ABORT_LAST; order++)
+          encode_abort_meets_error(order, (3 * round + order) % RINGS, round == 0 ? 32 : 1);
       check_quiet();
     endtask
 

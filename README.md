@@ -439,13 +439,18 @@ issue 16).
     abort and the aborted job's record instead. No test checks a job's
     data write meeting another job's read of the same bytes, whose order
     is free.
-16. `abort_slverr_encode` fails on both builds. An ENCODE job whose first input
-    burst was answered SLVERR and which is aborted 400 cycles later, while
-    two of its bursts are still held by the memory model, completes
-    ABORTED, and the interface specification (Abort) gives AXI_ERROR when
-    the error response reaches the encoder before the abort. The encoder's
-    unit bench expects ABORTED whenever the abort comes before the last
-    beat of the input, also after an error beat, so the specification's
-    wording, which names a point inside the design, and the encoder
-    disagree. Which one changes is not
-    settled. The test's other order, the abort first, passes.
+16. `abort_slverr_encode` fails on the small build (seed 7). The interface
+    specification (Abort at the ports) gives AXI_ERROR to every job whose
+    source beats or output write responses include an error response,
+    whether it comes before or after the abort. The test aborts an ENCODE
+    job whose source answers SLVERR before the first SLVERR beat, and again
+    after one whole burst was answered SLVERR while two bursts are held.
+    Both jobs complete ABORTED. The third order, the abort after the last
+    source beat with the record held by a stopped completion writer,
+    completes AXI_ERROR as the rule gives. The encoder returns ABORTED for
+    an abort before the last beat of its input even when the drained beats
+    had an error response, and its unit bench expects that, so both must
+    change. The decode path already follows the rule (`abort_slverr_decode`,
+    `abort_slverr_recover`). The test stays listed for the large
+    build too, which has the same encoder and has not run the changed
+    test.
