@@ -108,8 +108,11 @@ set all four strobes. The subsystem answers:
   and answered OKAY.
 
 A read and a write can be in progress together. When they meet on one
-register, the read returns either the old or the new value. Writes take
-effect in the order their responses are sent.
+register, the read returns either the old or the new value. A read whose
+address handshake comes after the write's response handshake returns the new
+value, and a read whose data handshake comes before the write's address and
+data handshake returns the old one. Writes take effect in the order their
+responses are sent.
 
 A write takes effect in the cycle after its address and data handshake, and
 its response is offered from the cycle after that. This chapter calls that
@@ -248,7 +251,11 @@ An ERR_STATUS bit is cleared by writing 1 to it. A new error of the same
 cause in the effect cycle of the clear is kept, so the bit reads 1 after the
 write and IRQ_STATUS.ERR stays set. An error in an earlier cycle is cleared
 with the bit. Clearing FETCH does not restart the ring, and clearing CPL
-does not retry the record.
+does not retry the record. At the ports, an error response whose handshake
+comes after the clear's write response sets the bit again. One whose
+handshake comes before the clear's address and data handshake can be cleared
+or kept, because this chapter gives no cycle in which an error response
+reaches ERR_STATUS.
 
 Clearing ENABLE
 ~~~~~~~~~~~~~~~
@@ -277,7 +284,10 @@ CQ_HEAD past it. With P unacknowledged records (CQ_TAIL minus CQ_HEAD,
 modulo the ring size), CPL is set when P is at least COAL_COUNT (a count of
 0 acts as 1), or when P is at least 1 and the coalescing timer has reached
 COAL_TIME (COAL_TIME not 0). The timer holds 0 while P is 0 and counts
-cycles while P is not 0. Every write to CQ_HEAD restarts it at 0. With the
+cycles while P is not 0. Every write to CQ_HEAD restarts it at 0, and
+writes to COAL_COUNT and COAL_TIME do not restart it. The condition uses the
+new COAL_COUNT or COAL_TIME from the cycle after the write's effect cycle,
+also for records already written. With the
 reset values every record raises the interrupt. Because CPL is a level
 computed from CQ_HEAD, a record written while you are draining the ring
 keeps it set, and no record can go unannounced.
@@ -332,8 +342,10 @@ The job table holds up to 64 accepted jobs. Decode jobs are handed to the
 cores oldest first, and ENCODE jobs to the encoder oldest first.
 
 A tail write in the same cycle as a fetch decision on that ring is seen by
-the next decision. No descriptor is skipped or
-fetched twice.
+the next decision. So a fetch whose first descriptor read handshake comes at
+or before the tail write's handshake reads none of the new descriptors, and a
+later fetch can read them or not. Every descriptor up to the last tail
+written is fetched exactly once and in ring order, whichever fetch reads it.
 
 Descriptor
 ~~~~~~~~~~
@@ -927,7 +939,11 @@ that is seen in the effect cycle of such a write or before it is restarted
 or retried by the write, and an error seen later leaves the ring stopped or
 the writer stalled. In every case ERR_STATUS keeps the cause, a restarted
 ring fetches again from HEAD, and a retried record is written at the entry
-it was held for.
+it was held for. At the ports, an error response whose handshake comes after
+the write response of SQ_ERROR or CQ_ERROR leaves the ring stopped or the
+writer stalled. For one whose handshake comes before the write's address and
+data handshake, either can occur, because this chapter gives no cycle in
+which an error response stops the ring or the writer.
 
 Data after an AXI error
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1027,7 +1043,9 @@ reset, so no part of the subsystem can be reset alone. Every register
 returns to its reset value, every code slot is emptied, every LLR table is
 zeroed and every job in flight is discarded without a record. No port
 accepts a transfer while ``rst_n`` is low and for the first three cycles
-after it rises, and no output is valid during that time.
+after it rises, and no output is valid during that time. An AXI4-Lite
+access that has not had its response when ``rst_n`` falls gets none, so your
+master must drop it.
 
 A response to an AXI transfer issued before a reset must never arrive after
 it. Reset the subsystem only through this sequence:
@@ -1057,13 +1075,15 @@ the rule. Where the outcome is "either order", you must not rely on one.
      - Outcome
      - Section
    * - register read and write
-     - the read returns the old or the new value
+     - the read returns the old or the new value, the new one when its address
+       handshake follows the write response
      - Register access
    * - two register writes
      - they take effect in the order of their responses
      - Register access
    * - ERR_STATUS clear and a new error of that cause in the effect cycle
-     - the new error is kept, and the bit reads 1 after the write
+     - the new error is kept, and the bit reads 1 after the write. An error
+       response after the write response always sets it again
      - CTRL, STATUS and ERR_STATUS
    * - ENABLE cleared and a descriptor fetch
      - descriptor reads after the effect cycle belong to one fetch, which
@@ -1075,7 +1095,8 @@ the rule. Where the outcome is "either order", you must not rely on one.
      - CTRL, STATUS and ERR_STATUS
    * - doorbell and a fetch decision on one ring
      - the fetch uses the tail it saw and the next decision the new one, so no
-       descriptor is skipped or fetched twice
+       descriptor is skipped or fetched twice. A fetch that starts at or before
+       the doorbell's handshake reads none of the new descriptors
      - Fetching
    * - doorbell on a stopped ring
      - accepted, and fetched after the SQ_ERROR restart
@@ -1085,7 +1106,8 @@ the rule. Where the outcome is "either order", you must not rely on one.
      - Fetching
    * - SQ_ERROR write while the ring is not stopped
      - changes nothing, and a fetch error seen in the effect cycle or before is
-       restarted by the write
+       restarted by the write. One answered after the write response leaves
+       the ring stopped
      - Errors
    * - SQ_BASE or SQ_SIZE and a fetch
      - refused while the ring is not empty or a fetch from it is in flight
@@ -1161,6 +1183,9 @@ the rule. Where the outcome is "either order", you must not rely on one.
    * - re-read requests of two jobs
      - either order
      - Re-read port
+   * - re-read responses in another order than their requests
+     - each is matched by its id, and the order is free
+     - Re-read port
    * - release and ``rr_rel_ready`` low
      - releases queue, then responses wait, and none is lost
      - Buffer release
@@ -1186,7 +1211,8 @@ the rule. Where the outcome is "either order", you must not rely on one.
      - Errors
    * - CQ_ERROR write while the writer is not stalled
      - changes nothing, and a completion write error seen in the effect cycle
-       or before is retried by the write
+       or before is retried by the write. One answered after the write
+       response leaves the writer stalled
      - Errors
    * - CQ_HEAD write past CQ_TAIL
      - used as written, the writer fills only entries that were free before the
@@ -1194,6 +1220,9 @@ the rule. Where the outcome is "either order", you must not rely on one.
      - Completion ring
    * - CQ_HEAD write and a record landing
      - CPL follows CQ_TAIL minus CQ_HEAD, so no record goes unannounced
+     - Interrupt
+   * - COAL_COUNT or COAL_TIME write and unacknowledged records
+     - the condition uses the new value, and the timer keeps counting
      - Interrupt
    * - a job's data write and another job's read of the same bytes
      - either order
@@ -1207,4 +1236,7 @@ the rule. Where the outcome is "either order", you must not rely on one.
    * - reset and traffic
      - every job is discarded without a record, and no port accepts a transfer
        until three cycles after ``rst_n`` rises
+     - Reset
+   * - reset and a register access in progress
+     - the access gets no response
      - Reset
