@@ -1148,15 +1148,12 @@ the rule. Where the outcome is "either order", you must not rely on one.
      - a response accepted after the abort response is stale, and one taken
        before the abort reaches the job is released with its buffers
      - Abort at the ports
-   * - abort and a re-read timeout
+   * - abort and a re-read error or timeout
      - ABORTED when the abort response comes fewer than RR_TIMEOUT cycles after
        each unanswered request's acceptance, RR_TIMEOUT when the abort
        handshake comes RR_TIMEOUT + 8 or more cycles after one, and either in
-       between
-     - Abort at the ports
-   * - abort and a re-read error
-     - ABORTED when the error answer is accepted after the abort response, and
-       either status when it is accepted before
+       between. ABORTED when an error answer is accepted after the abort
+       response, and either status when it is accepted before
      - Abort at the ports
    * - re-read response and its timeout
      - taken below RR_TIMEOUT cycles, timed out from RR_TIMEOUT + 8, either in

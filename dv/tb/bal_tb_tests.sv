@@ -790,7 +790,7 @@ package bal_tb_tests_pkg;
       if (tb_job_record_addr(handle) >= 0) fail($sformatf("tag 0x%04h: record written before the abort", tag));
       reg_write("ABORT", tag);
       abort_response = longint'(cycle);
-      $display("[%0d] tag 0x%04h: abort answered with %0d SLVERR beats and %0d whole bursts handed over, %0d bursts held, last source beat at %0d",
+      $display("[%0d] tag 0x%04h: abort answered with %0d SLVERR beats and %0d whole bursts handed over, %0d bursts held, latest source beat at %0d",
                cycle, tag, read_error_beats, watch_done[0], reads_held, watch_last_beat[0]);
       $fflush();
 
