@@ -56,6 +56,7 @@ rtl/enc/bal_encoder.sv
 rtl/enc/bal_encoder_accum.sv
 rtl/enc/bal_encoder_accum_row.sv
 rtl/enc/bal_encoder_chain.sv
+rtl/enc/bal_encoder_control.sv
 rtl/enc/bal_encoder_output.sv
 rtl/enc/bal_encoder_setup.sv
 rtl/enc/bal_encoder_unpack.sv

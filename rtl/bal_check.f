@@ -9,6 +9,7 @@ rtl/check/bal_dma_chk.sv
 rtl/check/bal_dma_rd_chk.sv
 rtl/check/bal_ecn_chk.sv
 rtl/check/bal_encoder_chk.sv
+rtl/check/bal_encoder_control_chk.sv
 rtl/check/bal_fifo_chk.sv
 rtl/check/bal_first_edge.sv
 rtl/check/bal_iter_ctrl_chk.sv

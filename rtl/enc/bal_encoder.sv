@@ -41,75 +41,119 @@ module bal_encoder
     input  logic                             dma_enc_wr_error
 );
 
-  // Job context
-  typedef struct packed {
-    logic [JOB_BITS-1:0]      job;
-    logic [AXI_ADDR_BITS-1:0] src;
-    logic [AXI_ADDR_BITS-1:0] dst;
-    logic                     aborted;
-    logic                     read_error;
-    logic                     singular;
-    logic                     reads;
-    logic                     has_buffer;
-    logic                     buffer;
-    enc_geometry_t            geometry;
-    enc_chain_const_t         chain;
-  } enc_context_t;
+  // Run the jobs through their stages
+  logic                                                setup_code_valid;
+  logic                                                const_valid;
+  enc_chain_const_t                                    const_chain;
+  enc_geometry_t                                       const_geometry;
+  logic             [           ROWS-1:0][GF_BITS-1:0] const_row_scale;
+  logic                                                const_singular;
+  logic                                                unpack_start_valid;
+  logic             [       Z16_BITS-1:0]              unpack_start_z16;
+  logic             [   SYM_IDX_BITS-1:0]              unpack_start_user_symbols;
+  logic             [ USER_WORD_BITS-1:0]              unpack_start_user_words;
+  logic             [BEAT_INDEX_BITS-1:0]              unpack_start_beats;
+  enc_columns_t                                        unpack_start_columns;
+  logic                                                unpack_start_buffer;
+  logic                                                unpack_drop;
+  logic                                                unpack_hold;
+  logic                                                unpack_beat_valid;
+  logic                                                beat_ready;
+  logic             [BEAT_INDEX_BITS-1:0]              beat_index;
+  logic                                                input_done;
+  logic                                                accum_clear_valid;
+  logic                                                accum_clear_buffer;
+  logic                                                end_done;
+  logic                                                frame_start_valid;
+  logic                                                frame_start_buffer;
+  enc_chain_const_t                                    frame_start_const;
+  logic             [       Z16_BITS-1:0]              frame_start_z16;
+  logic             [ FRAME_BIT_BITS-1:0]              frame_start_info_bits;
+  logic             [ FRAME_BIT_BITS-1:0]              frame_start_frame_bits;
+  logic             [BEAT_INDEX_BITS-1:0]              frame_start_out_beats;
+  logic                                                chain_release;
+  logic                                                chain_read_buffer;
+  logic                                                info_write_valid;
+  logic                                                info_write_buffer;
+  logic                                                output_request_sent;
+  logic                                                out_active;
+  logic                                                out_buffer;
+  logic                                                out_info_done;
+  logic             [BEAT_INDEX_BITS-1:0]              out_info_count;
+  logic                                                issue_last;
 
-  // Queued result
-  typedef struct packed {
-    logic [JOB_BITS-1:0] job;
-    status_e             status;
-    logic                invalid;
-  } enc_result_t;
+  bal_encoder_control u_control (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .scheduler_enc_job_valid   (scheduler_enc_job_valid),
+      .scheduler_enc_job_ready   (scheduler_enc_job_ready),
+      .scheduler_enc_job         (scheduler_enc_job),
+      .scheduler_enc_abort_valid (scheduler_enc_abort_valid),
+      .scheduler_enc_abort_job   (scheduler_enc_abort_job),
+      .enc_scheduler_result_valid(enc_scheduler_result_valid),
+      .enc_scheduler_result_ready(enc_scheduler_result_ready),
+      .enc_scheduler_result      (enc_scheduler_result),
+      .enc_code_rd_valid         (enc_code_rd_valid),
+      .enc_code_rd_slot          (enc_code_rd_slot),
+      .code_enc_rd_data          (code_enc_rd_data),
+      .enc_dma_rd_req_valid      (enc_dma_rd_req_valid),
+      .enc_dma_rd_req_ready      (enc_dma_rd_req_ready),
+      .enc_dma_rd_req            (enc_dma_rd_req),
+      .dma_enc_rd_valid          (dma_enc_rd_valid),
+      .dma_enc_rd_ready          (dma_enc_rd_ready),
+      .dma_enc_rd_last           (dma_enc_rd_last),
+      .dma_enc_rd_error          (dma_enc_rd_error),
+      .enc_dma_wr_req_valid      (enc_dma_wr_req_valid),
+      .enc_dma_wr_req_ready      (enc_dma_wr_req_ready),
+      .enc_dma_wr_req            (enc_dma_wr_req),
+      .dma_enc_wr_done           (dma_enc_wr_done),
+      .dma_enc_wr_error          (dma_enc_wr_error),
+      .setup_code_valid          (setup_code_valid),
+      .const_valid               (const_valid),
+      .const_chain               (const_chain),
+      .const_geometry            (const_geometry),
+      .const_row_scale           (const_row_scale),
+      .const_singular            (const_singular),
+      .unpack_start_valid        (unpack_start_valid),
+      .unpack_start_z16          (unpack_start_z16),
+      .unpack_start_user_symbols (unpack_start_user_symbols),
+      .unpack_start_user_words   (unpack_start_user_words),
+      .unpack_start_beats        (unpack_start_beats),
+      .unpack_start_columns      (unpack_start_columns),
+      .unpack_start_buffer       (unpack_start_buffer),
+      .unpack_drop               (unpack_drop),
+      .unpack_hold               (unpack_hold),
+      .unpack_beat_valid         (unpack_beat_valid),
+      .beat_ready                (beat_ready),
+      .beat_index                (beat_index),
+      .input_done                (input_done),
+      .accum_clear_valid         (accum_clear_valid),
+      .accum_clear_buffer        (accum_clear_buffer),
+      .end_done                  (end_done),
+      .frame_start_valid         (frame_start_valid),
+      .frame_start_buffer        (frame_start_buffer),
+      .frame_start_const         (frame_start_const),
+      .frame_start_z16           (frame_start_z16),
+      .frame_start_info_bits     (frame_start_info_bits),
+      .frame_start_frame_bits    (frame_start_frame_bits),
+      .frame_start_out_beats     (frame_start_out_beats),
+      .chain_release             (chain_release),
+      .chain_read_buffer         (chain_read_buffer),
+      .info_write_valid          (info_write_valid),
+      .info_write_buffer         (info_write_buffer),
+      .output_request_sent       (output_request_sent),
+      .out_active                (out_active),
+      .out_buffer                (out_buffer),
+      .out_info_done             (out_info_done),
+      .out_info_count            (out_info_count),
+      .issue_last                (issue_last)
+  );
 
-  typedef enum logic [1:0] {
-    SETUP_CODE    = 2'd0,
-    SETUP_CONST   = 2'd1,
-    SETUP_REQUEST = 2'd2,
-    SETUP_WAIT    = 2'd3
-  } setup_state_e;
-
-  // Hold every port off until the cycle after reset release
-  logic alive_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) alive_q <= 1'b0;
-    else alive_q <= 1'b1;
-  end
-
-  // Match an abort, ignored once the outcome is decided
-  function automatic logic abort_hits(logic valid, logic [JOB_BITS-1:0] job, logic decided,
-                                      logic abort_valid, logic [JOB_BITS-1:0] abort_job);
-    return valid && abort_valid && (job == abort_job) && !decided;
-  endfunction
-
-  // Read the code slot, derive the constants and request the input
-  logic                                     setup_valid_q;
-  setup_state_e                             setup_state_q;
-  enc_context_t                             setup_context_q;
-  enc_context_t                             setup_context;
-  enc_columns_t                             setup_columns_q;
-  logic                                     job_accept;
-  logic                                     setup_move;
-  logic                                     setup_needs_buffer;
-  logic                                     rd_req_valid_q;
-
-  logic                                     const_valid;
-  enc_chain_const_t                         const_chain;
-  enc_geometry_t                            const_geometry;
-  logic             [ROWS-1:0][GF_BITS-1:0] const_row_scale;
-  logic                                     const_singular;
-
-  assign scheduler_enc_job_ready = alive_q && !setup_valid_q;
-  assign job_accept              = scheduler_enc_job_valid && scheduler_enc_job_ready;
-  assign enc_code_rd_valid       = job_accept;
-  assign enc_code_rd_slot        = scheduler_enc_job.code_slot;
-
+  // Derive the job constants from the code slot
   bal_encoder_setup u_setup (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (setup_valid_q && (setup_state_q == SETUP_CODE)),
+      .in_valid     (setup_code_valid),
       .in_code      (code_enc_rd_data),
       .out_valid    (const_valid),
       .out_const    (const_chain),
@@ -118,151 +162,28 @@ module bal_encoder
       .out_singular (const_singular)
   );
 
-  always_comb begin
-    setup_context = setup_context_q;
-    if (abort_hits(
-            setup_valid_q,
-            setup_context_q.job,
-            setup_context_q.aborted || setup_context_q.singular,
-            scheduler_enc_abort_valid,
-            scheduler_enc_abort_job
-        )) begin
-      setup_context.aborted = 1'b1;
-    end
-  end
-
-  assign setup_needs_buffer = !setup_context.aborted && !setup_context.singular;
-
-  // Input stage state
-  logic                       input_valid_q;
-  enc_context_t               input_context_q;
-  enc_context_t               input_context;
-  logic                       input_free;
-  logic                       input_done;
-  logic                       wait_valid_q;
-  logic         [BUFFERS-1:0] buffer_busy_q;
-  logic                       next_buffer_q;
-
-  assign setup_move = setup_valid_q && (setup_state_q == SETUP_WAIT) && input_free
-                    && (!setup_needs_buffer || !buffer_busy_q[next_buffer_q]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      setup_valid_q  <= 1'b0;
-      setup_state_q  <= SETUP_CODE;
-      rd_req_valid_q <= 1'b0;
-    end else begin
-      if (job_accept) begin
-        setup_valid_q <= 1'b1;
-        setup_state_q <= SETUP_CODE;
-      end else if (setup_valid_q) begin
-        unique case (setup_state_q)
-          SETUP_CODE: setup_state_q <= SETUP_CONST;
-          SETUP_CONST: begin
-            if (const_valid) begin
-              if (setup_context.aborted || const_singular || (const_geometry.in_bytes == '0)) begin
-                setup_state_q <= SETUP_WAIT;
-              end else begin
-                setup_state_q  <= SETUP_REQUEST;
-                rd_req_valid_q <= 1'b1;
-              end
-            end
-          end
-          SETUP_REQUEST: begin
-            if (enc_dma_rd_req_ready) begin
-              rd_req_valid_q <= 1'b0;
-              setup_state_q  <= SETUP_WAIT;
-            end
-          end
-          default: begin
-            if (setup_move) setup_valid_q <= 1'b0;
-          end
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job_accept) begin
-      setup_context_q     <= '0;
-      setup_context_q.job <= scheduler_enc_job.job;
-      setup_context_q.src <= scheduler_enc_job.src;
-      setup_context_q.dst <= scheduler_enc_job.dst;
-    end else if (setup_valid_q) begin
-      setup_context_q <= setup_context;
-      if ((setup_state_q == SETUP_CONST) && const_valid) begin
-        setup_context_q.geometry <= const_geometry;
-        setup_context_q.chain <= const_chain;
-        setup_context_q.singular <= const_singular && !setup_context.aborted;
-        setup_context_q.reads <= !setup_context.aborted && !const_singular && (const_geometry.in_bytes != '0);
-        setup_columns_q.row_scale <= const_row_scale;
-      end
-    end
-    if (setup_valid_q && (setup_state_q == SETUP_CODE)) begin
-      for (int r = 0; r < ROWS; r++) begin
-        setup_columns_q.coef[r] <= code_enc_rd_data.coef[r][INFO_COLS_MAX-1:0];
-      end
-      setup_columns_q.shift <= code_enc_rd_data.shift;
-    end
-  end
-
-  assign enc_dma_rd_req_valid = rd_req_valid_q;
-  assign enc_dma_rd_req = '{addr: setup_context_q.src, bytes: setup_context_q.geometry.in_bytes};
-
   // Receive and accumulate user data
-  logic                                         beat_ready;
-  logic                                         beat_last;
-  logic      [BEAT_INDEX_BITS-1:0]              beat_index;
-  logic                                         beat_fire;
-  logic                                         info_ram_free;
-  logic                                         group_valid;
-  enc_word_t [    GROUP_WORDS-1:0]              group_word;
-  logic                                         group_buffer;
-  logic                                         group_end;
-  logic      [           ROWS-1:0][GF_BITS-1:0] group_row_scale;
-  logic      [       Z16_BITS-1:0]              group_z16;
-  logic                                         out_active;
-  logic                                         out_buffer;
-  logic                                         out_info_done;
-  logic      [BEAT_INDEX_BITS-1:0]              out_info_count;
-
-  assign input_free = !input_valid_q || input_done;
-
-  // Hold a beat until the output has read the same beat of the previous frame on this buffer
-  assign info_ram_free = !out_active || (out_buffer != input_context_q.buffer) || out_info_done
-                       || (out_info_count > beat_index) || !input_context_q.has_buffer;
-  assign dma_enc_rd_ready = beat_ready && info_ram_free;
-  assign beat_fire = dma_enc_rd_valid && dma_enc_rd_ready;
-
-  always_comb begin
-    input_context = input_context_q;
-    if (abort_hits(
-            input_valid_q,
-            input_context_q.job,
-            input_context_q.aborted || input_context_q.singular,
-            scheduler_enc_abort_valid,
-            scheduler_enc_abort_job
-        )) begin
-      input_context.aborted = 1'b1;
-    end
-    if (beat_fire && dma_enc_rd_last && dma_enc_rd_error && !input_context.aborted) begin
-      input_context.read_error = 1'b1;
-    end
-  end
+  logic                                     beat_last;
+  logic                                     group_valid;
+  enc_word_t [GROUP_WORDS-1:0]              group_word;
+  logic                                     group_buffer;
+  logic                                     group_end;
+  logic      [       ROWS-1:0][GF_BITS-1:0] group_row_scale;
+  logic      [   Z16_BITS-1:0]              group_z16;
 
   bal_encoder_unpack u_unpack (
       .clk               (clk),
       .rst_n             (rst_n),
-      .start_valid       (setup_move),
-      .start_z16         (setup_context.geometry.z16),
-      .start_user_symbols(setup_context.geometry.user_symbols),
-      .start_user_words  (setup_context.geometry.user_words),
-      .start_beats       (setup_context.reads ? setup_context.geometry.in_beats : '0),
-      .start_columns     (setup_columns_q),
-      .start_buffer      (next_buffer_q),
-      .drop              (input_context_q.aborted || !input_context_q.has_buffer),
-      .hold              (wait_valid_q),
-      .beat_valid        (dma_enc_rd_valid && info_ram_free),
+      .start_valid       (unpack_start_valid),
+      .start_z16         (unpack_start_z16),
+      .start_user_symbols(unpack_start_user_symbols),
+      .start_user_words  (unpack_start_user_words),
+      .start_beats       (unpack_start_beats),
+      .start_columns     (unpack_start_columns),
+      .start_buffer      (unpack_start_buffer),
+      .drop              (unpack_drop),
+      .hold              (unpack_hold),
+      .beat_valid        (unpack_beat_valid),
       .beat_ready        (beat_ready),
       .beat_data         (dma_enc_rd_data),
       .beat_last         (beat_last),
@@ -276,27 +197,9 @@ module bal_encoder
       .group_z16         (group_z16)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) input_valid_q <= 1'b0;
-    else if (setup_move) input_valid_q <= 1'b1;
-    else if (input_done) input_valid_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (setup_move) begin
-      input_context_q            <= setup_context;
-      input_context_q.has_buffer <= setup_needs_buffer;
-      input_context_q.buffer     <= next_buffer_q;
-    end else if (input_valid_q) begin
-      input_context_q <= input_context;
-    end
-  end
-
   // Accumulate the check sums
-  logic                                                 end_done;
   logic                                                 update_valid;
   logic                                                 update_buffer;
-  logic                                                 chain_read_buffer;
   logic [BLOCK_BITS-1:0]                                chain_read_block;
   logic [      ROWS-1:0][WORD_SYMBOLS-1:0][GF_BITS-1:0] chain_read_data;
 
@@ -309,8 +212,8 @@ module bal_encoder
       .group_end      (group_end),
       .group_row_scale(group_row_scale),
       .group_z16      (group_z16),
-      .clear_valid    (setup_move && setup_needs_buffer),
-      .clear_buffer   (next_buffer_q),
+      .clear_valid    (accum_clear_valid),
+      .clear_buffer   (accum_clear_buffer),
       .end_done       (end_done),
       .update_valid   (update_valid),
       .update_buffer  (update_buffer),
@@ -319,81 +222,6 @@ module bal_encoder
       .read_data      (chain_read_data)
   );
 
-  // Hold a complete input until its sums settle and the output is free
-  enc_context_t                         wait_context_q;
-  enc_context_t                         wait_context;
-  logic                                 wait_sums_q;
-  logic                                 wait_failed;
-  logic                                 wait_drop;
-  logic                                 wait_start;
-  logic                                 result_room;
-  logic                                 output_free;
-  logic                                 chain_release;
-  logic                                 wr_req_valid_q;
-  logic                                 output_valid_q;
-  logic         [    AXI_ADDR_BITS-1:0] output_dst_q;
-  logic         [   DMA_BYTES_BITS-1:0] output_bytes_q;
-  logic                                 issue_last;
-  logic         [RESULT_COUNT_BITS-1:0] done_count;
-  logic         [RESULT_COUNT_BITS-1:0] result_count;
-
-  always_comb begin
-    wait_context = wait_context_q;
-    if (abort_hits(
-            wait_valid_q,
-            wait_context_q.job,
-            wait_context_q.aborted || wait_context_q.read_error || wait_context_q.singular,
-            scheduler_enc_abort_valid,
-            scheduler_enc_abort_job
-        )) begin
-      wait_context.aborted = 1'b1;
-    end
-  end
-
-  assign wait_failed = wait_context.aborted || wait_context.read_error || wait_context.singular;
-  assign result_room = (RESULT_COUNT_BITS'(done_count) + RESULT_COUNT_BITS'(result_count))
-                     < RESULT_COUNT_BITS'(RESULT_DEPTH);
-  assign output_free = !output_valid_q || issue_last;
-  assign wait_drop = wait_valid_q && wait_sums_q && wait_failed && result_room && !dma_enc_wr_done;
-  assign wait_start  = wait_valid_q && wait_sums_q && !wait_failed && result_room && output_free
-                     && !wr_req_valid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_valid_q <= 1'b0;
-      wait_sums_q  <= 1'b0;
-    end else begin
-      if (input_done) begin
-        wait_valid_q <= 1'b1;
-        wait_sums_q  <= 1'b0;
-      end else begin
-        if (wait_drop || wait_start) wait_valid_q <= 1'b0;
-        if (end_done) wait_sums_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (input_done) wait_context_q <= input_context;
-    else if (wait_valid_q) wait_context_q <= wait_context;
-  end
-
-  // Track check-sum buffers from the frame start until the closed chain has read them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buffer_busy_q <= '0;
-      next_buffer_q <= 1'b0;
-    end else begin
-      for (int f = 0; f < BUFFERS; f++) begin
-        if (setup_move && setup_needs_buffer && (next_buffer_q == 1'(f))) buffer_busy_q[f] <= 1'b1;
-        else if (chain_release && (chain_read_buffer == 1'(f))) buffer_busy_q[f] <= 1'b0;
-        else if (wait_drop && wait_context_q.has_buffer && (wait_context_q.buffer == 1'(f)))
-          buffer_busy_q[f] <= 1'b0;
-      end
-      if (setup_move && setup_needs_buffer) next_buffer_q <= !next_buffer_q;
-    end
-  end
-
   // Solve the chain, write the frame
   logic                                    parity_ready;
   logic [PARITY_CHUNKS-1:0][WORD_BITS-1:0] parity;
@@ -401,10 +229,10 @@ module bal_encoder
   bal_encoder_chain u_chain (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start_valid  (wait_start),
-      .start_const  (wait_context_q.chain),
-      .start_z16    (wait_context_q.geometry.z16),
-      .start_buffer (wait_context_q.buffer),
+      .start_valid  (frame_start_valid),
+      .start_const  (frame_start_const),
+      .start_z16    (frame_start_z16),
+      .start_buffer (frame_start_buffer),
       .read_buffer  (chain_read_buffer),
       .read_block   (chain_read_block),
       .read_data    (chain_read_data),
@@ -416,16 +244,16 @@ module bal_encoder
   bal_encoder_output u_output (
       .clk              (clk),
       .rst_n            (rst_n),
-      .info_write_valid (beat_fire && !input_context_q.aborted && input_context_q.has_buffer),
-      .info_write_buffer(input_context_q.buffer),
+      .info_write_valid (info_write_valid),
+      .info_write_buffer(info_write_buffer),
       .info_write_index (beat_index),
       .info_write_data  (dma_enc_rd_data),
-      .start_valid      (wait_start),
-      .start_buffer     (wait_context_q.buffer),
-      .start_info_bits  (wait_context_q.geometry.info_bits),
-      .start_frame_bits (wait_context_q.geometry.frame_bits),
-      .start_out_beats  (wait_context_q.geometry.out_beats),
-      .request_sent     (output_valid_q && (!wr_req_valid_q || enc_dma_wr_req_ready)),
+      .start_valid      (frame_start_valid),
+      .start_buffer     (frame_start_buffer),
+      .start_info_bits  (frame_start_info_bits),
+      .start_frame_bits (frame_start_frame_bits),
+      .start_out_beats  (frame_start_out_beats),
+      .request_sent     (output_request_sent),
       .parity           (parity),
       .parity_ready     (parity_ready),
       .active           (out_active),
@@ -438,88 +266,5 @@ module bal_encoder
       .out_data         (enc_dma_wr_data),
       .out_last         (enc_dma_wr_last)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      output_valid_q <= 1'b0;
-      wr_req_valid_q <= 1'b0;
-    end else begin
-      if (wait_start) output_valid_q <= 1'b1;
-      else if (issue_last) output_valid_q <= 1'b0;
-      if (wait_start) wr_req_valid_q <= 1'b1;
-      else if (enc_dma_wr_req_ready) wr_req_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wait_start) begin
-      output_dst_q   <= wait_context_q.dst;
-      output_bytes_q <= wait_context_q.geometry.out_bytes;
-    end
-  end
-
-  assign enc_dma_wr_req_valid = wr_req_valid_q;
-  assign enc_dma_wr_req       = '{addr: output_dst_q, bytes: output_bytes_q};
-
-  // Queue writing jobs until their done pulse, then queue the results
-  logic        [JOB_BITS-1:0] done_job;
-  logic                       done_valid;
-  logic                       done_push_ready;
-  logic                       result_push_valid;
-  logic                       result_push_ready;
-  enc_result_t                result_push;
-  enc_result_t                result_pop;
-
-  bal_fifo #(
-      .WIDTH(JOB_BITS),
-      .DEPTH(RESULT_DEPTH)
-  ) u_done_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(wait_start),
-      .push_ready(done_push_ready),
-      .push_data (wait_context_q.job),
-      .pop_valid (done_valid),
-      .pop_ready (dma_enc_wr_done),
-      .pop_data  (done_job),
-      .count     (done_count)
-  );
-
-  always_comb begin
-    result_push_valid = 1'b0;
-    result_push       = '0;
-    if (dma_enc_wr_done) begin
-      result_push_valid = 1'b1;
-      result_push.job    = done_job;
-      result_push.status = dma_enc_wr_error ? STATUS_AXI_ERROR : STATUS_OK;
-    end else if (wait_drop) begin
-      result_push_valid   = 1'b1;
-      result_push.job     = wait_context_q.job;
-      result_push.status  = wait_context.read_error ? STATUS_AXI_ERROR : STATUS_ABORTED;
-      result_push.invalid = wait_context.singular;
-    end
-  end
-
-  bal_fifo #(
-      .WIDTH($bits(enc_result_t)),
-      .DEPTH(RESULT_DEPTH)
-  ) u_result_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(result_push_valid),
-      .push_ready(result_push_ready),
-      .push_data (result_push),
-      .pop_valid (enc_scheduler_result_valid),
-      .pop_ready (enc_scheduler_result_ready),
-      .pop_data  (result_pop),
-      .count     (result_count)
-  );
-
-  always_comb begin
-    enc_scheduler_result         = '0;
-    enc_scheduler_result.job     = result_pop.job;
-    enc_scheduler_result.status  = result_pop.status;
-    enc_scheduler_result.invalid = result_pop.invalid;
-  end
 
 endmodule

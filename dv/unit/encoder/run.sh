@@ -27,10 +27,12 @@ sources=(
   "$root/rtl/enc/bal_encoder_accum.sv"
   "$root/rtl/enc/bal_encoder_accum_row.sv"
   "$root/rtl/enc/bal_encoder_chain.sv"
+  "$root/rtl/enc/bal_encoder_control.sv"
   "$root/rtl/enc/bal_encoder_output.sv"
   "$root/rtl/enc/bal_encoder.sv"
   "$root/rtl/check/bal_fifo_chk.sv"
   "$root/rtl/check/bal_encoder_chk.sv"
+  "$root/rtl/check/bal_encoder_control_chk.sv"
   "$root/dv/unit/encoder/bal_encoder_tb.sv"
 )
 
