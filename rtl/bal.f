@@ -31,6 +31,7 @@ rtl/core/bal_iter_ctrl.sv
 rtl/core/bal_llr_gen.sv
 rtl/core/bal_llr_merge.sv
 rtl/core/bal_loader.sv
+rtl/core/bal_loader_control.sv
 rtl/core/bal_loader_fetch.sv
 rtl/core/bal_loader_gather.sv
 rtl/core/bal_loader_sweep.sv
