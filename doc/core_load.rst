@@ -13,20 +13,21 @@ the core's schedule.
 Structure
 ---------
 
-=====================  ====================================================================
-Module                 Contents
-=====================  ====================================================================
-``bal_loader``         command, frame shape, phase control, count and group memories
-``bal_loader_fetch``   DMA read requests and the soft-read combiner
-``bal_loader_gather``  column assembly and transpose into lane order
-``bal_loader_sweep``   table lookup, ``bal_llr_gen``, staging slots, intrinsic writes
-``bal_llr_gen``        ``SYMS`` symbol LLR messages a cycle (eight by default)
-``bal_llr_merge``      the compare-exchange levels of one generator stage
-``bal_intr_mem``       three buffers of 24 single-port banks
-``bal_chd_mem``        channel hard symbols, four buffers of 24 banks
-``bal_output``         decision readout, correction counts, packing, DMA write
-``bal_vnp``            one variable node lane
-=====================  ====================================================================
+======================  ====================================================================
+Module                  Contents
+======================  ====================================================================
+``bal_loader``          wiring between the parts below
+``bal_loader_control``  command, frame shape, phase control, count and group memories
+``bal_loader_fetch``    DMA read requests and the soft-read combiner
+``bal_loader_gather``   column assembly and transpose into lane order
+``bal_loader_sweep``    table lookup, ``bal_llr_gen``, staging slots, intrinsic writes
+``bal_llr_gen``         ``SYMS`` symbol LLR messages a cycle (eight by default)
+``bal_llr_merge``       the compare-exchange levels of one generator stage
+``bal_intr_mem``        three buffers of 24 single-port banks
+``bal_chd_mem``         channel hard symbols, four buffers of 24 banks
+``bal_output``          decision readout, correction counts, packing, DMA write
+``bal_vnp``             one variable node lane
+======================  ====================================================================
 
 The shared payloads of the engine channels (``load_cmd_t``,
 ``load_done_t``, ``out_cmd_t``, ``out_done_t``) are defined in

@@ -28,7 +28,8 @@ Structure
 =====================  ============================================================
 Module                 Contents
 =====================  ============================================================
-bal_encoder            job stages, abort handling, result queues, DMA requests
+bal_encoder            wiring between the parts below
+bal_encoder_control    job stages, abort handling, result queues, DMA requests
 bal_encoder_setup      per-job constants from GF(64) log tables, five cycles
 bal_encoder_unpack     beat-to-word realignment, column and block counters, lookups
 bal_encoder_accum      group data and stage control shared by the two check rows
@@ -214,5 +215,6 @@ first cycle after it. Run it with
    dv/unit/encoder/run.sh large 1 build/enc_unit
 
 where the arguments are the build, the seed and the build directory. The
-bound checker ``bal_encoder_chk`` asserts the channel rules, the buffer
-ownership and the queue credits.
+bound checkers ``bal_encoder_chk`` (ports and check-sum buffers) and
+``bal_encoder_control_chk`` (job stages and result queues) assert the channel
+rules, the buffer ownership and the queue credits.

@@ -141,7 +141,8 @@ implementation chapter (Layout results).
 | `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision, its second attempt under this budget |
 | `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | stopped in detailed routing in its first run under this budget, configured with cell padding and not run (known issue 4) |
 | `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
-| `bal_loader` own logic (load sequencer and RAM ports), with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 2,684 flow, and 1 and 283 | none | not configured, see the note below |
+| `bal_loader_control`, the load sequencer and RAM ports, with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 3,350 flow, 614 flip-flops and 18 register file macros | `bal_loader_control`, whole | configured, not run |
+| `bal_loader` own logic | 0 flow (4 instances) | none | wiring only |
 | `bal_output` | 12,260 flow | `bal_output`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | missed twice under this budget: the buffer limit, then detailed routing at 15.6 GB with 9,430 violations after the first pass (known issue 4) |
 | `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | first run under this budget not finished (known issue 4) |
@@ -174,9 +175,10 @@ implementation chapter (Layout results).
 | `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | hold at BC -7.8 ps in its first run under this budget; its second run was stopped in detailed routing for memory (known issue 4) |
-| `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | `bal_encoder_accum_row`, whole | configured, not run |
-| `bal_encoder_accum` own logic (word data and stage control) | not measured | none | not configured |
-| `bal_encoder` own logic (job registers, result FIFOs) | 5,801 flow | none | not configured, see the note below |
+| `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | configured, not run |
+| `bal_encoder_accum` own logic (word data and stage control) | 948 flow, 294 flip-flops | `bal_encoder_accum` with its two rows as blocks | configured, not run |
+| `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | configured, not run |
+| `bal_encoder` own logic | 0 flow (6 instances) | none | wiring only |
 | `bal_top` own logic (reset synchronizer `bal_rst_sync`, one enable register, glue) | 35 flow, 3 flip-flops | none | wiring and a few registers |
 
 `bal_dma_1` holds one copy of every per-client part of the DMA
@@ -184,14 +186,15 @@ implementation chapter (Layout results).
 funnels) at its full size, and the engines and arbiters at one client. The
 DMA's own logic outside its engines is 33 cells (flow).
 
-Three parents are not laid out. The flow's hierarchical mode names a block
+Two parents are not laid out. The flow's hierarchical mode names a block
 after its module and hardens one abstract per block, and the check node
 processor's network holds its 66 elementary nodes as one module in three
 shapes, so neither the network nor `bal_cnp` can take them as blocks, and
-the network with its nodes is far past 40,000 cells. The loader would take
-its sweep as a block that is itself a hierarchical run, and the
-configurations do not nest. The encoder would take its accumulator as a
-block, which has no shape under 40,000 cells yet.
+the network with its nodes is far past 40,000 cells. The encoder and the
+loader keep their own logic in `bal_encoder_control` and
+`bal_loader_control`, which are laid out whole, because a hierarchical run
+of either parent would take a block that is itself a hierarchical run (the
+accumulator, the sweep), and the configurations do not nest.
 
 ## Runs of this revision
 
