@@ -8,4 +8,4 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 
 # Declare the flow's peak memory for the layout runner
-BAL_PEAK_GB = 6
+BAL_PEAK_GB = 7
