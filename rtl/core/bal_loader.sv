@@ -87,6 +87,7 @@ module bal_loader
   logic       [            GROUP_BITS-1:0]                    group_rd_addr;
   logic       [                     P-1:0][    LANE_BITS-1:0] group_rd_data;
 
+  // Sequence the phases
   bal_loader_control #(
       .BUILD(BUILD)
   ) u_control (
