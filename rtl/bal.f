@@ -31,6 +31,7 @@ rtl/core/bal_iter_ctrl.sv
 rtl/core/bal_llr_gen.sv
 rtl/core/bal_llr_merge.sv
 rtl/core/bal_loader.sv
+rtl/core/bal_loader_control.sv
 rtl/core/bal_loader_fetch.sv
 rtl/core/bal_loader_gather.sv
 rtl/core/bal_loader_sweep.sv
@@ -56,6 +57,7 @@ rtl/enc/bal_encoder.sv
 rtl/enc/bal_encoder_accum.sv
 rtl/enc/bal_encoder_accum_row.sv
 rtl/enc/bal_encoder_chain.sv
+rtl/enc/bal_encoder_control.sv
 rtl/enc/bal_encoder_output.sv
 rtl/enc/bal_encoder_setup.sv
 rtl/enc/bal_encoder_unpack.sv
