@@ -164,7 +164,7 @@ Case                                     Status      invalid    Data moved
 normal                                   OK          0          read, frame written
 singular or empty slot                   ABORTED     1          none
 abort before the output stage            ABORTED     0          issued reads drained, no write
-DMA read error                           AXI_ERROR   0          reads drained, no write
+DMA read error, aborted or not           AXI_ERROR   0          reads drained, no write
 DMA write error                          AXI_ERROR   0          frame written
 =======================================  ==========  =========  =============================
 
@@ -172,9 +172,10 @@ A job with a write returns its result only after the DMA's ``done`` pulse for
 that write. An abort is honoured in the setup, input and wait stages. A job
 aborted in setup before its read request issues no read. A job aborted after
 it raised its read request keeps accepting and discarding beats until the
-request's last beat. A job aborted at the same cycle as the last beat of an
-errored read returns ABORTED. The first terminal event always wins, so an
-abort that arrives after a read error or a singular verdict is ignored.
+request's last beat. The DMA flags a read error with that last beat, and the
+job then returns AXI_ERROR whether it was aborted or not, because an abort
+must never hide an error response from firmware. An abort that arrives after
+a read error or a singular verdict is ignored.
 
 Throughput
 ----------

@@ -261,7 +261,7 @@ module bal_encoder_control
         )) begin
       input_context.aborted = 1'b1;
     end
-    if (beat_fire && dma_enc_rd_last && dma_enc_rd_error && !input_context.aborted) begin
+    if (beat_fire && dma_enc_rd_last && dma_enc_rd_error) begin
       input_context.read_error = 1'b1;
     end
   end

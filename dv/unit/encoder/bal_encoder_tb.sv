@@ -566,16 +566,14 @@ module bal_encoder_tb;
         problem = "singular slot moved data";
     end else if (result.invalid) begin
       problem = "invalid set on a regular slot";
+    end else if (info.read_error) begin
+      if (result.status != STATUS_AXI_ERROR)
+        problem = $sformatf("read error gave status %0d", result.status);
+      else if (info.write_seen || !untouched) problem = "failed read still wrote";
     end else if (abort_early) begin
       if (result.status != STATUS_ABORTED)
         problem = $sformatf("abort before the last input beat gave status %0d", result.status);
       else if (info.write_seen || !untouched) problem = "aborted job wrote";
-    end else if (info.read_error) begin
-      if (result.status == STATUS_ABORTED && info.abort_sent) begin
-        if (info.write_seen || !untouched) problem = "aborted job wrote";
-      end else if (result.status != STATUS_AXI_ERROR)
-        problem = $sformatf("read error gave status %0d", result.status);
-      else if (info.write_seen || !untouched) problem = "failed read still wrote";
     end else if (result.status == STATUS_ABORTED) begin
       if (!info.abort_sent) problem = "aborted without an abort";
       else if (info.write_seen && info.write_cycle < info.abort_cycle)
