@@ -69,6 +69,9 @@ rtl/host/bal_ladder_table.sv
 rtl/host/bal_recovery.sv
 rtl/host/bal_recovery_entry.sv
 rtl/host/bal_recovery_release.sv
+rtl/host/bal_recovery_request.sv
+rtl/host/bal_recovery_response.sv
+rtl/host/bal_recovery_select.sv
 rtl/host/bal_recovery_timeout.sv
 rtl/host/bal_regs.sv
 rtl/host/bal_regs_tables.sv

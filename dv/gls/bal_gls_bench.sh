@@ -58,7 +58,8 @@ case $bench in
              rtl/host/bal_regs_tables.sv rtl/host/bal_job_dispatch.sv rtl/host/bal_job_usage.sv
              rtl/host/bal_job_record.sv
              rtl/host/bal_job_table.sv rtl/host/bal_recovery.sv rtl/host/bal_recovery_entry.sv
-             rtl/host/bal_recovery_release.sv rtl/host/bal_recovery_timeout.sv rtl/host/bal_stats.sv
+             rtl/host/bal_recovery_release.sv rtl/host/bal_recovery_request.sv rtl/host/bal_recovery_response.sv
+             rtl/host/bal_recovery_select.sv rtl/host/bal_recovery_timeout.sv rtl/host/bal_stats.sv
              rtl/top/bal_code_table.sv
              rtl/check/bal_check_pkg.sv rtl/check/bal_fifo_chk.sv rtl/check/bal_stats_chk.sv rtl/check/bal_job_queue_model.sv
              rtl/check/bal_job_ladder_chk.sv rtl/check/bal_job_record_chk.sv rtl/check/bal_job_sequencer_chk.sv

@@ -63,17 +63,7 @@ module bal_recovery
   localparam int unsigned TIMEOUT_COUNT_BITS = $clog2(RR_TIMEOUT_QUEUE + 1);
   localparam int unsigned RELEASE_COUNT_BITS = $clog2(RR_RELEASE_QUEUE + 1);
 
-  // Lowest set bit
-  function automatic logic [RR_ENTRY_BITS-1:0] first_set(logic [ENTRIES-1:0] vector);
-    logic [RR_ENTRY_BITS-1:0] index;
-    index = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (vector[i]) index = RR_ENTRY_BITS'(i);
-    end
-    return index;
-  endfunction
-
-  logic awake_q;
+  logic awake;
 
   // Waiting entries
   logic [ENTRIES-1:0] entry_take;
@@ -110,20 +100,13 @@ module bal_recovery
   logic [ENTRIES-1:0] fail_entries;
   logic [ENTRIES-1:0] end_entries;
   logic [RR_ENTRY_BITS-1:0] issue_pick;
-  logic [RR_ENTRY_BITS-1:0] ready_pick;
-  logic [RR_ENTRY_BITS-1:0] fail_pick;
+  logic end_valid;
   logic [RR_ENTRY_BITS-1:0] end_pick;
 
   // Request stage
-  logic req_valid_q;
-  rr_id_t req_id_q;
-  logic [RR_DIE_BITS-1:0] req_die_q;
-  logic [RR_BLOCK_BITS-1:0] req_block_q;
-  logic [RR_PAGE_BITS-1:0] req_page_q;
-  logic [RR_THRESH_BITS-1:0] req_threshold_q;
+  rr_id_t req_id;
   logic req_load;
   logic req_fire;
-  logic [READ_COUNT_BITS-1:0] issue_read;
 
   // Response stage
   logic rsp_valid_q;
@@ -133,6 +116,8 @@ module bal_recovery
   logic rsp_take;
   logic rsp_stale;
   logic rsp_zombie;
+  logic response_store;
+  logic response_stale;
 
   // Timeout queue
   logic [TIMEOUT_NUMBER_BITS-1:0] timeout_number;
@@ -148,97 +133,105 @@ module bal_recovery
   // Buffer release
   logic release_load;
   logic [RR_ENTRY_BITS-1:0] release_entry;
+  logic [READS_MAX-1:0] release_held;
   logic [RELEASE_COUNT_BITS-1:0] release_count;
-  logic fail_fire;
-  logic ready_fire;
 
   // Ladders stopping this cycle
   logic [ENTRIES-1:0] failing_entries;
 
-  // Accept nothing until the cycle after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) awake_q <= 1'b0;
-    else awake_q <= 1'b1;
-  end
-
   // Select the entry of each event
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      entry_take[e] = job_table_recovery_take_valid && (recovery_job_table_entry == RR_ENTRY_BITS'(e));
-      entry_start[e] = job_table_recovery_start_valid && (job_table_recovery_start_entry == RR_ENTRY_BITS'(e));
-      entry_issue[e] = req_load && (issue_pick == RR_ENTRY_BITS'(e));
-      entry_number_write[e] = req_fire && (req_id_q.entry == RR_ENTRY_BITS'(e));
-      entry_response_take[e] = rsp_take && (rsp_id_q.entry == RR_ENTRY_BITS'(e));
-      entry_zombie_clear[e] = rsp_zombie && (rsp_id_q.entry == RR_ENTRY_BITS'(e));
-      entry_timeout[e] = timeout_fire && (timeout_head_entry == RR_ENTRY_BITS'(e));
-      entry_ready_take[e] = ready_fire && (ready_pick == RR_ENTRY_BITS'(e));
-      entry_next[e] = job_table_recovery_next_valid && (job_table_recovery_next_entry == RR_ENTRY_BITS'(e));
-      entry_fail_take[e] = fail_fire && (fail_pick == RR_ENTRY_BITS'(e));
-      entry_release[e] = release_load && (release_entry == RR_ENTRY_BITS'(e));
-      // Stop waiting at an error or a timeout
-      failing_entries[e] = (rsp_take && rsp_error_q && (rsp_id_q.entry == RR_ENTRY_BITS'(e))) ||
-                           (timeout_fire && (timeout_head_entry == RR_ENTRY_BITS'(e)));
-    end
-  end
+  bal_recovery_select #(
+      .ENTRIES(ENTRIES)
+  ) u_select (
+      .clk                               (clk),
+      .rst_n                             (rst_n),
+      .awake                             (awake),
+      .job_table_recovery_take_valid     (job_table_recovery_take_valid),
+      .job_table_recovery_start_valid    (job_table_recovery_start_valid),
+      .job_table_recovery_start_entry    (job_table_recovery_start_entry),
+      .job_table_recovery_next_valid     (job_table_recovery_next_valid),
+      .job_table_recovery_next_entry     (job_table_recovery_next_entry),
+      .recovery_job_table_entry_available(recovery_job_table_entry_available),
+      .recovery_job_table_entry          (recovery_job_table_entry),
+      .recovery_job_table_ready_valid    (recovery_job_table_ready_valid),
+      .job_table_recovery_ready_ready    (job_table_recovery_ready_ready),
+      .recovery_job_table_ready_job      (recovery_job_table_ready_job),
+      .recovery_job_table_fail_valid     (recovery_job_table_fail_valid),
+      .job_table_recovery_fail_ready     (job_table_recovery_fail_ready),
+      .recovery_job_table_fail_entry     (recovery_job_table_fail_entry),
+      .recovery_job_table_fail_job       (recovery_job_table_fail_job),
+      .recovery_job_table_fail_timeout   (recovery_job_table_fail_timeout),
+      .recovery_job_table_failed         (recovery_job_table_failed),
+      .req_load                          (req_load),
+      .req_fire                          (req_fire),
+      .req_id                            (req_id),
+      .rsp_take                          (rsp_take),
+      .rsp_zombie                        (rsp_zombie),
+      .rsp_error_q                       (rsp_error_q),
+      .rsp_id_q                          (rsp_id_q),
+      .timeout_fire                      (timeout_fire),
+      .timeout_head_entry                (timeout_head_entry),
+      .timeout_live                      (timeout_live),
+      .timeout_suppress                  (timeout_suppress),
+      .release_load                      (release_load),
+      .release_entry                     (release_entry),
+      .release_held                      (release_held),
+      .end_valid                         (end_valid),
+      .end_pick                          (end_pick),
+      .issue_pick                        (issue_pick),
+      .available_entries                 (available_entries),
+      .issue_entries                     (issue_entries),
+      .ready_entries                     (ready_entries),
+      .fail_entries                      (fail_entries),
+      .end_entries                       (end_entries),
+      .entry_job                         (entry_job),
+      .entry_fail_timeout                (entry_fail_timeout),
+      .entry_held                        (entry_held),
+      .entry_timeout_match               (entry_timeout_match),
+      .entry_take                        (entry_take),
+      .entry_start                       (entry_start),
+      .entry_issue                       (entry_issue),
+      .entry_number_write                (entry_number_write),
+      .entry_response_take               (entry_response_take),
+      .entry_zombie_clear                (entry_zombie_clear),
+      .entry_timeout                     (entry_timeout),
+      .entry_ready_take                  (entry_ready_take),
+      .entry_next                        (entry_next),
+      .entry_fail_take                   (entry_fail_take),
+      .entry_release                     (entry_release),
+      .failing_entries                   (failing_entries)
+  );
 
-  assign issue_pick = first_set(issue_entries);
-  assign ready_pick = first_set(ready_entries);
-  assign fail_pick = first_set(fail_entries);
-  assign end_pick = first_set(end_entries);
+  // Load and offer re-read requests
+  bal_recovery_request #(
+      .ENTRIES(ENTRIES)
+  ) u_request (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_recovery_halt (regs_recovery_halt),
+      .regs_recovery_epoch(regs_recovery_epoch),
+      .ladder_thresh      (regs_ladder.thresh),
+      .issue_entries      (issue_entries),
+      .issue_pick         (issue_pick),
+      .entry_generation   (entry_generation),
+      .entry_next_read    (entry_next_read),
+      .entry_die          (entry_die),
+      .entry_block        (entry_block),
+      .entry_page         (entry_page),
+      .timeout_count      (timeout_count),
+      .req_load           (req_load),
+      .req_fire           (req_fire),
+      .rr_req_valid       (rr_req_valid),
+      .rr_req_ready       (rr_req_ready),
+      .rr_req_id          (req_id),
+      .rr_req_die         (rr_req_die),
+      .rr_req_block       (rr_req_block),
+      .rr_req_page        (rr_req_page),
+      .rr_req_threshold   (rr_req_threshold)
+  );
 
-  assign recovery_job_table_entry_available = awake_q && (available_entries != '0);
-  assign recovery_job_table_entry = first_set(available_entries);
-
-  // Offer complete attempts
-  assign recovery_job_table_ready_valid = (ready_entries != '0);
-  assign recovery_job_table_ready_job = entry_job[ready_pick];
-  assign ready_fire = recovery_job_table_ready_valid && job_table_recovery_ready_ready;
-
-  // Offer failed ladders
-  assign recovery_job_table_fail_valid = (fail_entries != '0);
-  assign recovery_job_table_fail_entry = fail_pick;
-  assign recovery_job_table_fail_job = entry_job[fail_pick];
-  assign recovery_job_table_fail_timeout = entry_fail_timeout[fail_pick];
-  assign fail_fire = recovery_job_table_fail_valid && job_table_recovery_fail_ready;
-  assign recovery_job_table_failed = fail_entries | failing_entries;
-
-  // Load the next request, one read of one entry a cycle
-  assign issue_read = entry_next_read[issue_pick];
-  assign req_fire = req_valid_q && rr_req_ready;
-  // Keep a timeout queue place for the request in the output register
-  assign req_load   = (issue_entries != '0) && !regs_recovery_halt && (!req_valid_q || rr_req_ready) &&
-                      (timeout_count + TIMEOUT_COUNT_BITS'(req_valid_q) < TIMEOUT_COUNT_BITS'(RR_TIMEOUT_QUEUE));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (req_load) begin
-      req_valid_q <= 1'b1;
-    end else if (req_fire) begin
-      req_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_load) begin
-      req_id_q.epoch  <= regs_recovery_epoch;
-      req_id_q.entry  <= issue_pick;
-      req_id_q.read   <= issue_read;
-      req_id_q.gen    <= entry_generation[issue_pick];
-      req_die_q       <= entry_die[issue_pick];
-      req_block_q     <= entry_block[issue_pick];
-      req_page_q      <= entry_page[issue_pick];
-      req_threshold_q <= regs_ladder.thresh[issue_read];
-    end
-  end
-
-  assign rr_req_valid              = req_valid_q;
-  assign rr_req_id                 = req_id_q;
-  assign rr_req_die                = req_die_q;
-  assign rr_req_block              = req_block_q;
-  assign rr_req_page               = req_page_q;
-  assign rr_req_threshold          = req_threshold_q;
-  assign recovery_regs_req_offered = req_valid_q;
+  assign rr_req_id                 = req_id;
+  assign recovery_regs_req_offered = rr_req_valid;
 
   // Queue requests by deadline
   bal_recovery_timeout #(
@@ -248,9 +241,9 @@ module bal_recovery
       .rst_n                (rst_n),
       .regs_recovery_timeout(regs_recovery_timeout),
       .req_fire             (req_fire),
-      .req_entry            (req_id_q.entry),
-      .req_read             (req_id_q.read),
-      .req_generation       (req_id_q.gen),
+      .req_entry            (req_id.entry),
+      .req_read             (req_id.read),
+      .req_generation       (req_id.gen),
       .number               (timeout_number),
       .count                (timeout_count),
       .head_entry           (timeout_head_entry),
@@ -262,30 +255,33 @@ module bal_recovery
       .fire                 (timeout_fire)
   );
 
-  // Let a response to the head's entry in the same cycle go first
-  assign timeout_live     = entry_timeout_match[timeout_head_entry];
-  assign timeout_suppress = rsp_take && (rsp_id_q.entry == timeout_head_entry);
-
   // Register and match responses
-  assign rr_rsp_ready     = awake_q && (release_count < RELEASE_COUNT_BITS'(RR_RELEASE_QUEUE - 2));
+  bal_recovery_response #(
+      .ENTRIES(ENTRIES)
+  ) u_response (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .awake               (awake),
+      .regs_recovery_epoch (regs_recovery_epoch),
+      .release_count       (release_count),
+      .rr_rsp_valid        (rr_rsp_valid),
+      .rr_rsp_ready        (rr_rsp_ready),
+      .rr_rsp_id           (rr_rsp_id),
+      .rr_rsp_error        (rr_rsp_error),
+      .rr_rsp_addr         (rr_rsp_addr),
+      .entry_response_match(entry_response_match),
+      .entry_zombie_match  (entry_zombie_match),
+      .rsp_valid_q         (rsp_valid_q),
+      .rsp_id_q            (rsp_id_q),
+      .rsp_error_q         (rsp_error_q),
+      .rsp_addr_q          (rsp_addr_q),
+      .rsp_take            (rsp_take),
+      .rsp_stale           (rsp_stale),
+      .rsp_zombie          (rsp_zombie),
+      .response_store      (response_store),
+      .response_stale      (response_stale)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rsp_valid_q <= 1'b0;
-    else rsp_valid_q <= rr_rsp_valid && rr_rsp_ready;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rr_rsp_valid && rr_rsp_ready) begin
-      rsp_id_q    <= rr_rsp_id;
-      rsp_error_q <= rr_rsp_error;
-      rsp_addr_q  <= rr_rsp_addr;
-    end
-  end
-
-  assign rsp_take = rsp_valid_q && (rsp_id_q.epoch == regs_recovery_epoch) && entry_response_match[rsp_id_q.entry];
-  assign rsp_stale = rsp_valid_q && !rsp_take;
-  assign rsp_zombie = rsp_stale && (rsp_id_q.epoch == regs_recovery_epoch) &&
-                      entry_zombie_match[rsp_id_q.entry];
   assign recovery_stats_stale = rsp_stale;
 
   // Hold the buffer addresses and release them
@@ -294,19 +290,19 @@ module bal_recovery
   ) u_release (
       .clk             (clk),
       .rst_n           (rst_n),
-      .response_store  (rsp_take && !rsp_error_q),
-      .response_stale  (rsp_stale && !rsp_error_q),
+      .response_store  (response_store),
+      .response_stale  (response_stale),
       .response_entry  (rsp_id_q.entry),
       .response_read   (rsp_id_q.read),
       .response_addr   (rsp_addr_q),
       .source_valid    (job_table_recovery_src_valid),
       .source_entry    (job_table_recovery_src_entry),
       .source          (recovery_job_table_src),
-      .end_valid       (end_entries != '0),
+      .end_valid       (end_valid),
       .end_entry       (end_pick),
       .release_load    (release_load),
       .release_entry   (release_entry),
-      .release_held    (entry_held[release_entry]),
+      .release_held    (release_held),
       .count           (release_count),
       .rr_release_valid(rr_release_valid),
       .rr_release_ready(rr_release_ready),
@@ -330,7 +326,7 @@ module bal_recovery
         .start_page         (job_table_recovery_start_page),
         .issue              (entry_issue[e]),
         .number_write       (entry_number_write[e]),
-        .number_read        (req_id_q.read),
+        .number_read        (req_id.read),
         .number             (timeout_number),
         .response_generation(rsp_id_q.gen),
         .response_read      (rsp_id_q.read),
