@@ -1,0 +1,11 @@
+# Re-read response stage
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+export DESIGN_NAME = bal_recovery_response
+
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+
+# Declare the flow's peak memory for the layout runner
+BAL_PEAK_GB = 3.5
