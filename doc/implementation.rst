@@ -564,15 +564,33 @@ which the arbiter keeps a one-bit index, and the flow's synthesis gives
 is in it once at full size.
 
 The recovery sequencer (about 161,600 cells in ``make synth`` before it
-was split) holds its 32 waiting entries, a deadline queue and the buffer
-banks with their release engine as modules of their own, and its own
-logic keeps the entry selection and the request and response stages. Each
-part is laid out alone: one entry (``bal_recovery_entry``, 1,647 cells),
-the deadline queue (``bal_recovery_timeout``, 18,335 cells, most of them
-its 64-deep FIFO) and the release engine at 8 of its 32 entries
-(``bal_recovery_release_8``, 27,372 cells, against 81,781 at 32). The
-sequencer's ``ENTRIES`` parameter sizes all of them. Its own logic has no
-configuration. The whole sequencer at 4 entries gave 43,971 cells.
+was split) holds its 32 waiting entries, a deadline queue, the buffer
+banks with their release engine, the entry selection and the re-read
+request and response stages as modules of their own, so ``bal_recovery``
+itself is wiring (one buffer cell in the flow's synthesis). Each part is
+laid out alone: one entry (``bal_recovery_entry``, 1,647 cells), the
+deadline queue (``bal_recovery_timeout``, 18,335 cells, most of them its
+64-deep FIFO), the release engine at 8 of its 32 entries
+(``bal_recovery_release_8``, 27,372 cells, against 81,781 at 32), and the
+entry selection (``bal_recovery_select``, 2,407 cells), the request stage
+(``bal_recovery_request``, 3,522 cells) and the response stage
+(``bal_recovery_response``, 429 cells) at 32 entries. The sequencer's
+``ENTRIES`` parameter sizes all of them. The whole sequencer at 4 entries
+gave 43,971 cells.
+
+The selection, request and response logic was one block of 5,946 cells
+(flow) in ``bal_recovery`` before it was moved into its three modules. The
+move was checked with Yosys against the sequencer before it, at 32
+entries, with the entries, the deadline queue and the release engine cut
+out into free ports (``expose -evert``), by ``equiv_make``,
+``equiv_simple -seq 2`` and ``equiv_induct -seq 2``. Every one of the
+11,200 equivalence points was proven, and two faults planted in copies of
+the new modules were each found unproven. The request stage takes the
+fields of all 32 entries (1,679 pins) and the selection takes their status
+(1,169 pins), so their cores are drawn at 18 % and 25 % utilization to give
+the die edge enough pin positions. The selection holds the wake-up
+register that gates the entry offer and the response port's ready, so it
+has a clock of its own like every other laid-out unit.
 
 The code table holds 16 slots of about 700 bits in flops and gave about
 73,500 cells in ``make synth``. ``bal_code_table_8`` lays it out with
@@ -1099,6 +1117,15 @@ bal_recovery_entry      ``available``, ``issue_due``, ``ready``, ``failed``,
                         ``ended``, ``held``, ``outstanding``
 bal_recovery_timeout    ``fire``
 bal_recovery_release    ``rr_release_valid`` (at 8 entries)
+bal_recovery_select     ``awake``, ``recovery_job_table_entry_available``,
+                        ``recovery_job_table_ready_valid``,
+                        ``recovery_job_table_fail_valid``, ``recovery_job_table_failed``,
+                        ``end_valid``, ``timeout_live``, ``timeout_suppress`` and
+                        every per-entry event (``entry_take`` to ``entry_release``,
+                        ``failing_entries``)
+bal_recovery_request    ``rr_req_valid``, ``req_load``, ``req_fire``
+bal_recovery_response   ``rr_rsp_ready``, ``rsp_valid_q``, ``rsp_take``, ``rsp_stale``,
+                        ``rsp_zombie``, ``response_store``, ``response_stale``
 bal_code_table          ``code_regs_wr_refused``, ``code_slot_valid`` (at 8 slots)
 bal_encoder_accum_row   ``placed_s3``
 ======================  ==========================================================

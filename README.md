@@ -167,7 +167,8 @@ implementation chapter (Layout results).
 | `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
 | `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL), its first run |
 | `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | configured, not run |
-| `bal_recovery` own logic (entry selection, request and response stages) | not measured at 32 entries | none | not configured |
+| `bal_recovery` own logic: entry selection (`bal_recovery_select`), re-read request stage (`bal_recovery_request`) and response stage (`bal_recovery_response`) | 2,407, 3,522 and 429 flow at 32 entries (5,946 flow as one block before the split) | `bal_recovery_select` at 25 % utilization, `bal_recovery_request` at 18 %, `bal_recovery_response`, whole each | configured, not run |
+| `bal_recovery` around its parts | 1 flow (37 instances) | none | wiring only |
 | `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | configured, not run |
 | `bal_stats` | 16,082 flow | `bal_stats`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | met hold in the clock tree step of its second attempt under this budget and was stopped before detailed routing (known issue 4) |
