@@ -369,6 +369,9 @@ bal_job_table_8          bal_job_table     BUILD small, ENTRIES = 8
 bal_job_dispatch         own name          BUILD small, ENTRIES = 64
 bal_job_usage            own name          none
 bal_cpl_writer           own name          none
+bal_recovery_select      own name          ENTRIES = 32, at 25 % utilization
+bal_recovery_request     own name          ENTRIES = 32, at 18 % utilization
+bal_recovery_response    own name          ENTRIES = 32
 bal_stats                own name          BUILD small
 bal_dma_1                bal_dma           CLIENTS = 1
 bal_encoder_*            own name          none (setup, unpack, output, chain)
