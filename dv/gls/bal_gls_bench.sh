@@ -72,7 +72,7 @@ case $bench in
     parameters=(-GBUILD=$build_value)
     units=(bal_encoder_setup bal_encoder_unpack bal_encoder_output bal_encoder_chain)
     sources=(rtl/pkg/bal_pkg.sv rtl/enc/bal_encoder_pkg.sv rtl/common/bal_fifo.sv rtl/common/bal_ram_1r1w.sv
-             rtl/macros/*.sv rtl/enc/bal_encoder_accum.sv rtl/enc/bal_encoder_accum_row.sv rtl/enc/bal_encoder.sv
+             rtl/macros/*.sv rtl/enc/bal_encoder_accum.sv rtl/enc/bal_encoder_accum_row.sv rtl/enc/bal_encoder_control.sv rtl/enc/bal_encoder.sv
              rtl/check/bal_fifo_chk.sv
              dv/unit/encoder/bal_encoder_tb.sv)
     dpi=(dv/unit/encoder/bal_encoder_dpi.c)
