@@ -300,6 +300,35 @@ order entries held            a RECOVER job placed while 32 ladders hold every w
                               with RR_TIMEOUT at 200: no request and no record for 1,000
                               cycles, then a request on the entry that the first answered
                               holder frees, and an OK record
+order read write              a write and a read of COAL_TIME offered together, the read from
+                              four cycles before the write to six after it, with either
+                              response held for six cycles: one response each, OKAY, the old
+                              value for a read answered before the write is taken, the new
+                              value for a read taken after the write's response and one of the
+                              two otherwise. A read of another register, or of one whose write
+                              is refused (RR_TIMEOUT of 2\ :sup:`31` or more, a partial
+                              strobe), in or next to the write's cycle returns that register's
+                              own value
+order write pair              writes offered back to back with their responses held: two writes
+                              of COAL_TIME, one of them refused, four LLR table words, and
+                              STG_GEOMETRY and SLOT_COMMIT in both orders. Responses come in the
+                              order of the writes, the later write of a register wins, and a
+                              commit is checked against the staging written before it only
+order full table              64 jobs held in the job table and a doorbell for twelve more on a
+                              ring of weight 8: no fetch request for 500 cycles, STATUS.JOBS 64,
+                              and after aborts of queued jobs that free one, three and eight
+                              entries, the descriptors fetched never exceed the entries freed,
+                              JOBS never exceeds 64 and every job is recorded once
+order doorbell stopped        SQ_TAIL written on a ring stopped by a fetch error: OKAY, read back,
+                              nothing fetched from the ring for 400 cycles, HEAD and STOPPED kept,
+                              and after SQ_ERROR every descriptor from HEAD runs once
+order slot accept             SLOT_COMMIT with CLEAR for the slot of a descriptor accepted from two
+                              cycles before the write's handshake to two after it: refused with
+                              the slot kept and the job run when accepted up to the handshake,
+                              no acceptance in the effect cycle, and otherwise the slot cleared
+                              and the job ABORTED with INVALID and never dispatched
+order table accept            the same with a write to the LLR table of a DECODE_SOFT descriptor:
+                              refused and the old word kept, or taken and the new word read back
 register readback             ring, interrupt enable and staging registers, HI counter words
 reset                         the reset sequence in mid-traffic, reset values, then traffic
                               and a full completion ring
@@ -380,14 +409,27 @@ CPU-seconds before them and 13.5 and 13.3 after them in the small build, and
 The table below gives, for each row of the Ordering table of the interface
 specification that these tests share with the host units, the tests that
 check it and how. A row is named only where the checking code of the test
-was read. No host test overlaps two register accesses, because the bench's
-AXI4-Lite master runs one at a time.
+was read. Besides the one-at-a-time calls, the bench's AXI4-Lite master can
+offer a write and a read from chosen cycles on their own channels, each
+with its response held for a given number of cycles, and can offer writes
+back to back while it holds their responses. In the design the slave took a
+second write only after the first write's response had been taken, so no
+test had two writes taken at once. A read was taken in the cycle of a
+write's handshake and in every cycle around it, and it returned the old
+value up to that cycle and the new one from the cycle after it.
 
 ====================================  ==========================  ==================================================
 Requests that meet                    Tests                       What is checked
 ====================================  ==========================  ==================================================
-register read and write               none
-two register writes                   none
+register read and write               ``order read write``        one response each, old or new value, old before
+                                                                  the write is taken, new after its response, and
+                                                                  the own value of another or a refused register
+two register writes                   ``order write pair``        responses in the order of the writes, the later
+                                                                  write wins, a commit sees the staging before it
+                                                                  only. The slave took one write at a time
+HALT set and a new re-read request    ``recover halt``            the offered request is accepted and no other for
+                                                                  1,000 cycles. The cycle after the effect cycle is
+                                                                  not aimed at, and the DMA requests are not checked
 ERR_STATUS clear and a new error      ``order error clear``,      CPL and FETCH read 1 after a clear whose effect
                                       ``order error cycles``      cycle or a later one holds the error and 0 after an
                                                                   earlier error, IRQ_STATUS.ERR follows FETCH
@@ -396,19 +438,21 @@ ENABLE cleared and a fetch burst      ``order enable burst``      at most one bu
                                                                   burst runs to its end with its descriptors accepted
 doorbell and a fetch decision on one  ``order doorbell fetch``    a burst offered by the effect cycle carries the old
 ring                                                              tail, and nothing is skipped or fetched twice
-doorbell on a stopped ring            ``slverr_desc``             five decodes on a ring whose fetches fail complete
-                                      (subsystem)                 after the restart. The test does not show that a
-                                                                  doorbell came after the stop
+doorbell on a stopped ring            ``order doorbell stopped``  a doorbell after the stop is answered OKAY and
+                                      ``slverr_desc``             fetched only after the restart, from HEAD, once.
+                                      (subsystem)                 ``slverr_desc`` also restarts a failing ring
 SQ_ERROR write while the ring is not  ``order idle restart``,     OKAY and no change, an error in the effect cycle or
 stopped                               ``order error cycles``      before is restarted and a later one stops the ring
 SQ_BASE or SQ_SIZE and a fetch        ``registers``, ``resize``   SQ_SIZE and SQ_BASE_LO refused with three
                                                                   descriptors not fetched, SQ_SIZE taken once HEAD
                                                                   has reached TAIL. Never with a fetch in flight
-descriptors and a full job table      none
-slot write and a job naming the slot  ``slot busy``,              SLOT_COMMIT refused while a job names the slot, not
-                                      ``slot_busy`` (subsystem)   at the cycle of an acceptance
-LLR table write and a job naming it   ``recover``                 a write to a table in use refused and one to a free
-                                                                  table taken, not at the cycle of an acceptance
+descriptors and a full job table      ``order full table``        no fetch request while 64 jobs are held, and the
+                                                                  descriptors fetched never exceed the entries freed
+slot write and a job naming the slot  ``order slot accept``,      refused for a job accepted up to the handshake,
+                                      ``slot busy``,              no acceptance in the effect cycle, a later job
+                                      ``slot_busy`` (subsystem)   validated against the cleared slot
+LLR table write and a job naming it   ``order table accept``,     refused for a job accepted up to the handshake, no
+                                      ``recover``                 acceptance in the effect cycle, taken otherwise
 ladder commit and a RECOVER job       ``order recover accept``    cause 4 for a RECOVER accepted up to the handshake,
                                                                   the new ladder for one offered in the effect cycle
 RR_EPOCH write and a RECOVER job      ``order recover accept``    as for the ladder commit, with the epoch of the
@@ -587,6 +631,41 @@ Removing only ``!regs_jt_abort_valid && (abort_q == ABORT_IDLE)`` from
 ``assign accept_open`` was tried first and did not fail ``order abort
 accept``: the descriptor offered in the effect cycle was still accepted in
 the cycle of the write response, as in the design.
+
+Faults for the register and full table ordering tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test from ``order read write`` to ``order table accept`` can fail on
+the one-line fault below, stated by the rule it breaks. The faults have not
+been planted yet. Each is meant for a copy of the unit's file outside
+``rtl/``.
+
+========================  ==================================================================
+Test                      Fault
+========================  ==================================================================
+order read write          a read taken in the cycle of a write decodes the write's address,
+                          so it returns the written register (the other-register trials fail)
+order read write          a read of a register taken in the handshake or effect cycle of a
+                          write to it returns the write data, refused or not (the refused
+                          trials fail)
+order write pair          a write response carries the BRESP of the write before it (the
+                          trials with one refused write fail on the response order)
+order write pair          SLOT_COMMIT checks the staging registers as they were before the
+                          write taken just ahead of it (the commit after invalid staging is
+                          answered OKAY)
+order full table          the fetcher starts a fetch when one job table entry is free,
+                          whatever its descriptor count (eight descriptors fetched after the
+                          abort that frees one)
+order doorbell stopped    a doorbell write clears STOPPED of its ring (ring 2 is fetched
+                          before SQ_ERROR is written)
+order slot accept         the job table takes descriptors in the effect cycle of a
+                          SLOT_COMMIT write (a descriptor is accepted in the effect cycle)
+order table accept        the job table takes descriptors in the effect cycle of an LLR table
+                          write (a descriptor is accepted in the effect cycle)
+========================  ==================================================================
+
+With seed 7 in the small build the six tests lengthened the run from
+284,695 to 293,713 cycles and passed.
 
 Deliberate test bugs in the job table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

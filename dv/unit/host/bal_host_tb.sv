@@ -1294,6 +1294,152 @@ module bal_host_tb
     s_axil_rready = 1'b0;
   endtask
 
+  // Response handshakes seen on the AXI4-Lite slave
+  int axil_b_count = 0;
+  int axil_r_count = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (s_axil_bvalid && s_axil_bready) axil_b_count++;
+      if (s_axil_rvalid && s_axil_rready) axil_r_count++;
+    end
+  end
+
+  // A write and a read offered together, with the cycles seen for each
+  typedef struct {
+    int         write_handshake;
+    int         write_response;
+    logic [1:0] bresp;
+    int         read_handshake;
+    int         read_response;
+    logic [31:0] rdata;
+    logic [1:0] rresp;
+  } axil_pair_t;
+
+  // Offer a write from the drive phase of cycle write_start and a read from that of read_start,
+  // each on its own channels. Each response is taken response_delay cycles after its handshake,
+  // so a read can stay in progress across the whole write or the other way round
+  task automatic axil_pair(logic [15:0] write_addr, logic [31:0] write_data, logic [3:0] write_strb,
+                           int write_start, int write_delay, logic [15:0] read_addr, int read_start,
+                           int read_delay, output axil_pair_t result);
+    int write_handshake;
+    int write_response;
+    int read_handshake;
+    int read_response;
+    logic [1:0] bresp;
+    logic [1:0] rresp;
+    logic [31:0] rdata;
+    write_handshake = -1;
+    write_response  = -1;
+    read_handshake  = -1;
+    read_response   = -1;
+    bresp           = SLVERR;
+    rresp           = SLVERR;
+    rdata           = '0;
+    fork
+      begin : write_side
+        do drive_phase(); while (cycle < write_start);
+        s_axil_awvalid = 1'b1;
+        s_axil_awaddr  = write_addr;
+        s_axil_wvalid  = 1'b1;
+        s_axil_wdata   = write_data;
+        s_axil_wstrb   = write_strb;
+        for (int step = 0; step < 300 && write_response < 0; step++) begin
+          @(negedge clk);
+          if (write_handshake < 0 && s_axil_awready && s_axil_wready) write_handshake = cycle;
+          else if (write_handshake >= 0 && s_axil_bvalid && s_axil_bready) begin
+            write_response = cycle;
+            bresp          = s_axil_bresp;
+          end
+          drive_phase();
+          if (write_handshake >= 0) begin
+            s_axil_awvalid = 1'b0;
+            s_axil_wvalid  = 1'b0;
+            s_axil_bready  = (cycle > write_handshake + write_delay);
+          end
+        end
+        s_axil_bready = 1'b0;
+      end
+      begin : read_side
+        do drive_phase(); while (cycle < read_start);
+        s_axil_arvalid = 1'b1;
+        s_axil_araddr  = read_addr;
+        for (int step = 0; step < 300 && read_response < 0; step++) begin
+          @(negedge clk);
+          if (read_handshake < 0 && s_axil_arready) read_handshake = cycle;
+          else if (read_handshake >= 0 && s_axil_rvalid && s_axil_rready) begin
+            read_response = cycle;
+            rdata         = s_axil_rdata;
+            rresp         = s_axil_rresp;
+          end
+          drive_phase();
+          if (read_handshake >= 0) begin
+            s_axil_arvalid = 1'b0;
+            s_axil_rready  = (cycle > read_handshake + read_delay);
+          end
+        end
+        s_axil_rready = 1'b0;
+      end
+    join
+    result = '{write_handshake, write_response, bresp, read_handshake, read_response, rdata, rresp};
+    checks++;
+    if (write_response < 0 || read_response < 0)
+      fail($sformatf("write of 0x%0h and read of 0x%0h offered together: write answered %0d, read answered %0d",
+                     write_addr, read_addr, write_response >= 0, read_response >= 0));
+  endtask
+
+  // Offer writes back to back while their responses are held back, then take the responses in
+  // order. The slave may take one write at a time, so the responses are let go once all writes are
+  // taken or none has been taken for hold cycles. Returns the writes taken before the first response
+  task automatic axil_write_queue(logic [15:0] addrs[$], logic [31:0] values[$], logic [3:0] strobes[$], int hold,
+                                  output logic [1:0] resps[$], output int taken_early);
+    int taken;
+    int last_taken;
+    bit released;
+    taken       = 0;
+    last_taken  = cycle;
+    released    = 1'b0;
+    taken_early = 0;
+    resps.delete();
+    fork
+      begin : address_side
+        drive_phase();
+        while (taken < addrs.size()) begin
+          s_axil_awvalid = 1'b1;
+          s_axil_awaddr  = addrs[taken];
+          s_axil_wvalid  = 1'b1;
+          s_axil_wdata   = values[taken];
+          s_axil_wstrb   = strobes[taken];
+          @(negedge clk);
+          if (s_axil_awready && s_axil_wready) begin
+            taken++;
+            last_taken = cycle;
+          end
+          drive_phase();
+        end
+        s_axil_awvalid = 1'b0;
+        s_axil_wvalid  = 1'b0;
+      end
+      begin : response_side
+        drive_phase();
+        for (int step = 0; step < 2000 && resps.size() < addrs.size(); step++) begin
+          @(negedge clk);
+          if (s_axil_bvalid && s_axil_bready) resps.push_back(s_axil_bresp);
+          if (!released && (taken == addrs.size() || cycle - last_taken >= hold)) begin
+            released    = 1'b1;
+            taken_early = taken;
+          end
+          drive_phase();
+          s_axil_bready = released;
+        end
+        s_axil_bready = 1'b0;
+      end
+    join
+    checks++;
+    if (resps.size() != addrs.size())
+      fail($sformatf("%0d writes offered back to back, %0d responses", addrs.size(), resps.size()));
+  endtask
+
   task automatic write_ok(logic [15:0] addr, logic [31:0] data);
     logic [1:0] resp;
     axil_write(addr, data, resp);
@@ -4565,6 +4711,476 @@ module bal_host_tb
     flash_slow_cycles = 0;
   endtask
 
+  // Test: a register read and a write offered together or overlapping. A read of the written
+  // register returns the old or the new value, the old one when it ends before the write is taken
+  // and the new one when it starts after the write's response. A read of another register, or of
+  // one whose write is refused, returns that register's own value
+  task automatic test_order_read_write();
+    string rule;
+    axil_pair_t result;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] other_value;
+    logic [31:0] want;
+    int b_before;
+    int r_before;
+    int start;
+    int offset;
+    int same_cycle;
+    int overlapping;
+    int saw_old;
+    int saw_new;
+    rule = "register read meets a write";
+    $display("test order read write: %s", rule);
+    same_cycle = 0;
+    overlapping = 0;
+    saw_old = 0;
+    saw_new = 0;
+
+    // One register, the read moved from four cycles before the write to six after it
+    for (int trial = 0; trial < 22; trial++) begin
+      offset    = trial % 11 - 4;
+      old_value = $urandom;
+      new_value = old_value ^ (32'h0100_0001 | $urandom);
+      write_ok(COAL_TIME, old_value);
+      b_before = axil_b_count;
+      r_before = axil_r_count;
+      start = cycle + 3;
+      axil_pair(COAL_TIME, new_value, 4'hF, start, (trial >= 11) ? 6 : 0, COAL_TIME, start + offset,
+                (trial >= 11) ? 0 : 6, result);
+      expect_eq({rule, ": write response"}, result.bresp, OKAY);
+      expect_eq({rule, ": read response"}, result.rresp, OKAY);
+      expect_eq({rule, ": write responses"}, axil_b_count - b_before, 1);
+      expect_eq({rule, ": read responses"}, axil_r_count - r_before, 1);
+      checks++;
+      if (result.read_handshake == result.write_handshake) same_cycle++;
+      if (result.read_handshake <= result.write_response && result.read_response >= result.write_handshake)
+        overlapping++;
+      if (result.read_response < result.write_handshake) begin
+        if (result.rdata != old_value)
+          fail($sformatf("%s: read ended %0d cycles before the write was taken and returned 0x%08h, expected the old 0x%08h",
+                         rule, result.write_handshake - result.read_response, result.rdata, old_value));
+      end else if (result.read_handshake > result.write_response) begin
+        if (result.rdata != new_value)
+          fail($sformatf("%s: read taken %0d cycles after the write's response returned 0x%08h, expected the new 0x%08h",
+                         rule, result.read_handshake - result.write_response, result.rdata, new_value));
+      end else if (result.rdata != old_value && result.rdata != new_value) begin
+        fail($sformatf("%s: read taken %0d cycles after the write returned 0x%08h, neither the old 0x%08h nor the new 0x%08h",
+                       rule, result.read_handshake - result.write_handshake, result.rdata, old_value, new_value));
+      end
+      if (result.rdata == old_value) saw_old++;
+      if (result.rdata == new_value) saw_new++;
+      $display("order read write: read taken %0d cycles after the write, answered %0d after it, write answered %0d after it, %s value",
+               result.read_handshake - result.write_handshake, result.read_response - result.write_handshake,
+               result.write_response - result.write_handshake, (result.rdata == new_value) ? "new" : "old");
+      read_expect(COAL_TIME, new_value);
+    end
+
+    // Another register read in the cycle of a write, both ways round
+    for (int trial = 0; trial < 6; trial++) begin
+      offset      = trial % 3 - 1;
+      other_value = 32'($urandom_range(2, 16'hFFFF));
+      old_value   = $urandom;
+      new_value   = ~old_value;
+      write_ok(COAL_COUNT, other_value);
+      write_ok(COAL_TIME, old_value);
+      start = cycle + 3;
+      if (trial < 3) begin
+        axil_pair(COAL_TIME, new_value, 4'hF, start, 0, COAL_COUNT, start + offset, 0, result);
+        want = other_value;
+      end else begin
+        axil_pair(COAL_COUNT, 32'(other_value + 1), 4'hF, start, 0, COAL_TIME, start + offset, 0, result);
+        want = old_value;
+      end
+      if (result.read_handshake == result.write_handshake) same_cycle++;
+      expect_eq($sformatf("%s: other register read %0d cycles after the write", rule,
+                          result.read_handshake - result.write_handshake), result.rdata, want);
+      expect_eq({rule, ": other register write response"}, result.bresp, OKAY);
+    end
+
+    // Refused writes change nothing, so a read that meets one returns the old value
+    for (int trial = 0; trial < 6; trial++) begin
+      offset    = trial % 3 - 1;
+      old_value = 32'($urandom_range(1, 32'h7FFF_FFFF));
+      write_ok(RR_TIMEOUT, old_value);
+      write_ok(COAL_TIME, old_value);
+      start = cycle + 3;
+      if (trial < 3) axil_pair(RR_TIMEOUT, 32'h8000_0000 | $urandom, 4'hF, start, 0, RR_TIMEOUT, start + offset, 0,
+                               result);
+      else axil_pair(COAL_TIME, ~old_value, 4'h7, start, 0, COAL_TIME, start + offset, 0, result);
+      if (result.read_handshake == result.write_handshake) same_cycle++;
+      expect_eq($sformatf("%s: refused write's response, read %0d cycles after it", rule,
+                          result.read_handshake - result.write_handshake), result.bresp, SLVERR);
+      expect_eq($sformatf("%s: read %0d cycles after a refused write", rule,
+                          result.read_handshake - result.write_handshake), result.rdata, old_value);
+      read_expect((trial < 3) ? RR_TIMEOUT : COAL_TIME, old_value);
+    end
+    write_ok(RR_TIMEOUT, 32'd0);
+    write_ok(COAL_TIME, 32'd0);
+    write_ok(COAL_COUNT, 32'd1);
+    $display("order read write: %0d reads in progress with the write of their register, %0d taken in the cycle of a write, %0d old and %0d new values",
+             overlapping, same_cycle, saw_old, saw_new);
+    checks++;
+    if (overlapping == 0) fail($sformatf("%s: no read was in progress with the write of its register", rule));
+  endtask
+
+  // Sign-extended LLR table word with random entries
+  function automatic logic [31:0] random_llr_word();
+    logic [31:0] word;
+    for (int i = 0; i < 4; i++) begin
+      logic [5:0] entry;
+      entry = 6'($urandom);
+      word[8*i+:8] = {{2{entry[5]}}, entry};
+    end
+    return word;
+  endfunction
+
+  // Offer one queue of writes and compare the responses
+  task automatic write_queue_expect(string what, logic [15:0] addrs[$], logic [31:0] values[$],
+                                    logic [3:0] strobes[$], logic [1:0] want[$], inout int overlapped);
+    logic [1:0] resps[$];
+    int taken_early;
+    axil_write_queue(addrs, values, strobes, 16, resps, taken_early);
+    if (taken_early > 1) overlapped++;
+    $display("order write pair: %s, %0d of %0d writes taken before the first response", what, taken_early,
+             addrs.size());
+    foreach (want[i]) begin
+      if (i < resps.size()) expect_eq($sformatf("two register writes: %s, response %0d", what, i), resps[i], want[i]);
+    end
+  endtask
+
+  // Test: writes offered back to back with their responses held. They take effect in the order of
+  // their responses, so the later write of one register wins, a commit sees the staging write
+  // offered before it and not the one after it, and the responses keep the writes' order
+  task automatic test_order_write_pair();
+    logic [15:0] addrs[$];
+    logic [31:0] values[$];
+    logic [3:0] strobes[$];
+    logic [1:0] want[$];
+    logic [31:0] first_value;
+    logic [31:0] second_value;
+    logic [31:0] words[4];
+    logic [31:0] valid_geometry;
+    logic [31:0] invalid_geometry;
+    int overlapped;
+    $display("test order write pair: two register writes, the second offered before the first's response");
+    overlapped = 0;
+    read_expect(LLR_BUSY, 0);
+    read_expect(SLOT_BUSY, 0);
+
+    // Two writes of one register, then one of them refused
+    for (int trial = 0; trial < 3; trial++) begin
+      first_value  = $urandom;
+      second_value = ~first_value;
+      addrs   = '{COAL_TIME, COAL_TIME};
+      values  = '{first_value, second_value};
+      strobes = '{(trial == 1) ? 4'h3 : 4'hF, (trial == 2) ? 4'hC : 4'hF};
+      want    = '{(trial == 1) ? SLVERR : OKAY, (trial == 2) ? SLVERR : OKAY};
+      write_ok(COAL_TIME, 32'h0000_0005);
+      write_queue_expect($sformatf("COAL_TIME twice, trial %0d", trial), addrs, values, strobes, want, overlapped);
+      read_expect(COAL_TIME, (trial == 2) ? first_value : second_value);
+    end
+    write_ok(COAL_TIME, 32'd0);
+
+    // Four LLR table words, the first written again last
+    for (int w = 0; w < 4; w++) words[w] = random_llr_word();
+    addrs   = '{llr_reg(31, 0), llr_reg(31, 1), llr_reg(30, 0), llr_reg(31, 0)};
+    values  = '{words[0], words[1], words[2], words[3]};
+    strobes = '{4'hF, 4'hF, 4'hF, 4'hF};
+    want    = '{OKAY, OKAY, OKAY, OKAY};
+    write_queue_expect("four LLR table words", addrs, values, strobes, want, overlapped);
+    read_expect(llr_reg(31, 0), words[3]);
+    read_expect(llr_reg(31, 1), words[1]);
+    read_expect(llr_reg(30, 0), words[2]);
+
+    // A commit checks the staging written before it and not after it
+    valid_geometry   = 32'(64) | (32'(24) << 8);
+    invalid_geometry = 32'(64) | (32'(11) << 8);
+    load_slot(14, 24, 64, 5);
+    write_ok(SLOT_COMMIT, 32'h0000_010E);
+    fw_slot_valid[14] = 1'b0;
+    addrs   = '{STG_GEOMETRY, SLOT_COMMIT};
+    values  = '{invalid_geometry, 32'd14};
+    strobes = '{4'hF, 4'hF};
+    want    = '{OKAY, SLVERR};
+    write_queue_expect("invalid staging, then a commit", addrs, values, strobes, want, overlapped);
+    read_expect(SLOT_VALID, 32'(fw_slot_valid));
+    values  = '{valid_geometry, 32'd14};
+    want    = '{OKAY, OKAY};
+    write_queue_expect("valid staging, then a commit", addrs, values, strobes, want, overlapped);
+    fw_slot_valid[14] = 1'b1;
+    read_expect(SLOT_VALID, 32'(fw_slot_valid));
+    addrs   = '{SLOT_COMMIT, STG_GEOMETRY, SLOT_COMMIT};
+    values  = '{32'h0000_010E, invalid_geometry, 32'd15};
+    strobes = '{4'hF, 4'hF, 4'hF};
+    want    = '{OKAY, OKAY, SLVERR};
+    write_queue_expect("a clear, invalid staging and a commit", addrs, values, strobes, want, overlapped);
+    fw_slot_valid[14] = 1'b0;
+    read_expect(SLOT_VALID, 32'(fw_slot_valid));
+    addrs   = '{SLOT_COMMIT, STG_GEOMETRY};
+    values  = '{32'd15, valid_geometry};
+    strobes = '{4'hF, 4'hF};
+    want    = '{SLVERR, OKAY};
+    write_queue_expect("a commit, then valid staging", addrs, values, strobes, want, overlapped);
+    read_expect(SLOT_VALID, 32'(fw_slot_valid));
+    read_expect(STG_GEOMETRY, valid_geometry);
+    $display("order write pair: %0d of 8 queues had more than one write taken before the first response", overlapped);
+  endtask
+
+  // Descriptors waiting on a full job table
+  bit table_watch = 1'b0;
+  int table_over = 0;
+  int table_fetch_offers = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && table_watch) begin
+      if (int'(jobs) > JOBS) table_over++;
+      if (fetch_req_valid) table_fetch_offers++;
+    end
+  end
+
+  // Test: 64 jobs held in the job table while twelve more descriptors wait on ring 2. No fetch
+  // starts while the table is full, aborts of queued jobs free one, three and eight entries, and
+  // the descriptors fetched after each never exceed the entries freed so far
+  task automatic test_order_full_table();
+    string rule;
+    logic [31:0] value;
+    logic [15:0] group_tag[3];
+    int group_size[3];
+    int first;
+    int budget;
+    int since;
+    int head0;
+    int head2;
+    rule = "descriptors meet a full job table";
+    $display("test order full table: %s", rule);
+    group_tag  = '{16'hF001, 16'hF003, 16'hF008};
+    group_size = '{1, 3, 8};
+    units_enabled = 1'b0;
+    write_ok(sq_reg(2, 'h14), 32'd8);
+    head0 = fw_sq_tail[0];
+    head2 = fw_sq_tail[2];
+
+    // Fill 40 entries from ring 0, with the three abort groups first
+    first = next_id;
+    for (int i = 0; i < 40; i++) begin
+      logic [15:0] tag;
+      tag = (i == 0) ? group_tag[0] : (i < 4) ? group_tag[1] : (i < 12) ? group_tag[2] : 16'(16'hF010 + i);
+      place(0, OP_DECODE_HARD, 0, 1, tag, STATUS_OK);
+    end
+    doorbell(0);
+    value = 0;
+    since = cycle;
+    while (value[22:16] != 40 && cycle - since < TIMEOUT) read_reg(STATUS, value);
+    expect_eq({rule, ": jobs from ring 0"}, value[22:16], 40);
+
+    // Fill the table from ring 2, then ring its doorbell for twelve more
+    for (int i = 0; i < 24; i++) place(2, OP_DECODE_HARD, 0, 1, 16'(16'hF100 + i), STATUS_OK);
+    doorbell(2);
+    since = cycle;
+    while (value[22:16] != JOBS && cycle - since < 4000) read_reg(STATUS, value);
+    expect_eq({rule, ": jobs with ring 2's descriptors"}, value[22:16], JOBS);
+    wait_cycles(50);
+    for (int i = 24; i < 36; i++) place(2, OP_DECODE_HARD, 0, 1, 16'(16'hF100 + i), STATUS_OK);
+    doorbell(2);
+    table_over = 0;
+    table_fetch_offers = 0;
+    table_watch = 1'b1;
+    fetch_burst_count.delete();
+    fetch_burst_ring.delete();
+    wait_cycles(500);
+    read_reg(STATUS, value);
+    expect_eq({rule, ": STATUS.JOBS with the table full"}, value[22:16], JOBS);
+    expect_eq({rule, ": STATUS.BUSY with the table full"}, value[1], 1);
+    expect_eq({rule, ": fetch requests offered while the table is full"}, table_fetch_offers, 0);
+    read_expect(sq_reg(0, 'h0C), 32'((head0 + 40) % fw_sq_size[0]));
+    read_expect(sq_reg(2, 'h0C), 32'((head2 + 24) % fw_sq_size[2]));
+
+    // Free entries by aborting queued jobs, and count what is fetched after each abort
+    budget = 0;
+    for (int step = 0; step < 3; step++) begin
+      int total;
+      for (int id = first; id < next_id; id++) if (db[id].tag == group_tag[step]) db[id].abort_requested = 1'b1;
+      fetch_burst_count.delete();
+      fetch_burst_ring.delete();
+      table_fetch_offers = 0;
+      write_ok(ABORT, 32'(group_tag[step]));
+      budget += group_size[step];
+      since = cycle;
+      do begin
+        wait_cycles(50);
+        read_reg(STATUS, value);
+      end while (value[22:16] != JOBS && cycle - since < 3000);
+      wait_cycles(300);
+      total = 0;
+      foreach (fetch_burst_count[i]) begin
+        total += fetch_burst_count[i];
+        checks++;
+        if (fetch_burst_ring[i] != 2) fail($sformatf("%s: burst from ring %0d", rule, fetch_burst_ring[i]));
+        if (total > budget)
+          fail($sformatf("%s: %0d descriptors fetched with %0d entries freed (burst of %0d)", rule, total, budget,
+                         fetch_burst_count[i]));
+      end
+      budget -= total;
+      $display("order full table: %0d entries freed, %0d descriptors fetched in %0d bursts, JOBS reads %0d", group_size[step],
+               total, fetch_burst_count.size(), value[22:16]);
+    end
+    read_expect(sq_reg(2, 'h0C), 32'((head2 + 36) % fw_sq_size[2]));
+    table_watch = 1'b0;
+    expect_eq({rule, ": STATUS.JOBS above 64"}, table_over, 0);
+    units_enabled = 1'b1;
+    drain_all("order full table");
+    for (int id = first; id < next_id; id++) begin
+      expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
+      expect_eq({rule, ": aborted job dispatched"}, db[id].dispatched, !db[id].abort_requested);
+    end
+    write_ok(sq_reg(2, 'h14), 32'd1);
+  endtask
+
+  // Test: a doorbell written while the ring is stopped is answered OKAY, nothing is fetched from
+  // the ring until SQ_ERROR restarts it, and then every descriptor from HEAD runs once
+  task automatic test_order_doorbell_stopped();
+    string rule;
+    logic [31:0] value;
+    logic [31:0] head;
+    longint unsigned addr;
+    int first;
+    rule = "doorbell on a stopped ring";
+    $display("test order doorbell stopped: %s", rule);
+    write_ok(ERR_STATUS, 32'h3);
+    first = next_id;
+    addr = SQ_BASE + SQ_STRIDE * 2 + 64'hE00 + 64 * longint'(fw_sq_tail[2]);
+    fetch_error_lo = addr;
+    fetch_error_hi = addr + 64;
+    submit(2, OP_DECODE_HARD, 0, 1, 16'hF201, STATUS_OK);
+    value = 0;
+    while (!value[0]) read_reg(sq_reg(2, 'h18), value);
+    fetch_error_hi = 0;
+    read_reg(sq_reg(2, 'h0C), head);
+
+    // Ring the doorbell on the stopped ring
+    for (int i = 0; i < 5; i++) place(2, OP_DECODE_HARD, 0, 1, 16'(16'hF202 + i), STATUS_OK);
+    fetch_burst_ring.delete();
+    fetch_burst_count.delete();
+    doorbell(2);
+    read_expect(sq_reg(2, 'h10), 32'(fw_sq_tail[2]));
+    wait_cycles(400);
+    checks++;
+    foreach (fetch_burst_ring[i]) if (fetch_burst_ring[i] == 2) fail($sformatf("%s: ring 2 fetched while stopped", rule));
+    read_expect(sq_reg(2, 'h0C), head);
+    read_expect(sq_reg(2, 'h18), 32'h1);
+    read_reg(STATUS, value);
+    expect_eq({rule, ": STATUS.SQ_STOPPED"}, value[7:4], 4'b0100);
+
+    // The restart fetches from HEAD, the doorbell's descriptors included
+    write_ok(ERR_STATUS, 32'h1);
+    write_ok(sq_reg(2, 'h18), 32'h1);
+    drain_all("order doorbell stopped");
+    for (int id = first; id < next_id; id++) expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
+    read_expect(sq_reg(2, 'h0C), 32'(fw_sq_tail[2]));
+    read_expect(sq_reg(2, 'h18), 32'h0);
+  endtask
+
+  // Test: SLOT_COMMIT CLEAR, or an LLR table write, as a descriptor naming the slot or table is
+  // accepted two cycles before the handshake to two after it. A descriptor accepted up to the
+  // handshake makes the write refused and runs, none is accepted in the effect cycle, and one
+  // accepted later is checked against the cleared slot or leaves the table write taken
+  task automatic test_order_slot_accept(bit table_write);
+    string rule;
+    int id;
+    int latency;
+    int lead;
+    int handshake;
+    int response;
+    int accepted;
+    int hits_before;
+    int hits_same;
+    int hits_effect;
+    int table_index;
+    bit in_table;
+    logic [31:0] old_word;
+    logic [31:0] new_word;
+    logic [1:0] resp;
+    string name;
+    string verdict;
+    if (table_write) begin
+      name = "order table accept";
+      rule = "LLR table write meets a descriptor naming the table";
+    end else begin
+      name = "order slot accept";
+      rule = "SLOT_COMMIT meets a descriptor naming the slot";
+    end
+    $display("test %s: %s", name, rule);
+    hits_before = 0;
+    hits_same   = 0;
+    hits_effect = 0;
+    load_slot(13, 16, 96, 4);
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    order_log = 1'b1;
+    units_enabled = 1'b0;
+
+    // Measure the path from the last beat to the job table
+    id = next_id;
+    place(0, OP_DECODE_HARD, 13, 1, 16'hF300, STATUS_OK);
+    measure_accept(rule, latency);
+    run_until_recorded(id);
+    units_enabled = 1'b0;
+
+    for (int trial = 0; trial < 10; trial++) begin
+      lead = trial % 5 - 2;
+      id = next_id;
+      if (table_write) begin
+        place(0, OP_DECODE_SOFT, 13, 2, 16'(16'hF301 + trial), STATUS_OK);
+        table_index = db[id].llr_table;
+        old_word = random_llr_word();
+        write_ok(llr_reg(table_index, 1), old_word);
+        new_word = ~old_word;
+        write_at_accept(rule, llr_reg(table_index, 1), new_word, latency, lead, handshake, response, resp, accepted);
+      end else begin
+        place(0, OP_DECODE_HARD, 13, 1, 16'(16'hF301 + trial), STATUS_OK);
+        write_at_accept(rule, SLOT_COMMIT, 32'h0000_010D, latency, lead, handshake, response, resp, accepted);
+      end
+      if (accepted < 0) break;
+      in_table = accepted <= handshake;
+      if (accepted == handshake - 1) hits_before++;
+      if (accepted == handshake) hits_same++;
+      if (logged(log_offer, handshake + 1)) hits_effect++;
+      if (in_table) verdict = "write must be refused";
+      else verdict = "write must be taken";
+      $display("%s: descriptor accepted %0d cycles after the handshake, %s", name, accepted - handshake, verdict);
+      checks++;
+      if (accepted == handshake + 1) fail($sformatf("%s: descriptor accepted in the effect cycle", rule));
+      expect_eq($sformatf("%s: response with the descriptor accepted %0d cycles after the handshake", rule,
+                          accepted - handshake), resp, in_table ? SLVERR : OKAY);
+      if (table_write) begin
+        read_expect(llr_reg(table_index, 1), in_table ? old_word : new_word);
+      end else begin
+        if (!in_table) begin
+          fw_slot_valid[13] = 1'b0;
+          db[id].invalid = 1'b1;
+        end
+        read_expect(SLOT_VALID, 32'(fw_slot_valid));
+      end
+      run_until_recorded(id);
+      units_enabled = 1'b0;
+      expect_eq($sformatf("%s: record of the descriptor accepted %0d cycles after the handshake", rule,
+                          accepted - handshake), db[id].recorded, 1);
+      expect_eq($sformatf("%s: dispatch of the descriptor accepted %0d cycles after the handshake", rule,
+                          accepted - handshake), db[id].dispatched, table_write || in_table);
+      if (!fw_slot_valid[13]) load_slot(13, 16, 96, 4);
+    end
+    checks++;
+    if (hits_before == 0 || hits_same == 0 || hits_effect == 0)
+      fail($sformatf("%s: accepted the cycle before %0d times, in the cycle %0d times, offered in the effect cycle %0d times",
+                     rule, hits_before, hits_same, hits_effect));
+    units_enabled = 1'b1;
+    order_log = 1'b0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
+    drain_all(name);
+  endtask
+
   // Test: read back the ring, interrupt and staging registers
   task automatic test_register_readback();
     logic [31:0] saved;
@@ -4687,6 +5303,12 @@ module bal_host_tb
     test_order_stat_read();
     test_order_doorbell_fetch();
     test_order_entries_held();
+    test_order_read_write();
+    test_order_write_pair();
+    test_order_full_table();
+    test_order_doorbell_stopped();
+    test_order_slot_accept(1'b0);
+    test_order_slot_accept(1'b1);
     test_register_readback();
 
     // Reset under traffic after the halt sequence
