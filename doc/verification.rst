@@ -703,6 +703,8 @@ table_busy              writes to an LLR table and a ladder named by jobs in fli
 recover_timeouts        one RECOVER through every rung of the ladder with RR_TIMEOUT 1,500 and
                         every read answered 16 cycles before its timeout. The record must match
                         the model, come after the seven waits and within the ladder bound
+write_meets_read        an ENCODE job writes its frame over bytes that a DECODE_HARD job in
+                        flight reads, described under Ordering rows and their tests
 ======================  =========================================================================
 
 Corner cases
@@ -833,9 +835,11 @@ records                             later jobs wait, and the retry writes the he
                                     before the others. ``recover_abort_error``: records of ended ladders
                                     wait behind the stall and are written after the retry. Host
                                     ``completion error``
-a job's data write and another      no test. ``encode_decode`` decodes the encoder's output only after its
-job's read of the same bytes        record. The row promises no order, so a test could only accept any mix
-                                    of old and new bytes
+a job's data write and another      ``write_meets_read``: with the encoder held, the decode must give the
+job's read of the same bytes        old bytes' result, with the decode's reads held, the new frame's. In free
+                                    rounds a decode whose reads all came before or after the frame landed
+                                    must give that result, and one whose reads met the landing may give
+                                    either or that of a mix. Each job has one record
 reset and traffic                   ``reset_traffic``: reset with jobs in flight, twice, after which a
                                     record of a discarded job would name a tag with no job and fail, and
                                     register accesses from the first cycle after the reset. Every test:
@@ -844,7 +848,7 @@ reset and traffic                   ``reset_traffic``: reset with jobs in flight
                                     of the old epoch after a reset are dropped as stale
 ==================================  ===========================================================================
 
-Three subsystem tests were added for the gaps of the table.
+Four subsystem tests were added for the gaps of the table.
 
 ``abort_slverr_encode`` arms SLVERR on the whole source of an ENCODE job
 and brings the abort and the error to the encoder in a fixed order, twice
@@ -916,6 +920,39 @@ or two later ladders (short and full form) must match the model.
 Before these tests, the scoreboard compared a record's RING only to tell
 jobs that share a tag apart. It now fails every record whose RING differs
 from the submission ring that the test wrote the descriptor to.
+
+``write_meets_read`` places a noisy codeword of the nominal code in the
+destination of an ENCODE job, and a DECODE_HARD job whose descriptor reads
+that buffer as its frame. The expected results of both frames come from the
+model, the old one from the buffer before the jobs start and the new one
+from the buffer once the whole frame has landed. The record of the decode
+must match one of them, and its user data is compared with that one. Two
+rounds fix the order. In the first, the encoder's source reads are held
+until the decode has its record, and the record must be the old frame's. In
+the second, the decode's reads are held until the encoder has its record,
+and the record must be the new frame's. Then 12 free rounds (6 in the short
+form) place the decode 0 to 330 cycles after the encode (0 to 300 in the
+short form). The memory model's cycles decide what a free round allows: the
+old frame's result when the decode's last frame beat came before the first
+byte of the new frame landed, the new frame's when its first frame read was
+issued after the last byte landed, and otherwise either one or a decode of
+mixed bytes. A decode of mixed bytes must complete once, OK or
+UNCORRECTABLE, and its counts and data are not checked. The test fails when
+no free round had frame reads while the frame landed.
+
+The interface specification (section Descriptor) says that either order
+can occur and does not say whether a read that meets a write of several
+bursts can see some bursts old and others new. The test passed in the small
+build with seed 7. In the full form 6 of the 12 free rounds had frame reads
+while the frame landed, and one of them decoded mixed bytes. In the short
+form 3 of the 6 free rounds met and none decoded mixed bytes. The test has
+not run in the large build.
+
+The test can fail on this one-line fault, which has not been planted yet:
+the ENCODE job's record is offered once its last output burst has been
+issued, before that burst's write response. The write-first round then lets
+the decode read before the frame has landed, and its record is not the new
+frame's.
 
 On the design, ``abort_load_overlap`` and ``recover_abort_error`` pass in
 the small build with seed 7, in the full and the short form, and

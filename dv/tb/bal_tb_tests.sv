@@ -16,11 +16,25 @@ package bal_tb_tests_pkg;
     longint released_cycle;
     record_t watch_record;
     longint watch_record_cycle;
+    int overlap_tag;
+    int overlap_old;
+    int overlap_writer;
+    longint overlap_frame;
+    int overlap_count;
+    int overlap_outcome;
+    int overlap_met;
+    int overlap_mixed;
+    record_t overlap_record;
+
+    localparam int OVERLAP_OLD = 1;
+    localparam int OVERLAP_NEW = 2;
+    localparam int OVERLAP_MIXED = 3;
 
     function new(virtual bal_tb_axil_if vif, bit is_large, string cases_dir);
       super.new(vif, is_large, cases_dir);
       short_form = $test$plusargs("SHORT");
       watch_tag = -1;
+      overlap_tag = -1;
     endfunction
 
     // Pick a count by form (+SHORT for the short form that continuous integration runs)
@@ -64,6 +78,7 @@ package bal_tb_tests_pkg;
         "iteration_time": test_iteration_time();
         "fer_rtl": test_fer_rtl();
         "stats": test_stats();
+        "write_meets_read": test_write_meets_read();
         default: known = 0;
       endcase
     endtask
@@ -72,6 +87,10 @@ package bal_tb_tests_pkg;
     // Helpers
 
     virtual function void process_record(record_t record);
+      if (overlap_tag >= 0 && record.tag == overlap_tag && !overlap_choose(record)) begin
+        overlap_drop(record);
+        return;
+      end
       if (record.tag == watch_tag) begin
         watch_record = record;
         watch_record_cycle = longint'(cycle);
@@ -1789,6 +1808,219 @@ package bal_tb_tests_pkg;
         if (rtl_errors != model_errors)
           fail($sformatf("point %0d: %0d RTL frame errors against %0d in the model", p, rtl_errors, model_errors));
       end
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // A job's data write meeting another job's read of the same bytes
+
+    function automatic string overlap_name(int outcome);
+      case (outcome)
+        OVERLAP_OLD: return "old";
+        OVERLAP_NEW: return "new";
+        default: return "mixed";
+      endcase
+    endfunction
+
+    // Copy bytes in memory, keeping what follows them
+    function automatic void copy_bytes(longint from, longint to, int bytes);
+      for (int offset = 0; offset < bytes; offset += 4) begin
+        int word;
+        word = tb_mem_read32(from + offset);
+        if (offset + 4 > bytes) begin
+          int keep;
+          keep = tb_mem_read32(to + offset);
+          for (int b = bytes - offset; b < 4; b++) word[8*b+:8] = keep[8*b+:8];
+        end
+        tb_mem_write32(to + offset, word);
+      end
+    endfunction
+
+    // Take the reader's record as the decode of the old bytes, or of the writer's frame once all of
+    // it has landed. Returns 0 when the record matches neither, which the interface specification
+    // leaves open for bursts that interleave (the record is then counted without the model check)
+    function automatic bit overlap_choose(record_t record);
+      int fresh;
+      overlap_record = record;
+      overlap_count++;
+      overlap_outcome = OVERLAP_MIXED;
+      if (record_matches(overlap_old, record)) begin
+        overlap_outcome = OVERLAP_OLD;
+        return 1;
+      end
+      if (tb_job_dst_written(overlap_writer) == tb_job_dst_bytes(overlap_writer)) begin
+        fresh = tb_job_decode_at(nominal, slot_of(nominal), overlap_frame, 0, 1);
+        copy_bytes(tb_job_dst(overlap_old), tb_job_dst(fresh), tb_job_dst_bytes(overlap_old));
+        if (record_matches(fresh, record)) begin
+          foreach (pending[record.tag][i])
+            if (pending[record.tag][i].handle == overlap_old) pending[record.tag][i].handle = fresh;
+          tb_job_forget(overlap_old);
+          overlap_outcome = OVERLAP_NEW;
+          return 1;
+        end
+        tb_job_forget(fresh);
+      end
+      return 0;
+    endfunction
+
+    // Count a reader's record that matches neither frame: one record, status OK or UNCORRECTABLE
+    function automatic void overlap_drop(record_t record);
+      pending_t entry;
+      int pick;
+      pick = -1;
+      foreach (pending[record.tag][i]) if (pick < 0 && pending[record.tag][i].handle == overlap_old) pick = i;
+      if (pick < 0) begin
+        fail($sformatf("tag 0x%04h: the reader's job is not outstanding", record.tag));
+        return;
+      end
+      entry = pending[record.tag][pick];
+      pending[record.tag].delete(pick);
+      if (pending[record.tag].size() == 0) pending.delete(record.tag);
+      outstanding--;
+      bound_record(entry);
+      if (record.ring != entry.ring)
+        fail($sformatf("tag 0x%04h: RING %0d, its descriptor was written to ring %0d", record.tag, record.ring,
+                       entry.ring));
+      if (record.status > STATUS_UNCORRECTABLE || record.invalid)
+        fail($sformatf("tag 0x%04h: the reader of mixed bytes completed with status %0d, INVALID %0d", record.tag,
+                       record.status, record.invalid));
+      tb_job_forget(overlap_old);
+      records_seen++;
+      status_count[record.status]++;
+      cover_hit($sformatf("record status %0d", record.status));
+      cover_hit($sformatf("record from ring %0d", record.ring));
+      zero_to_one_total += record.zero_to_one;
+      one_to_zero_total += record.one_to_zero;
+      iterations_total += record.iterations;
+      if (record.iterations < 64) iteration_histogram[record.iterations]++;
+      last_record = record;
+      last_handle = entry.handle;
+      last_record_cycle = longint'(cycle);
+      progress();
+    endfunction
+
+    // One round: an ENCODE job writes its frame over a noisy codeword that a DECODE_HARD job reads.
+    // Order 0 holds the encoder's source until the decode has its record, order 1 holds the
+    // decode's reads until the encoder has its record, and order 2 holds nothing and places the
+    // decode delay cycles after the encode
+    task automatic overlap_round(int order, int delay, int ring);
+      int writer;
+      int seed;
+      int tag;
+      int bytes;
+      int reader_ring;
+      int tail;
+      longint frame;
+      longint first_landed;
+      longint all_landed;
+      string label;
+      if (order == 0) label = "read first";
+      else if (order == 1) label = "write first";
+      else label = $sformatf("free, decode %0d cycles later", delay);
+
+      // Place a noisy codeword where the encoder will write its frame
+      writer = tb_job_encode(nominal, slot_of(nominal), random_align(), random_align());
+      frame = tb_job_dst(writer);
+      bytes = tb_job_dst_bytes(writer);
+      seed = tb_job_decode(nominal, slot_of(nominal), 12, 1, 1);
+      copy_bytes(tb_job_src(seed), frame, bytes);
+      tb_job_forget(seed);
+      overlap_old = tb_job_decode_at(nominal, slot_of(nominal), frame, 0, random_align());
+      overlap_writer = writer;
+      overlap_frame = frame;
+      overlap_count = 0;
+      watch_reads(0, frame, bytes);
+      if (order == 0) hold_reads(tb_job_src(writer), tb_job_src_bytes(writer));
+      if (order == 1) hold_reads(frame, bytes);
+
+      // Submit the two jobs, the reader's descriptor pointing at the frame
+      reader_ring = (ring + 1) % RINGS;
+      if (order == 1) begin
+        tail = sq_tail[reader_ring];
+        submit(reader_ring, overlap_old, tb_const("OP_DECODE_HARD"), slot_of(nominal), new_tag(), 0, 0);
+        tb_mem_write32(sq_base[reader_ring] + 64 * tail + 16, int'(frame));
+        tb_mem_write32(sq_base[reader_ring] + 64 * tail + 20, int'(frame >> 32));
+        tag = next_tag;
+        overlap_tag = tag;
+        ring_doorbell(reader_ring);
+        submit(ring, writer, tb_const("OP_ENCODE"), slot_of(nominal), new_tag(), 0);
+      end else begin
+        submit(ring, writer, tb_const("OP_ENCODE"), slot_of(nominal), new_tag(), 0);
+        wait_cycles(delay);
+        tail = sq_tail[reader_ring];
+        submit(reader_ring, overlap_old, tb_const("OP_DECODE_HARD"), slot_of(nominal), new_tag(), 0, 0);
+        tb_mem_write32(sq_base[reader_ring] + 64 * tail + 16, int'(frame));
+        tb_mem_write32(sq_base[reader_ring] + 64 * tail + 20, int'(frame >> 32));
+        tag = next_tag;
+        overlap_tag = tag;
+        ring_doorbell(reader_ring);
+      end
+
+      // Follow the frame landing until both records are in, releasing the held reads
+      first_landed = -1;
+      all_landed = -1;
+      for (int i = 0; i < 400000 && outstanding > 0; i++) begin
+        if (first_landed < 0 && tb_job_dst_written(writer) > 0) first_landed = longint'(cycle);
+        if (all_landed < 0 && tb_job_dst_written(writer) == bytes) all_landed = longint'(cycle);
+        if (order == 0 && read_hold_hi != 0 && overlap_count != 0) begin
+          if (tb_job_dst_written(writer) != 0)
+            fail($sformatf("tag 0x%04h: the encoder wrote its frame while its source reads were held", tag));
+          release_reads();
+        end
+        if (order == 1 && read_hold_hi != 0 && all_landed >= 0 && tb_job_record_addr(writer) >= 0) begin
+          if (overlap_count != 0) fail($sformatf("tag 0x%04h: record written while its reads were held", tag));
+          if (reads_held == 0) fail($sformatf("tag 0x%04h: no read of the frame was held while the encoder wrote it", tag));
+          release_reads();
+        end
+        @(vif.cb);
+      end
+      release_reads();
+      finish_phase($sformatf("overlap, %s", label));
+      overlap_tag = -1;
+      if (overlap_count != 1) begin
+        fail($sformatf("tag 0x%04h: %0d records for the reader, expected 1", tag, overlap_count));
+        return;
+      end
+
+      // Judge the outcome by the cycles the memory saw
+      $display("[%0d] overlap, %s: frame reads from %0d to %0d, frame landed from %0d to %0d, decode of the %s bytes",
+               cycle, label, watch_first_issue[0], watch_last_beat[0], first_landed, all_landed,
+               overlap_name(overlap_outcome));
+      $fflush();
+      if (order == 0 && overlap_outcome != OVERLAP_OLD)
+        fail($sformatf("tag 0x%04h: read before the write, the record is not the old frame's decode", tag));
+      if (order == 1 && overlap_outcome != OVERLAP_NEW)
+        fail($sformatf("tag 0x%04h: read after the write, the record is not the new frame's decode", tag));
+      if (order == 2) begin
+        if (watch_last_beat[0] < first_landed && overlap_outcome != OVERLAP_OLD)
+          fail($sformatf("tag 0x%04h: every frame read came before the frame landed, the record is not the old frame's decode", tag));
+        if (watch_first_issue[0] > all_landed && overlap_outcome != OVERLAP_NEW)
+          fail($sformatf("tag 0x%04h: every frame read came after the frame landed, the record is not the new frame's decode", tag));
+        if (watch_first_issue[0] <= all_landed && watch_last_beat[0] >= first_landed) begin
+          overlap_met++;
+          cover_hit("frame read meets its write");
+        end
+      end
+      if (overlap_outcome == OVERLAP_MIXED) overlap_mixed++;
+      cover_hit($sformatf("overlap reader sees %s bytes", overlap_name(overlap_outcome)));
+    endtask
+
+    // The two orders held, then free rounds with the decode placed later each time
+    task automatic test_write_meets_read();
+      int codes[$];
+      mem_random();
+      clear_errors();
+      release_reads();
+      codes = '{nominal};
+      start(default_setup(), codes);
+      overlap_met = 0;
+      overlap_mixed = 0;
+      overlap_round(0, 0, 0);
+      overlap_round(1, 0, 1);
+      for (int round = 0; round < count_of(12, 6); round++) overlap_round(2, round * count_of(30, 60), round % RINGS);
+      $display("[%0d] overlap: %0d free rounds had frame reads while the frame landed, %0d decodes saw mixed bytes",
+               cycle, overlap_met, overlap_mixed);
+      if (overlap_met == 0) fail("no free round had the decode's frame reads while the encoder's frame landed");
       check_quiet();
     endtask
 
