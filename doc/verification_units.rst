@@ -664,8 +664,9 @@ order table accept        the job table takes descriptors in the effect cycle of
                           write (a descriptor is accepted in the effect cycle)
 ========================  ==================================================================
 
-With seed 7 in the small build the six tests lengthened the run from
-284,695 to 293,713 cycles and passed.
+With seed 7 the six tests lengthened the run from 284,695 to 293,713 cycles
+in the small build, and ``make test TEST=host SEED=7`` passed on both
+builds with them.
 
 Deliberate test bugs in the job table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
