@@ -7,14 +7,19 @@ rtl/core/bal_core_pkg.sv
 rtl/core/bal_slot_pkg.sv
 rtl/enc/bal_encoder_pkg.sv
 rtl/cnp/bal_cnp.sv
+rtl/cnp/bal_cnp_append.sv
 rtl/cnp/bal_cnp_compact.sv
+rtl/cnp/bal_cnp_context.sv
 rtl/cnp/bal_cnp_count.sv
 rtl/cnp/bal_cnp_delay.sv
+rtl/cnp/bal_cnp_divide.sv
+rtl/cnp/bal_cnp_entry.sv
 rtl/cnp/bal_cnp_large.sv
 rtl/cnp/bal_cnp_network.sv
 rtl/cnp/bal_cnp_phase.sv
 rtl/cnp/bal_cnp_presort.sv
 rtl/cnp/bal_cnp_small.sv
+rtl/cnp/bal_cnp_start_line.sv
 rtl/cnp/bal_cnp_switch.sv
 rtl/cnp/bal_ecn.sv
 rtl/common/bal_fifo.sv

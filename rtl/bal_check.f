@@ -2,6 +2,7 @@
 rtl/check/bal_check_pkg.sv
 rtl/check/bal_cnp_chk.sv
 rtl/check/bal_cnp_compact_chk.sv
+rtl/check/bal_cnp_context_chk.sv
 rtl/check/bal_cnp_presort_chk.sv
 rtl/check/bal_cnp_switch_chk.sv
 rtl/check/bal_core_chk.sv

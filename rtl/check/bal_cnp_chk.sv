@@ -15,10 +15,7 @@ module bal_cnp_chk
     input logic                                     out_start,
     input couple_t [DC_MAX-1:0]                     out_couple,
     input logic                                     context_push_valid,
-    input logic                                     context_push_ready,
     input logic    [DC_MAX-1:0][$clog2(DC_MAX)-1:0] context_push_rank,
-    input logic                                     context_pop_ready,
-    input logic                                     context_pop_valid,
     input logic                                     read_first,
     input logic    [DC_MAX-1:0][$clog2(DC_MAX)-1:0] context_pop_rank
 );
@@ -132,10 +129,6 @@ module bal_cnp_chk
   assert property (@(posedge clk) disable iff (!rst_n) order_bad == '0);
   assert property (@(posedge clk) disable iff (!rst_n) repeat_bad == '0);
 
-  // Context queue bounds
-  assert property (@(posedge clk) disable iff (!rst_n) context_push_valid |-> context_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) context_pop_ready |-> context_pop_valid);
-
   // The ranks are a permutation, so the output switch inverts the input switch
   // Count the hits only on a push, the one cycle that the property reads
   always_comb begin
@@ -184,10 +177,7 @@ bind bal_cnp bal_cnp_chk #(
     .out_start         (out_start),
     .out_couple        (out_couple),
     .context_push_valid(start_tap[SWITCH_AT]),
-    .context_push_ready(context_push_ready),
     .context_push_rank (rank),
-    .context_pop_ready (read_last),
-    .context_pop_valid (context_pop_valid),
     .read_first        (read_active && read_index == '0),
-    .context_pop_rank  (context_head.rank)
+    .context_pop_rank  (context_rank)
 );

@@ -19,7 +19,6 @@ module bal_cnp
   localparam int unsigned T = NM + SLOT_EXTRA;
   localparam int unsigned RANK_BITS = $clog2(DC_MAX);
   localparam int unsigned KEY_BITS = LLR_BITS + 1;
-  localparam logic [KEY_BITS-1:0] KEY_CERTAIN_ZERO = KEY_BITS'(LLR_MAX + 1);
 
   // Fixed by the bubble table, which both builds share. The network checks
   // this value at elaboration.
@@ -39,96 +38,53 @@ module bal_cnp
   localparam int unsigned NM_BITS = $clog2(NM);
   localparam int unsigned T_BITS = $clog2(T);
 
-  // Inverse of every field element
-  function automatic logic [GF_SIZE-1:0][GF_BITS-1:0] inverse_lookup();
-    logic [GF_SIZE-1:0][GF_BITS-1:0] inverse;
-    for (int a = 0; a < GF_SIZE; a++) inverse[a] = gf_inv(GF_BITS'(a));
-    return inverse;
-  endfunction
-
-  // Read the inverses from a constant table, so the simulation does not run
-  // the gf_inv chain of every input in every cycle. Both give the same function.
-  localparam logic [GF_SIZE-1:0][GF_BITS-1:0] GF_INVERSE = inverse_lookup();
-
   // Input switch lane
   typedef struct packed {
     logic    certain_zero;
     couple_t couple;
   } lane_t;
 
-  typedef struct packed {
-    logic [DC_MAX-1:0][RANK_BITS-1:0] rank;
-    logic [DC_MAX-1:0][GF_BITS-1:0]   inverse;
-    logic [GF_BITS-1:0]               parity;
-  } context_t;
-
-  logic        [                LATENCY-1:0]                start_q;
-  logic        [                  LATENCY:0]                start_tap;
-  logic        [                 DC_MAX-1:0][  GF_BITS-1:0] coef_q;
-  logic        [                 DC_MAX-1:0]                certain_zero_q;
-  logic        [                 DC_MAX-1:0][  GF_BITS-1:0] coef_now;
-  logic        [                 DC_MAX-1:0]                certain_zero_now;
-  logic                                                     entry_active;
-  logic        [                NM_BITS-1:0]                entry_index;
-  // The compaction phase is read only by the testbench, and the queue status
-  // and count only by the bound checker.
+  logic        [  LATENCY:0]                start_tap;
+  // The compaction phase is read only by the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [                 T_BITS-1:0]                compact_index;
-  logic                                                     compact_last;
-  logic                                                     context_push_ready;
-  logic                                                     context_pop_valid;
-  logic        [$clog2(CONTEXT_DEPTH+1)-1:0]                context_count;
+  logic        [ T_BITS-1:0]                compact_index;
+  logic                                     compact_last;
   /* verilator lint_on UNUSEDSIGNAL */
-  couple_t     [                 DC_MAX-1:0]                weighted;
-  couple_t     [                 DC_MAX-1:0]                weighted_q;
-  couple_t     [                 DC_MAX-1:0]                weighted_d1_q;
-  couple_t     [                 DC_MAX-1:0]                weighted_d2_q;
-  logic        [                GF_BITS-1:0]                parity;
-  logic        [                GF_BITS-1:0]                parity_q;
-  logic        [                 DC_MAX-1:0][ KEY_BITS-1:0] key;
-  logic        [                 DC_MAX-1:0][RANK_BITS-1:0] rank;
-  logic                                                     switch_active;
-  logic        [                 T_BITS-1:0]                switch_index;
-  lane_t       [                 DC_MAX-1:0]                entry_lane;
-  lane_t       [                 DC_MAX-1:0]                sorted_lane;
-  logic        [                 DC_MAX-1:0]                sorted_certain_zero;
-  ecn_couple_t [                 DC_MAX-1:0]                sorted_couple;
-  logic        [                 DC_MAX-1:0]                sorted_certain_zero_q;
-  ecn_couple_t [                 DC_MAX-1:0]                sorted_couple_q;
-  ecn_couple_t [                 DC_MAX-1:0]                network_couple;
-  logic                                                     compact_active;
-  logic                                                     read_active;
-  logic        [                NM_BITS-1:0]                read_index;
-  logic                                                     read_last;
-  couple_t     [                 DC_MAX-1:0]                compact_couple;
-  couple_t     [                 DC_MAX-1:0]                returned_couple;
-  context_t                                                 context_push;
-  context_t                                                 context_head;
-  logic                                                     out_start_q;
-  couple_t     [                 DC_MAX-1:0]                out_couple_q;
-  logic        [                GF_BITS-1:0]                out_parity_q;
+  logic                                     entry_active;
+  logic        [NM_BITS-1:0]                entry_index;
+  logic        [ DC_MAX-1:0][  GF_BITS-1:0] entry_coef;
+  logic        [ DC_MAX-1:0]                entry_certain_zero;
+  couple_t     [ DC_MAX-1:0]                entry_couple;
+  logic        [GF_BITS-1:0]                entry_parity;
+  logic        [ DC_MAX-1:0][ KEY_BITS-1:0] key;
+  logic        [ DC_MAX-1:0][RANK_BITS-1:0] rank;
+  logic                                     switch_active;
+  logic        [ T_BITS-1:0]                switch_index;
+  lane_t       [ DC_MAX-1:0]                entry_lane;
+  lane_t       [ DC_MAX-1:0]                sorted_lane;
+  logic        [ DC_MAX-1:0]                sorted_certain_zero;
+  couple_t     [ DC_MAX-1:0]                sorted_couple;
+  logic        [ DC_MAX-1:0]                appended_certain_zero;
+  ecn_couple_t [ DC_MAX-1:0]                appended_couple;
+  ecn_couple_t [ DC_MAX-1:0]                network_couple;
+  logic                                     compact_active;
+  logic                                     read_active;
+  logic        [NM_BITS-1:0]                read_index;
+  logic                                     read_last;
+  couple_t     [ DC_MAX-1:0]                compact_couple;
+  couple_t     [ DC_MAX-1:0]                returned_couple;
+  logic        [ DC_MAX-1:0][RANK_BITS-1:0] context_rank;
+  logic        [ DC_MAX-1:0][  GF_BITS-1:0] context_inverse;
+  logic        [GF_BITS-1:0]                context_parity;
 
-  // Delay the start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) start_q <= '0;
-    else start_q <= {start_q[LATENCY-2:0], in_start};
-  end
-
-  assign start_tap = {start_q, in_start};
-
-  // Capture coefficients and flags, which are valid with in_start only
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      coef_q         <= '0;
-      certain_zero_q <= '0;
-    end else if (in_start) begin
-      coef_q         <= in_coef;
-      certain_zero_q <= in_certain_zero;
-    end
-  end
-
-  assign coef_now         = in_start ? in_coef : coef_q;
-  assign certain_zero_now = in_start ? in_certain_zero : certain_zero_q;
+  bal_cnp_start_line #(
+      .LENGTH(LATENCY)
+  ) u_start_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_start(in_start),
+      .out_tap (start_tap)
+  );
 
   // Leave open the last-position flags that no step needs
   // verilator lint_off PINCONNECTEMPTY
@@ -144,44 +100,23 @@ module bal_cnp
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // Weight couples, substitute certain zeros
-  always_comb begin
-    for (int k = 0; k < DC_MAX; k++) begin
-      if (certain_zero_now[k]) begin
-        weighted[k].llr = (entry_index == '0) ? '0 : LLR_BITS'(LLR_MAX);
-        weighted[k].sym = GF_BITS'(entry_index);
-      end else begin
-        weighted[k].llr = in_couple[k].llr;
-        weighted[k].sym = gf_mul(in_couple[k].sym, coef_now[k]);
-      end
-    end
-  end
-
-  // Sum the weighted symbols into the parity
-  always_comb begin
-    parity = '0;
-    for (int k = 0; k < DC_MAX; k++) begin
-      if (!certain_zero_now[k]) parity = parity ^ weighted[k].sym;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_start) parity_q <= parity;
-  end
-
-  // Hold couples for the ranks
-  always_ff @(posedge clk) begin
-    if (entry_active) weighted_q <= weighted;
-    weighted_d1_q <= weighted_q;
-    weighted_d2_q <= weighted_d1_q;
-  end
-
-  // Pre-sort on the second LLR, certain-zero inputs last
-  always_comb begin
-    for (int k = 0; k < DC_MAX; k++) begin
-      key[k] = certain_zero_q[k] ? KEY_CERTAIN_ZERO : KEY_BITS'(in_couple[k].llr);
-    end
-  end
+  bal_cnp_entry #(
+      .NM(NM)
+  ) u_entry (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_start        (in_start),
+      .in_coef         (in_coef),
+      .in_certain_zero (in_certain_zero),
+      .in_couple       (in_couple),
+      .in_active       (entry_active),
+      .in_index        (entry_index),
+      .out_coef        (entry_coef),
+      .out_certain_zero(entry_certain_zero),
+      .out_key         (key),
+      .out_couple      (entry_couple),
+      .out_parity      (entry_parity)
+  );
 
   bal_cnp_presort #(
       .KEY_BITS(KEY_BITS)
@@ -209,7 +144,7 @@ module bal_cnp
   // Switch pi(p) to position p
   always_comb begin
     for (int k = 0; k < DC_MAX; k++) begin
-      entry_lane[k] = '{certain_zero: certain_zero_q[k], couple: weighted_d2_q[k]};
+      entry_lane[k] = '{certain_zero: entry_certain_zero[k], couple: entry_couple[k]};
     end
   end
 
@@ -222,28 +157,24 @@ module bal_cnp
       .out_data(sorted_lane)
   );
 
-  // Append four invalid positions
   always_comb begin
     for (int p = 0; p < DC_MAX; p++) begin
       sorted_certain_zero[p] = sorted_lane[p].certain_zero;
-      if (switch_index >= T_BITS'(NM)) begin
-        sorted_couple[p] = '{valid: 1'b0, llr: LLR_BITS'(LLR_MAX), sym: '0};
-      end else begin
-        sorted_couple[p] = '{
-            valid: 1'b1,
-            llr: sorted_lane[p].couple.llr,
-            sym: sorted_lane[p].couple.sym
-        };
-      end
+      sorted_couple[p]       = sorted_lane[p].couple;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (switch_active) begin
-      sorted_certain_zero_q <= sorted_certain_zero;
-      sorted_couple_q       <= sorted_couple;
-    end
-  end
+  bal_cnp_append #(
+      .NM(NM)
+  ) u_append (
+      .clk             (clk),
+      .in_active       (switch_active),
+      .in_index        (switch_index),
+      .in_certain_zero (sorted_certain_zero),
+      .in_couple       (sorted_couple),
+      .out_certain_zero(appended_certain_zero),
+      .out_couple      (appended_couple)
+  );
 
   bal_cnp_network #(
       .T      (T),
@@ -252,8 +183,8 @@ module bal_cnp
       .clk            (clk),
       .rst_n          (rst_n),
       .in_start       (start_tap[NETWORK_AT]),
-      .in_certain_zero(sorted_certain_zero_q),
-      .in_couple      (sorted_couple_q),
+      .in_certain_zero(appended_certain_zero),
+      .in_couple      (appended_couple),
       .out_couple     (network_couple)
   );
 
@@ -294,26 +225,19 @@ module bal_cnp
     );
   end
 
-  // Queue each check's context
-  always_comb begin
-    context_push.rank   = rank;
-    context_push.parity = parity_q;
-    for (int k = 0; k < DC_MAX; k++) context_push.inverse[k] = GF_INVERSE[coef_q[k]];
-  end
-
-  bal_fifo #(
-      .WIDTH($bits(context_t)),
+  bal_cnp_context #(
       .DEPTH(CONTEXT_DEPTH)
   ) u_context (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(start_tap[SWITCH_AT]),
-      .push_ready(context_push_ready),
-      .push_data (context_push),
-      .pop_valid (context_pop_valid),
-      .pop_ready (read_last),
-      .pop_data  (context_head),
-      .count     (context_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (start_tap[SWITCH_AT]),
+      .push_rank  (rank),
+      .push_coef  (entry_coef),
+      .push_parity(entry_parity),
+      .pop_ready  (read_last),
+      .pop_rank   (context_rank),
+      .pop_inverse(context_inverse),
+      .pop_parity (context_parity)
   );
 
   // Switch back and divide
@@ -321,31 +245,24 @@ module bal_cnp
       .WIDTH    ($bits(couple_t)),
       .TO_SORTED(1'b0)
   ) u_output_switch (
-      .in_rank (context_head.rank),
+      .in_rank (context_rank),
       .in_data (compact_couple),
       .out_data(returned_couple)
   );
 
-  always_ff @(posedge clk) begin
-    if (read_active) begin
-      for (int k = 0; k < DC_MAX; k++) begin
-        out_couple_q[k].llr <= returned_couple[k].llr;
-        out_couple_q[k].sym <= gf_mul(returned_couple[k].sym, context_head.inverse[k]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_active && read_index == '0) out_parity_q <= context_head.parity;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_start_q <= 1'b0;
-    else out_start_q <= read_active && (read_index == '0);
-  end
-
-  assign out_start  = out_start_q;
-  assign out_couple = out_couple_q;
-  assign out_parity = out_parity_q;
+  bal_cnp_divide #(
+      .NM(NM)
+  ) u_divide (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_active(read_active),
+      .read_index (read_index),
+      .in_couple  (returned_couple),
+      .in_inverse (context_inverse),
+      .in_parity  (context_parity),
+      .out_start  (out_start),
+      .out_couple (out_couple),
+      .out_parity (out_parity)
+  );
 
 endmodule

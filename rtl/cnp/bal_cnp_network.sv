@@ -103,18 +103,19 @@ module bal_cnp_network
     $error("bal_cnp_network: LATENCY %0d, bubble table gives %0d", LATENCY, latest_out_time());
   end
 
-  logic    [LATENCY-1:0] start_q;
-  logic    [  LATENCY:0] start_tap;
-  stream_t               forward_stream [  LAST];
-  stream_t               backward_stream[1:LAST];
+  logic    [LATENCY:0] start_tap;
+  stream_t             forward_stream [  LAST];
+  stream_t             backward_stream[1:LAST];
 
   // Delay the start per ECN
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) start_q <= '0;
-    else start_q <= {start_q[LATENCY-2:0], in_start};
-  end
-
-  assign start_tap             = {start_q, in_start};
+  bal_cnp_start_line #(
+      .LENGTH(LATENCY)
+  ) u_start_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_start(in_start),
+      .out_tap (start_tap)
+  );
 
   // Feed the chain ends
   assign forward_stream[0]     = '{certain_zero: in_certain_zero[0], couple: in_couple[0]};

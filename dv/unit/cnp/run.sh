@@ -33,7 +33,7 @@ if [ ${#cnp_files[@]} -eq 0 ]; then
   exit 1
 fi
 checkers=()
-for name in bal_cnp_chk bal_cnp_compact_chk bal_cnp_presort_chk bal_cnp_switch_chk bal_ecn_chk; do
+for name in bal_cnp_chk bal_cnp_compact_chk bal_cnp_context_chk bal_cnp_presort_chk bal_cnp_switch_chk bal_ecn_chk; do
   [ -f "$root/rtl/check/$name.sv" ] && checkers+=("$root/rtl/check/$name.sv")
 done
 
