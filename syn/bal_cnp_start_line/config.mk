@@ -1,0 +1,17 @@
+# Check start delay line
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+# The processor's line is 58 stages and the network's 49, in both builds.
+# The network's is the same shift register cut short, so the longer one
+# stands for both.
+export DESIGN_NAME = bal_cnp_start_line
+export VERILOG_TOP_PARAMS = LENGTH 58
+
+# Draw the die at 15 %, so the core of about 26 um2 of cells spans two
+# pitches of the 5.4 um power stripes on M5 and M6
+export CORE_UTILIZATION = 15
+export PLACE_DENSITY = 0.50
+
+# Declare the flow's peak memory for the layout runner
+BAL_PEAK_GB = 3.5
