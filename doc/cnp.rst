@@ -17,20 +17,21 @@ A check flows through these blocks, all in ``rtl/cnp``.
 =======================  =======================  =====================================================
 Block                    Module                   Function
 =======================  =======================  =====================================================
-Entry                    ``bal_cnp``              weighting by the edge coefficient, certain-zero
-                                                  substitution, parity
+Entry                    ``bal_cnp_entry``        weighting by the edge coefficient, certain-zero
+                                                  substitution, parity, pre-sort keys
 Pre-sort                 ``bal_cnp_presort``      rank of every input by (second LLR, input index)
 Rank count               ``bal_cnp_count``        one per input in ``bal_cnp_presort``, the number
                                                   of inputs ordered ahead of it
-Input switch             ``bal_cnp_switch``       input pi(p) to sorted position p, four invalid
-                                                  positions appended in ``bal_cnp``
+Input switch             ``bal_cnp_switch``       input pi(p) to sorted position p
+Append                   ``bal_cnp_append``       four invalid positions appended to every sorted
+                                                  stream, registered into the network
 Network                  ``bal_cnp_network``      3 x 22 ``bal_ecn`` and the delay lines that align
                                                   their inputs
 Compaction               ``bal_cnp_compact``      valid positions of each V_p before its cut, padding
-Output switch            ``bal_cnp_switch``       V_p back to input pi(p), division by the
-                                                  coefficient in ``bal_cnp``
-Context queue            ``bal_fifo``             ranks, inverse coefficients and parity of every
-                                                  check in flight
+Output switch            ``bal_cnp_switch``       V_p back to input pi(p)
+Division                 ``bal_cnp_divide``       division by the coefficient, output registers
+Context queue            ``bal_cnp_context``      ranks, inverse coefficients and parity of every
+                                                  check in flight, in a ``bal_fifo``
 =======================  =======================  =====================================================
 
 Both switches are instances of ``bal_cnp_switch``, which takes the rank
@@ -40,13 +41,15 @@ Otherwise it gives input k the value at position rank(k) through a 24-to-1
 multiplexer. The output switch reads the ranks from the context queue, so a
 check in the network never sees the ranks of the next one. The inverse
 coefficients pushed into the queue are read from a 64-entry constant table,
-which ``bal_cnp`` computes with ``gf_inv`` at elaboration.
+which ``bal_cnp_context`` computes with ``gf_inv`` at elaboration.
 
 ``bal_cnp_network`` holds the bubble table and the constant functions that
 place every ECN in time. It checks at elaboration that the network latency
 assumed by ``bal_cnp`` (49 cycles) matches the table. ``bal_cnp_phase`` is the
 position counter used by each block, and ``bal_cnp_delay`` is a plain shift
-register.
+register. ``bal_cnp_start_line`` delays ``in_start`` to every stage, once in
+``bal_cnp`` (58 stages) and once in the network (49). ``bal_cnp`` and
+``bal_cnp_network`` hold nothing but the wiring between these blocks.
 
 A certain-zero (CZ) input is replaced on entry by the certain-zero message
 itself, unweighted. Every ECN passes the other stream through unchanged when
@@ -239,9 +242,9 @@ Assertions
 ``bal_cnp_chk`` checks that checks start at least T cycles apart, that
 ``out_start`` follows ``in_start`` by exactly ``LATENCY`` cycles, that every
 output with a nonzero coefficient starts at LLR 0, is sorted and has distinct
-symbols, that the context queue neither overflows nor runs dry, that the
-ranks form a permutation, and that the output switch reads the ranks the input
-switch used. ``bal_cnp_presort_chk`` checks that the order matrix equals the
+symbols, that the ranks form a permutation, and that the output switch reads
+the ranks the input switch used. ``bal_cnp_context_chk`` checks that the
+context queue neither overflows nor runs dry. ``bal_cnp_presort_chk`` checks that the order matrix equals the
 (key, input index) order one cycle after a check enters and is a strict total
 order, that an input whose row of the matrix is contained in another's counts
 fewer inputs ahead (in that same cycle, the only one in which the matrix

@@ -336,43 +336,53 @@ harden the same shapes as their blocks. ``make gls`` takes the same list.
 Every unit is laid out at a placement density of 0.50 and, unless its
 configuration says otherwise, at 30 % utilization.
 
-=======================  ================  ==========================================
-Unit                     Module            Parameters (small)
-=======================  ================  ==========================================
-bal_ecn_1x1              bal_ecn           T = 16, 1 x 1 bubbles
-bal_ecn_1x2              bal_ecn           T = 16, 1 x 2 bubbles
-bal_ecn_2x2              bal_ecn           T = 16, 2 x 2 bubbles
-bal_vnp                  own name          NM = 12
-bal_cnp_presort          own name          none
-bal_cnp_compact          own name          NM = 12
-bal_llr_gen              own name          NM = 12, SYMS = 1
-bal_loader_fetch         own name          WORDS = 36, at 15 % utilization
-bal_loader_gather        own name          BUILD small
-bal_loader_sweep         own name          BUILD small, four bal_llr_gen blocks
-bal_output               own name          BUILD small
-bal_iter_ctrl            own name          BUILD small
-bal_addr_gen             own name          BUILD small
-bal_slot_read            own name          BUILD small
-bal_slot_decide          own name          BUILD small, at 20 % and a density of 0.35
-bal_slot_write           own name          BUILD small, 24 bal_ram_1r1w blocks
-bal_slot_align           own name          BUILD small, 24 bal_ram_1r1w blocks
-bal_ram_1r1w_48x64       bal_ram_1r1w      WIDTH = 48, DEPTH = 64
-bal_ram_1r1w_24x64       bal_ram_1r1w      WIDTH = 24, DEPTH = 64
-bal_ram_1r1w_24x16       bal_ram_1r1w      WIDTH = 24, DEPTH = 16
-bal_dec_mem              own name          BUILD small, 96 bal_ram_1r1w blocks
-bal_chd_mem              own name          BUILD small, 24 bal_ram_1r1w blocks
-bal_c2v_mem              own name          BUILD small
-bal_intr_mem             own name          BUILD small
-bal_regs                 own name          BUILD small
-bal_ring_fetch           own name          none
-bal_job_table_8          bal_job_table     BUILD small, ENTRIES = 8
-bal_job_dispatch         own name          BUILD small, ENTRIES = 64
-bal_job_usage            own name          none
-bal_cpl_writer           own name          none
-bal_stats                own name          BUILD small
-bal_dma_1                bal_dma           CLIENTS = 1
-bal_encoder_*            own name          none (setup, unpack, output, chain)
-=======================  ================  ==========================================
+=========================  ================  ==========================================
+Unit                       Module            Parameters (small)
+=========================  ================  ==========================================
+bal_ecn_1x1                bal_ecn           T = 16, 1 x 1 bubbles
+bal_ecn_1x2                bal_ecn           T = 16, 1 x 2 bubbles
+bal_ecn_2x2                bal_ecn           T = 16, 2 x 2 bubbles
+bal_vnp                    own name          NM = 12
+bal_cnp_presort            own name          none
+bal_cnp_compact            own name          NM = 12
+bal_cnp_start_line         own name          LENGTH = 58, at 15 % utilization
+bal_cnp_entry              own name          NM = 12
+bal_cnp_switch_to_sorted   bal_cnp_switch    WIDTH = 13, TO_SORTED = 1
+bal_cnp_switch_to_input    bal_cnp_switch    WIDTH = 12, TO_SORTED = 0
+bal_cnp_append             own name          NM = 12
+bal_cnp_context            own name          DEPTH = 5
+bal_cnp_divide             own name          NM = 12
+bal_cnp_phase_nm           bal_cnp_phase     LENGTH = 12, at 3 % utilization
+bal_cnp_phase_slot         bal_cnp_phase     LENGTH = 16, at 3 % utilization
+bal_cnp_delay_46           bal_cnp_delay     WIDTH = 14, DELAY = 46
+bal_llr_gen                own name          NM = 12, SYMS = 1
+bal_loader_fetch           own name          WORDS = 36, at 15 % utilization
+bal_loader_gather          own name          BUILD small
+bal_loader_sweep           own name          BUILD small, four bal_llr_gen blocks
+bal_output                 own name          BUILD small
+bal_iter_ctrl              own name          BUILD small
+bal_addr_gen               own name          BUILD small
+bal_slot_read              own name          BUILD small
+bal_slot_decide            own name          BUILD small, at 20 % and a density of 0.35
+bal_slot_write             own name          BUILD small, 24 bal_ram_1r1w blocks
+bal_slot_align             own name          BUILD small, 24 bal_ram_1r1w blocks
+bal_ram_1r1w_48x64         bal_ram_1r1w      WIDTH = 48, DEPTH = 64
+bal_ram_1r1w_24x64         bal_ram_1r1w      WIDTH = 24, DEPTH = 64
+bal_ram_1r1w_24x16         bal_ram_1r1w      WIDTH = 24, DEPTH = 16
+bal_dec_mem                own name          BUILD small, 96 bal_ram_1r1w blocks
+bal_chd_mem                own name          BUILD small, 24 bal_ram_1r1w blocks
+bal_c2v_mem                own name          BUILD small
+bal_intr_mem               own name          BUILD small
+bal_regs                   own name          BUILD small
+bal_ring_fetch             own name          none
+bal_job_table_8            bal_job_table     BUILD small, ENTRIES = 8
+bal_job_dispatch           own name          BUILD small, ENTRIES = 64
+bal_job_usage              own name          none
+bal_cpl_writer             own name          none
+bal_stats                  own name          BUILD small
+bal_dma_1                  bal_dma           CLIENTS = 1
+bal_encoder_*              own name          none (setup, unpack, output, chain)
+=========================  ================  ==========================================
 
 The RAM shapes take their parameters from their instances: 48 x 64 is the
 delay buffer of each of the 24 columns of the slot write and align stages,
@@ -542,17 +552,38 @@ configurations do not nest.
 
 The other units are too large to lay out whole, so ``make synth`` covers
 them. ``bal_cnp`` with its 66 elementary check nodes synthesizes to about
-495,000 cells in the small build, so its three elementary check node
-shapes are laid out in its place. Its pre-sorter (``bal_cnp_presort``,
-7,941 cells) and the compaction of one input (``bal_cnp_compact``, 447
-cells, 24 in a processor) are laid out alone. The rest of its own logic is
-not: the processor's weighting, division and context FIFO (18,652 cells),
-its two switches (19,407 cells, combinational, with no clock of their own),
-its four phase counters (29 cells each) and the network's delay lines
-(20,353 cells, flip-flops only). The network holds its 66 nodes as one
-module in three shapes, and the flow's hierarchical mode hardens one
-abstract per module name, so neither the network nor the processor can
-take the nodes as blocks. ``bal_core`` of the small build, with its 96 VNP
+495,000 cells in the small build, so it is laid out as its parts, each
+alone at the small build's parameters. The processor and its network hold
+only the wiring between their parts (one tie cell each in the flow's
+synthesis), so neither has a run. The three elementary check node shapes
+are laid out in place of the 66 nodes, and the flow's synthesis step gives
+these cell counts for the other parts:
+
+============================  ======  =====================================================
+Unit                          Cells   Part
+============================  ======  =====================================================
+``bal_cnp_start_line``        118     start delay line, 58 stages (the network's has 49)
+``bal_cnp_entry``             5,091   weighting, certain-zero substitution, parity, keys
+``bal_cnp_presort``           7,941   pre-sort with its rank counters
+``bal_cnp_switch_to_sorted``  7,413   input switch
+``bal_cnp_append``            1,224   sorted streams with their four invalid positions
+``bal_cnp_delay_46``          658     deepest of the network's 86 delay lines
+``bal_cnp_compact``           447     compaction of one stream, 24 in a processor
+``bal_cnp_context``           10,249  context FIFO of five checks and the inverse table
+``bal_cnp_switch_to_input``   11,166  output switch
+``bal_cnp_divide``            2,814   division and output registers
+``bal_cnp_phase_nm``          30      phase counter over NM, two in a processor
+``bal_cnp_phase_slot``        29      phase counter over T, two in a processor
+============================  ======  =====================================================
+
+The switches are combinational and have no clock port, so only their port
+to port paths are timed, against the port clock. Every delay line is a
+shift register of one flip-flop per stage and bit, so the deepest of the
+network's 51 shapes (14 bits, 46 stages) stands for all of them, and the
+processor's start line for the network's shorter one. The phase counters
+and the start line are drawn at 3 % and 15 % utilization, so that even
+these few cells have a core two power stripe pitches (5.4 um) wide.
+``bal_core`` of the small build, with its 96 VNP
 lanes and four check node processors, synthesizes to about 4.6 million
 cells.
 

@@ -135,8 +135,16 @@ implementation chapter (Layout results).
 | `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
 | `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
-| `bal_cnp` own logic (weighting, division, context FIFO), its two switches (`bal_cnp_switch`) and four phase counters (`bal_cnp_phase`) | 18,652, 19,407 and 116 flow | none | not laid out, see the note below |
-| `bal_cnp_network` own logic, its delay lines (`bal_cnp_delay`) | 20,353 flow | none | not laid out, see the note below |
+| `bal_cnp` own logic | 1 flow (37 instances) | none | wiring only |
+| `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | configured, not run |
+| `bal_cnp_entry`: weighting, certain-zero substitution, parity and pre-sort keys | 5,091 flow | `bal_cnp_entry`, `NM = 12` | configured, not run |
+| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | configured, not run |
+| `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | configured, not run |
+| `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | configured, not run |
+| `bal_cnp_divide`, division and output registers | 2,814 flow | `bal_cnp_divide`, `NM = 12` | configured, not run |
+| `bal_cnp_phase`, two over n_m couples (entry, read) and two over T positions (switch, compaction) | 30 and 29 flow | `bal_cnp_phase_nm`, `LENGTH = 12`, and `bal_cnp_phase_slot`, `LENGTH = 16` | configured, not run |
+| `bal_cnp_network` own logic | 1 flow (179 instances) | none | wiring only |
+| `bal_cnp_delay`, 51 shapes of 13 or 14 bits and 1 to 46 stages in the network (21,166 flip-flops) | 658 flow at 14 x 46 | `bal_cnp_delay_46`, `WIDTH = 14`, `DELAY = 46`, the deepest line | configured, not run |
 | `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | hold at BC -2.9 ps in its first run under this budget, laid out alone; its second run was killed in detailed routing when the machine ran out of memory (known issue 4) |
 | `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision, its second attempt under this budget |
 | `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | stopped in detailed routing in its first run under this budget, configured with cell padding and not run (known issue 4) |
@@ -184,11 +192,12 @@ implementation chapter (Layout results).
 funnels) at its full size, and the engines and arbiters at one client. The
 DMA's own logic outside its engines is 33 cells (flow).
 
-Three parents are not laid out. The flow's hierarchical mode names a block
-after its module and hardens one abstract per block, and the check node
-processor's network holds its 66 elementary nodes as one module in three
-shapes, so neither the network nor `bal_cnp` can take them as blocks, and
-the network with its nodes is far past 40,000 cells. The loader would take
+The check node processor and its network hold only wiring between their
+parts (one tie cell each in the flow's synthesis), so neither needs a run
+of its own. Each part with logic has a configuration of its own, and the
+66 elementary nodes are laid out in their three shapes.
+
+Two parents are not laid out. The loader would take
 its sweep as a block that is itself a hierarchical run, and the
 configurations do not nest. The encoder would take its accumulator as a
 block, which has no shape under 40,000 cells yet.
@@ -321,8 +330,7 @@ issue 16).
    how many flows run at once on the 23 GB machine, so `make pnr
    BUILD=small` over the whole table takes longer than one working stretch
    on this machine. These
-   have no layout configuration: `bal_cnp`'s own logic, its switches and
-   its network's delay lines, `bal_loader`'s own logic, `bal_encoder`'s
+   have no layout configuration: `bal_loader`'s own logic, `bal_encoder`'s
    own logic, `bal_encoder_accum`'s own logic and `bal_recovery`'s own
    logic.
    `make gls BUILD=small` over the whole table has not been run, because
