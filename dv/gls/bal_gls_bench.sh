@@ -42,7 +42,7 @@ case $bench in
     for file in rtl/cnp/*.sv; do
       [ "$file" = rtl/cnp/bal_ecn.sv ] || sources+=("$file")
     done
-    sources+=(rtl/check/bal_cnp_chk.sv rtl/check/bal_cnp_compact_chk.sv rtl/check/bal_cnp_presort_chk.sv
+    sources+=(rtl/check/bal_cnp_chk.sv rtl/check/bal_cnp_context_chk.sv rtl/check/bal_cnp_compact_chk.sv rtl/check/bal_cnp_presort_chk.sv
               rtl/check/bal_cnp_switch_chk.sv dv/model/bal_model_dpi_pkg.sv dv/gls/bal_ecn_gls.sv
               dv/unit/cnp/bal_cnp_tb.sv)
     # Build the 66 gate-level nodes as three hierarchical blocks, because the
@@ -94,7 +94,7 @@ case $bench in
         *) sources+=("$file") ;;
       esac
     done
-    sources+=(rtl/check/bal_fifo_chk.sv rtl/check/bal_vnp_chk.sv rtl/check/bal_cnp_chk.sv rtl/check/bal_core_chk.sv
+    sources+=(rtl/check/bal_fifo_chk.sv rtl/check/bal_vnp_chk.sv rtl/check/bal_cnp_chk.sv rtl/check/bal_cnp_context_chk.sv rtl/check/bal_core_chk.sv
               rtl/check/bal_iter_ctrl_chk.sv rtl/check/bal_loader_chk.sv rtl/check/bal_output_chk.sv rtl/check/bal_first_edge.sv
               dv/unit/core/bal_core_tb.sv)
     dpi=(dv/unit/core/bal_core_dpi.c)
