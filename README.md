@@ -245,9 +245,8 @@ commit bound, on an eight-core machine shared with other runs.
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, a feature not
-yet built or a known weakness of the checks. The failing tests are listed by
-name in `dv/tests/known_issues.txt`, which lists `abort_slverr_encode` (known
-issue 16).
+yet built or a known weakness of the checks. A failing test is listed by
+name in `dv/tests/known_issues.txt`, which lists none at this revision.
 
 1. CI runs `throughput_hard` with 16 jobs, not the 500 of target 2. The
    500-job runs (`make test TEST=throughput_hard THROUGHPUT_JOBS=500
@@ -450,18 +449,3 @@ issue 16).
     abort and the aborted job's record instead. No test checks a job's
     data write meeting another job's read of the same bytes, whose order
     is free.
-16. `abort_slverr_encode` fails on the small build (seed 7). The interface
-    specification (Abort at the ports) gives AXI_ERROR to every job whose
-    source beats or output write responses include an error response,
-    whether it comes before or after the abort. The test aborts an ENCODE
-    job whose source answers SLVERR before the first SLVERR beat, and again
-    after one whole burst was answered SLVERR while two bursts are held.
-    Both jobs complete ABORTED. The third order, the abort after the last
-    source beat with the record held by a stopped completion writer,
-    completes AXI_ERROR as the rule gives. The encoder returns ABORTED for
-    an abort before the last beat of its input even when the drained beats
-    had an error response, and its unit bench expects that, so both must
-    change. The decode path already follows the rule (`abort_slverr_decode`,
-    `abort_slverr_recover`). The test stays listed for the large
-    build too, which has the same encoder and has not run the changed
-    test.
