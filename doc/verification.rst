@@ -705,6 +705,10 @@ recover_timeouts        one RECOVER through every rung of the ladder with RR_TIM
                         the model, come after the seven waits and within the ladder bound
 write_meets_read        an ENCODE job writes its frame over bytes that a DECODE_HARD job in
                         flight reads, described under Ordering rows and their tests
+slverr_output           the destination after an AXI error, described under Ordering rows and
+                        their tests
+halt_bursts             no AXI address after the cycle after the effect cycle of a HALT write,
+                        described under Ordering rows and their tests
 ======================  =========================================================================
 
 Corner cases
@@ -840,6 +844,19 @@ job's read of the same bytes        old bytes' result, with the decode's reads h
                                     rounds a decode whose reads all came before or after the frame landed
                                     must give that result, and one whose reads met the landing may give
                                     either or that of a mix. Each job has one record
+HALT set and a new burst            ``halt_bursts``: HALT written 0 to 7 cycles after core 0 takes a job,
+                                    with every address taken in the cycle it is offered and the write
+                                    responses held from the handshake on. No read or write address may be
+                                    taken after the cycle after the effect cycle, every burst completes,
+                                    and every job then runs to the model's record. Host ``order halt
+                                    request`` holds the re-read port to the same bound
+AXI error response and a job's      ``slverr_output``: a read error on the first source byte of a
+output                              DECODE_HARD and of an ENCODE job, and a write error on the first and
+                                    on the last output byte of two decodes of a frame whose error-free
+                                    decode is the reference. The read error jobs write no destination byte,
+                                    and every output byte 512 or more bytes from the failing byte holds the
+                                    reference output. ``slverr_read`` and ``slverr_write`` check only the
+                                    status
 reset and traffic                   ``reset_traffic``: reset with jobs in flight, twice, after which a
                                     record of a discarded job would name a tag with no job and fail, and
                                     register accesses from the first cycle after the reset. Every test:
@@ -953,6 +970,38 @@ the ENCODE job's record is offered once its last output burst has been
 issued, before that burst's write response. The write-first round then lets
 the decode read before the frame has landed, and its record is not the new
 frame's.
+
+``slverr_output`` decodes a noisy frame of the nominal code without errors
+first, and its checked output is the reference. Two more decodes of the
+same frame (``tb_job_decode_at``) then get an SLVERR on the first and on the
+last byte of their destination. A burst holds at most 512 bytes, so every
+byte 512 or more bytes away from the failing one is in a burst answered OKAY
+and must hold the reference output. A DECODE_HARD and an ENCODE job with an
+SLVERR on the first byte of their source must write no byte of their
+destination. All four records must be AXI_ERROR. The test can fail on a
+one-line fault in the DMA write client that ends a request's bursts at its
+first error response, or on one that lets a job with a read error reach its
+output stage. Neither has been planted. ENCODE output after a write error is
+not checked, because the model gives no second encoder job with the same
+source.
+
+``halt_bursts`` runs 16 trials (8 in the short form) with the memory taking
+every address in the cycle it is offered. Each trial submits four jobs and
+writes CTRL with HALT from 2 to 9 cycles after core 0 takes a job, so that
+the write meets the start of a frame load. The bench drives this write itself
+and notes its handshake cycle. Write responses are held from then on, so the
+count of outstanding write bursts can only rise, and a rise is a write
+address taken. The first read address after the cycle after the effect cycle
+is noted by a read watch over the whole address space. For 400 cycles no
+address of either kind may be taken, and once the responses are let go
+every burst must complete with no address taken for 300 more cycles. HALT is
+then cleared and every job must end with the model's record. A write response
+handed over in the cycle of a new write address would hide that address. In
+the small build with seed 7, 5 of the 16 trials had the frame load's first
+read address in the effect cycle or the cycle after it, and in the trials
+that wrote HALT one or more cycles earlier no address followed. A fault that
+lets the DMA see HALT one cycle later fails the trials whose load would start
+two cycles after the effect cycle. It has not been planted.
 
 On the design, ``abort_load_overlap`` and ``recover_abort_error`` pass in
 the small build with seed 7, in the full and the short form, and

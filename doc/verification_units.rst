@@ -329,6 +329,34 @@ order slot accept             SLOT_COMMIT with CLEAR for the slot of a descripto
                               and the job ABORTED with INVALID and never dispatched
 order table accept            the same with a write to the LLR table of a DECODE_SOFT descriptor:
                               refused and the old word kept, or taken and the new word read back
+order halt request            HALT set as a RECOVER job's first request comes up, with the offer
+                              aimed from one cycle before the write's handshake to four after
+                              it: no request rises after the cycle after the effect cycle while
+                              HALT is set, an offered request is accepted while HALT is set, an
+                              offer aimed later is held back in some trial, and it follows once
+                              HALT is cleared
+order weight visit            SQ_WEIGHT of ring 0 written while the first fetch of a visit of 12
+                              is held at its last beat: with 2 the visit still fetches 12, ring
+                              2's visit follows and the later visits of ring 0 fetch at most 2
+                              at a time, with 0 the visit ends with the held fetch, ring 2 is
+                              fetched and ring 0's HEAD stays at 8 until its weight is set again
+order ladder offer            a ladder ended by an error answer to read 1 of rung 1 while read 2
+                              is offered and not taken: the request stays offered with its fields
+                              for 1,500 cycles, the record has RR_ERROR at rung 1, and read 2's
+                              answer, once the request is taken, is counted in RR_STALE and its
+                              buffer released
+order two ladders             two RECOVER jobs whose requests wait together, in six trials: each
+                              job requests reads 0, 1 and 2 once and in read order, each of its
+                              three buffers is released once and after its last result, and each
+                              job has one record. The orders of requests, releases and records
+                              are counted and printed, not checked
+order ring resize             SQ_BASE_LO, SQ_BASE_HI and SQ_SIZE written while ring 0's fetch is
+                              held at its last beat are refused and change nothing. SQ_SIZE is
+                              then written from three cycles before the last beat to two after
+                              the later of the acceptance and the HEAD move: refused when the
+                              effect cycle is at or before the last beat, taken when it follows
+                              both, either in between, HEAD and TAIL 0 after a taken write, and
+                              the descriptor runs once
 register readback             ring, interrupt enable and staging registers, HI counter words
 reset                         the reset sequence in mid-traffic, reset values, then traffic
                               and a full completion ring
@@ -427,9 +455,10 @@ register read and write               ``order read write``        one response e
 two register writes                   ``order write pair``        responses in the order of the writes, the later
                                                                   write wins, a commit sees the staging before it
                                                                   only. The slave took one write at a time
-HALT set and a new re-read request    ``recover halt``            the offered request is accepted and no other for
-                                                                  1,000 cycles. The cycle after the effect cycle is
-                                                                  not aimed at, and the DMA requests are not checked
+HALT set and a new re-read request    ``order halt request``,     no offer after the cycle after the effect cycle,
+                                      ``recover halt``,           an offered request accepted, one aimed later held
+                                      ``halt_bursts``             back. ``recover halt``: no other request for 1,000
+                                      (subsystem)                 cycles. ``halt_bursts`` checks the AXI addresses
 ERR_STATUS clear and a new error      ``order error clear``,      CPL and FETCH read 1 after a clear whose effect
                                       ``order error cycles``      cycle or a later one holds the error and 0 after an
                                                                   earlier error, IRQ_STATUS.ERR follows FETCH
@@ -443,9 +472,12 @@ doorbell on a stopped ring            ``order doorbell stopped``  a doorbell aft
                                       (subsystem)                 ``slverr_desc`` also restarts a failing ring
 SQ_ERROR write while the ring is not  ``order idle restart``,     OKAY and no change, an error in the effect cycle or
 stopped                               ``order error cycles``      before is restarted and a later one stops the ring
-SQ_BASE or SQ_SIZE and a fetch        ``registers``, ``resize``   SQ_SIZE and SQ_BASE_LO refused with three
-                                                                  descriptors not fetched, SQ_SIZE taken once HEAD
-                                                                  has reached TAIL. Never with a fetch in flight
+SQ_BASE or SQ_SIZE and a fetch        ``order ring resize``,      refused with a fetch held at its last beat or an
+                                      ``registers``, ``resize``   effect cycle up to that beat, taken after the
+                                                                  acceptance and HEAD move. ``registers``: refused
+                                                                  with three descriptors not fetched
+SQ_WEIGHT write and a visit of that   ``order weight visit``      the visit keeps its count of 12 after a write of 2,
+ring                                                              later visits fetch 2, and weight 0 ends the visit
 descriptors and a full job table      ``order full table``        no fetch request while 64 jobs are held, and the
                                                                   descriptors fetched never exceed the entries freed
 slot write and a job naming the slot  ``order slot accept``,      refused for a job accepted up to the handshake,
@@ -470,6 +502,13 @@ request                                                           value and one 
                                                                   Earlier cycles are not tried
 RECOVER job and 32 held entries       ``order entries held``      no request and no timeout while every entry is
                                                                   held, then the freed entry is taken
+ladder end and a request offered on   ``order ladder offer``      the request stays offered with its fields, the
+``rr_req_*``                                                      record has the error, and the answer is stale and
+                                                                  released
+re-read requests of two jobs          ``order two ladders``       each job's reads requested once and in read order,
+                                                                  the order between the jobs counted, not checked
+two buffer releases, or a release     ``order two ladders``       every buffer released once and after its job's last
+and a record                                                      result, one record each, the orders counted
 release and ``rr_rel_ready`` low      ``order release full``      releases queue, ``rr_rsp_ready`` low only with 16
                                                                   taken, every buffer released once. The flash model
                                                                   also drops ``rr_rel_ready`` at random in every test
@@ -518,6 +557,19 @@ read them as follows:
   the response cycle would fail it with the move in the effect cycle. In the
   design a move in the handshake cycle was cleared and one in the effect cycle
   was counted.
+* ``order halt request`` counts a request as rising in the first cycle in
+  which ``rr_req_valid`` is high after a cycle in which it was low or its
+  request was taken. In the design the request came 5 cycles after the
+  descriptor's last beat, and an offer aimed at the cycle after the effect
+  cycle still rose there, while offers aimed later were held until HALT was
+  cleared.
+* ``order ring resize`` takes a fetch as ended in the later of the cycle in
+  which its descriptor is accepted and the cycle in which
+  ``fetch_regs_sq_head`` shows HEAD at TAIL. The interface specification
+  gives no cycle in which a fetch stops being in flight, so a write whose
+  effect cycle comes after the last beat and up to that cycle may be taken or
+  refused. In the design both came one cycle after the last beat, and a
+  write whose effect cycle was that cycle was taken.
 * The counter update of an event is not seen. ``order statistics read``
   checks only the two ends that the rule fixes. In the design a move one cycle
   before the handshake was seen and one in the handshake cycle was not.

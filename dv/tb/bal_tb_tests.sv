@@ -79,6 +79,8 @@ package bal_tb_tests_pkg;
         "fer_rtl": test_fer_rtl();
         "stats": test_stats();
         "write_meets_read": test_write_meets_read();
+        "slverr_output": test_slverr_output();
+        "halt_bursts": test_halt_bursts();
         default: known = 0;
       endcase
     endtask
@@ -2072,6 +2074,234 @@ package bal_tb_tests_pkg;
       $display("[%0d] overlap: %0d free rounds had frame reads while the frame landed, %0d decodes saw mixed bytes",
                cycle, overlap_met, overlap_mixed);
       if (overlap_met == 0) fail("no free round had the decode's frame reads while the encoder's frame landed");
+      check_quiet();
+    endtask
+
+
+    // ------------------------------------------------------------------
+    // Destination after an AXI error
+
+    // Compare the destination of one job with that of a reference job decoding the same frame,
+    // over the bytes from first up to but not including last, and return the mismatches
+    function automatic int dst_differs(int handle, int reference, int first, int last);
+      int count;
+      count = 0;
+      for (int i = first; i < last; i++) begin
+        int got;
+        int want;
+        got  = tb_mem_read32(tb_job_dst(handle) + longint'(i)) & 'hFF;
+        want = tb_mem_read32(tb_job_dst(reference) + longint'(i)) & 'hFF;
+        if (got != want) count++;
+      end
+      return count;
+    endfunction
+
+    // A read error leaves the destination unwritten, and after a write error every output burst has
+    // been issued and the bursts answered OKAY hold the output
+    task automatic test_slverr_output();
+      int codes[$];
+      int reference;
+      int read_victims[$];
+      int write_victims[$];
+      int bytes;
+      int errors_at_start;
+      mem_random();
+      clear_errors();
+      codes = '{nominal};
+      start(default_setup(), codes);
+
+      // Decode a frame normally, so its checked output is the reference
+      reference = make_decode(nominal, random_errors(nominal, 1), 32, random_align());
+      submit_job(0, reference, nominal, 0, 0);
+      finish_phase("reference decode");
+      bytes = tb_job_dst_bytes(reference);
+      $display("[%0d] slverr output: reference decode of %0d output bytes in", cycle, bytes);
+
+      // Read errors on the first beat of a decode's and an encode's source
+      read_victims.push_back(make_decode(nominal, random_errors(nominal, 1), random_align(), random_align()));
+      read_victims.push_back(tb_job_encode(nominal, slot_of(nominal), random_align(), random_align()));
+      set_read_error(0, tb_job_src(read_victims[0]), 1);
+      set_read_error(1, tb_job_src(read_victims[1]), 1);
+
+      // Write errors on the first and on the last output byte of two decodes of the reference frame
+      for (int i = 0; i < 2; i++) begin
+        write_victims.push_back(tb_job_decode_at(nominal, slot_of(nominal), tb_job_src(reference), 0,
+                                                 i == 0 ? 32 : 1));
+        set_write_error(i, tb_job_dst(write_victims[i]) + longint'(i == 0 ? 0 : bytes - 1), 1);
+      end
+      read_errors_given = 0;
+      write_errors_given = 0;
+      submit_job(1, read_victims[0], nominal, 0, 1 << STATUS_AXI_ERROR);
+      submit_job(2, read_victims[1], nominal, 1, 1 << STATUS_AXI_ERROR);
+      submit_job(3, write_victims[0], nominal, 0, 1 << STATUS_AXI_ERROR);
+      submit_job(0, write_victims[1], nominal, 0, 1 << STATUS_AXI_ERROR);
+      finish_phase("output after errors");
+      if (read_errors_given < 2 || write_errors_given < 2)
+        fail($sformatf("%0d read and %0d write error responses given, expected 2 of each", read_errors_given,
+                       write_errors_given));
+      if (status_count[STATUS_AXI_ERROR] != 4)
+        fail($sformatf("%0d AXI_ERROR records, expected 4", status_count[STATUS_AXI_ERROR]));
+
+      // Nothing is written after a read error
+      foreach (read_victims[i]) begin
+        $display("[%0d] slverr output: %s job with a read error wrote %0d destination bytes", cycle,
+                 i == 0 ? "DECODE_HARD" : "ENCODE", tb_job_dst_written(read_victims[i]));
+        if (tb_job_dst_written(read_victims[i]) != 0 || tb_job_pending(read_victims[i]) != 0)
+          fail($sformatf("%s job with a read error wrote %0d bytes of its destination",
+                         i == 0 ? "DECODE_HARD" : "ENCODE", tb_job_dst_written(read_victims[i])));
+      end
+
+      // A burst holds at most 512 bytes, so every byte 512 or more away from the failing byte belongs
+      // to a burst answered OKAY and must hold the reference output
+      foreach (write_victims[i]) begin
+        int first;
+        int last;
+        int differ;
+        first  = (i == 0) ? 512 : 0;
+        last   = (i == 0) ? bytes : bytes - 512;
+        differ = dst_differs(write_victims[i], reference, first, last);
+        $display("[%0d] slverr output: write error on output byte %0d, %0d bytes written, %0d of bytes %0d to %0d differ from the reference",
+                 cycle, i == 0 ? 0 : bytes - 1, tb_job_dst_written(write_victims[i]), differ, first, last - 1);
+        if (differ != 0)
+          fail($sformatf("write error on output byte %0d: %0d bytes of the bursts answered OKAY (bytes %0d to %0d) do not hold the output",
+                         i == 0 ? 0 : bytes - 1, differ, first, last - 1));
+      end
+      clear_errors();
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // HALT and the AXI address channels
+
+    // Write CTRL straight on the AXI4-Lite channels and return the cycle in which both the address
+    // and the data have been taken. The completion loop's accesses wait on the write lock
+    task automatic timed_ctrl_write(int data, output longint handshake);
+      bit address_taken;
+      bit data_taken;
+      axil.write_lock.get(1);
+      @(vif.cb);
+      vif.awvalid <= 1;
+      vif.awaddr  <= 16'(reg_addr("CTRL"));
+      vif.awprot  <= 3'b000;
+      vif.wvalid  <= 1;
+      vif.wdata   <= data;
+      vif.wstrb   <= 4'hF;
+      address_taken = 0;
+      data_taken = 0;
+      handshake = -1;
+      for (int i = 0; i < 200 && !(address_taken && data_taken); i++) begin
+        @(vif.cb);
+        if (vif.cb.awready && !address_taken) begin
+          address_taken = 1;
+          vif.awvalid <= 0;
+        end
+        if (vif.cb.wready && !data_taken) begin
+          data_taken = 1;
+          vif.wvalid <= 0;
+        end
+        if (address_taken && data_taken) handshake = longint'(cycle);
+      end
+      vif.bready <= 1;
+      do @(vif.cb); while (!vif.cb.bvalid);
+      if (vif.cb.bresp != RESP_OKAY) fail($sformatf("CTRL write of 0x%0h answered %0d", data, vif.cb.bresp));
+      vif.bready <= 0;
+      axil.write_lock.put(1);
+      bound_register("CTRL", data);
+      if (handshake < 0) fail("CTRL write was never taken");
+    endtask
+
+    // HALT set in heavy traffic with every address taken at once: an address handshake may come up
+    // to the cycle after the effect cycle and none later while HALT is set, and every burst
+    // offered completes. Write responses are held from the handshake on, so every address taken
+    // later shows as a rise of the outstanding count
+    task automatic test_halt_bursts();
+      int codes[$];
+      int handle;
+      int trials;
+      int reached;
+      int flowing;
+      mem_fast();
+      clear_errors();
+      codes = '{nominal};
+      start(default_setup(), codes);
+      trials = count_of(16, 8);
+      reached = 0;
+      flowing = 0;
+      for (int trial = 0; trial < trials; trial++) begin
+        longint handshake;
+        int writes_base;
+        int writes_prev;
+        int late_writes;
+        int late_reads;
+        int unsigned taken;
+        longint dispatch;
+
+        // Load the rings
+        for (int i = 0; i < 4; i++) begin
+          if (i == 3) submit_encode(nominal, trial % RINGS, random_align(), random_align(), handle);
+          else submit_decode(nominal, i, random_errors(nominal, 1), random_align(), random_align(), handle);
+        end
+
+        // Start the write a few cycles after core 0 takes a job, as its frame load begins
+        taken = core_jobs_taken[0];
+        for (int c = 0; c < 40000 && core_jobs_taken[0] == taken; c++) @(vif.cb);
+        watch_reads(0, 0, 64'h7FFF_FFFF_FFFF_FFFF);
+        dispatch = longint'(cycle);
+        wait_cycles(trial % 8);
+
+        // Set HALT and hold write responses from the handshake on
+        timed_ctrl_write(tb_const("CTRL_ENABLE") | tb_const("CTRL_HALT"), handshake);
+        mem_cfg.b_valid_pct = 0;
+        while (longint'(cycle) < handshake + 2) @(vif.cb);
+        @(negedge vif.clk);
+        watch_reads(1, 0, 64'h7FFF_FFFF_FFFF_FFFF);
+        writes_base = writes_outstanding;
+        writes_prev = writes_base;
+        late_writes = 0;
+
+        // No address is taken after the cycle after the effect cycle
+        for (int c = 0; c < 400; c++) begin
+          @(negedge vif.clk);
+          if (writes_outstanding > writes_prev) late_writes += writes_outstanding - writes_prev;
+          writes_prev = writes_outstanding;
+        end
+        late_reads = watch_first_issue[1] >= 0 ? 1 : 0;
+        $display("[%0d] halt bursts: trial %0d, CTRL handshake %0d cycles after core 0 took a job, first read address after that %s, %0d writes outstanding after the cycle after the effect cycle, %0d write addresses taken later",
+                 cycle, trial, handshake - dispatch, (watch_first_issue[0] < 0) ? "none" :
+                 $sformatf("%0d cycles after the handshake", watch_first_issue[0] - handshake), writes_base, late_writes);
+        if (late_reads != 0)
+          fail($sformatf("read address taken at cycle %0d, %0d cycles after the CTRL write's handshake with HALT set",
+                         watch_first_issue[1], watch_first_issue[1] - handshake));
+        if (late_writes != 0)
+          fail($sformatf("%0d write addresses taken more than two cycles after the CTRL write's handshake with HALT set",
+                         late_writes));
+
+        // Every burst offered completes, and still no address follows
+        mem_cfg.b_valid_pct = 100;
+        wait_cycles(300);
+        writes_prev = writes_outstanding;
+        for (int c = 0; c < 200; c++) begin
+          @(negedge vif.clk);
+          if (writes_outstanding > writes_prev) late_writes++;
+          writes_prev = writes_outstanding;
+        end
+        if (reads_outstanding != 0 || writes_outstanding != 0)
+          fail($sformatf("%0d read and %0d write bursts still outstanding 500 cycles into HALT", reads_outstanding,
+                         writes_outstanding));
+        if (watch_first_issue[1] >= 0 && late_reads == 0)
+          fail($sformatf("read address taken at cycle %0d while HALT is set", watch_first_issue[1]));
+        if (late_writes != 0) fail("write address taken while HALT is set, after the held responses were let go");
+        if (outstanding == 0) fail("every job finished before HALT was set, so the trial saw no traffic");
+        if (watch_first_issue[0] >= handshake - 4 && watch_first_issue[0] <= handshake + 2) flowing++;
+        if (watch_first_issue[0] >= handshake + 1 && watch_first_issue[0] <= handshake + 2) reached++;
+
+        // Clear HALT and the jobs go on
+        reg_write("CTRL", tb_const("CTRL_ENABLE"));
+      end
+      finish_phase("halt bursts");
+      $display("[%0d] halt bursts: %0d of %0d trials had the first read address of a frame load from four cycles before the handshake to the cycle after the effect cycle, %0d in the effect cycle or the one after",
+               cycle, flowing, trials, reached);
+      if (flowing == 0) fail("no trial had a frame load's first read address near the HALT write");
       check_quiet();
     endtask
 

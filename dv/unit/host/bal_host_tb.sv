@@ -5181,6 +5181,584 @@ module bal_host_tb
     drain_all(name);
   endtask
 
+  // Re-read offers and releases, and the jobs behind the results, for the ordering tests below
+  int log_rr_offer[$];
+  int log_rr_order_desc[$];
+  int log_rr_order_read[$];
+  longint unsigned log_rel_addr[$];
+  int log_rel_cycle[$];
+  int log_head_move[$];
+  int job_desc[JOBS];
+  int result_cycle[DESCS];
+  bit rr_req_waiting = 1'b0;
+  logic [RING_INDEX_BITS-1:0] head_seen = '0;
+
+  always @(negedge clk) begin
+    if (rst_n && order_log) begin
+      if (rr_req_valid && !rr_req_waiting) log_rr_offer.push_back(cycle);
+      if (rr_req_valid && rr_req_ready) begin
+        log_rr_order_desc.push_back(int'(rr_req_block));
+        log_rr_order_read.push_back(int'(rr_req_id[6:4]));
+      end
+      if (rr_rel_valid && rr_rel_ready) begin
+        log_rel_addr.push_back(rr_rel_addr);
+        log_rel_cycle.push_back(cycle);
+      end
+      if (sq_head[0] != head_seen) log_head_move.push_back(cycle);
+    end
+    if (rst_n) begin
+      for (int u = 0; u < UNITS; u++) begin
+        if (unit_job_valid[u] && unit_job_ready[u]) job_desc[unit_job_index[u]] = dst_id(unit_job_dst[u]);
+        if (unit_result_valid[u] && unit_result_ready[u]) result_cycle[job_desc[unit_result[u].job]] = cycle;
+      end
+    end
+    rr_req_waiting = rr_req_valid && !rr_req_ready;
+    head_seen = sq_head[0];
+  end
+
+  // Forget the logged offers, releases and head moves
+  task automatic clear_reread_log();
+    log_rr_offer.delete();
+    log_rr_order_desc.delete();
+    log_rr_order_read.delete();
+    log_rel_addr.delete();
+    log_rel_cycle.delete();
+    log_head_move.delete();
+  endtask
+
+  // Whether the record of a job shows among the new entries of the completion ring
+  function automatic bit record_in_ring(int id);
+    for (int i = 0; i < fw_cq_size; i++) begin
+      int entry;
+      logic [31:0] w0;
+      bit phase;
+      entry = (fw_cq_head + i) % fw_cq_size;
+      phase = (entry < fw_cq_head) ? !fw_cq_phase : fw_cq_phase;
+      w0 = mem_read32(CQ_BASE + CPL_BYTES * longint'(entry));
+      if (w0[31] != phase) return 0;
+      if (w0[15:0] == db[id].tag) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Test: HALT set as a RECOVER job's first request comes up. The descriptor is accepted at a
+  // measured cycle, so the request would be offered from the CTRL write's handshake cycle to
+  // four cycles after it. A request can rise up to the cycle after the effect cycle, and none
+  // rises later while HALT is set
+  task automatic test_order_halt_request();
+    string rule;
+    int counts[RUNGS];
+    int id;
+    int latency;
+    int release_at;
+    int offer_at;
+    int handshake;
+    int response;
+    int hits_bound;
+    int hits_held;
+    logic [1:0] resp;
+    rule = "HALT set meets a new re-read request";
+    $display("test order halt request: %s", rule);
+    counts = '{1, 0, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_TIMEOUT, 32'd0);
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    order_log = 1'b1;
+    hits_bound = 0;
+    hits_held = 0;
+
+    // Measure the cycles from the held last beat to the request offer
+    id = next_id;
+    place(0, OP_RECOVER, 0, 0, 16'hF400, STATUS_OK);
+    hold_fetch(0, rule);
+    clear_order_log();
+    clear_reread_log();
+    fetch_last_at = cycle + 2;
+    wait_cycles(150);
+    latency = 0;
+    checks++;
+    if (log_rr_offer.size() == 0 || log_fetch_last.size() == 0) fail({rule, ": no request offer to measure"});
+    else latency = log_rr_offer[0] - log_fetch_last[0];
+    $display("order halt request: request offered %0d cycles after the descriptor's last beat", latency);
+    run_until_recorded(id);
+
+    // Aim the offer at one cycle before the handshake up to three after the effect cycle
+    for (int lead = -1; lead <= 4; lead++) begin
+      int late;
+      id = next_id;
+      place(0, OP_RECOVER, 0, 0, 16'(16'hF401 + lead + 1), STATUS_OK);
+      hold_fetch(0, rule);
+      clear_order_log();
+      clear_reread_log();
+      release_at    = cycle + 8;
+      fetch_last_at = release_at;
+      offer_at      = release_at + latency;
+      timed_write(CTRL, 32'h3, offer_at - lead, handshake, response, resp);
+      expect_eq({rule, ": HALT write response"}, resp, OKAY);
+      wait_cycles(200);
+      late = 0;
+      foreach (log_rr_offer[i]) if (log_rr_offer[i] > handshake + 2) late++;
+      $display("order halt request: offer aimed at %0d cycles after the handshake, %s", offer_at - handshake,
+               (log_rr_offer.size() == 0) ? "none offered while HALT is set" :
+               $sformatf("offered %0d cycles after it", log_rr_offer[0] - handshake));
+      checks++;
+      if (late != 0)
+        fail($sformatf("%s: request offered %0d cycles after the handshake, later than the cycle after the effect cycle",
+                       rule, log_rr_offer[0] - handshake));
+      if (log_rr_offer.size() != 0) begin
+        expect_eq({rule, ": offered request accepted while HALT is set"}, log_rr_order_desc.size(), 1);
+        if (log_rr_offer[0] == handshake + 2) hits_bound++;
+      end else if (offer_at >= handshake + 3) begin
+        hits_held++;
+      end
+
+      // The request follows once HALT is cleared, and the job ends once
+      write_ok(CTRL, 32'h1);
+      run_until_recorded(id);
+      expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
+      expect_eq({rule, ": requests of the job"}, log_rr_order_desc.size(), 1);
+    end
+    $display("order halt request: %0d trials offered in the cycle after the effect cycle, %0d held an offer aimed later",
+             hits_bound, hits_held);
+    checks++;
+    if (hits_held == 0) fail({rule, ": no offer aimed past the cycle after the effect cycle was held back"});
+    order_log = 1'b0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
+    fetch_last_at = -1;
+    drain_all("order halt request");
+    wait_cycles(200);
+    expect_eq("buffers not released after the halt request test", flash_held.size(), 0);
+  endtask
+
+  // Test: SQ_WEIGHT of ring 0 written while its first fetch of a visit of 12 is held at its last
+  // beat. A new weight of 2 leaves the visit its count of 12 and sets the next visits, and a new
+  // weight of 0 ends the visit, so no fetch from ring 0 starts after the effect cycle
+  task automatic test_order_weight_visit();
+    string rule;
+    int first;
+    int handshake;
+    int response;
+    int runs_ring[$];
+    int runs_count[$];
+    int runs_largest[$];
+    logic [1:0] resp;
+    rule = "SQ_WEIGHT write meets a visit of that ring";
+    $display("test order weight visit: %s", rule);
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    order_log = 1'b1;
+    for (int step = 0; step < 2; step++) begin
+      // Empty rings 0 and 2 from entry 0, so every fetch starts at a fixed place
+      write_ok(sq_reg(0, 'h08), 32'd6);
+      write_ok(sq_reg(2, 'h08), 32'd6);
+      fw_sq_tail[0] = 0;
+      fw_sq_tail[2] = 0;
+      write_ok(sq_reg(0, 'h14), 32'd12);
+      write_ok(sq_reg(2, 'h14), 32'd8);
+      first = next_id;
+      for (int i = 0; i < 20; i++) place(0, OP_DECODE_HARD, 0, 1, 16'(16'hF500 + 32 * step + i), STATUS_OK);
+      for (int i = 0; i < 4; i++) place(2, OP_DECODE_HARD, 0, 1, 16'(16'hF520 + 32 * step + i), STATUS_OK);
+      fetch_burst_ring.delete();
+      fetch_burst_count.delete();
+      hold_fetch(0, rule);
+      doorbell(2);
+      clear_order_log();
+      timed_write(sq_reg(0, 'h14), (step == 0) ? 32'd2 : 32'd0, cycle + 4, handshake, response, resp);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      fetch_last_at = cycle + 2;
+      wait_cycles(400);
+
+      // Group the bursts into runs of one ring
+      runs_ring.delete();
+      runs_count.delete();
+      runs_largest.delete();
+      foreach (fetch_burst_ring[i]) begin
+        if (runs_ring.size() == 0 || runs_ring[$] != fetch_burst_ring[i]) begin
+          runs_ring.push_back(fetch_burst_ring[i]);
+          runs_count.push_back(0);
+          runs_largest.push_back(0);
+        end
+        runs_count[$] = runs_count[$] + fetch_burst_count[i];
+        if (fetch_burst_count[i] > runs_largest[$]) runs_largest[$] = fetch_burst_count[i];
+      end
+      foreach (runs_ring[i])
+        $display("order weight visit: weight %0d written, run %0d: %0d descriptors from ring %0d, largest burst %0d",
+                 (step == 0) ? 2 : 0, i, runs_count[i], runs_ring[i], runs_largest[i]);
+      checks++;
+      if (runs_ring.size() < 2 || runs_ring[0] != 0 || runs_ring[1] != 2 || runs_count[1] != 4) begin
+        fail($sformatf("%s: the fetches after the held one are not ring 0's visit followed by ring 2's four", rule));
+      end else if (step == 0) begin
+        // The visit keeps its count, and the next visits have the new weight
+        expect_eq({rule, ": descriptors of the visit in progress"}, runs_count[0], 12);
+        expect_eq({rule, ": runs after the write"}, runs_ring.size(), 3);
+        if (runs_ring.size() == 3) begin
+          expect_eq({rule, ": ring of the later visits"}, runs_ring[2], 0);
+          expect_eq({rule, ": descriptors of the later visits"}, runs_count[2], 8);
+          checks++;
+          if (runs_largest[2] > 2) fail($sformatf("%s: a fetch of %0d with weight 2", rule, runs_largest[2]));
+        end
+      end else begin
+        // Weight 0 ends the visit, so ring 0 keeps its other twelve descriptors
+        expect_eq({rule, ": descriptors of the visit ended by weight 0"}, runs_count[0], 8);
+        expect_eq({rule, ": runs after weight 0"}, runs_ring.size(), 2);
+        checks++;
+        foreach (log_fetch_offer[i]) begin
+          if (log_fetch_offer[i] > handshake + 1 && i + 1 < fetch_burst_ring.size() && fetch_burst_ring[i+1] == 0)
+            fail($sformatf("%s: ring 0 fetch offered %0d cycles after the handshake of weight 0", rule,
+                           log_fetch_offer[i] - handshake));
+        end
+        read_expect(sq_reg(0, 'h0C), 32'd8);
+        write_ok(sq_reg(0, 'h14), 32'd1);
+      end
+      fetch_last_at = -1;
+      fetch_exact = 1'b0;
+      drain_all("order weight visit");
+      for (int id = first; id < next_id; id++) expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
+      fetch_exact = 1'b1;
+    end
+    write_ok(sq_reg(0, 'h14), 32'd1);
+    write_ok(sq_reg(2, 'h14), 32'd1);
+    order_log = 1'b0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
+  endtask
+
+  // Test: a RECOVER ladder ends on an error answer to read 1 of rung 1 while read 2 is offered and
+  // not taken. The request stays offered with its fields, the record has RR_ERROR, and the answer
+  // to read 2 once it is taken is stale and its buffer released
+  task automatic test_order_ladder_offer();
+    string rule;
+    int counts[RUNGS];
+    int id;
+    int since;
+    int changed;
+    int recorded_at;
+    logic [15:0] held_id;
+    logic [15:0] held_block;
+    logic [15:0] held_page;
+    logic [7:0] held_thresh;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    rule = "ladder end meets a request offered on rr_req";
+    $display("test order ladder offer: %s", rule);
+    counts = '{1, 3, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_TIMEOUT, 32'd0);
+    flash_slow_cycles = 1000000;
+    flash_refuse = 1'b1;
+    flash_accept_cycle = -1;
+    clear_flash_log();
+    read_reg(RR_STALE, stale_before);
+
+    // Rung 0 fails, read 1 of rung 1 will answer with an error, and read 2 is never taken
+    id = next_id;
+    place(1, OP_RECOVER, 0, 1, 16'hF600, STATUS_OK, 1'b0, 1, 1);
+    db[id].slow_read = 1;
+    doorbell(1);
+    since = cycle;
+    while (cycle - since < 6000) begin
+      wait_cycles(1);
+      if (rr_req_valid && int'(rr_req_block) == id && rr_req_id[6:4] == 3'd2) break;
+      if (rr_req_valid && flash_accept_cycle < cycle) flash_accept_cycle = cycle + 1;
+    end
+    checks++;
+    if (!(rr_req_valid && int'(rr_req_block) == id && rr_req_id[6:4] == 3'd2)) begin
+      fail({rule, ": read 2 of rung 1 never offered"});
+    end else begin
+      held_id     = rr_req_id;
+      held_block  = rr_req_block;
+      held_page   = rr_req_page;
+      held_thresh = rr_req_thresh;
+
+      // Answer read 1 with its error, so the ladder ends while read 2 is offered
+      answer_now(flash_req_id[id]);
+      changed = 0;
+      recorded_at = -1;
+      since = cycle;
+      while (cycle - since < 1500) begin
+        wait_cycles(1);
+        if (!rr_req_valid || rr_req_id != held_id || rr_req_block != held_block || rr_req_page != held_page ||
+            rr_req_thresh != held_thresh)
+          changed++;
+        if (recorded_at < 0) begin
+          drain_some();
+          if (db[id].recorded) recorded_at = cycle;
+        end
+      end
+      $display("order ladder offer: record %s, read 2 still offered %0d cycles after the error answer",
+               db[id].recorded ? $sformatf("read %0d cycles after the error answer", recorded_at - since) : "not written",
+               cycle - since);
+      expect_eq({rule, ": cycles with the offered request dropped or changed"}, changed, 0);
+      expect_eq({rule, ": record with RR_ERROR while read 2 is offered"}, db[id].recorded, 1);
+
+      // Take read 2, and its answer is stale
+      flash_accept_cycle = cycle + 2;
+      wait_cycles(200);
+      read_reg(RR_STALE, stale_after);
+      expect_eq({rule, ": read 2 taken"}, flash_req_id[id], held_id);
+      expect_eq({rule, ": stale answers"}, stale_after - stale_before, 1);
+      expect_eq({rule, ": request offered after read 2"}, rr_req_valid, 0);
+    end
+    flash_refuse = 1'b0;
+    flash_slow_cycles = 0;
+    foreach (flash_queue[i]) flash_queue[i].due = cycle;
+    drain_all("order ladder offer");
+    wait_cycles(200);
+    expect_eq("buffers not released after the ladder offer test", flash_held.size(), 0);
+  endtask
+
+  // Test: two RECOVER ladders whose requests wait together, and whose buffers and records come
+  // back together. Requests of the two jobs, two releases, and a release and a record come in
+  // either order. Each job must request reads 0, 1 and 2 once each and in read order, release
+  // each of its three buffers once after its last result, and have one record
+  task automatic test_order_two_ladders();
+    localparam int TRIALS = 6;
+    string rule;
+    int counts[RUNGS];
+    int ids[2];
+    int since;
+    int firsts[2];
+    int interleaved;
+    int release_mixed;
+    int release_before;
+    int release_after;
+    logic [31:0] status;
+    rule = "re-read requests and releases of two jobs";
+    $display("test order two ladders: %s", rule);
+    counts = '{1, 3, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_TIMEOUT, 32'd0);
+    order_log = 1'b1;
+    firsts = '{0, 0};
+    interleaved = 0;
+    release_mixed = 0;
+    release_before = 0;
+    release_after = 0;
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      int record_at[2];
+      int next_read[2];
+      int last_release[2];
+      bit switched;
+
+      // Hold the requests until both jobs are in the table
+      flash_refuse = 1'b1;
+      flash_accept_cycle = -1;
+      clear_reread_log();
+      for (int j = 0; j < 2; j++) begin
+        ids[j] = next_id;
+        place((trial % 2 == 0) ? j : 0, OP_RECOVER, 0, 1, 16'(16'hF700 + 2 * trial + j), STATUS_OK, 1'b0, 1);
+      end
+      doorbell(0);
+      if (trial % 2 == 0) doorbell(1);
+      status = '0;
+      since = cycle;
+      while (!(rr_req_valid && status[22:16] == 2) && cycle - since < 4000) read_reg(STATUS, status);
+      wait_cycles(20 + 7 * trial);
+      flash_refuse = 1'b0;
+
+      // Watch for the records as they land
+      record_at = '{-1, -1};
+      since = cycle;
+      while ((record_at[0] < 0 || record_at[1] < 0) && cycle - since < 8000) begin
+        wait_cycles(1);
+        for (int j = 0; j < 2; j++) if (record_at[j] < 0 && record_in_ring(ids[j])) record_at[j] = cycle;
+      end
+      wait_cycles(100);
+      drain_some();
+      for (int j = 0; j < 2; j++) expect_eq({rule, ": job recorded"}, db[ids[j]].recorded, 1);
+
+      // Every request once, in read order within a job
+      next_read = '{0, 0};
+      switched = 1'b0;
+      foreach (log_rr_order_desc[i]) begin
+        int j;
+        j = (log_rr_order_desc[i] == ids[0]) ? 0 : (log_rr_order_desc[i] == ids[1]) ? 1 : -1;
+        checks++;
+        if (j < 0) begin
+          fail($sformatf("%s: request for descriptor %0d", rule, log_rr_order_desc[i]));
+        end else begin
+          if (log_rr_order_read[i] != next_read[j])
+            fail($sformatf("%s: job %0d requested read %0d where read %0d was due", rule, j, log_rr_order_read[i],
+                           next_read[j]));
+          next_read[j]++;
+          if (i > 0 && log_rr_order_desc[i] != log_rr_order_desc[i-1] && next_read[j] > 1) switched = 1'b1;
+        end
+      end
+      for (int j = 0; j < 2; j++) expect_eq({rule, ": requests of one job"}, next_read[j], 3);
+      if (log_rr_order_desc.size() != 0) firsts[log_rr_order_desc[0] == ids[0] ? 0 : 1]++;
+      if (switched) interleaved++;
+
+      // Every buffer once, after the job's last result, and in any order against the records
+      last_release = '{-1, -1};
+      for (int j = 0; j < 2; j++) begin
+        for (int r = 0; r < 3; r++) begin
+          int seen;
+          seen = 0;
+          foreach (log_rel_addr[i]) begin
+            if (log_rel_addr[i] == buffer_addr(ids[j], r)) begin
+              seen++;
+              checks++;
+              if (log_rel_cycle[i] < result_cycle[ids[j]])
+                fail($sformatf("%s: buffer of read %0d released before the job's last result", rule, r));
+              if (log_rel_cycle[i] > last_release[j]) last_release[j] = log_rel_cycle[i];
+            end
+          end
+          expect_eq($sformatf("%s: releases of read %0d's buffer", rule, r), seen, 1);
+        end
+      end
+      expect_eq({rule, ": releases"}, log_rel_addr.size(), 6);
+      for (int i = 1; i < log_rel_addr.size(); i++) begin
+        if ((log_rel_addr[i] - BUF_BASE) / JOB_SPAN != (log_rel_addr[i-1] - BUF_BASE) / JOB_SPAN) begin
+          release_mixed++;
+          break;
+        end
+      end
+      for (int j = 0; j < 2; j++) begin
+        if (last_release[j] >= 0 && record_at[j] >= 0) begin
+          if (last_release[j] < record_at[j]) release_before++;
+          else release_after++;
+        end
+      end
+      $display("order two ladders: trial %0d, first request from job %0d, %s, records at %0d and %0d, last releases at %0d and %0d",
+               trial, (log_rr_order_desc.size() != 0 && log_rr_order_desc[0] == ids[1]) ? 1 : 0,
+               switched ? "requests of the two jobs interleaved" : "requests of one job after the other's",
+               record_at[0], record_at[1], last_release[0], last_release[1]);
+    end
+    $display("order two ladders: first request from the first job %0d times and from the second %0d times, %0d trials interleaved, %0d had releases of both jobs mixed, last release before the record %0d times and after it %0d times",
+             firsts[0], firsts[1], interleaved, release_mixed, release_before, release_after);
+    order_log = 1'b0;
+    drain_all("order two ladders");
+    wait_cycles(200);
+    expect_eq("buffers not released after the two ladders test", flash_held.size(), 0);
+  endtask
+
+  // Test: SQ_BASE and SQ_SIZE written while a fetch from ring 0 is held at its last beat are refused
+  // and change nothing. Then SQ_SIZE is written around the fetch's end, from three cycles before
+  // its last beat. A write whose effect cycle comes up to the last beat is refused, one whose effect
+  // cycle comes after the descriptor's acceptance with HEAD at TAIL is taken, and either may
+  // happen in between, because the rule gives no cycle in which a fetch ends. The descriptor runs
+  // once in every case
+  task automatic test_order_ring_resize();
+    string rule;
+    int id;
+    int handshake;
+    int response;
+    int accept_latency;
+    int head_latency;
+    int refused_in_flight;
+    int taken_after;
+    int between_refused;
+    int between_taken;
+    logic [31:0] base_lo;
+    logic [1:0] resp;
+    rule = "SQ_BASE or SQ_SIZE written with a fetch from that ring in flight";
+    $display("test order ring resize: %s", rule);
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    order_log = 1'b1;
+    refused_in_flight = 0;
+    taken_after = 0;
+    between_refused = 0;
+    between_taken = 0;
+    base_lo = 32'(SQ_BASE + 64'hE00);
+    write_ok(sq_reg(0, 'h08), 32'd6);
+    fw_sq_tail[0] = 0;
+
+    // Held at the last beat: every ring address write is refused
+    id = next_id;
+    place(0, OP_DECODE_HARD, 0, 1, 16'hF800, STATUS_OK);
+    hold_fetch(0, rule);
+    write_refused(sq_reg(0, 'h00), base_lo + 32'h1000);
+    write_refused(sq_reg(0, 'h04), 32'h0000_0009);
+    write_refused(sq_reg(0, 'h08), 32'd5);
+    read_expect(sq_reg(0, 'h00), base_lo);
+    read_expect(sq_reg(0, 'h04), 32'(SQ_BASE >> 32));
+    read_expect(sq_reg(0, 'h08), 32'd6);
+    read_expect(sq_reg(0, 'h0C), 32'd0);
+    read_expect(sq_reg(0, 'h10), 32'd1);
+
+    // Measure the last beat to the acceptance and to the HEAD move
+    clear_order_log();
+    clear_reread_log();
+    fetch_last_at = cycle + 2;
+    wait_cycles(50);
+    accept_latency = (log_accept.size() != 0 && log_fetch_last.size() != 0) ? log_accept[0] - log_fetch_last[0] : 0;
+    head_latency = (log_head_move.size() != 0 && log_fetch_last.size() != 0) ? log_head_move[0] - log_fetch_last[0] : 0;
+    $display("order ring resize: descriptor accepted %0d cycles and HEAD moved %0d cycles after the last beat",
+             accept_latency, head_latency);
+    run_until_recorded(id);
+    expect_eq({rule, ": held descriptor recorded"}, db[id].recorded, 1);
+
+    // Move the SQ_SIZE write's handshake from three cycles before the last beat to two after
+    // the later of the acceptance and the HEAD move
+    for (int lead = -3; lead <= ((accept_latency > head_latency) ? accept_latency : head_latency) + 2; lead++) begin
+      int last_beat;
+      int done;
+      bit in_flight;
+      bit finished;
+      id = next_id;
+      place(0, OP_DECODE_HARD, 0, 1, 16'(16'hF801 + lead + 3), STATUS_OK);
+      hold_fetch(0, rule);
+      clear_order_log();
+      clear_reread_log();
+      fetch_last_at = cycle + 6;
+      timed_write(sq_reg(0, 'h08), 32'd6, fetch_last_at + lead, handshake, response, resp);
+      wait_cycles(30);
+      fetch_last_at = -1;
+      last_beat = (log_fetch_last.size() != 0) ? log_fetch_last[0] : -1;
+      done = -1;
+      if (log_accept.size() != 0 && log_head_move.size() != 0)
+        done = (log_accept[0] > log_head_move[0]) ? log_accept[0] : log_head_move[0];
+      in_flight = last_beat < 0 || handshake + 1 <= last_beat;
+      finished = done >= 0 && handshake + 1 > done;
+      $display("order ring resize: handshake %0d cycles after the last beat, %s, answered %s", handshake - last_beat,
+               in_flight ? "fetch in flight in the effect cycle" : finished ? "fetch ended before the effect cycle" :
+               "fetch ending", (resp == OKAY) ? "OKAY" : "SLVERR");
+      checks++;
+      if (in_flight) begin
+        refused_in_flight++;
+        expect_eq($sformatf("%s: response with the effect cycle %0d cycles before the last beat", rule,
+                            last_beat - handshake - 1), resp, SLVERR);
+      end else if (finished) begin
+        taken_after++;
+        expect_eq($sformatf("%s: response with the effect cycle %0d cycles after the fetch ended", rule,
+                            handshake + 1 - done), resp, OKAY);
+      end else if (resp == OKAY) begin
+        between_taken++;
+      end else begin
+        between_refused++;
+      end
+
+      // A taken write empties the ring, a refused one leaves HEAD past the descriptor
+      if (resp == OKAY) begin
+        read_expect(sq_reg(0, 'h0C), 32'd0);
+        read_expect(sq_reg(0, 'h10), 32'd0);
+        fw_sq_tail[0] = 0;
+      end else begin
+        read_expect(sq_reg(0, 'h0C), 32'(fw_sq_tail[0]));
+        read_expect(sq_reg(0, 'h10), 32'(fw_sq_tail[0]));
+      end
+      run_until_recorded(id);
+      expect_eq({rule, ": descriptor recorded"}, db[id].recorded, 1);
+      expect_eq({rule, ": descriptor dispatched"}, db[id].dispatched, 1);
+      if (resp != OKAY) begin
+        write_ok(sq_reg(0, 'h08), 32'd6);
+        fw_sq_tail[0] = 0;
+      end
+    end
+    $display("order ring resize: %0d refused with the fetch in flight, %0d taken after it ended, %0d taken and %0d refused as it ended",
+             refused_in_flight, taken_after, between_taken, between_refused);
+    checks++;
+    if (refused_in_flight == 0 || taken_after == 0)
+      fail({rule, ": no write with the fetch in flight or none after it ended"});
+    order_log = 1'b0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
+    drain_all("order ring resize");
+  endtask
+
   // Test: read back the ring, interrupt and staging registers
   task automatic test_register_readback();
     logic [31:0] saved;
@@ -5309,6 +5887,11 @@ module bal_host_tb
     test_order_doorbell_stopped();
     test_order_slot_accept(1'b0);
     test_order_slot_accept(1'b1);
+    test_order_halt_request();
+    test_order_weight_visit();
+    test_order_ladder_offer();
+    test_order_two_ladders();
+    test_order_ring_resize();
     test_register_readback();
 
     // Reset under traffic after the halt sequence
