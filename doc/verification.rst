@@ -983,7 +983,8 @@ one-line fault in the DMA write client that ends a request's bursts at its
 first error response, or on one that lets a job with a read error reach its
 output stage. Neither has been planted. ENCODE output after a write error is
 not checked, because the model gives no second encoder job with the same
-source.
+source. In the small build with seed 7 the test passed, and the two
+write-error decodes wrote 704 and 590 bytes of their 1,056.
 
 ``halt_bursts`` runs 16 trials (8 in the short form) with the memory taking
 every address in the cycle it is offered. Each trial submits four jobs and
@@ -1001,7 +1002,8 @@ the small build with seed 7, 5 of the 16 trials had the frame load's first
 read address in the effect cycle or the cycle after it, and in the trials
 that wrote HALT one or more cycles earlier no address followed. A fault that
 lets the DMA see HALT one cycle later fails the trials whose load would start
-two cycles after the effect cycle. It has not been planted.
+two cycles after the effect cycle. It has not been planted. Neither test has
+run in the large build.
 
 On the design, ``abort_load_overlap`` and ``recover_abort_error`` pass in
 the small build with seed 7, in the full and the short form, and

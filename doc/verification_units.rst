@@ -433,6 +433,10 @@ and from 249,520 to 261,772 in the large build. In runs of the two binaries
 side by side on a loaded machine, the simulation took 12.6 and 12.3
 CPU-seconds before them and 13.5 and 13.3 after them in the small build, and
 12.2 and 11.9 before and 13.2 and 13.0 after in the large build.
+The five tests from ``order halt request`` to ``order ring resize`` were
+added later. With them the whole run with seed 7 in the small build took
+304,012 cycles and 13.3 CPU-seconds of simulation. They have not run in the
+large build.
 
 The table below gives, for each row of the Ordering table of the interface
 specification that these tests share with the host units, the tests that
