@@ -326,56 +326,17 @@ several shapes (the three elementary check node shapes are all
   tree buffers and sink clusters of up to 40 sinks within 80 um, and for
   the two that stopped in detailed routing, one site of cell padding
 
-By default ``PNR_UNITS`` holds every run of the README's Layout table, 43
+By default ``PNR_UNITS`` holds every run of the README's Layout table, 59
 in all, among them the units that missed under earlier constraints
 (``bal_encoder_chain``, ``bal_loader_fetch`` and ``bal_iter_ctrl``) and
-the blocks and parents of five hierarchical runs. The standalone
-configurations of ``bal_llr_gen`` and of the three RAM shapes are not in
-the list, because the sweep, the slot stages and the decision memories
-harden the same shapes as their blocks. ``make gls`` takes the same list.
+the blocks and parents of six hierarchical runs. The standalone
+configurations of ``bal_llr_gen``, ``bal_encoder_accum_row`` and the three
+RAM shapes are not in the list, because the sweep, the accumulator, the
+slot stages and the decision memories harden the same shapes as their
+blocks. ``make gls`` takes the same list.
 Every unit is laid out at a placement density of 0.50 and, unless its
 configuration says otherwise, at 30 % utilization.
 
-Unit                     Module            Parameters (small)
-=======================  ================  ==========================================
-bal_ecn_1x1              bal_ecn           T = 16, 1 x 1 bubbles
-bal_ecn_1x2              bal_ecn           T = 16, 1 x 2 bubbles
-bal_ecn_2x2              bal_ecn           T = 16, 2 x 2 bubbles
-bal_vnp                  own name          NM = 12
-bal_cnp_presort          own name          none
-bal_cnp_compact          own name          NM = 12
-bal_llr_gen              own name          NM = 12, SYMS = 1
-bal_loader_fetch         own name          WORDS = 36, at 15 % utilization
-bal_loader_gather        own name          BUILD small
-bal_loader_sweep         own name          BUILD small, four bal_llr_gen blocks
-bal_output               own name          BUILD small
-bal_iter_ctrl            own name          BUILD small
-bal_addr_gen             own name          BUILD small
-bal_slot_read            own name          BUILD small
-bal_slot_decide          own name          BUILD small, at 20 % and a density of 0.35
-bal_slot_write           own name          BUILD small, 24 bal_ram_1r1w blocks
-bal_slot_align           own name          BUILD small, 24 bal_ram_1r1w blocks
-bal_ram_1r1w_48x64       bal_ram_1r1w      WIDTH = 48, DEPTH = 64
-bal_ram_1r1w_24x64       bal_ram_1r1w      WIDTH = 24, DEPTH = 64
-bal_ram_1r1w_24x16       bal_ram_1r1w      WIDTH = 24, DEPTH = 16
-bal_dec_mem              own name          BUILD small, 96 bal_ram_1r1w blocks
-bal_chd_mem              own name          BUILD small, 24 bal_ram_1r1w blocks
-bal_c2v_mem              own name          BUILD small
-bal_intr_mem             own name          BUILD small
-bal_regs                 own name          BUILD small
-bal_ring_fetch           own name          none
-bal_job_table_8          bal_job_table     BUILD small, ENTRIES = 8
-bal_job_dispatch         own name          BUILD small, ENTRIES = 64
-bal_job_usage            own name          none
-bal_cpl_writer           own name          none
-bal_recovery_select      own name          ENTRIES = 32, at 25 % utilization
-bal_recovery_request     own name          ENTRIES = 32, at 18 % utilization
-bal_recovery_response    own name          ENTRIES = 32
-bal_stats                own name          BUILD small
-bal_dma_1                bal_dma           CLIENTS = 1
-bal_encoder_*            own name          none (setup, unpack, output, chain)
-=======================  ================  ==========================================
-=======
 =========================  ================  ==========================================
 Unit                       Module            Parameters (small)
 =========================  ================  ==========================================

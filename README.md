@@ -432,20 +432,26 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
 15. The host tests named `order ...` check the Ordering table's register,
     fetch, re-read, release, interrupt and statistics rows at exact cycles,
     and the subsystem tests `abort_slverr_decode`, `abort_slverr_recover`,
-    `abort_load_overlap` and `recover_abort_error` check the rows where an
-    abort meets a load error, a draining load, a re-read error or a
-    timeout (the unit verification and verification chapters map every
-    row to its tests). Cycles that the ports do not show are read as the
-    interface chapter's sections on clearing ENABLE and on abort and
-    descriptor acceptance give them, and some rules are checked only at
-    their ends (unit verification chapter, Ordering tests at exact
-    cycles). No test places two register accesses at once, because the
-    bench's AXI4-Lite master makes one access at a time, so the rows for a
-    read meeting a write, two writes and descriptors meeting a full job
-    table are checked by ordinary traffic only. A core never took a job
-    while its own aborted load was still draining, because the design takes
-    the next job 13 cycles after the drained load's last beat, so
-    `abort_load_overlap` requires the next job to be taken between the
-    abort and the aborted job's record instead. No test checks a job's
-    data write meeting another job's read of the same bytes, whose order
-    is free.
+    `abort_slverr_encode`, `abort_load_overlap`, `recover_abort_error`,
+    `write_meets_read`, `halt_bursts` and `slverr_output` check the rows
+    where an abort meets an error response, a draining load, a re-read
+    error or a timeout, where a job's write meets another job's read, and
+    where HALT or an error response meets a job's bursts (the unit
+    verification and verification chapters map every row to its tests).
+    Cycles that the ports do not show are read as the interface chapter's
+    sections on clearing ENABLE and on abort and descriptor acceptance give
+    them, and some rules are checked only at their ends (unit verification
+    chapter, Ordering tests at exact cycles). The subsystem's AXI4-Lite
+    slave takes a second write only after the first write's response, so
+    `order write pair` checks two writes with the second offered while the
+    first's response is held, never two accepted at once. `halt_bursts`
+    infers write addresses from the count of outstanding bursts, so a write
+    response handed over in the cycle of a new write address would hide
+    that address. In `order two ladders` the first job requested first in
+    every trial, so the other order, which the chapter allows, was never
+    seen. `slverr_output` does not check an ENCODE job's output after a
+    write error, because the model has no second encode of one source. A
+    core never took a job while its own aborted load was still draining,
+    because the design takes the next job 13 cycles after the drained
+    load's last beat, so `abort_load_overlap` requires the next job to be
+    taken between the abort and the aborted job's record instead.
