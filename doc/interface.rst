@@ -315,6 +315,18 @@ Refusals with SLVERR:
   from it is in flight
 * SQ_SIZE with a value above 16.
 
+A fetch is in flight from its start, which comes before the address
+handshake of its first descriptor read (``m_axi_arid`` 0), up to and
+including the cycle in which HEAD moves past its descriptors. HEAD moves
+once the last descriptor beat of the fetch has come through the DMA, after
+the R beat with ``m_axi_rlast`` of its last burst, and SQ_HEAD reads the new
+value from the next cycle. The hand-over of the fetched descriptors to the
+job table comes later and is not part of the fetch. So a SQ_BASE or SQ_SIZE
+write whose effect cycle is the cycle of the move is refused, and one whose
+effect cycle comes later is taken when HEAD then equals TAIL, also while
+those descriptors still wait for the job table. A fetch that ends with an
+error leaves HEAD in place, so the ring stays non-empty.
+
 A write to SQ_SIZE sets HEAD and TAIL to 0. A doorbell on a stopped ring
 is accepted, and its descriptors are fetched after the ring is restarted
 (section Errors).
@@ -325,9 +337,18 @@ Fetching
 While ENABLE is set and HALT is clear, the fetcher reads descriptors in
 fetches of up to 8 consecutive descriptors through DMA read client 0
 (``m_axi_arid`` 0). A fetch is read in one AXI burst, or in two when it
-crosses a 512-byte boundary, and one fetch is in flight at a time. A fetch
-never crosses the end of the ring or a 4 KiB boundary, and it is started
-only when the job table has a free entry for every descriptor in it.
+crosses a 512-byte boundary. A fetch starts only after every descriptor of
+the previous fetch has been handed to the job table, and it never crosses
+the end of the ring or a 4 KiB boundary.
+
+The fetcher does not wait for room for a whole fetch. A fetch starts as soon
+as the job table has one free entry (64 less STATUS.JOBS) and the ring being
+visited holds a descriptor. It reads the smallest of these counts: the
+descriptors in the ring, the entries free at its start, the rest of the
+visit's SQ_WEIGHT count and 8, cut at the end of the ring and at a 4 KiB
+boundary. So a fetch never reads more descriptors than the table has room
+for, and descriptors that wait on a full table are fetched as entries are
+freed.
 
 The rings are served in weighted round-robin order. The fetcher visits the
 rings in the order 0, 1, 2, 3, 0 and so on, skipping rings that are empty,
@@ -382,8 +403,14 @@ RECOVER        re-read buffers              user data
 
 Buffers may start at any byte. Packing and sizes are given in Decoding and
 encoding algorithm, section Packing. The subsystem does not compare
-addresses, so when one job in flight writes bytes that another job in flight
-reads, either order can occur. Keep the buffers of jobs in flight apart.
+addresses, and the DMA issues the read and write bursts of different jobs
+without ordering them against each other. So when one job in flight writes
+bytes that another job in flight reads, the order is free for each byte.
+Every byte read returns the value that the memory held before or after the
+write, and a read that meets a write of several bursts can see any mix of
+old and new bytes, across bursts and within one burst, as the memory serves
+them. The reading job works on the bytes it read and completes once, as it
+would on any other data. Keep the buffers of jobs in flight apart.
 
 Validation
 ~~~~~~~~~~
@@ -1110,10 +1137,12 @@ the rule. Where the outcome is "either order", you must not rely on one.
        the ring stopped
      - Errors
    * - SQ_BASE or SQ_SIZE and a fetch
-     - refused while the ring is not empty or a fetch from it is in flight
+     - refused while the ring is not empty or a fetch from it is in flight, up
+       to the cycle in which HEAD moves past the fetch's descriptors
      - Submission rings
    * - descriptors and a full job table
-     - no fetch starts until the table has an entry for each of its descriptors
+     - a fetch starts once one entry is free and reads no more descriptors
+       than the entries free at its start
      - Fetching
    * - slot write and a job naming the slot
      - refused while the slot is busy, never in the cycle of an acceptance
@@ -1222,7 +1251,8 @@ the rule. Where the outcome is "either order", you must not rely on one.
      - the condition uses the new value, and the timer keeps counting
      - Interrupt
    * - a job's data write and another job's read of the same bytes
-     - either order
+     - either order for each byte, so the read can see any mix of old and new
+       bytes
      - Descriptor
    * - STAT_CLEAR and a counter update
      - the update is counted after the clear
