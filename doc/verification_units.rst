@@ -619,6 +619,49 @@ order release full        ``bal_recovery.sv``: ``assign rr_rsp_ready``    the ``
                                                                           267,295 with all 24 answers taken and
                                                                           ``rr_rsp_ready`` high, and at 269,315 with 16
                                                                           buffers released and 8 lost
+order read write          ``bal_regs.sv`` line 477: ``rd_addr_q`` takes   fails at cycles 278,324 and 278,368. A read of
+                          ``s_axil_awaddr`` when a write is taken in the  COAL_COUNT taken in the handshake cycle of a
+                          same cycle, so a read taken in the cycle of a   COAL_TIME write returns COAL_TIME, and the
+                          write decodes the write's address               reverse. No other test fails
+order read write          ``bal_regs.sv`` line 479: ``rd_data_q`` takes   fails at cycles 278,418 and 278,477. A read taken
+                          ``wr_data_q`` when the write in its effect      in the handshake cycle of a refused write returns
+                          cycle has the read's address, so a read taken   the refused data, for RR_TIMEOUT with bit 31 set
+                          in the handshake cycle of a write to its        and for COAL_TIME with partial strobes. No other
+                          register returns the write data, refused or     test fails
+                          not
+order write pair          ``bal_regs.sv`` lines 243 to 249:               fails at cycle 278,580 with the refused first
+                          ``wr_resp_q`` loaded when the next write is     write of two answered OKAY and the second SLVERR,
+                          taken instead of in the effect cycle, so a      and then in each queue that holds a refused write.
+                          response carries the refusal of the write       Every test with a refused write fails too, from
+                          before it                                       ``registers`` at cycle 85
+order write pair          ``bal_code_stage.sv`` line 95: ``staged_ok_q``  not shown. Every slot load ends in a refused
+                          loaded only by a staging write, so SLOT_COMMIT  commit, ``registers`` and ``slots`` fail from
+                          checks the staging as it was before the write   cycle 448, and the run ends at the global timeout
+                          taken just ahead of it                          in ``order abort accept``, before this test runs.
+                                                                          The fault above stands for the test
+order full table          ``bal_ring_fetch.sv`` line 153:                 the ``bal_job_table_chk`` assertion at line 226
+                          ``free_clip_q`` removed from ``assign           stops the run at cycle 280,752 with a valid
+                          burst_size``, so a fetch starts with one entry  descriptor offered to a full table. With the run
+                          free and reads every descriptor the ring        continued past assertion failures, the test fails
+                          offers                                          at cycle 281,073 with 8 descriptors fetched after
+                                                                          the abort that freed one entry, and no other test
+                                                                          fails
+order doorbell stopped    ``bal_regs.sv`` lines 328 to 331: a SQ_TAIL     fails at cycle 283,596 with three bursts fetched
+                          write also sets ``sq_restart_q`` of its ring,   from the stopped ring 2, HEAD moved past the
+                          so a doorbell clears STOPPED                    doorbell's descriptors and SQ_ERROR and
+                                                                          STATUS.SQ_STOPPED reading 0. No other test fails
+order slot accept         ``bal_regs.sv`` line 258: ``REG_SLOT_COMMIT``   the ``bal_regs_chk`` assertion at line 69 stops
+                          removed from ``assign regs_job_table_hold``,    the run at cycle 446 in ``slots``. With the run
+                          so a descriptor is accepted in the effect       continued past assertion failures, the test fails
+                          cycle of SLOT_COMMIT                            at cycles 284,634 and 345,378 with a descriptor
+                                                                          accepted in the effect cycle of CLEAR and
+                                                                          dispatched although its slot was cleared. No test
+                                                                          before it fails, and its drain and that of ``order
+                                                                          table accept`` end with two records outstanding
+order table accept        ``bal_regs.sv`` line 258: ``REG_LLR_TABLE``     fails at cycles 286,337 and 287,012 with a
+                          removed from ``assign regs_job_table_hold``,    descriptor accepted in the effect cycle, and at
+                          so a descriptor is accepted in the effect       287,192 with no trial left that offered one in the
+                          cycle of an LLR table write                     effect cycle. No other test fails
 ========================  ==============================================  ==================================================
 
 The first fault tried for ``order entries held`` set
@@ -632,37 +675,11 @@ Removing only ``!regs_jt_abort_valid && (abort_q == ABORT_IDLE)`` from
 accept``: the descriptor offered in the effect cycle was still accepted in
 the cycle of the write response, as in the design.
 
-Faults for the register and full table ordering tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Each test from ``order read write`` to ``order table accept`` can fail on
-the one-line fault below, stated by the rule it breaks. The faults have not
-been planted yet. Each is meant for a copy of the unit's file outside
-``rtl/``.
-
-========================  ==================================================================
-Test                      Fault
-========================  ==================================================================
-order read write          a read taken in the cycle of a write decodes the write's address,
-                          so it returns the written register (the other-register trials fail)
-order read write          a read of a register taken in the handshake or effect cycle of a
-                          write to it returns the write data, refused or not (the refused
-                          trials fail)
-order write pair          a write response carries the BRESP of the write before it (the
-                          trials with one refused write fail on the response order)
-order write pair          SLOT_COMMIT checks the staging registers as they were before the
-                          write taken just ahead of it (the commit after invalid staging is
-                          answered OKAY)
-order full table          the fetcher starts a fetch when one job table entry is free,
-                          whatever its descriptor count (eight descriptors fetched after the
-                          abort that frees one)
-order doorbell stopped    a doorbell write clears STOPPED of its ring (ring 2 is fetched
-                          before SQ_ERROR is written)
-order slot accept         the job table takes descriptors in the effect cycle of a
-                          SLOT_COMMIT write (a descriptor is accepted in the effect cycle)
-order table accept        the job table takes descriptors in the effect cycle of an LLR table
-                          write (a descriptor is accepted in the effect cycle)
-========================  ==================================================================
+The rows from ``order read write`` on were planted each in its own copy of
+the whole tree, and ``make test BUILD=small SEED=7 TEST=host`` ran the bench
+on the copy. Their line numbers are those of the copy. Where a bound checker
+stopped such a run, the copy's bench was run again with
+``+verilator+error+limit+100000`` to continue past assertion failures.
 
 With seed 7 the six tests lengthened the run from 284,695 to 293,713 cycles
 in the small build, and ``make test TEST=host SEED=7`` passed on both
