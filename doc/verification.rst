@@ -637,8 +637,9 @@ abort_slverr_decode     an abort and an SLVERR on the frame load of a DECODE_HAR
                         in both orders, described below
 abort_slverr_recover    the same for the attempt of a RECOVER job, loading from a re-read buffer
                         that answers SLVERR, at rung 1 and (full form) at rung 0
-abort_slverr_encode     an abort and an SLVERR on the source reads of an ENCODE job, in both
-                        orders, described under Ordering rows and their tests
+abort_slverr_encode     an abort and an SLVERR on the source reads of an ENCODE job, the abort
+                        at three points of the source read, described under Ordering rows and
+                        their tests
 abort_load_overlap      a job that loads while an aborted job's load drains must run as the
                         model says, described under Ordering rows and their tests
 recover_abort_error     an abort before and after a re-read error and a re-read timeout of one
@@ -807,8 +808,9 @@ abort and a job finishing           ``abort_decode``: aborts while loading, deco
                                     abort's cycle, or are about to present, and the record must carry it
 abort and an AXI error of one job   ``abort_slverr_decode`` and ``abort_slverr_recover``: AXI_ERROR in both
                                     orders for a job in a core (section Abort meeting a load error).
-                                    ``abort_slverr_encode``: ABORTED with the abort first, AXI_ERROR with the
-                                    read error first. It fails on the design (below)
+                                    ``abort_slverr_encode``: AXI_ERROR for an ENCODE job aborted before its
+                                    first SLVERR beat, between an SLVERR burst and its last source beat, and
+                                    after its last source beat
 abort and a re-read response        ``recover_abort``: aborts while a ladder waits on rung 0's read, and on
                                     rung 1's read after rung 0's answer was taken. Each late answer is
                                     counted in RR_STALE, and every buffer is released by the end of the
@@ -851,23 +853,31 @@ reset and traffic                   ``reset_traffic``: reset with jobs in flight
 Four subsystem tests were added for the gaps of the table.
 
 ``abort_slverr_encode`` arms SLVERR on the whole source of an ENCODE job
-and brings the abort and the error to the encoder in a fixed order, twice
-in the full form and once in the short form. With the abort first, the
-source reads are held from the start, ABORT is written once an erroring
-burst has been issued, and the record must be ABORTED. With the error first,
-the reads run until one whole burst has been answered SLVERR, the rest of
-the source is then held, and ABORT is written 400 cycles later. The
-interface specification gives AXI_ERROR for this order (section Abort). In
-both orders the test checks that reads of the source are still held when
-ABORT is written, that no record is written while they stay held for 400
-more cycles, and that two later ENCODE jobs match the model.
+and writes ABORT at one of three points of the source read, each point in
+two rounds in the full form and one in the short form. Before the first
+SLVERR beat, the source reads are held from the start and ABORT is written
+once an erroring burst has been issued. Between an SLVERR burst and the last
+source beat, the reads run until one whole burst has been answered SLVERR,
+the rest of the source is then held, and ABORT is written 400 cycles later.
+After the last source beat, the completion writer is first stalled by a
+failing record write of a DECODE_HARD job, every source beat is answered
+SLVERR, and ABORT finds the ENCODE job with its record held back. An error
+response decides the status over the abort (interface specification,
+section Abort at the ports), so every round must end with one AXI_ERROR
+record and no destination byte written. In the first two points the test
+also checks that reads of the source are still held when ABORT is written,
+that no record is written while they stay held for 400 more cycles, and
+that the last source beat comes after the abort response. Two later ENCODE
+jobs must match the model.
 
-On the design the error-first order completes ABORTED. In the small build
-the abort was written with 11 and 14 SLVERR beats and one whole burst
-handed over, and two bursts still held. The test is therefore listed in
-``dv/tests/known_issues.txt``. The encoder unit bench expects the same
-behaviour as the design: it requires ABORTED whenever the abort comes before
-the last input beat, also after an erroring beat.
+The test passed in the small build with seed 7 in the full form (13,123
+cycles), with every round ending AXI_ERROR. Between an SLVERR burst and the
+last source beat the abort was written with 11 and 6 SLVERR beats and one
+whole burst handed over, and two bursts still held. After the last source
+beat it was written with all 33 beats answered SLVERR. The short form and
+the large build have not run with the three points. The encoder unit bench
+expects the same: it requires AXI_ERROR for every job with a read error,
+aborted or not.
 
 ``abort_load_overlap`` aborts a job while its source reads are slow (read
 data valid in a quarter of the cycles), with a DECODE_HARD job behind it in the same
@@ -948,32 +958,37 @@ while the frame landed, and one of them decoded mixed bytes. In the short
 form 3 of the 6 free rounds met and none decoded mixed bytes. The test has
 not run in the large build.
 
-The test can fail on this one-line fault, which has not been planted yet:
-the ENCODE job's record is offered once its last output burst has been
-issued, before that burst's write response. The write-first round then lets
-the decode read before the frame has landed, and its record is not the new
-frame's.
+As a deliberate test bug, the ENCODE job's record was offered before its
+last write response, and the test failed in its first round (section
+Deliberate test bugs for the ordering tests).
 
 On the design, ``abort_load_overlap`` and ``recover_abort_error`` pass in
-the small build with seed 7, in the full and the short form, and
-``abort_slverr_encode`` fails in its error-first rounds in both forms. The
-three tests have not run in the large build.
+the small build with seed 7, in the full and the short form. The two tests
+have not run in the large build.
 ``make test BUILD=small SEED=7 TEST=top FORM=short`` then ran every
-subsystem test with the RING check. It reported 41 tests passed and
-``abort_slverr_encode`` failing as a known issue, with 686 records checked
-and a largest ladder bound ratio of 0.1681 (``recover_timeouts``).
+subsystem test with the RING check, before the encoder kept a read error
+through an abort and before ``abort_slverr_encode`` took its three points.
+It reported 41 tests passed and ``abort_slverr_encode`` failing as a known
+issue in its error-first rounds, with 686 records checked and a largest
+ladder bound ratio of 0.1681 (``recover_timeouts``).
 
 Deliberate test bugs for the ordering tests
-"
+"""""""""""""""""""""""""""""""""""""""""""
 
-These are deliberate test bugs. Each was applied to a copy of one RTL file
-outside ``rtl/``, and the small build's bench was built from a file list
-that named the copies in place of the originals (seed 7, short form). To
-save builds, one bench carried the faults of several units. The loader copy
-was built with copies of ``bal_encoder.sv`` and ``bal_job_table.sv`` whose
-faults touch only ENCODE jobs and RECOVER jobs, which
-``abort_load_overlap`` does not run, and the last three rows share one
-bench. The failure messages show which fault each test caught.
+These are deliberate test bugs. The rows of ``bal_loader_fetch.sv``,
+``bal_job_table.sv`` and ``bal_host_pkg.sv`` were each applied to a copy of
+one RTL file outside ``rtl/``, and the small build's bench was built from a
+file list that named the copies in place of the originals (seed 7, short
+form). To save builds, one bench carried the faults of several units. The
+loader copy was built with copies of ``bal_encoder.sv`` and
+``bal_job_table.sv`` whose faults touch only ENCODE jobs and RECOVER jobs,
+which ``abort_load_overlap`` does not run, and the ``bal_job_table.sv`` and
+``bal_host_pkg.sv`` rows share one bench with that copy of
+``bal_encoder.sv``. The failure messages show which fault each test caught.
+The other rows were each planted in their own copy of the whole tree, and
+``make test BUILD=small SEED=7 TEST=<test>`` ran the test on the copy in
+the full form. Their line numbers are those of the copy. A copy of the
+unchanged tree passed the three tests with the same command.
 
 ============================  ===========================================  ========================  ==========================================
 Copy of                       Change                                       Test                      Result
@@ -985,10 +1000,13 @@ Copy of                       Change                                       Test 
                                                                                                      it while the aborted reads drained.
                                                                                                      The assertion at line 75 of
                                                                                                      ``bal_loader_chk`` fails as well
-``bal_encoder.sv``            the status of a job ended without output     ``abort_slverr_encode``   fails in its abort-first round with
-                              set to ``STATUS_AXI_ERROR`` in place of                                ``status 2, expected 3 with the abort
-                              ``wait_context.read_error ?                                            before the read error``
-                              STATUS_AXI_ERROR : STATUS_ABORTED``
+``bal_encoder_control.sv``    the status of a job ended without output     ``abort_decode``          fails in all three rounds that abort while
+line 424                      set to ``STATUS_AXI_ERROR`` in place of                                encoding. Each aborted ENCODE job, with no
+                              ``wait_context.read_error ?                                            error response, completes with status 2
+                              STATUS_AXI_ERROR : STATUS_ABORTED``                                    (AXI_ERROR) where ABORTED is expected.
+                                                                                                     ``abort_slverr_encode`` expects AXI_ERROR
+                                                                                                     in every round, so it cannot catch this
+                                                                                                     fault
 ``bal_job_table.sv``          ``&& !(entry_valid_q[abort_pick] &&          ``recover_abort_error``   the ladders ended by the re-read error
                               recovery_job_table_failed[...])`` removed                              and by the timeout complete ABORTED,
                               from ``assign abort_hit_waiting``, so an                               where UNCORRECTABLE is expected, and the
@@ -999,6 +1017,21 @@ Copy of                       Change                                       Test 
                               names ring 0                                                           ring N`` and no other error.
                                                                                                      ``smoke_decode_hard``, on ring 0 only,
                                                                                                      passes
+``bal_top.sv`` line 573       ``.dma_enc_wr_done`` driven by the           ``write_meets_read``      fails in its first round (read first) by
+                              encoder's last write beat taken by the DMA                             cycle 5,046. The record came before the
+                              (``client_dma_wr_valid``,                                              frame had landed, so the frame differs
+                              ``dma_client_wr_ready`` and                                            from the model at byte 0 and has a nonzero
+                              ``client_dma_wr_last`` of its client) in                               syndrome, and the rest of the frame is
+                              place of the DMA's ``wr_done``, so the                                 written after the record. The run stops at
+                              ENCODE record is offered before its last                               the error limit before the write-first
+                              write response                                                         round
+``bal_encoder_control.sv``    ``&& !input_context.aborted`` added back to  ``abort_slverr_encode``   fails at cycles 1,059, 2,299, 7,313 and
+line 264                      the read error condition, reverting the fix                            8,553, in both rounds of the abort before
+                              that keeps an encoder read error through an                            the first SLVERR beat and of the abort
+                              abort, so an abort before the last source                              between an SLVERR burst and the last
+                              beat hides the read error                                              source beat, with status 3 (ABORTED) where
+                                                                                                     AXI_ERROR is expected. The rounds with the
+                                                                                                     abort after the last source beat pass
 ============================  ===========================================  ========================  ==========================================
 
 Throughput
@@ -1676,15 +1709,16 @@ Test                     Short form                                             
                          2,500 to 4,000, because the large build's rung of eight
                          iterations had ended 3,576 cycles after its dispatch
 other RECOVER tests      the RECOVER code change
-``abort_slverr_encode``  one round of both orders instead of two                     3 s       2 s
+``abort_slverr_encode``  one round of each abort point instead of two                5 s       not measured
 ``abort_load_overlap``   6 rounds instead of 12                                      32 s      15 s
 ``recover_abort_error``  one ladder after the four instead of two                    23 s      11 s
 =======================  ==========================================================  ========  ============
 
-The rows of ``abort_slverr_encode``, ``abort_load_overlap`` and
-``recover_abort_error`` were measured on this revision, beside a build. They
-take 4,778, 47,649 and 41,525 cycles in the full form and 2,694, 23,960 and
-20,718 in the short form.
+The rows of ``abort_load_overlap`` and ``recover_abort_error`` were measured
+on this revision, beside a build. They take 47,649 and 41,525 cycles in the
+full form and 23,960 and 20,718 in the short form. ``abort_slverr_encode``
+with its three abort points takes 13,123 cycles in the full form, measured
+beside the layout runs, and its short form has not been measured.
 
 A RECOVER test draws each page through the ladder model and keeps it only
 when the model's ladder ends at the wanted rung with the wanted status. The
