@@ -967,9 +967,9 @@ mixed bytes. A decode of mixed bytes must complete once, OK or
 UNCORRECTABLE, and its counts and data are not checked. The test fails when
 no free round had frame reads while the frame landed.
 
-The interface specification (section Descriptor) says that either order
-can occur and does not say whether a read that meets a write of several
-bursts can see some bursts old and others new. The test passed in the small
+The interface specification (section Descriptor) leaves the order free
+for every byte, so a read that meets a write of several bursts can see any
+mix of old and new bytes. The test passed in the small
 build with seed 7. In the full form 6 of the 12 free rounds had frame reads
 while the frame landed, and one of them decoded mixed bytes. In the short
 form 3 of the 6 free rounds met and none decoded mixed bytes. The test has
