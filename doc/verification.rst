@@ -1050,6 +1050,20 @@ Copy of                       Change                                       Test 
                               names ring 0                                                           ring N`` and no other error.
                                                                                                      ``smoke_decode_hard``, on ring 0 only,
                                                                                                      passes
+``bal_dma.sv``                lines 89 and 90: a flop ``halt_late_q``      ``halt_bursts``           full form: fails in the six trials that
+                              takes ``halt`` every cycle and drives the                              wrote HALT 7 to 9 cycles after core 0 took
+                              ``halt`` input of both engines (lines 100                              a job, each with a read address taken
+                              and 131), so the DMA sees HALT one cycle                               three cycles after the handshake (the
+                              late                                                                   first at cycle 9,690). The assertion at
+                                                                                                     line 187 of ``bal_dma_chk`` fails in each
+                                                                                                     of them
+``bal_dma_wr_align.sv``       line 260, with the buffer's read data        ``slverr_output``         full form: fails at cycle 9,692. The
+                              renamed ``read_word_raw`` (lines 101 and                               decode with the error on output byte 0
+                              257): a beat read from the write buffer                                wrote no byte, where the design writes
+                              while ``resp_error_q`` is set has no                                   704, and all 544 bytes from byte 512 on
+                              strobes, so the bursts of a request read                               differ from the reference. The other three
+                              out after its first error response write no                            jobs behave as on the design, and no
+                              byte                                                                   assertion fails
 ============================  ===========================================  ========================  ==========================================
 
 Throughput

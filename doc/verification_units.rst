@@ -675,6 +675,56 @@ order release full        ``bal_recovery.sv``: ``assign rr_rsp_ready``    the ``
                                                                           267,295 with all 24 answers taken and
                                                                           ``rr_rsp_ready`` high, and at 269,315 with 16
                                                                           buffers released and 8 lost
+order halt request        ``bal_recovery_request.sv`` lines 46 to 48: a   fails at cycle 288,673 with the offer aimed at
+                          flop ``halt_late_q`` takes                      three cycles after the handshake offered there. No
+                          ``regs_recovery_halt`` every cycle, and         other test fails, ``recover halt`` included
+                          ``assign req_load`` reads it in place of
+                          ``regs_recovery_halt``, so the request stage
+                          sees HALT one cycle late
+order weight visit        ``bal_ring_fetch.sv`` lines 73 and 216 to 220:  fails at cycle 289,741. After the write of 2 the
+                          ``visit_weight_q`` keeps the weight that        visit takes 10 descriptors (a burst of 8 and one
+                          started the visit, and a fetch that stays on    of 2) in place of 12, and the later visits take 10
+                          the ring reloads ``quota_q`` with the ring's    in place of 8. The trial with weight 0 passes, and
+                          weight when the two differ, so an SQ_WEIGHT     no other test fails, ``weights`` included
+                          write reloads the count of the visit in
+                          progress
+order ladder offer        ``bal_recovery_request.sv`` line 55: ``||       the ``bal_recovery_chk`` assertion at line 103
+                          failing_entries[req_id_q.entry]`` added to the  (held payload) stops the run in this test at cycle
+                          condition that clears ``req_valid_q``, with     291,349. With the run continued past assertion
+                          ``failing_entries`` as a new input (line 16,    failures, the assertion at line 135 (reserved ids)
+                          connected at line 215 of ``bal_recovery.sv``),  fails in the cycles after it, and the test fails
+                          so the offered request is withdrawn when its    at cycle 292,845 with the request dropped or
+                          ladder ends                                     changed in 1,482 of the 1,500 cycles watched, read
+                                                                          2 never taken and no stale answer. No other test
+                                                                          fails
+order two ladders         ``bal_recovery_release.sv`` line 102: ``&&      not caught by this test. The ``bal_recovery_chk``
+                          !response_stale`` removed from ``assign         assertion at line 100 (buffers held or released)
+                          release_engine_push``, so a held buffer's       stops the run at cycle 18,394 in ``recover``. With
+                          release in the cycle of a stale buffer's        the run continued past assertion failures, the
+                          release is dropped                              held buffer check at the end of ``recover`` and of
+                                                                          12 later tests fails. Every trial of this test
+                                                                          passes, and its own closing check fails only on
+                                                                          the one buffer lost in ``order timeout answer``
+                                                                          (cycle 257,063), which is still held
+order two ladders         ``bal_recovery_select.sv`` line 108:            not caught by this test. The ``bal_recovery_chk``
+                          ``entry_release[e]`` set to ``release_load &&   assertion at line 100 stops the run at cycle
+                          end_entries[e]``, so a ladder that has ended    22,224 in ``recover``. With the run continued past
+                          while another ladder's buffers are released is  assertion failures, the held buffer check fails in
+                          freed with it and its own release is dropped    ``recover`` and nine later tests. Every trial of
+                                                                          this test passes, and its closing check fails only
+                                                                          on the one buffer lost in ``order entries held``
+                                                                          (cycle 278,472), which is still held. In both runs
+                                                                          the two jobs' last releases came 48 to 126 cycles
+                                                                          apart in every trial, so no two releases met in
+                                                                          one cycle
+order ring resize         ``bal_regs.sv`` line 193: ``REG_SQ_BASE_LO``    fails at cycle 296,464 with the SQ_BASE_LO write
+                          removed from the case item ``REG_SQ_BASE_LO,    during the held fetch answered OKAY and the base
+                          REG_SQ_BASE_HI``, so an SQ_BASE_LO write is     read back as 0x1E00 in place of 0xE00. Ring 0 is
+                          never refused                                   then fetched from the new base, and none of the
+                                                                          seven trials' descriptors is recorded.
+                                                                          ``registers`` fails too, at cycle 220, on the
+                                                                          SQ_BASE_LO write with three descriptors not
+                                                                          fetched
 ========================  ==============================================  ==================================================
 
 The first fault tried for ``order entries held`` set
