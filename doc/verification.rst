@@ -989,7 +989,10 @@ SLVERR on the first byte of their source must write no byte of their
 destination. All four records must be AXI_ERROR. The test can fail on a
 one-line fault in the DMA write client that ends a request's bursts at its
 first error response, or on one that lets a job with a read error reach its
-output stage. Neither has been planted. ENCODE output after a write error is
+output stage. The first, planted as a write client whose beats carry no
+strobes after the first error response, made the test fail (section
+Deliberate test bugs for the ordering tests), and the second has not been
+planted. ENCODE output after a write error is
 not checked, because the model gives no second encoder job with the same
 source. In the small build with seed 7 the test passed, and the two
 write-error decodes wrote 704 and 590 bytes of their 1,056.
@@ -1008,10 +1011,11 @@ then cleared and every job must end with the model's record. A write response
 handed over in the cycle of a new write address would hide that address. In
 the small build with seed 7, 5 of the 16 trials had the frame load's first
 read address in the effect cycle or the cycle after it, and in the trials
-that wrote HALT one or more cycles earlier no address followed. A fault that
-lets the DMA see HALT one cycle later fails the trials whose load would start
-two cycles after the effect cycle. It has not been planted. Neither test has
-run in the large build.
+that wrote HALT one or more cycles earlier no address followed. With a
+planted fault that lets the DMA see HALT one cycle late, the six trials that
+wrote HALT 7 to 9 cycles after core 0 took a job failed, each with a read
+address taken three cycles after the handshake (section Deliberate test bugs
+for the ordering tests). Neither test has run in the large build.
 
 On the design, ``abort_load_overlap`` and ``recover_abort_error`` pass in
 the small build with seed 7, in the full and the short form. The two tests

@@ -449,7 +449,12 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
     response handed over in the cycle of a new write address would hide
     that address. In `order two ladders` the first job requested first in
     every trial, so the other order, which the chapter allows, was never
-    seen. `slverr_output` does not check an ENCODE job's output after a
+    seen, and the two jobs' last releases came 48 to 126 cycles apart, so
+    two releases never met in one cycle. Two planted faults of that rule (a
+    release dropped when it meets another) passed the test and were caught
+    only by a `bal_recovery_chk` assertion and the held-buffer checks of
+    later tests (unit verification chapter, deliberate test bugs of the
+    ordering tests). `slverr_output` does not check an ENCODE job's output after a
     write error, because the model has no second encode of one source. A
     core never took a job while its own aborted load was still draining,
     because the design takes the next job 13 cycles after the drained
