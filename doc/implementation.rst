@@ -940,9 +940,133 @@ bal_job_usage                   4,025     500.4    33.8  +761.0 ps   +59.4 ps   
 bal_recovery_timeout           19,531   2,689.9    32.3  +418.3 ps   +86.4 ps   +951.4 ps   +9.5 ps     3,004     7.07
 =============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
 
-These commands were started while other layout runs and tests shared the
-machine, so they are on the release's RTL but are not the release record,
-whose commands are started together on an otherwise idle machine.
+These commands were started in mid-session while other layout runs and
+tests shared the machine, so they are on the release's RTL but are not the
+release record, whose commands are each started at the start of a working
+session.
+
+Release record on 8a28227
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The release record is made of ``make pnr BUILD=small PNR_UNITS=...``
+commands on one revision of the RTL, package, constraint file and layout
+configuration, each started as one command at the start of a working
+session, in the background on a copy of the repository at that revision,
+pinned to six cores (``taskset -c 2-7``). The first commands ran on a copy
+of commit 8a28227. Unit tests, a CI run on the other two cores and trial
+layouts of the new parts below shared the machine, with their memory capped
+so that the kernel would stop them before a record flow. Later commits
+change no file of a unit recorded here (``git diff 8a28227 -- rtl syn``
+lists only the new parts, their parents ``bal_cnp``, ``bal_cnp_network``,
+``bal_loader``, ``bal_encoder`` and ``bal_recovery``, the file lists and
+checkers, new configurations and ``PNR_UNITS``).
+
+=====  =====================================================================  ===========  ==========  =======
+Run    Units                                                                  Result       Wall time   Peak GB
+=====  =====================================================================  ===========  ==========  =======
+A      ``bal_cnp_compact bal_recovery_entry bal_job_usage                     passed,      9,460 s     9.6
+       bal_dec_mem/bal_ram_1r1w bal_loader_fetch bal_ecn_1x1 bal_ecn_1x2      12 of 12
+       bal_ecn_2x2 bal_cnp_presort bal_vnp bal_chd_mem/bal_ram_1r1w
+       bal_job_dispatch``, ``PNR_MEMORY_GB=10.5``
+B      ``bal_slot_decide bal_stats bal_output bal_cpl_writer                  stopped,     10,409 s    7.2
+       bal_encoder_setup``, ``PNR_MEMORY_GB=9``                               4 of 5
+C      ``bal_slot_align/bal_ram_1r1w bal_slot_align``, ``PNR_MEMORY_GB=6``    failed,      7,604 s     6.3
+                                                                              1 of 2
+D      ``bal_encoder_accum_row bal_recovery_timeout``, ``PNR_MEMORY_GB=11``   stopped      about 45    not
+                                                                                           minutes     taken
+=====  =====================================================================  ===========  ==========  =======
+
+Run A was first started with ``PNR_MEMORY_GB=7``, which let it run only one
+flow at a time, and was stopped and started again with 10.5 within the first
+two minutes. Run B admitted one flow at a time, because each of its units
+declares more than half of its budget, and it was stopped when
+``bal_slot_decide``, its last unit, started, 10,409 s after the start,
+because that unit's flow (79 minutes in its last run) would not have
+finished within the session. Its wall time is that of its last result and
+its peak that of its largest flow. In run C the block routed clean and the parent
+``bal_slot_align`` stopped in the clock tree step, whose hold repair left
+2,917 endpoints up to 1,327 ps short (the stage's registers behind the
+block's read data) and whose detailed placement then failed (DPL-0036),
+its first attempt under this budget. Run D was stopped about 45 minutes in,
+with ``bal_encoder_accum_row`` in detailed routing, because the detailed
+routers of five flows together had left less than 100 MB of the machine's
+memory, and it is not part of the record. The wall times add up to about 30,200 s
+of flow commands, run side by side in about 2 hours 58 minutes (06:44 to 09:42 UTC).
+
+Every unit below has every net routed, no router violation and no negative
+slack at WC and BC. Cells, area and slack equal those of the runs on
+bdd1de0 and 8a71321 for the units that ran there.
+
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+Unit                             Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+bal_chd_mem/bal_ram_1r1w          9,303   1,274.1    33.7   +826.2 ps   +80.2 ps  +1361.2 ps   +17.5 ps   1,543     3.84
+bal_cnp_compact                     586      71.6    35.6   +560.5 ps   +55.5 ps   +848.2 ps   +35.0 ps     200     1.22
+bal_cnp_presort                   9,008   1,141.4    33.1  +1178.6 ps   +66.1 ps  +1481.2 ps   +21.9 ps   2,002     3.65
+bal_dec_mem/bal_ram_1r1w          2,591     338.4    34.3  +1383.6 ps   +64.6 ps  +1610.4 ps   +28.2 ps     665     1.79
+bal_ecn_1x1                       5,784     738.2    31.9    +64.0 ps   +56.4 ps   +989.4 ps   +23.5 ps   1,109     2.82
+bal_ecn_1x2                       6,801     849.0    31.8    +44.3 ps   +76.1 ps   +989.9 ps   +21.5 ps   1,508     3.04
+bal_ecn_2x2                       7,683     943.7    31.3    +38.4 ps   +64.8 ps   +983.1 ps   +16.1 ps   2,030     3.34
+bal_job_dispatch                 10,329   1,766.1    38.7   +508.7 ps   +52.1 ps   +829.6 ps   +17.3 ps   3,707     4.48
+bal_job_usage                     4,025     500.4    33.8   +761.0 ps   +59.4 ps   +939.8 ps   +15.1 ps     945     2.04
+bal_loader_fetch                  7,718     765.0    24.2   +763.8 ps   +71.2 ps   +944.6 ps   +14.3 ps   2,749     3.54
+bal_recovery_entry                3,359     347.0    47.2   +454.8 ps   +44.6 ps   +816.8 ps   +25.4 ps     738     3.73
+bal_vnp                           8,141   1,083.0    30.8   +578.3 ps   +82.4 ps  +1262.9 ps   +27.0 ps   2,108     3.70
+bal_cpl_writer                    7,748     875.8    37.3   +874.7 ps   +67.6 ps   +986.5 ps   +14.3 ps     889     2.96
+bal_encoder_setup                 8,560     970.8    35.6   +676.9 ps   +68.7 ps  +1285.7 ps   +20.0 ps     852     3.23
+bal_output                       15,215   1,880.0    34.8   +985.5 ps   +80.4 ps  +1443.5 ps   +14.0 ps   4,643     5.18
+bal_stats                        22,459   2,760.0    36.4   +902.5 ps   +87.2 ps  +1386.6 ps   +13.8 ps   3,954     7.23
+bal_slot_align/bal_ram_1r1w      18,502   2,543.2    33.6  +1004.6 ps   +90.4 ps  +1400.9 ps    +6.5 ps   5,449     6.58
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+
+First attempts of the new parts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The parts split out of the check node processor, the loader, the encoder
+and the recovery sequencer in this revision were laid out once each, by
+``make pnr BUILD=small PNR_MEMORY_GB=6`` with their names in ``PNR_UNITS``,
+on copies of the revision's RTL started in mid-session beside the record
+runs, so these are first attempts and not the release record. The units
+that routed clean:
+
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+Unit                             Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+bal_recovery_request              5,451     459.8    26.2   +711.1 ps   +54.2 ps   +921.0 ps   +23.9 ps     892     3.01
+bal_recovery_response             1,401     131.8    67.9   +717.7 ps   +48.6 ps   +919.0 ps   +30.2 ps     376     2.35
+bal_recovery_select               3,490     295.3    34.5   +294.5 ps  +101.4 ps   +733.7 ps   +37.0 ps     580     1.75
+bal_cnp_context                  11,349   1,411.3    33.0   +868.6 ps   +62.6 ps  +1463.4 ps   +17.1 ps   1,900     4.25
+bal_cnp_switch_to_input          10,623   1,061.1    28.7   +458.8 ps  +140.5 ps   +785.7 ps   +54.1 ps   2,327     2.47
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+
+These did not:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Step
+     - Failure
+   * - ``bal_encoder_control``
+     - sign-off timing
+     - every net routed with no router violation, and hold 19.9 ps short at
+       WC and 20.0 ps at BC on the combinational path from the job input
+       (``scheduler_enc_job``) to the code slot read (``enc_code_rd_slot``).
+       The hold repair does not buffer a path from an input port to an
+       output port, so the path needs a register or its own delay in the
+       RTL
+   * - ``bal_loader_control``
+     - clock tree
+     - hold buffer limit (RSZ-0060) after 8,966 buffers, with the count
+       RAM's macro write data (``wdata_in``) still 45.6 ps short. The write
+       data comes from input ports straight to the 18 register file macros,
+       whose clock pins sit behind a deeper tree than the port clock
+
+``bal_cnp_switch_to_sorted`` was in detailed routing when its command was
+stopped for the session's end, and ``bal_cnp_entry``, ``bal_cnp_append``,
+``bal_cnp_divide``, ``bal_cnp_phase_nm``, ``bal_cnp_phase_slot``,
+``bal_cnp_delay_46`` and ``bal_cnp_start_line`` had not started. A first
+attempt of ``bal_encoder_accum`` needs its block's abstract and has not run.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | eight runs of the Layout table clean on this revision's RTL, not as the release record. Under this revision's constraint file and layout settings, twelve units routed clean on the RTL before the style edits (8a71321); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no finished run (known issue 4) | `make pnr BUILD=small` |
+| Layout at 360 MHz on ASAP7 | not run | 17 runs of the Layout table clean in the release record on 8a28227 (four commands started at a session's start, one passed, one stopped for time, one failed on `bal_slot_align`'s parent, one stopped for memory); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no record run yet (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.6 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -131,62 +131,62 @@ implementation chapter (Layout results).
 
 | Module | Cells | Layout run and size | State |
 |--------|-------|---------------------|-------|
-| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | 1 x 1 and 1 x 2 routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL); 2 x 2 routed clean under this budget on 8a71321, not run on this revision |
-| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
-| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
-| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
+| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
+| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
+| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
+| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
 | `bal_cnp` own logic | 1 flow (37 instances) | none | wiring only |
 | `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | configured, not run |
 | `bal_cnp_entry`: weighting, certain-zero substitution, parity and pre-sort keys | 5,091 flow | `bal_cnp_entry`, `NM = 12` | configured, not run |
-| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | configured, not run |
+| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | output switch routed clean in its first attempt, on this revision's RTL but not in the release record (implementation chapter, First attempts of the new parts), input switch not finished at the stop |
 | `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | configured, not run |
-| `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | configured, not run |
+| `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | routed clean in its first attempt, on this revision's RTL but not in the release record (implementation chapter, First attempts of the new parts) |
 | `bal_cnp_divide`, division and output registers | 2,814 flow | `bal_cnp_divide`, `NM = 12` | configured, not run |
 | `bal_cnp_phase`, two over n_m couples (entry, read) and two over T positions (switch, compaction) | 30 and 29 flow | `bal_cnp_phase_nm`, `LENGTH = 12`, and `bal_cnp_phase_slot`, `LENGTH = 16` | configured, not run |
 | `bal_cnp_network` own logic | 1 flow (179 instances) | none | wiring only |
 | `bal_cnp_delay`, 51 shapes of 13 or 14 bits and 1 to 46 stages in the network (21,166 flip-flops) | 658 flow at 14 x 46 | `bal_cnp_delay_46`, `WIDTH = 14`, `DELAY = 46`, the deepest line | configured, not run |
 | `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | hold at BC -2.9 ps in its first run under this budget, laid out alone; its second run was killed in detailed routing when the machine ran out of memory (known issue 4) |
-| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision, its second attempt under this budget |
+| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
 | `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | stopped in detailed routing in its first run under this budget, configured with cell padding and not run (known issue 4) |
 | `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
-| `bal_loader_control`, the load sequencer and RAM ports, with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 3,350 flow, 614 flip-flops and 18 register file macros | `bal_loader_control`, whole | configured, not run |
+| `bal_loader_control`, the load sequencer and RAM ports, with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 3,350 flow, 614 flip-flops and 18 register file macros | `bal_loader_control`, whole | first attempt stopped at the hold buffer limit in the clock tree step, the count RAM's macro write data 45.6 ps short (known issue 4) |
 | `bal_loader` own logic | 0 flow (4 instances) | none | wiring only |
-| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
 | `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | missed twice under this budget: the buffer limit, then detailed routing at 15.6 GB with 9,430 violations after the first pass (known issue 4) |
 | `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | first run under this budget not finished (known issue 4) |
 | `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | missed twice under this budget; met hold in a clock tree trial with 18,757 buffers (known issue 4) |
 | `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | routed clean under this budget on 8a71321 with one site of cell padding (implementation chapter, Second attempts under the split hold budget), not run on this revision |
 | `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | configured, not run |
 | `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | configured, through synthesis |
-| `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | configured, through floorplan with placeholder abstracts of its blocks |
-| `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | configured, not run |
+| `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | first attempt under this budget failed in the clock tree step (hold 1,327 ps short, DPL-0036), in the release record's run C (known issue 4) |
+| `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | `bal_slot_align/bal_ram_1r1w` routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227), the other stage's block not run |
 | `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | configured, through synthesis |
-| `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | block routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
+| `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | block routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
 | `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | its parent stopped in detailed routing at 12.5 GB (known issue 4) |
-| `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | block routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | block routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
 | `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | configured, through floorplan |
 | `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | missed twice under this budget: floorplan (MPL-0040), then with its macro grid the buffer limit at 549 ps short (known issue 4) |
 | `bal_core` own logic | 0 flow (41 instances) | none | wiring only |
 | `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,695 | `bal_regs`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
-| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
-| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL) |
-| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | routed clean on this revision (bdd1de0, implementation chapter, Runs on this revision's RTL), its first run |
+| `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
+| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
+| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
+| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
+| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | routed clean on bdd1de0 (this revision's RTL, implementation chapter, Runs on this revision's RTL), its first run; its record run was not started |
 | `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | configured, not run |
-| `bal_recovery` own logic: entry selection (`bal_recovery_select`), re-read request stage (`bal_recovery_request`) and response stage (`bal_recovery_response`) | 2,407, 3,522 and 429 flow at 32 entries (5,946 flow as one block before the split) | `bal_recovery_select` at 25 % utilization, `bal_recovery_request` at 18 %, `bal_recovery_response`, whole each | configured, not run |
+| `bal_recovery` own logic: entry selection (`bal_recovery_select`), re-read request stage (`bal_recovery_request`) and response stage (`bal_recovery_response`) | 2,407, 3,522 and 429 flow at 32 entries (5,946 flow as one block before the split) | `bal_recovery_select` at 25 % utilization, `bal_recovery_request` at 18 %, `bal_recovery_response`, whole each | `bal_recovery_select`, `bal_recovery_request` and `bal_recovery_response` routed clean in its first attempt, on this revision's RTL but not in the release record (implementation chapter, First attempts of the new parts) |
 | `bal_recovery` around its parts | 1 flow (37 instances) | none | wiring only |
 | `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | configured, not run |
-| `bal_stats` | 16,082 flow | `bal_stats`, whole | routed clean under this budget on 8a71321 (implementation chapter, Second attempts under the split hold budget), not run on this revision |
+| `bal_stats` | 16,082 flow | `bal_stats`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
 | `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | met hold in the clock tree step of its second attempt under this budget and was stopped before detailed routing (known issue 4) |
 | `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | hold at BC -7.8 ps in its first run under this budget; its second run was stopped in detailed routing for memory (known issue 4) |
-| `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | configured, not run |
+| `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | laid out alone in the release record's run D, which was stopped in detailed routing for memory; block not run |
 | `bal_encoder_accum` own logic (word data and stage control) | 948 flow, 294 flip-flops | `bal_encoder_accum` with its two rows as blocks | configured, not run |
-| `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | configured, not run |
+| `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | first attempt routed with hold 20 ps short at WC and BC on a path from an input port to an output port (known issue 4) |
 | `bal_encoder` own logic | 0 flow (6 instances) | none | wiring only |
 | `bal_top` own logic (reset synchronizer `bal_rst_sync`, one enable register, glue) | 35 flow, 3 flip-flops | none | wiring and a few registers |
 
@@ -207,40 +207,41 @@ accumulator, the sweep), and the configurations do not nest.
 
 ## Runs of this revision
 
-This revision edits the RTL for the release's style reading: named widths
-and states in place of literal ones, whole-word names, the top's nets named
-after their ports, step labels, Verible formatting, the job table's record
-arbiter and queue moved into `bal_job_record`, the ring fetcher's burst size
-registered once, and `bal_cnp`'s output start driven from its flop alone,
-without `rst_n`. The job table split and the ring fetcher change were shown
-equivalent with Yosys (`equiv_simple` and `equiv_induct`), every other
-renamed file is token-identical after the rename map or has the same Yosys
-cell counts, and `bal_cnp` differs by the one AND gate. It also adds host
-ordering tests, three subsystem tests and a RING check of every completion
-record. Runs marked with a commit were made on that commit and have not
-been repeated; commit bdd1de0 has this revision's RTL and layout settings
-with the testbench before the new tests. Every run had every checker of its
-commit bound, on an eight-core machine shared with other runs.
+This revision splits the own logic of `bal_cnp`, `bal_cnp_network`,
+`bal_loader`, `bal_encoder` and `bal_recovery` into parts that are laid out
+alone, each split shown equivalent to the previous RTL with Yosys
+(`equiv_simple` and `equiv_induct`), and makes the encoder keep a read
+error through an abort, so that an error response decides the status over
+an abort for every opcode (interface chapter, Abort at the ports). It adds
+eleven host ordering tests and the subsystem tests `write_meets_read`,
+`halt_bursts` and `slverr_output`, each shown to fail on a planted fault
+except `order two ladders` (known issue 15), and the interface chapter now
+states the register, error clear, doorbell, coalescing, reset, fetch and
+read-meets-write meetings in port terms. Runs marked with a commit were
+made on that commit and have not been repeated. Commit 8a28227 is the RTL
+of every unit of the release record, and no file of those units has
+changed since. Every run had every checker of its commit bound, on an
+eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
-| `make lint` and `make elab` | clean (bdd1de0, and in `.ci/run` on 81f54a1) | 3 min and 4 min on two shared cores |
+| `.ci/run` under `taskset -c 0,1`, empty HOME, on d8ac8ff (this revision's code before the coverage exclusions of the wiring-only parents) | every step passed but the coverage report, which found no points in `bal_loader`, `bal_encoder` and `bal_recovery` (wiring only since the splits) and unhit lines in the inverse table's constant function; with the exclusions of the next commit the report passed on that run's data: 2,481 of 2,511 lines, 1,842 of 1,869 branches, 45 of 45 cover points; small tests 65 of 65; mutants 28 killed, 1 proved, 1 waived | 49 min 27 s on two cores beside layout runs (lint 155, elab 220, formal 755, small tests 1,735, mutants 1,129, large tests 1,829 s) |
+| `make test BUILD=small TEST=recover_abort` | passed | 3 min 37 s with the build, on two cores |
+| `make test BUILD=small SEED=7 TEST=host` and `BUILD=large` | passed, 118,929 and 117,101 checks | 332 s and 179 s with the build |
+| `make test BUILD=large SEED=7 TEST=abort_slverr_encode,write_meets_read,slverr_output,halt_bursts` | 4 of 4 passed | 3 min 4 s of tests after the build |
+| `make test BUILD=small SEED=7 TEST=encoder`, `TEST=cnp`, `TEST=core` | passed (core 12 of 12) | with the builds |
+| `make pnr BUILD=small PNR_MEMORY_GB=10.5 PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage bal_dec_mem/bal_ram_1r1w bal_loader_fetch bal_ecn_1x1 bal_ecn_1x2 bal_ecn_2x2 bal_cnp_presort bal_vnp bal_chd_mem/bal_ram_1r1w bal_job_dispatch"` (8a28227, release record run A) | passed, 12 of 12 routed clean | 9,460 s on six shared cores, 9.6 GB peak |
+| `make pnr BUILD=small PNR_MEMORY_GB=9 PNR_UNITS="bal_slot_decide bal_stats bal_output bal_cpl_writer bal_encoder_setup"` (8a28227, run B) | stopped before `bal_slot_decide` for the session's time, the other four routed clean | 10,409 s to its last result, one flow at a time, 7.2 GB largest |
+| `make pnr BUILD=small PNR_MEMORY_GB=6 PNR_UNITS="bal_slot_align/bal_ram_1r1w bal_slot_align"` (8a28227, run C) | failed: the block routed clean, the parent failed in the clock tree step (known issue 4) | 7,604 s, 6.3 GB peak |
+| `make pnr BUILD=small PNR_MEMORY_GB=11 PNR_UNITS="bal_encoder_accum_row bal_recovery_timeout"` (8a28227, run D) | stopped in detailed routing of its first unit when the machine ran short of memory | about 45 min |
+| `make pnr BUILD=small PNR_MEMORY_GB=6` over the new parts (this revision, first attempts) | `bal_recovery_select`, `bal_recovery_request`, `bal_recovery_response`, `bal_cnp_context` and `bal_cnp_switch_to_input` routed clean, `bal_encoder_control` routed with hold 20 ps short, `bal_loader_control` failed in the clock tree step, the rest stopped or not started (implementation chapter, First attempts of the new parts) | two commands beside the record |
 | `make test BUILD=large SEED=7` | 59 of 59 passed (bdd1de0, the testbench before the new tests) | 45 min 16 s, two jobs on six shared cores beside layout runs |
-| `make test BUILD=small TEST=recover_abort` | passed | 306 s with the build, on six shared cores |
-| `make test BUILD=small TEST=host SEED=7` and `BUILD=large` | passed, 114,946 and 113,231 checks in 284,695 and 261,772 cycles | 205 s and 337 s with the build |
-| `make test BUILD=large SEED=7 TEST=abort_slverr_encode,abort_load_overlap,recover_abort_error` | two passed, `abort_slverr_encode` failed as listed (known issue 16) | 529 s with the build |
-| `make test BUILD=small SEED=7 TEST=top FORM=short` | 41 of 42 passed, `abort_slverr_encode` failed as listed, 686 records within the ladder bound, largest ratio 0.168 (the ordering tests' branch, RTL of 8a71321) | 50 min beside a build |
 | `make test BUILD=small SEED=7` | 59 of 59 passed (cf46fb6) | about 27 min, two jobs on six shared cores |
 | `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.06, 1.02 and 1.00, and the RTL's 300 frames as the model (cf46fb6) | about 31 min on two cores |
 | `make fer BUILD=large FRAMES=2000` | 6 of 6 checks passed (9224752) | 27 min, 21 of them in the RTL part |
 | `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found (53d19b4) | 72 s; 3 min 9 s |
 | `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists (53d19b4) | 21 min 32 s |
-| `make pnr BUILD=small PNR_UNITS="bal_stats bal_job_dispatch bal_recovery_entry" PNR_MEMORY_GB=16` (8a71321 with this revision's layout settings) | passed, 3 of 3 routed clean | 2,913 s on six shared cores, 10.8 GB peak |
-| `make pnr BUILD=small PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage" PNR_MEMORY_GB=8` (bdd1de0) | passed, 3 of 3 routed clean | 844 s on six shared cores, 3.7 GB peak |
-| `make pnr BUILD=small PNR_UNITS="bal_cnp_presort bal_ecn_1x1 bal_ecn_1x2" PNR_MEMORY_GB=14` (bdd1de0) | passed, 3 of 3 routed clean | 1,388 s on six shared cores, 9.1 GB peak |
-| `make pnr BUILD=small PNR_UNITS="bal_recovery_timeout bal_dec_mem/bal_ram_1r1w bal_encoder_chain" PNR_MEMORY_GB=14` (bdd1de0) | the first two routed clean, `bal_encoder_chain` not finished at the stop | more than an hour on six shared cores |
 | `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce, earlier port hold budget) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
-| `.ci/run` under `taskset -c 0,1` on 81f54a1 | every step passed but the coverage report, which could not read the cover labels that Verible puts on the line above; with the script's fix (5fd87d6) the report passed on that run's data: 2,478 of 2,510 lines, 1,840 of 1,867 branches, 45 of 45 cover points; mutants 28 killed, 1 proved, 1 waived | 56 min 0 s on two cores, beside layout runs and tests (known issue 8) |
 
 ## Known issues
 
@@ -273,31 +274,28 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    accumulator, the code table and the slot ring, nor since this revision's
    style edits (named widths, names, formatting, the job table's record
    arbiter in its own module and `bal_cnp`'s output start driven from its
-   flop alone), so its figures are those of the earlier RTL, whose signals
-   the implementation chapter cites by their new names.
-4. Layout is not complete. Eight runs of the Layout table are clean on this
-   revision's RTL (`bal_cnp_compact`, `bal_recovery_entry`, `bal_job_usage`,
-   `bal_recovery_timeout`, `bal_cnp_presort`, `bal_ecn_1x1`, `bal_ecn_1x2`
-   and the decision memory's bank block, on bdd1de0), but their commands
-   were started while other work ran, so they are not the release record.
-   The constraint file splits each port's hold budget at 0.5 % of the
-   period after the neighbours' edge, and the repair runs with a 40 ps
-   margin and a buffer limit of the instance count. Because the port clock's
-   latency is fixed at 135 ps, the smallest units delay their registered
-   outputs and the largest delay every registered input, by up to 200 ps at
-   WC. On the RTL before this revision's style edits (commit 8a71321, with
-   this revision's layout settings), twelve units routed with every net
-   routed, no router violation and no negative slack at WC and BC:
-   `bal_cnp_compact`, `bal_recovery_entry`, `bal_job_usage`, `bal_ecn_2x2`,
-   `bal_loader_fetch`, `bal_vnp`, `bal_cnp_presort`, the channel decision
-   memory's bank block, `bal_job_dispatch`, `bal_output`, `bal_slot_decide`
-   (with cell padding) and `bal_stats` (implementation chapter, Second
-   attempts under the split hold budget).
-   The style edits changed the RTL of every unit in names, widths or
-   formatting, so every run of the Layout table must be made again on this
-   revision, in commands started together on an otherwise idle machine.
-   Under the earlier budget the twelve units of df71bce routed clean
-   (Layout results). Misses and unfinished runs:
+   flop alone), nor since the next revision split the own logic of the
+   check node processor, the loader, the encoder and the recovery
+   sequencer into parts, so its figures are those of the earlier RTL, whose
+   signals the implementation chapter cites by their new names.
+4. Layout is not complete. The release record is being made of `make pnr
+   BUILD=small PNR_UNITS=...` commands on commit 8a28227, each started at
+   the start of a working session (implementation chapter, Release record
+   on 8a28227). So far 17 runs of the Layout table routed there
+   with every net routed, no router violation and no negative slack at WC
+   and BC: `bal_cnp_compact`, `bal_recovery_entry`, `bal_job_usage`, the
+   decision memory's and the channel decision memory's bank blocks,
+   `bal_loader_fetch`, `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`,
+   `bal_cnp_presort`, `bal_vnp`, `bal_job_dispatch`, `bal_output`,
+   `bal_stats`, `bal_cpl_writer`, `bal_encoder_setup` and the alignment
+   stage's delay RAM block. The constraint file splits each port's hold budget
+   at 0.5 % of the period after the neighbours' edge, and the repair runs
+   with a 40 ps margin and a buffer limit of the instance count. Because the
+   port clock's latency is fixed at 135 ps, the smallest units delay their
+   registered outputs and the largest delay every registered input, by up
+   to 200 ps at WC. Every other run of the table is still to be made on
+   that revision, and the parts split out in this revision are new to it
+   (see below). Misses, failures and unfinished runs:
    - `bal_iter_ctrl` missed twice. Its second attempt met hold in the clock
      tree step with 15,205 buffers and had no global routing overflow, and
      detailed routing ended its first pass with 9,430 violations at 15.6 GB
@@ -320,21 +318,52 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    - `bal_loader_sweep/bal_llr_gen` and `bal_encoder_chain` were stopped in
      detailed routing when the machine ran short of memory, after routing
      clean but for 2.9 and 7.8 ps of hold at BC in their first attempts.
+   - `bal_slot_align`'s hierarchical parent failed its first attempt
+     under this budget in the record's run C: the clock tree step's hold
+     repair left 2,917 endpoints up to 1,327 ps short, the stage's
+     registers behind its blocks' read data, and detailed placement then
+     failed (DPL-0036). Its block routed clean.
+   - `bal_encoder_control` routed in its first attempt with every net
+     routed and no router violation, and with hold 19.9 ps short at WC and
+     20.0 ps at BC on the combinational path from `scheduler_enc_job` to
+     `enc_code_rd_slot`, which the hold repair does not buffer because it
+     runs from an input port to an output port. `bal_loader_control`
+     stopped at the hold buffer limit in its first attempt, with the count
+     RAM's macro write data, which runs from input ports straight to the
+     macros, 45.6 ps short. Both need an RTL change (a register stage) or a
+     second attempt with other settings.
    - `bal_chd_mem`'s hierarchical parent reached 12.5 GB in detailed
      routing on a 592 um die for its 1,231 cells and 24 blocks and was
      stopped. The other hierarchical parents and blocks, `bal_addr_gen`,
-     `bal_recovery_release_8`, `bal_code_table_8`,
-     `bal_slot_ring_4`, `bal_encoder_accum_row`, `bal_c2v_mem` and the
-     units laid out clean under the earlier budget but not yet under this
-     one have no finished run under this budget.
+     `bal_recovery_release_8`, `bal_code_table_8`, `bal_slot_ring_4`,
+     `bal_encoder_accum_row` (whose run in the record's run D was stopped
+     when five detailed routers had left the machine less than 100 MB),
+     `bal_c2v_mem`, `bal_recovery_timeout` and the units laid out clean
+     under the earlier budget but not yet under this one (`bal_regs`,
+     `bal_ring_fetch`, `bal_job_table_8`, `bal_encoder_unpack`,
+     `bal_encoder_output`) have no finished run under this budget.
+   - `bal_slot_decide`, which routed clean on 8a71321 with cell padding in
+     79 minutes, was not run in the record, because its command reached it
+     too late in the session and was stopped. The new parts split out in
+     this revision have first attempts only (implementation chapter, First
+     attempts of the new parts): `bal_recovery_select`,
+     `bal_recovery_request`, `bal_recovery_response`, `bal_cnp_context`
+     and the output switch routed clean, and the other check node parts
+     and `bal_encoder_accum` have not run.
 
    The detailed router's memory, 7 to 16 GB for the larger units, limits
    how many flows run at once on the 23 GB machine, so `make pnr
    BUILD=small` over the whole table takes longer than one working stretch
-   on this machine. These
-   have no layout configuration: `bal_loader`'s own logic, `bal_encoder`'s
-   own logic, `bal_encoder_accum`'s own logic and `bal_recovery`'s own
-   logic.
+   on this machine. Every module with logic of its own now has a layout
+   configuration: this revision split the own logic of `bal_cnp`,
+   `bal_cnp_network`, `bal_loader`, `bal_encoder` and `bal_recovery` into
+   parts that are laid out alone (each split shown equivalent with Yosys),
+   and lays out `bal_encoder_accum` with its two rows as blocks. The split
+   of the recovery sequencer runs one combinational path across three
+   parts (entry, selection, request, selection, entry), which the port
+   budgets of the parts do not cover, so only `make synth`, which times the
+   sequencer whole, would time that path, and it has not been run on this
+   revision.
    `make gls BUILD=small` over the whole table has not been run, because
    its parents need the abstracts that `make pnr` writes. It passed on
    53d19b4 over the 14 units of that revision's configurations in 21 min
