@@ -2,7 +2,7 @@ Implementation
 ==============
 
 The design is implemented with OpenROAD-flow-scripts on the ASAP7 PDK at
-360 MHz (2.78 ns), one clock for the whole subsystem. Three make targets
+360 MHz (a 2,777 ps period), one clock for the whole subsystem. Three make targets
 cover it. ``make synth`` synthesizes the full ``bal_top`` of both builds
 hierarchically with Yosys and lists cells and area per unit. ``make pnr``
 takes the units one at a time through the stock flow, from one shared
@@ -71,15 +71,16 @@ unit laid out alone sees it as a plain input.
 =========================  ========================================
 Constraint                 Value
 =========================  ========================================
-clock ``clk``              2,780 ps (360 MHz)
+clock ``clk``              2,777 ps (360 MHz is 2,777.8 ps)
 clock uncertainty          20 ps on both clocks
-port clock ``clk_ports``   virtual, 2,780 ps, source latency 135 ps
+port clock ``clk_ports``   virtual, 2,777 ps, source latency 135 ps
 ``clk`` before its tree    ideal, latency 135 ps
 input delay, maximum       30 % of the period (834 ps)
 input delay, minimum       0.5 % of the period (13.9 ps)
 output delay, maximum      30 % of the period (834 ps)
 output delay, minimum      -0.5 % of the period (-13.9 ps)
 input driver               BUFx2_ASAP7_75t_R
+output load                3.898 fF
 =========================  ========================================
 
 A path from an input straight to an output therefore has 40 % of the

@@ -1,7 +1,9 @@
 # Ballater-LDPC timing constraints
 
 # Define the clock (ASAP7 units are picoseconds)
-set clock_period 2780.0
+# 360 MHz is 2,777.8 ps, rounded down to the picosecond, because synthesis
+# takes a whole number as its delay target.
+set clock_period 2777
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Reference the ports to the neighbours' clock tree
@@ -46,6 +48,13 @@ set data_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clock_period * $input_max_fraction}] -clock clk_ports $data_inputs
 set_input_delay -min [expr {$clock_period * $input_min_fraction}] -clock clk_ports $data_inputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# Load every output with a wire to its neighbour
+# A unit laid out alone drives its outputs across the top to another unit.
+# 3.898 fF is the platform's synthesis load, about 20 um of signal wire at
+# the platform's 0.173 fF/um and one input pin, and synthesis reads it here.
+set output_load 3.898
+set_load $output_load [all_outputs]
 
 # Constrain every output
 set_output_delay -max [expr {$clock_period * $output_max_fraction}] -clock clk_ports [all_outputs]

@@ -200,7 +200,7 @@ def synth_table(work, builds, base_order):
             for child, count in unit.get("children", {}).items():
                 instances[child] += instances[name] * count
 
-        print(f"Build {build}, slow corner, 2.78 ns")
+        print(f"Build {build}, slow corner, 2,777 ps")
         print(f"{'unit':<20} {'inst':>5} {'cells':>9} {'macros':>6} {'area um2':>10} {'flops':>7} {'WNS ps':>8} {'TNS ps':>11} {'time s':>7}")
         totals = {"cells": 0, "macros": 0, "area": 0.0, "flops": 0}
         for name in order:

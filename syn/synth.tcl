@@ -11,6 +11,13 @@ set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 file mkdir $out
 
+# Take the clock period and the output load from the layout constraints
+set stream [open $root/syn/constraint.sdc r]
+set sdc [read $stream]
+close $stream
+regexp {set clock_period ([0-9.]+)} $sdc -> clock_period
+regexp {set output_load ([0-9.]+)} $sdc -> output_load
+
 # Take the slow-corner cells and the macros from the list that timing reads
 set cell_libs [lsearch -all -inline -not $::env(BAL_SYNTH_LIBS) */fake*]
 set seq_lib [lsearch -inline $cell_libs *SEQ*]
@@ -133,9 +140,9 @@ opt -fast
 dfflibmap -liberty $seq_lib
 set constraint [open $out/abc.constr w]
 puts $constraint "set_driving_cell BUFx2_ASAP7_75t_R"
-puts $constraint "set_load 3.898"
+puts $constraint "set_load $output_load"
 close $constraint
-set abc_args [list -script $::env(FLOW_HOME)/scripts/abc_speed.script -constr $out/abc.constr -D 2780]
+set abc_args [list -script $::env(FLOW_HOME)/scripts/abc_speed.script -constr $out/abc.constr -D $clock_period]
 foreach lib $cell_libs {
   lappend abc_args -liberty $lib
 }
