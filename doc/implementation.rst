@@ -946,8 +946,85 @@ tests shared the machine, so they are on the release's RTL but are not the
 release record, whose commands are each started at the start of a working
 session.
 
-Release record on 8a28227
-^^^^^^^^^^^^^^^^^^^^^^^^^
+Layout runs of this revision
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+This revision times every unit at 2,777 ps and loads every output with
+3.898 fF (section Constraints), so the runs of earlier revisions no longer
+stand for sign-off and every unit of the Layout table must be laid out
+again. The runs below were made by ``make pnr BUILD=small PNR_UNITS=...``
+commands started at the start of a working session, in the background, on
+a copy of commit 28bd7d6, pinned to six cores (``taskset -c 2-7``). Commit 28bd7d6 is this revision's RTL and
+constraints.
+
+=======  ===============================================================  ==================================
+Command  Units and ``PNR_MEMORY_GB``                                      Result
+=======  ===============================================================  ==================================
+R1       the check node processor's parts (``bal_cnp_start_line``,        6 routed clean, 3 failed, 3 unfinished
+         ``bal_cnp_phase_nm``, ``bal_cnp_phase_slot``,
+         ``bal_cnp_append``, ``bal_cnp_delay_46``, ``bal_cnp_divide``,
+         ``bal_cnp_entry``, ``bal_cnp_compact``,
+         ``bal_cnp_switch_to_input``, ``bal_cnp_context``,
+         ``bal_cnp_switch_to_sorted``, ``bal_cnp_presort``), 10
+R2       ``bal_job_dispatch`` and ``bal_recovery_entry`` of a longer      both routed clean
+         list, 10
+R3       ``bal_output``, ``bal_encoder_setup``, ``bal_stats``,            2 routed clean, the rest unfinished
+         ``bal_encoder_unpack``, ``bal_ring_fetch``,
+         ``bal_encoder_control`` (28bd7d6's RTL), ``bal_slot_decide``,
+         8.5
+R4       the rest of R2's list (``bal_recovery_response``,                4 routed clean, the rest unfinished
+         ``bal_recovery_select``, ``bal_recovery_request``,
+         ``bal_ecn_1x1``, ``bal_job_usage``,
+         ``bal_dec_mem/bal_ram_1r1w``, ``bal_ecn_1x2``, ``bal_ecn_2x2``,
+         ``bal_vnp``, ``bal_chd_mem/bal_ram_1r1w``), 9
+R5       ``bal_cnp_start_line bal_cnp_append``, second attempts, 7       both failed at once (see below)
+=======  ===============================================================  ==================================
+
+R2 admitted one flow at a time beside its 7 GB unit, so its command was
+stopped after its first two units had started, and their flows ran on to
+their results. R4 took the rest of its list. For their first hour the
+commands shared the machine with testbench builds and unit tests on every
+core, about five runnable processes a core, so the wall times below are
+several times those of a unit alone (``bal_cnp_switch_to_input`` took
+10,383 s here against 2,327 s in its first attempt). A command still running
+when these figures were taken has no result for its unfinished units.
+
+Every unit below has every net routed, no router violation and no negative
+slack at WC and BC.
+
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+Unit                             Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+bal_cnp_compact                     578      70.7    35.2   +559.9 ps   +54.6 ps   +854.3 ps   +32.1 ps     706     1.16
+bal_cnp_divide                    5,319     582.1    44.7  +1209.5 ps   +51.5 ps  +1497.4 ps   +22.9 ps   1,020     1.98
+bal_cnp_entry                    10,255   1,220.3    44.8   +855.6 ps   +77.7 ps   +984.9 ps   +18.2 ps   6,986     3.17
+bal_cnp_phase_nm                     96       8.9     6.7   +778.2 ps   +68.8 ps   +949.7 ps   +38.6 ps     403     1.08
+bal_cnp_phase_slot                   93       8.6     6.6   +775.9 ps   +69.4 ps   +949.5 ps   +33.4 ps     365     1.04
+bal_cnp_switch_to_input          10,624   1,060.5    28.7   +430.2 ps  +154.6 ps   +784.3 ps   +60.3 ps  10,383     2.20
+bal_ecn_2x2                       7,672     943.8    31.3    +33.0 ps   +61.7 ps   +961.4 ps   +18.8 ps   5,782     3.24
+bal_encoder_setup                 8,446     961.6    35.3   +650.0 ps   +65.4 ps  +1289.2 ps   +25.5 ps   3,263     3.19
+bal_job_dispatch                  9,966   1,740.5    38.1   +547.4 ps   +53.6 ps   +842.1 ps   +16.6 ps  10,057     3.71
+bal_job_usage                     3,995     498.0    33.6   +740.6 ps   +60.6 ps   +930.5 ps   +19.4 ps   1,489     1.97
+bal_output                       15,102   1,872.7    34.7   +962.1 ps   +74.6 ps  +1421.9 ps   +14.0 ps   7,557     4.86
+bal_recovery_entry                3,254     340.2    46.3   +450.8 ps   +48.2 ps   +809.8 ps   +27.0 ps   3,701     1.69
+bal_recovery_request              5,432     458.0    26.1   +697.9 ps   +74.4 ps   +912.3 ps   +26.1 ps   2,023     2.28
+bal_recovery_select               3,449     292.3    34.2   +289.2 ps  +101.1 ps   +726.9 ps   +37.4 ps   1,016     1.27
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+
+Failures on this revision:
+
+* ``bal_cnp_start_line`` and ``bal_cnp_append`` stopped in the clock tree
+  step at the hold repair's buffer limit (RSZ-0060) in R1. Their trees are
+  a buffer or two deep and nearly every flop drives an output, so each
+  output needs several hold buffers to reach the port clock's latency, more
+  than one buffer an instance in all. Their second attempts (R5) asked for a
+  limit of 400 % of the instances, which the repair refuses (STA-0576), so
+  they stopped at once, and the limit is back at 100 %.
+* ``bal_cnp_delay_46`` stopped in the clock tree step at the buffer limit
+  (RSZ-0060) in R1, its first attempt, for the same reason.
+
+Runs on 8a28227 under the earlier constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The release record is made of ``make pnr BUILD=small PNR_UNITS=...``
 commands on one revision of the RTL, package, constraint file and layout

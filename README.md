@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 | not run | 17 runs of the Layout table clean in the release record on 8a28227 (four commands started at a session's start, one passed, one stopped for time, one failed on `bal_slot_align`'s parent, one stopped for memory); `bal_iter_ctrl`, `bal_intr_mem` and `bal_slot_read` missed twice, and the rest of the table has no record run yet (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
+| Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 14 runs of the Layout table routed clean on this revision's constraints; `bal_cnp_start_line` and `bal_cnp_append` stopped twice and `bal_cnp_delay_46` once at the hold buffer limit in the clock tree step, and the rest of the table has no finished run under these constraints (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.6 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -131,62 +131,62 @@ implementation chapter (Layout results).
 
 | Module | Cells | Layout run and size | State |
 |--------|-------|---------------------|-------|
-| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
+| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | `bal_ecn_2x2` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_vnp` | 8,043 | `bal_vnp`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp` own logic | 1 flow (37 instances) | none | wiring only |
-| `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | configured, not run |
-| `bal_cnp_entry`: weighting, certain-zero substitution, parity and pre-sort keys | 5,091 flow | `bal_cnp_entry`, `NM = 12` | configured, not run |
-| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | output switch routed clean in its first attempt, on this revision's RTL but not in the release record (implementation chapter, First attempts of the new parts), input switch not finished at the stop |
-| `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | configured, not run |
-| `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | routed clean in its first attempt, on this revision's RTL but not in the release record (implementation chapter, First attempts of the new parts) |
-| `bal_cnp_divide`, division and output registers | 2,814 flow | `bal_cnp_divide`, `NM = 12` | configured, not run |
-| `bal_cnp_phase`, two over n_m couples (entry, read) and two over T positions (switch, compaction) | 30 and 29 flow | `bal_cnp_phase_nm`, `LENGTH = 12`, and `bal_cnp_phase_slot`, `LENGTH = 16` | configured, not run |
+| `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | missed twice on this revision: the hold buffer limit in the clock tree step, then a limit of 400 % that the repair refuses (known issue 4) |
+| `bal_cnp_entry`: weighting, certain-zero substitution, parity and pre-sort keys | 5,091 flow | `bal_cnp_entry`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | `bal_cnp_switch_to_input` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, output switch routed clean in its first attempt, on the previous revision's RTL under the earlier constraints (implementation chapter, First attempts of the new parts), input switch not finished at the stop |
+| `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | missed twice on this revision: the hold buffer limit in the clock tree step, then a limit of 400 % that the repair refuses (known issue 4) |
+| `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | not laid out on this revision; routed clean in its first attempt, on the previous revision's RTL under the earlier constraints (implementation chapter, First attempts of the new parts) |
+| `bal_cnp_divide`, division and output registers | 2,814 flow | `bal_cnp_divide`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_cnp_phase`, two over n_m couples (entry, read) and two over T positions (switch, compaction) | 30 and 29 flow | `bal_cnp_phase_nm`, `LENGTH = 12`, and `bal_cnp_phase_slot`, `LENGTH = 16` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_network` own logic | 1 flow (179 instances) | none | wiring only |
-| `bal_cnp_delay`, 51 shapes of 13 or 14 bits and 1 to 46 stages in the network (21,166 flip-flops) | 658 flow at 14 x 46 | `bal_cnp_delay_46`, `WIDTH = 14`, `DELAY = 46`, the deepest line | configured, not run |
-| `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | hold at BC -2.9 ps in its first run under this budget, laid out alone; its second run was killed in detailed routing when the machine ran out of memory (known issue 4) |
-| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | stopped in detailed routing in its first run under this budget, configured with cell padding and not run (known issue 4) |
-| `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
-| `bal_loader_control`, the load sequencer and RAM ports, with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 3,350 flow, 614 flip-flops and 18 register file macros | `bal_loader_control`, whole | first attempt stopped at the hold buffer limit in the clock tree step, the count RAM's macro write data 45.6 ps short (known issue 4) |
+| `bal_cnp_delay`, 51 shapes of 13 or 14 bits and 1 to 46 stages in the network (21,166 flip-flops) | 658 flow at 14 x 46 | `bal_cnp_delay_46`, `WIDTH = 14`, `DELAY = 46`, the deepest line | first attempt on this revision stopped at the hold buffer limit in the clock tree step (known issue 4) |
+| `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | not laid out on this revision; hold at BC -2.9 ps in its first run under this budget, laid out alone; its second run was killed in detailed routing when the machine ran out of memory (known issue 4) |
+| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | not laid out on this revision; stopped in detailed routing in its first run under this budget, configured with cell padding and not run (known issue 4) |
+| `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | not laid out on this revision; configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
+| `bal_loader_control`, the load sequencer and RAM ports, with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 3,350 flow, 614 flip-flops and 18 register file macros | `bal_loader_control`, whole | not laid out on this revision; first attempt stopped at the hold buffer limit in the clock tree step, the count RAM's macro write data 45.6 ps short (known issue 4) |
 | `bal_loader` own logic | 0 flow (4 instances) | none | wiring only |
-| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | missed twice under this budget: the buffer limit, then detailed routing at 15.6 GB with 9,430 violations after the first pass (known issue 4) |
-| `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | first run under this budget not finished (known issue 4) |
-| `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | missed twice under this budget; met hold in a clock tree trial with 18,757 buffers (known issue 4) |
-| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | routed clean under this budget on 8a71321 with one site of cell padding (implementation chapter, Second attempts under the split hold budget), not run on this revision |
-| `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | configured, not run |
-| `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | configured, through synthesis |
-| `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | first attempt under this budget failed in the clock tree step (hold 1,327 ps short, DPL-0036), in the release record's run C (known issue 4) |
-| `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | `bal_slot_align/bal_ram_1r1w` routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227), the other stage's block not run |
-| `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | configured, through synthesis |
-| `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | block routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | its parent stopped in detailed routing at 12.5 GB (known issue 4) |
-| `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | block routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | configured, through floorplan |
-| `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | missed twice under this budget: floorplan (MPL-0040), then with its macro grid the buffer limit at 549 ps short (known issue 4) |
+| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | not laid out on this revision; missed twice under this budget: the buffer limit, then detailed routing at 15.6 GB with 9,430 violations after the first pass (known issue 4) |
+| `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | not laid out on this revision; first run under this budget not finished (known issue 4) |
+| `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | not laid out on this revision; missed twice under this budget; met hold in a clock tree trial with 18,757 buffers (known issue 4) |
+| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | not laid out on this revision; routed clean under this budget on 8a71321 with one site of cell padding (implementation chapter, Second attempts under the split hold budget), not run on the previous revision |
+| `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | not laid out on this revision; configured, not run |
+| `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | not laid out on this revision; configured, through synthesis |
+| `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | not laid out on this revision; first attempt under this budget failed in the clock tree step (hold 1,327 ps short, DPL-0036), on 8a28227 (known issue 4) |
+| `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | not laid out on this revision; `bal_slot_align/bal_ram_1r1w` routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints), the other stage's block not run |
+| `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | not laid out on this revision; configured, through synthesis |
+| `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | not laid out on this revision; its parent stopped in detailed routing at 12.5 GB (known issue 4) |
+| `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | not laid out on this revision; configured, through floorplan |
+| `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | not laid out on this revision; missed twice under this budget: floorplan (MPL-0040), then with its macro grid the buffer limit at 549 ps short (known issue 4) |
 | `bal_core` own logic | 0 flow (41 instances) | none | wiring only |
-| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,695 | `bal_regs`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | routed clean on bdd1de0 (this revision's RTL, implementation chapter, Runs on this revision's RTL), its first run; its record run was not started |
-| `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | configured, not run |
-| `bal_recovery` own logic: entry selection (`bal_recovery_select`), re-read request stage (`bal_recovery_request`) and response stage (`bal_recovery_response`) | 2,407, 3,522 and 429 flow at 32 entries (5,946 flow as one block before the split) | `bal_recovery_select` at 25 % utilization, `bal_recovery_request` at 18 %, `bal_recovery_response`, whole each | `bal_recovery_select`, `bal_recovery_request` and `bal_recovery_response` routed clean in its first attempt, on this revision's RTL but not in the release record (implementation chapter, First attempts of the new parts) |
+| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,695 | `bal_regs`, whole | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | not laid out on this revision; routed clean on bdd1de0 (implementation chapter, Runs on this revision's RTL), its first run |
+| `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | not laid out on this revision; configured, not run |
+| `bal_recovery` own logic: entry selection (`bal_recovery_select`), re-read request stage (`bal_recovery_request`) and response stage (`bal_recovery_response`) | 2,407, 3,522 and 429 flow at 32 entries (5,946 flow as one block before the split) | `bal_recovery_select` at 25 % utilization, `bal_recovery_request` at 18 %, `bal_recovery_response`, whole each | `bal_recovery_select`, `bal_recovery_request` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, `bal_recovery_select`, `bal_recovery_request` and `bal_recovery_response` routed clean in its first attempt, on the previous revision's RTL under the earlier constraints (implementation chapter, First attempts of the new parts) |
 | `bal_recovery` around its parts | 1 flow (37 instances) | none | wiring only |
-| `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | configured, not run |
-| `bal_stats` | 16,082 flow | `bal_stats`, whole | routed clean in the release record (8a28227, implementation chapter, Release record on 8a28227) |
-| `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | met hold in the clock tree step of its second attempt under this budget and was stopped before detailed routing (known issue 4) |
-| `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | hold at BC -7.8 ps in its first run under this budget; its second run was stopped in detailed routing for memory (known issue 4) |
-| `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | laid out alone in the release record's run D, which was stopped in detailed routing for memory; block not run |
-| `bal_encoder_accum` own logic (word data and stage control) | 948 flow, 294 flip-flops | `bal_encoder_accum` with its two rows as blocks | configured, not run |
-| `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | first attempt routed with hold 20 ps short at WC and BC on a path from an input port to an output port (known issue 4) |
+| `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | not laid out on this revision; configured, not run |
+| `bal_stats` | 16,082 flow | `bal_stats`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | not laid out on this revision; met hold in the clock tree step of its second attempt under this budget and was stopped before detailed routing (known issue 4) |
+| `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | `bal_encoder_setup` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | not laid out on this revision; hold at BC -7.8 ps in its first run under this budget; its second run was stopped in detailed routing for memory (known issue 4) |
+| `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | not laid out on this revision; laid out alone on 8a28227, which was stopped in detailed routing for memory; block not run |
+| `bal_encoder_accum` own logic (word data and stage control) | 948 flow, 294 flip-flops | `bal_encoder_accum` with its two rows as blocks | not laid out on this revision; configured, not run |
+| `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | not laid out on this revision; first attempt routed with hold 20 ps short at WC and BC on a path from an input port to an output port (known issue 4) |
 | `bal_encoder` own logic | 0 flow (6 instances) | none | wiring only |
 | `bal_top` own logic (reset synchronizer `bal_rst_sync`, one enable register, glue) | 35 flow, 3 flip-flops | none | wiring and a few registers |
 
@@ -278,7 +278,24 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    check node processor, the loader, the encoder and the recovery
    sequencer into parts, so its figures are those of the earlier RTL, whose
    signals the implementation chapter cites by their new names.
-4. Layout is not complete. The release record is being made of `make pnr
+4. Layout is not complete. This revision times every unit at 2,777 ps
+   instead of 2,780 ps and loads every output with 3.898 fF, so only runs
+   under these constraints stand for sign-off. Under them, 14 runs routed
+   with every net routed, no router violation and no negative slack at WC
+   and BC: `bal_cnp_compact`, `bal_cnp_divide`, `bal_cnp_entry`,
+   `bal_cnp_phase_nm`, `bal_cnp_phase_slot`, `bal_cnp_switch_to_input`,
+   `bal_ecn_2x2`, `bal_encoder_setup`, `bal_job_dispatch`, `bal_job_usage`,
+   `bal_output`, `bal_recovery_entry`, `bal_recovery_request` and
+   `bal_recovery_select` (implementation chapter, Layout runs of this
+   revision). `bal_cnp_start_line` and `bal_cnp_append` stopped in the clock
+   tree step at the hold repair's buffer limit of one buffer an instance
+   (RSZ-0060), and their second attempts asked for a limit of 400 %, which
+   the repair refuses (STA-0576), so both missed twice. Their trees are a
+   buffer or two deep and nearly every flop drives an output, so they need
+   another way to delay their outputs. `bal_cnp_delay_46` stopped at the
+   same limit in its first attempt. Every other run of the table has no
+   finished run under these constraints. The text below describes the runs
+   under the earlier constraints. The release record is being made of `make pnr
    BUILD=small PNR_UNITS=...` commands on commit 8a28227, each started at
    the start of a working session (implementation chapter, Release record
    on 8a28227). So far 17 runs of the Layout table routed there
