@@ -207,6 +207,12 @@ accumulator, the sweep), and the configurations do not nest.
 
 ## Runs of this revision
 
+This revision times every unit at 2,777 ps, 360 MHz rounded down to the
+picosecond, and loads every output with 3.898 fF, the load that synthesis
+assumes, and it records the layout runs under these constraints (known
+issue 4). Its RTL and tests are those of the revision before, whose runs
+are below. `make synth` has not been run under the new period.
+
 This revision splits the own logic of `bal_cnp`, `bal_cnp_network`,
 `bal_loader`, `bal_encoder` and `bal_recovery` into parts that are laid out
 alone, each split shown equivalent to the previous RTL with Yosys
