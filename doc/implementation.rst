@@ -954,8 +954,8 @@ This revision times every unit at 2,777 ps and loads every output with
 stand for sign-off and every unit of the Layout table must be laid out
 again. The runs below were made by ``make pnr BUILD=small PNR_UNITS=...``
 commands started at the start of a working session, in the background, on
-a copy of commit 28bd7d6, pinned to six cores (``taskset -c 2-7``). Commit 28bd7d6 is this revision's RTL and
-constraints.
+a copy of commit 28bd7d6, pinned to six cores (``taskset -c 2-7``).
+Commit 28bd7d6 is this revision's RTL and constraints.
 
 =======  ===============================================================  ==================================
 Command  Units and ``PNR_MEMORY_GB``                                      Result
@@ -977,7 +977,8 @@ R4       the rest of R2's list (``bal_recovery_response``,                4 rout
          ``bal_ecn_1x1``, ``bal_job_usage``,
          ``bal_dec_mem/bal_ram_1r1w``, ``bal_ecn_1x2``, ``bal_ecn_2x2``,
          ``bal_vnp``, ``bal_chd_mem/bal_ram_1r1w``), 9
-R5       ``bal_cnp_start_line bal_cnp_append``, second attempts, 7       both failed at once (see below)
+R5       ``bal_cnp_start_line`` and ``bal_cnp_append``, second            both failed at once (see below)
+         attempts, 7
 =======  ===============================================================  ==================================
 
 R2 admitted one flow at a time beside its 7 GB unit, so its command was
@@ -1017,16 +1018,18 @@ Failures on this revision:
   step at the hold repair's buffer limit (RSZ-0060) in R1. Their trees are
   a buffer or two deep and nearly every flop drives an output, so each
   output needs several hold buffers to reach the port clock's latency, more
-  than one buffer an instance in all. Their second attempts (R5) asked for a
-  limit of 400 % of the instances, which the repair refuses (STA-0576), so
-  they stopped at once, and the limit is back at 100 %.
+  than one buffer an instance in all. Their second attempts (R5) ran with a
+  limit of 400 % of the instances set in the copy's configurations, which
+  the repair refuses (STA-0576), so they stopped at once. The
+  configurations in this revision keep the shared limit of 100 %.
 * ``bal_cnp_delay_46`` stopped in the clock tree step at the buffer limit
   (RSZ-0060) in R1, its first attempt, for the same reason.
 
 Runs on 8a28227 under the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The release record is made of ``make pnr BUILD=small PNR_UNITS=...``
+Under the earlier constraints (a 2,780 ps period and no output load) the
+release record was being made of ``make pnr BUILD=small PNR_UNITS=...``
 commands on one revision of the RTL, package, constraint file and layout
 configuration, each started as one command at the start of a working
 session, in the background on a copy of the repository at that revision,

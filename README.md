@@ -295,13 +295,13 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    `bal_recovery_select` (implementation chapter, Layout runs of this
    revision). `bal_cnp_start_line` and `bal_cnp_append` stopped in the clock
    tree step at the hold repair's buffer limit of one buffer an instance
-   (RSZ-0060), and their second attempts asked for a limit of 400 %, which
-   the repair refuses (STA-0576), so both missed twice. Their trees are a
+   (RSZ-0060), and their second attempts, with a limit of 400 % set in the
+   run's copy of their configurations, were refused (STA-0576), so both missed twice. Their trees are a
    buffer or two deep and nearly every flop drives an output, so they need
    another way to delay their outputs. `bal_cnp_delay_46` stopped at the
    same limit in its first attempt. Every other run of the table has no
    finished run under these constraints. The text below describes the runs
-   under the earlier constraints. The release record is being made of `make pnr
+   under the earlier constraints. The release record was being made of `make pnr
    BUILD=small PNR_UNITS=...` commands on commit 8a28227, each started at
    the start of a working session (implementation chapter, Release record
    on 8a28227). So far 17 runs of the Layout table routed there
