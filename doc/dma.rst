@@ -67,8 +67,8 @@ An accepted read request is decoded and split, and its first burst is
 offered to the AR arbiter two cycles later. A burst is offered only when the
 client's read buffer has room for all of its beats, counting the beats of
 bursts that are already issued. Every R beat therefore has a place to go, so
-``m_axi_rready`` is held high from the second cycle after reset, and a
-client that stalls its stream only stops its own bursts. The next request of
+``m_axi_rready`` is held high once the ports open after reset (section
+Reset), and a client that stalls its stream only stops its own bursts. The next request of
 a client is split as soon as the last burst of the previous one is granted.
 
 R beats are registered and written into the buffer of the client named by
@@ -166,9 +166,14 @@ Reset
 
 Reset clears every counter, queue pointer and state flag. Buffer contents
 are not cleared, because no entry is read before it is written. During
-reset and in the first cycle after it, no request, beat or response is
-accepted: ``rd_req_ready``, ``wr_req_ready``, ``wr_ready``,
-``m_axi_rready`` and ``m_axi_bready`` are low. A response to a burst issued
+reset and at the first two rising edges of ``clk`` at which ``rst_n`` is
+high, no request, beat or response is accepted: ``rd_req_ready``,
+``wr_req_ready``, ``wr_ready``, ``m_axi_rready`` and ``m_axi_bready`` are
+low. ``m_axi_rready`` and ``m_axi_bready`` are high from the third such
+edge on. In the subsystem the DMA's ``rst_n`` comes from the reset
+synchronizer, which releases it two edges after the subsystem's ``rst_n``,
+so the interface specification (Reset) counts these edges from the
+subsystem's ``rst_n``. A response to a burst issued
 before the reset would be taken as a response to a new one, so the reset
 must be applied only when no burst is outstanding (see the interface
 specification, Reset).

@@ -96,8 +96,9 @@ The re-read port is described in section Recovery ladder.
 Register access
 ---------------
 
-Every register is 32 bits wide at a 4-byte aligned address. A write must
-set all four strobes. The subsystem answers:
+Every register is 32 bits wide at a 4-byte aligned address. An address
+whose bits 1:0 are not 00 is not in the map. A write must set all four
+strobes. The subsystem answers:
 
 * SLVERR to a write, which then changes nothing, when the address is not in
   the map below, when ``WSTRB`` is not 1111, or when the register refuses
@@ -140,7 +141,7 @@ ERR_STATUS              0x0010  W1C     0x00000000  error causes
 IRQ_ENABLE              0x0014  RW      0x00000000  CPL (0), ERR (1)
 IRQ_STATUS              0x0018  RO      0x00000000  CPL (0), ERR (1)
 COAL_COUNT              0x001C  RW      0x00000001  record count threshold (15:0)
-COAL_TIME               0x0020  RW      0x00000000  time threshold in cycles, 0 disables
+COAL_TIME               0x0020  RW      0x00000000  time threshold in cycles (31:0), 0 disables
 ABORT                   0x0024  WO      0x00000000  tag to abort (15:0)
 RR_EPOCH                0x0028  RW      0x00000000  re-read epoch (3:0)
 RR_TIMEOUT              0x002C  RW      0x00000000  re-read timeout in cycles, 0 disables
@@ -235,6 +236,9 @@ ERR_STATUS   0      FETCH       a descriptor fetch had an error response
 ERR_STATUS   1      CPL         a completion write had an error response
 ===========  =====  ==========  =======================================================
 
+STATUS.JOBS, STATUS.BUSY and LADDER_STATUS.BUSY do not count a job whose
+record waits for the completion writer (section Fetching).
+
 Clearing ENABLE stops new descriptor fetches, and jobs already fetched still
 run and complete. One fetch can still be read after the write (section
 Clearing ENABLE).
@@ -308,6 +312,10 @@ HEAD up to the last tail written, in ring order, and moves HEAD past each
 fetch once all of its data has arrived without error. You may overwrite an
 entry as soon as HEAD has moved past it.
 
+Move SQ_TAIL only forward. While the ring is stopped, or while ENABLE is
+clear and no fetch from it is in flight, you can write SQ_HEAD's value to
+SQ_TAIL to take back the descriptors that have not been fetched.
+
 Refusals with SLVERR:
 
 * SQ_TAIL with a value not below 2\ :sup:`SQ_SIZE`, or while SQ_SIZE is 0
@@ -318,9 +326,9 @@ Refusals with SLVERR:
 A fetch is in flight from its start, which comes before the address
 handshake of its first descriptor read (``m_axi_arid`` 0), up to and
 including the cycle in which HEAD moves past its descriptors. HEAD moves
-once the last descriptor beat of the fetch has come through the DMA, after
-the R beat with ``m_axi_rlast`` of its last burst, and SQ_HEAD reads the new
-value from the next cycle. The hand-over of the fetched descriptors to the
+once the last descriptor beat of the fetch has come through the DMA, in the
+sixth cycle after the handshake of the R beat with ``m_axi_rlast`` of its
+last burst, and SQ_HEAD reads the new value from the next cycle. The hand-over of the fetched descriptors to the
 job table comes later and is not part of the fetch. So a SQ_BASE or SQ_SIZE
 write whose effect cycle is the cycle of the move is refused, and one whose
 effect cycle comes later is taken when HEAD then equals TAIL, also while
@@ -349,6 +357,15 @@ visit's SQ_WEIGHT count and 8, cut at the end of the ring and at a 4 KiB
 boundary. So a fetch never reads more descriptors than the table has room
 for, and descriptors that wait on a full table are fetched as entries are
 freed.
+
+A job leaves the job table when its terminal status is set. Its record then
+waits, with up to 15 others, for the completion writer (8 in a queue and 8
+in the writer, which takes none while CQ_SIZE is 0). An invalid descriptor
+is handed to the job table only when its record can join them, so fetching
+also stops while 16 records wait, or 8 while CQ_SIZE is 0. A job aborted
+while it waits for dispatch or for a waiting entry is the exception. It
+stays in the job table until its record has joined the others and it has
+reached the head of the queue it waited in.
 
 The rings are served in weighted round-robin order. The fetcher visits the
 rings in the order 0, 1, 2, 3, 0 and so on, skipping rings that are empty,
@@ -431,14 +448,19 @@ Completion ring
 ---------------
 
 The completion ring is an array of 2\ :sup:`CQ_SIZE` records of 16 bytes
-at CQ_BASE, which must be 16-byte aligned. CQ_SIZE is from 1 to 16, and 0
-(the reset value) means no record is written. The subsystem writes records
-at CQ_TAIL and moves CQ_TAIL past each record once its write response has
-arrived. Several records can be written in one burst, and CQ_TAIL then
-moves past them one at a time. You read records at CQ_HEAD and write CQ_HEAD
-to hand entries back.
-The ring is full when CQ_TAIL + 1 equals CQ_HEAD modulo the size. The
-writer then waits, so records are delayed and never dropped.
+at CQ_BASE, which must be 16-byte aligned. CQ_SIZE is from 1 to 16. While
+it is 0 (the reset value) the writer takes no record, and records wait for
+it (section Fetching). Jobs that finish before you configure the ring
+therefore complete into it once CQ_SIZE is written, so write CQ_BASE_LO and
+CQ_BASE_HI first.
+
+The writer writes up to eight records at CQ_TAIL in one DMA request, which
+the DMA splits at a 512-byte boundary. CQ_TAIL moves past them one a cycle
+once every burst of the request has had its write response, and CQ_TAIL
+reads the first new value from the fourth cycle after the handshake of the
+last response. You read records at CQ_HEAD and write CQ_HEAD to hand
+entries back. The ring is full when CQ_TAIL + 1 equals CQ_HEAD modulo the
+size. The writer then waits, so records are delayed and never dropped.
 
 Refusals with SLVERR:
 
@@ -447,7 +469,11 @@ Refusals with SLVERR:
   the writer holds a record
 * CQ_SIZE with a value above 16.
 
-A write to CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0 and the phase to 1.
+A write to CQ_SIZE sets CQ_HEAD and CQ_TAIL to 0 and the phase to 1. All
+three change together, from the cycle after the write's effect cycle, for
+every reader of them (register reads, P and the coalescing timer, the
+refusals above and the writer). So P stays 0 across the write when every
+record has been acknowledged.
 
 Move CQ_HEAD only forward, from its current value up to CQ_TAIL at most.
 The subsystem cannot tell such a value from another one below the ring
@@ -603,8 +629,9 @@ ERROR  Cause
 4      a RECOVER job is in the job table (ERROR_RUNG is 0)
 =====  ==========================================================================
 
-Cause 4 is checked first. No descriptor is accepted in the effect cycle of a
-commit, so a RECOVER job accepted before that cycle and still in the table
+Cause 4 is checked first, and at one rung, cause 3 is checked before
+cause 2. No descriptor is accepted in the effect cycle of a commit, so a
+RECOVER job accepted before that cycle and still in the table
 refuses the commit with cause 4, and a descriptor accepted after it is
 validated against the new ladder. A refused commit is answered with SLVERR
 and leaves the active ladder unchanged. An accepted commit copies the
@@ -630,9 +657,9 @@ A RECOVER job with LADDER = L runs these attempts, rung by rung from 0:
    the rung's READS reads, read r taken from the buffer of read r, and the
    rung's LLR_TABLE. Rung 0 is decoded like DECODE_HARD, with the code
    slot's HARD_TABLE.
-#. The ladder ends when the attempt's status is OK, when k equals L, or when
-   the status is AXI_ERROR or ABORTED. Otherwise the job goes on with
-   rung k+1.
+#. The ladder ends when the attempt's status is OK, when k equals L, when
+   the status is AXI_ERROR or ABORTED, or when an abort has reached the job
+   (section Abort). Otherwise the job goes on with rung k+1.
 
 An attempt writes its user data to DST only when its decode ends OK or it
 is the attempt of rung L. An attempt that ends UNCORRECTABLE below rung L
@@ -702,9 +729,11 @@ and it becomes free once every such request has been answered or RR_EPOCH
 has been written. A request that is never answered therefore holds its
 entry until you write RR_EPOCH.
 
-``rr_rsp_ready`` is low while 14 or more addresses wait in the release
-queue (section Buffer release), in reset and for three cycles after it, and
-high otherwise. At most 64 requests can wait in the timeout
+``rr_rsp_ready`` is low while the release queue (section Buffer release),
+the address offered on ``rr_rel_*`` included, holds 14 or more addresses,
+and while no port accepts a transfer after a reset (section Reset). It is
+high otherwise. The buffer of an accepted response joins the queue in the
+next cycle. At most 64 requests can wait in the timeout
 queue. A request joins it when accepted and leaves it when answered and
 every earlier request has left, or when it times out. A request accepted
 while RR_TIMEOUT is 0 does not join the queue. No request is offered while
@@ -753,7 +782,9 @@ from its acceptance to its record. The terms are:
 =====  ========================================================================
 Term   Meaning
 =====  ========================================================================
-T      the largest value RR_TIMEOUT holds from the job's acceptance to its record
+T      the largest of the values that RR_TIMEOUT holds from the job's acceptance
+       to its record and of the values that the requests still waiting in the
+       timeout queue at the job's acceptance were accepted with
 n_k    the reads that rung k adds (READS of rung k minus READS of rung k-1,
        with n_0 = 1), requested one per cycle
 S      32 cycles, the sequencer's own share of one rung: from the result of
@@ -786,12 +817,15 @@ Buffer release
 Every buffer address taken with a response is released exactly once on
 ``rr_rel_*``:
 
-* a stale response's buffer at once
+* a stale response's buffer at once. It joins the release queue in the
+  cycle after the response's handshake.
 * a job's buffers once the job's terminal status is set, which happens after
   its last DMA read of them (a job in a core is released after its result
   returns, also when it was aborted there).
 
-Releases wait in a queue of 16 addresses while ``rr_rel_ready`` is low.
+Releases wait in a queue of 16 addresses while ``rr_rel_ready`` is low. The
+buffers of a job that ends while the queue is full stay with the job's
+waiting entry, which is not free until they have joined the queue.
 Releases come in any order, and releases and records are not ordered with
 each other. A reset ends any
 release offer on ``rr_rel_*`` without a transfer, and no buffer handed out
@@ -843,13 +877,19 @@ reaches is given in section Abort and descriptor acceptance.
        error response and ABORTED otherwise
    * - RECOVER ended by a re-read error or timeout, record waiting
      - ignored, the job completes UNCORRECTABLE with RR_ERROR or RR_TIMEOUT
+   * - RECOVER attempt below LADDER that ends UNCORRECTABLE after the abort
+       reaches it
+     - completes ABORTED when the attempt returns, requests no further read
+       and releases its buffers
    * - writing output
      - ignored, the job completes normally
    * - finished, record waiting
      - ignored, the record is written as it stands
 
-An aborted RECOVER record has RUNG set to the rung it had reached and all
-counts 0. The first event to reach the job decides its terminal status,
+An aborted RECOVER record has all counts 0. RUNG is the rung whose reads
+the job was requesting or whose attempt it was running when the abort
+reached it, which is k + 1 once attempt k has ended UNCORRECTABLE below
+LADDER. The first event to reach the job decides its terminal status,
 which is set exactly once. An error response is the exception, because an
 abort never hides one. A job that returns its result in the same cycle as
 the abort reaches it keeps that result, and so does a RECOVER whose re-read
@@ -903,9 +943,12 @@ Rule 1 covers every burst issued for the job, also one issued after the
 abort response. So you can tell the status of an aborted job from the bursts
 of its source and destination alone, except in the window of rule 4.
 
-A RECOVER job also meets the abort on its re-reads. A re-read response whose
-handshake on ``rr_rsp_*`` comes after the abort response is stale. It is
-counted in RR_STALE, its buffer is released, and the job completes ABORTED.
+A RECOVER job also meets the abort on its re-reads. No re-read request of
+the job is offered on ``rr_req_*`` for the first time after the abort
+response, also when the attempt that it was running ends UNCORRECTABLE
+below LADDER. A re-read response whose handshake on ``rr_rsp_*`` comes
+after the abort response is stale. It is counted in RR_STALE, its buffer is
+released, and the job completes ABORTED.
 While the job has requests that were accepted on ``rr_req_*`` and not
 answered, and RR_TIMEOUT is unchanged since their acceptance, it completes
 ABORTED when the abort response comes fewer than RR_TIMEOUT cycles after the
@@ -930,7 +973,7 @@ carries the aborted tag.
 
 The response is offered four cycles after the handshake at the earliest.
 It comes later while a job is being handed to a core or the encoder, and by
-one cycle for each job that matches the tag.
+one cycle for each matching job after the first.
 
 Acceptance is not seen at the ports. A descriptor whose fetch has its last
 read beat at or after the abort response is accepted after the response is
@@ -949,15 +992,16 @@ a descriptor fetch                   the fetch is discarded and HEAD stays put, 
                                      SQ_ERROR restarts the ring at HEAD
 a data read or write of a job        the job completes AXI_ERROR once its transfers have drained,
                                      also when it was aborted (section Abort at the ports)
-a completion write                   the writer stops with the record held, CQ_ERROR.STALLED and
-                                     ERR_STATUS.CPL are set. Writing 1 to CQ_ERROR writes the
-                                     record again at the same entry
+a completion write                   the writer stops with the records of the request held,
+                                     CQ_ERROR.STALLED and ERR_STATUS.CPL are set. Writing 1 to
+                                     CQ_ERROR writes every record of the request again at the
+                                     same entries
 ===================================  ==========================================================
 
 Other rings keep running while one is stopped. While the completion writer is
-stopped, jobs keep finishing and their records wait, so the job table fills
-and fetching stops until you retry. A record is never lost or written twice
-to two entries.
+stopped, jobs keep finishing and their records wait, so fetching stops once
+the job table is full or 16 records wait (section Fetching), until you
+retry. A record is never lost or written twice to two entries.
 
 The restart or retry acts in the cycle after the effect cycle of the write.
 Writing 1 to SQ_ERROR while the ring is not stopped, or to CQ_ERROR while
@@ -1049,8 +1093,9 @@ you should read and clear the counters well within that.
 Timing of updates, reads and clears:
 
 * An event updates its counter within four cycles (the move of CQ_TAIL, the
-  result handshake of the core, or the busy cycle). A read whose address
-  handshake is four or more cycles after an event sees it.
+  result handshake of the core, the handshake of a stale response on
+  ``rr_rsp_*``, or the busy cycle). A read whose address handshake is four
+  or more cycles after an event sees it.
 * A read samples its counter in the cycle after its address handshake. An
   update made in that cycle is not seen, so the read returns the old value.
 * A clear takes effect in one cycle, at the latest in the cycle in which its
@@ -1069,8 +1114,10 @@ Reset
 reset, so no part of the subsystem can be reset alone. Every register
 returns to its reset value, every code slot is emptied, every LLR table is
 zeroed and every job in flight is discarded without a record. No port
-accepts a transfer while ``rst_n`` is low and for the first three cycles
-after it rises, and no output is valid during that time. An AXI4-Lite
+accepts a transfer while ``rst_n`` is low or at the first three rising edges
+of ``clk`` at which ``rst_n`` is high, and no output is valid during that
+time. ``m_axi_rready`` and ``m_axi_bready`` are high at every rising edge
+from the fifth at which ``rst_n`` is high until the next reset. An AXI4-Lite
 access that has not had its response when ``rst_n`` falls gets none, so your
 master must drop it.
 
@@ -1232,8 +1279,8 @@ the rule. Where the outcome is "either order", you must not rely on one.
        after a write error
      - Data after an AXI error
    * - completion write error and later records
-     - the held record is written again at the same entry by the retry, and
-       later records wait
+     - the held records are written again at the same entries by the retry,
+       and later records wait
      - Errors
    * - CQ_ERROR write while the writer is not stalled
      - changes nothing, and a completion write error seen in the effect cycle
@@ -1262,7 +1309,7 @@ the rule. Where the outcome is "either order", you must not rely on one.
      - Statistics
    * - reset and traffic
      - every job is discarded without a record, and no port accepts a transfer
-       until three cycles after ``rst_n`` rises
+       at the first three rising edges of ``clk`` at which ``rst_n`` is high
      - Reset
    * - reset and a register access in progress
      - the access gets no response
