@@ -811,6 +811,27 @@ every request at once. E is unbounded while every entry is held by a job
 whose requests are never answered, and with RR_TIMEOUT = 0 there is no
 bound, because a request that is never answered waits for good.
 
+For a lone job, D_k is the frame load, then the iteration time for each
+iteration, then the output. W of a lone record is the record path's own
+share, from the cycle of the terminal status to the cycle in which CQ_TAIL
+moves past the record, plus the memory's time from the record's W beat to
+its write response. The table gives these figures for a hard attempt on the
+nominal code (1,536 symbols, dc 24), with every ready high and a memory that
+answers each burst 8 to 24 cycles after its address or last W beat. A
+slower memory adds its extra latency once to the load and once to the
+output. A soft attempt's load also fetches its further reads, one 256-bit
+beat a cycle, and the iteration time of other codes follows Decoder core,
+section Slot timing.
+
+=========================================  ============  =====
+Part                                       Large         Small
+=========================================  ============  =====
+Frame load, job handshake to load end      not measured  921
+Each iteration                             298           651
+Output, verdict to result handshake        not measured  528
+Record path's own share of W               16            16
+=========================================  ============  =====
+
 Buffer release
 ~~~~~~~~~~~~~~
 
