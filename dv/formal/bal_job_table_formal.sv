@@ -581,6 +581,74 @@ module bal_job_table_formal
     end
   end
 
+  // Follow the jobs on a unit that the abort reaches. The scan works from the
+  // match cycle's snapshot, and no job reaches a unit during an abort, so a
+  // matched job still on a unit in the scan was on it in the match cycle.
+  logic [ENTRIES-1:0] reached_q;
+  logic [ENTRIES-1:0] reaches;
+  logic [ENTRIES-1:0] reached;
+  logic [  CORES-1:0] late_result;
+
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      reaches[j] = (u_table.abort_q == ABORT_SCAN) && u_table.match_q[j] && (u_table.state_q[j] == RUNNING) &&
+                   (u_table.unit_q[j] != RECOVERY);
+      reached[j] = reached_q[j] || reaches[j];
+    end
+
+    // Name a taken result below the last rung of a job that the abort has reached
+    for (int c = 0; c < CORES; c++) begin
+      logic [INDEX_BITS-1:0] job;
+      job = core_scheduler_result[c].job[INDEX_BITS-1:0];
+      late_result[c] = core_scheduler_result_valid[c] && core_scheduler_result_ready[c] && reached[job] &&
+                       u_table.recover_q[job] && (core_scheduler_result[c].status == STATUS_UNCORRECTABLE) &&
+                       (u_table.rung_q[job] != u_table.last_q[job]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reached_q <= '0;
+    end else begin
+      reached_q <= reached_q | reaches;
+      if (u_table.accept_fire) reached_q[u_table.free_entry[INDEX_BITS-1:0]] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && started_q) begin
+      // A job that the abort has reached never goes on to its next rung
+      if (job_table_recovery_next_valid) assert (!reached[u_table.result_job[INDEX_BITS-1:0]]);
+
+      // Its result below the last rung ends it ABORTED at the attempt's rung
+      for (int c = 0; c < CORES; c++) begin
+        if (late_result[c]) begin
+          assert (!job_table_recovery_next_valid);
+          assert (u_table.release_a && u_table.release_a_job == core_scheduler_result[c].job);
+          assert (u_table.record_queue_push);
+          assert (u_table.record.status == STATUS_ABORTED && !u_table.record.invalid);
+          assert (u_table.record.rung == u_table.rung_q[core_scheduler_result[c].job[INDEX_BITS-1:0]]);
+          assert (u_table.record.iterations == '0 && u_table.record.corrected == '0);
+          assert (u_table.record.zero_to_one == '0 && u_table.record.one_to_zero == '0);
+        end
+      end
+
+      // Helper invariants of the abort mark
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (reaches[j]) assert (u_table.abort_seen_q[j]);
+        if (reached_q[j])
+          assert (u_table.state_q[j] == FREE ||
+                  (u_table.state_q[j] == RUNNING && u_table.unit_q[j] != RECOVERY && u_table.abort_seen_q[j]));
+        if (u_table.abort_seen_q[j]) assert (u_table.state_q[j] == RUNNING && u_table.unit_q[j] != RECOVERY);
+      end
+    end
+  end
+
+  // Reach a result that the abort turns into the job's end
+  always_comb begin
+    if (rst_n) cover (late_result != '0);
+  end
+
   // Reach whole RECOVER flows: a failed rung then an abort, a failed rung
   // then a re-read error, an abort met by a re-read error, and a rung OK
   always_comb begin

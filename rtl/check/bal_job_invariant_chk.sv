@@ -59,7 +59,10 @@ module bal_job_invariant_chk
     input sequencer_e [JOBS-1:0] sequencer_q,
     input logic [JOBS-1:0][RR_ENTRY_BITS-1:0] sequencer_entry_q,
     input logic [JOBS-1:0] sequencer_held,
-    input logic [JOBS-1:0][RUNG_BITS-1:0] rung_q
+    input logic [JOBS-1:0][RUNG_BITS-1:0] rung_q,
+    input logic [JOBS-1:0] abort_seen_q,
+    input logic [JOBS-1:0] abort_reached_q,
+    input logic [JOBS-1:0] abort_reaches
 );
 
   // Invariants that close the job table proof by k-induction, checked here
@@ -210,6 +213,12 @@ module bal_job_invariant_chk
       sequencer_held[j] == (entry_valid_q[j] && job_state[j] != JOB_FREE));
     assert property (@(posedge clk) disable iff (!rst_n)
       sequencer_held[j] |-> recover_q[j] && entry_q[j] == sequencer_entry_q[j] && job_state[j] inside {JOB_QUEUED, JOB_RUNNING});
+
+    // The abort mark covers every job on a unit that the abort has reached
+    assert property (@(posedge clk) disable iff (!rst_n) abort_reaches[j] |-> abort_seen_q[j]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      abort_reached_q[j] |-> job_state[j] == JOB_FREE || (job_state[j] == JOB_RUNNING && job_unit[j] != RECOVERY && abort_seen_q[j]));
+    assert property (@(posedge clk) disable iff (!rst_n) abort_seen_q[j] |-> job_state[j] == JOB_RUNNING && job_unit[j] != RECOVERY);
   end
 
   // The dispatch stage holds a running job for the unit it was launched to

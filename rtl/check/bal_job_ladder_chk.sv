@@ -56,7 +56,11 @@ module bal_job_ladder_chk
     input logic ready_fire,
     input logic fail_fire,
     input logic record_room,
-    input logic [JOBS-1:0][RR_ENTRY_BITS-1:0] sequencer_entry_q
+    input logic [JOBS-1:0][RR_ENTRY_BITS-1:0] sequencer_entry_q,
+    input logic [JOBS-1:0] abort_reached,
+    input logic record_push,
+    input cpl_record_t record,
+    input logic [RR_ENTRIES-1:0] job_table_recovery_end
 );
 
   // Ladder bound
@@ -82,6 +86,7 @@ module bal_job_ladder_chk
   logic                               environment_cycle;
   logic                               core_ready_any;
   logic                               core_offer_any;
+  logic   [CORES-1:0]                 retry_due;
   logic   [CORES-1:0]                 retry_follows;
 
   // Name the port conditions
@@ -89,12 +94,14 @@ module bal_job_ladder_chk
   assign core_ready_any    = |scheduler_core_job_ready;
   assign core_offer_any    = |scheduler_core_job_valid;
 
-  // An UNCORRECTABLE attempt of a RECOVER below its last rung goes back to the sequencer
+  // An UNCORRECTABLE attempt of a RECOVER below its last rung goes back to the
+  // sequencer, unless the abort has reached the job
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
-      retry_follows[c] = recover_q[core_scheduler_result[c].job] &&
-                         core_scheduler_result[c].status == STATUS_UNCORRECTABLE &&
-                         attempt_q[core_scheduler_result[c].job] != ladder_q[core_scheduler_result[c].job];
+      retry_due[c] = recover_q[core_scheduler_result[c].job] &&
+                     core_scheduler_result[c].status == STATUS_UNCORRECTABLE &&
+                     attempt_q[core_scheduler_result[c].job] != ladder_q[core_scheduler_result[c].job];
+      retry_follows[c] = retry_due[c] && !abort_reached[core_scheduler_result[c].job];
     end
   end
 
@@ -199,14 +206,14 @@ module bal_job_ladder_chk
   end
 
   // Next rung
-  // A result that sends a RECOVER to its next rung waits at most CORES + 3
-  // cycles with room in the record queue. Cycles with the queue full are excluded.
+  // A result below the last rung waits at most CORES + 3 cycles with room in
+  // the record queue. Cycles with the queue full are excluded.
   localparam int unsigned NEXT_RUNG_WAIT = CORES + 3;
 
   logic [CORES-1:0]                 next_due;
   logic [CORES-1:0][BOUND_BITS-1:0] next_wait_q;
 
-  assign next_due = core_scheduler_result_valid & retry_follows;
+  assign next_due = core_scheduler_result_valid & retry_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,12 +226,22 @@ module bal_job_ladder_chk
     end
   end
 
+  // The take goes on to the next rung, or ends the job ABORTED at the rung
+  // of the attempt once the abort has reached it
   for (genvar c = 0; c < CORES; c++) begin : g_next_rung
     assert property (@(posedge clk) disable iff (!rst_n) next_wait_q[c] <= BOUND_BITS'(NEXT_RUNG_WAIT));
     assert property (@(posedge clk) disable iff (!rst_n)
-      next_due[c] && core_scheduler_result_ready[c] |->
+      next_due[c] && retry_follows[c] && core_scheduler_result_ready[c] |->
         job_table_recovery_next_valid && next_job == core_scheduler_result[c].job &&
         job_table_recovery_next_entry == sequencer_entry_q[core_scheduler_result[c].job]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      next_due[c] && !retry_follows[c] && core_scheduler_result_ready[c] |->
+        !job_table_recovery_next_valid && record_push && record.status == STATUS_ABORTED && !record.invalid &&
+        record.rung == attempt_q[core_scheduler_result[c].job] && record.iterations == '0 && record.corrected == '0 &&
+        record.zero_to_one == '0 && record.one_to_zero == '0 &&
+        job_table_recovery_end[sequencer_entry_q[core_scheduler_result[c].job]]);
+    abort_ends_attempt :
+    cover property (@(posedge clk) disable iff (!rst_n) next_due[c] && !retry_follows[c] && core_scheduler_result_ready[c]);
   end
 
 endmodule

@@ -101,7 +101,8 @@ module bal_job_table_chk
     input logic        [      JOB_BITS-1:0]                      enc_head,
     input logic                                                  abort_scan,
     input logic        [          JOBS-1:0]                      match_q,
-    input logic                                                  emit_valid_q
+    input logic                                                  emit_valid_q,
+    input logic        [          JOBS-1:0]                      abort_seen_q
 );
 
   // Shadow of owed records
@@ -271,6 +272,35 @@ module bal_job_table_chk
       record.status == STATUS_UNCORRECTABLE && record.iterations == '0 && record.corrected == '0 &&
       record.zero_to_one == '0 && record.one_to_zero == '0);
 
+  // Jobs on a unit that the abort has reached
+  // The scan works from the snapshot taken in the match cycle, and no job
+  // reaches a unit during an abort, so a matched job still on a unit in the
+  // scan was on it in the match cycle.
+  localparam logic [UNIT_BITS-1:0] RECOVERY = UNIT_BITS'(CORES + 1);
+
+  logic [JOBS-1:0] abort_reached_q;
+  logic [JOBS-1:0] abort_reached;
+  logic [JOBS-1:0] abort_reaches;
+
+  always_comb begin
+    for (int i = 0; i < JOBS; i++) begin
+      abort_reaches[i] = abort_scan && match_q[i] && job_state[i] == JOB_RUNNING && job_unit[i] != RECOVERY;
+      abort_reached[i] = abort_reached_q[i] || abort_reaches[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_reached_q <= '0;
+    end else begin
+      abort_reached_q <= abort_reached_q | abort_reaches;
+      if (accept_fire) abort_reached_q[free_entry] <= 1'b0;
+    end
+  end
+
+  // A job that the abort has reached never goes on to its next rung
+  assert property (@(posedge clk) disable iff (!rst_n) job_table_recovery_next_valid |-> !abort_reached[next_job]);
+
   // Shared shadows and port events
   logic                                     record_channel_busy;
   logic                                     record_fire;
@@ -337,7 +367,11 @@ module bal_job_table_chk
       .ready_fire(ready_fire),
       .fail_fire(fail_fire),
       .record_room(record_room),
-      .sequencer_entry_q(sequencer_entry_q)
+      .sequencer_entry_q(sequencer_entry_q),
+      .abort_reached(abort_reached),
+      .record_push(record_push),
+      .record(record),
+      .job_table_recovery_end(job_table_recovery_end)
   );
 
   // Follow the records
@@ -461,7 +495,10 @@ module bal_job_table_chk
       .sequencer_q(sequencer_q),
       .sequencer_entry_q(sequencer_entry_q),
       .sequencer_held(sequencer_held),
-      .rung_q(rung_q)
+      .rung_q(rung_q),
+      .abort_seen_q(abort_seen_q),
+      .abort_reached_q(abort_reached_q),
+      .abort_reaches(abort_reaches)
   );
 
   // Cover points
@@ -582,5 +619,6 @@ bind bal_job_table bal_job_table_chk #(
     .enc_head                          (enc_head),
     .abort_scan                        (abort_q == ABORT_SCAN),
     .match_q                           (match_q),
-    .emit_valid_q                      (emit_valid_q)
+    .emit_valid_q                      (emit_valid_q),
+    .abort_seen_q                      (abort_seen_q)
 );

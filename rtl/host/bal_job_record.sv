@@ -22,6 +22,7 @@ module bal_job_record
     input  logic                                       recovery_job_table_fail_valid,
     input  logic        [ JOB_BITS-1:0]                recovery_job_table_fail_job,
     input  logic                                       recovery_job_table_fail_timeout,
+    input  logic        [    CORES-1:0]                job_table_record_core_abort,
     input  logic        [  ENTRIES-1:0][ TAG_BITS-1:0] job_table_record_tag,
     input  logic        [  ENTRIES-1:0][RING_BITS-1:0] job_table_record_ring,
     input  logic        [  ENTRIES-1:0][RUNG_BITS-1:0] job_table_record_rung,
@@ -60,6 +61,7 @@ module bal_job_record
   logic        [   JOB_BITS-1:0] result_job;
   job_result_t                   result;
   logic                          result_is_core;
+  logic                          result_aborted;
 
   // Collect records in rotation
   always_comb begin
@@ -103,10 +105,12 @@ module bal_job_record
   always_comb begin
     result         = enc_scheduler_result;
     result_is_core = 1'b0;
+    result_aborted = 1'b0;
     for (int c = 0; c < CORES; c++) begin
       if (source_grant[SOURCE_UNIT+c]) begin
         result         = core_scheduler_result[c];
         result_is_core = 1'b1;
+        result_aborted = job_table_record_core_abort[c];
       end
     end
     record_job_table_result_fire = push && (source_grant[SOURCE_UNIT+UNITS-1:SOURCE_UNIT] != '0);
@@ -135,6 +139,11 @@ module bal_job_record
       record.rung       = job_table_record_rung[recovery_job_table_fail_job];
       record.rr_error   = !recovery_job_table_fail_timeout;
       record.rr_timeout = recovery_job_table_fail_timeout;
+    end else if (result_aborted) begin
+      record.tag    = job_table_record_tag[result_job];
+      record.ring   = job_table_record_ring[result_job];
+      record.status = STATUS_ABORTED;
+      record.rung   = job_table_record_rung[result_job];
     end else begin
       record.tag     = job_table_record_tag[result_job];
       record.ring    = job_table_record_ring[result_job];

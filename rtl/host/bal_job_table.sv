@@ -161,6 +161,8 @@ module bal_job_table
   logic                                                   abort_on_recovery;
   logic         [          UNITS-1:0]                     abort_pulse_q;
   logic         [       JOB_BITS-1:0]                     abort_job_q;
+  logic         [        ENTRIES-1:0]                     tag_match;
+  logic         [        ENTRIES-1:0]                     abort_seen_q;
 
   // Frees and slot counts
   logic                                                   free_by_result;
@@ -201,13 +203,13 @@ module bal_job_table
   logic         [       JOB_BITS-1:0]                     release_b_job;
 
   // Waiting entry releases
+  logic         [          CORES-1:0]                     core_below_last;
+  logic         [          CORES-1:0]                     core_abort;
   logic         [          CORES-1:0]                     core_continue;
   logic         [          CORES-1:0]                     core_grant;
   logic         [          CORES-1:0][    RR_ENTRIES-1:0] core_end;
   logic         [     RR_ENTRIES-1:0]                     enc_end;
   logic         [     RR_ENTRIES-1:0]                     abort_end;
-  logic                                                   continue_on_pick;
-  logic         [          CORES-1:0]                     core_on_pick;
 
   // Accept descriptors, none during slot writes or an abort
   assign accept_open = !regs_job_table_hold && !regs_job_table_abort_valid && (abort_q == ABORT_IDLE);
@@ -408,6 +410,7 @@ module bal_job_table
       .recovery_job_table_fail_valid(recovery_job_table_fail_valid),
       .recovery_job_table_fail_job(recovery_job_table_fail_job),
       .recovery_job_table_fail_timeout(recovery_job_table_fail_timeout),
+      .job_table_record_core_abort(core_abort),
       .job_table_record_tag(tag_q),
       .job_table_record_ring(ring_q),
       .job_table_record_rung(rung_q),
@@ -441,20 +444,22 @@ module bal_job_table
                        (unit_q[recovery_job_table_fail_job] == UNIT_BITS'(RECOVERY)) && entry_valid_q[recovery_job_table_fail_job] &&
                        (entry_q[recovery_job_table_fail_job] == recovery_job_table_fail_entry);
 
-  // A failed RECOVER attempt below its last rung goes on to the next rung
+  // A failed RECOVER attempt below its last rung goes on to the next rung,
+  // unless the abort has reached the job, which then ends ABORTED
   // Each core's outcome is decoded beside the arbiter and only then selected by
   // its grant, to keep the arbiter off the path from the ports to job_table_recovery_end.
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
       core_grant[c] = core_source_grant[c] && record_push_ready;
-      core_continue[c] = recover_q[core_scheduler_result[c].job] &&
-                         (core_scheduler_result[c].status == STATUS_UNCORRECTABLE) &&
-                         (rung_q[core_scheduler_result[c].job] != last_q[core_scheduler_result[c].job]);
+      core_below_last[c] = recover_q[core_scheduler_result[c].job] &&
+                           (core_scheduler_result[c].status == STATUS_UNCORRECTABLE) &&
+                           (rung_q[core_scheduler_result[c].job] != last_q[core_scheduler_result[c].job]);
+      core_abort[c] = core_below_last[c] && abort_seen_q[core_scheduler_result[c].job];
+      core_continue[c] = core_below_last[c] && !abort_seen_q[core_scheduler_result[c].job];
     end
   end
 
   assign result_continue               = (core_grant & core_continue) != '0;
-  assign continue_on_pick              = (core_grant & core_continue & core_on_pick) != '0;
   assign job_table_recovery_next_valid = result_continue;
   assign job_table_recovery_next_entry = entry_q[result_job];
 
@@ -474,15 +479,14 @@ module bal_job_table
   end
 
   // Snapshot the tag matches, then visit one entry a cycle
-  assign abort_pick = first_set(match_q);
-
-  // Match core results to the pick
   always_comb begin
-    for (int c = 0; c < CORES; c++) core_on_pick[c] = (core_scheduler_result[c].job == abort_pick);
+    for (int i = 0; i < ENTRIES; i++) tag_match[i] = (tag_q[i] == regs_job_table_abort_tag);
   end
 
+  assign abort_pick = first_set(match_q);
+
   assign abort_hit_queued           = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_QUEUED);
-  assign abort_on_recovery = (unit_q[abort_pick] == UNIT_BITS'(RECOVERY)) || continue_on_pick;
+  assign abort_on_recovery = (unit_q[abort_pick] == UNIT_BITS'(RECOVERY));
   assign abort_hit_waiting          = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
                                abort_on_recovery && !(entry_valid_q[abort_pick] && recovery_job_table_failed[entry_q[abort_pick]]);
   assign abort_hit_running          = (abort_q == ABORT_SCAN) && (match_q != '0) && (state_q[abort_pick] == JOB_RUNNING) &&
@@ -501,7 +505,7 @@ module bal_job_table
         ABORT_IDLE: if (regs_job_table_abort_valid && dispatch_idle) abort_q <= ABORT_MATCH;
         ABORT_MATCH: begin
           for (int i = 0; i < ENTRIES; i++) begin
-            match_q[i] <= (state_q[i] inside {JOB_QUEUED, JOB_RUNNING}) && (tag_q[i] == regs_job_table_abort_tag);
+            match_q[i] <= (state_q[i] inside {JOB_QUEUED, JOB_RUNNING}) && tag_match[i];
           end
           abort_q <= ABORT_SCAN;
         end
@@ -520,6 +524,24 @@ module bal_job_table
         end
         default:    abort_q <= ABORT_IDLE;
       endcase
+    end
+  end
+
+  // Mark the jobs on a unit that the abort reaches
+  // The mark is set in the match cycle, so a result taken after it, also one
+  // that waited for the arbiter before the scan's pulse, sees it. A result
+  // taken in the match cycle itself comes first and clears it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_seen_q <= '0;
+    end else begin
+      if (abort_q == ABORT_MATCH) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          if ((state_q[i] == JOB_RUNNING) && (unit_q[i] != UNIT_BITS'(RECOVERY)) && tag_match[i])
+            abort_seen_q[i] <= 1'b1;
+        end
+      end
+      if (result_fire) abort_seen_q[result_job] <= 1'b0;
     end
   end
 
