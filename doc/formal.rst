@@ -117,6 +117,14 @@ Failure recorded                            a failure the table takes is recorde
                                             failure has ended
 Next rung                                   ``job_table_recovery_next_entry`` names the entry of
                                             the job whose attempt failed
+Abort before the result                     a job on a unit that the abort has
+                                            reached (matched by the scan's
+                                            snapshot and still on the unit in the
+                                            scan) never goes on to its next rung.
+                                            Its UNCORRECTABLE result below LADDER
+                                            ends it in that cycle, with an ABORTED
+                                            record at the attempt's rung, counts 0
+                                            and the entry given back
 Entry given back                            ``job_table_recovery_end`` names exactly the entries
                                             of the jobs whose status a result or an
                                             abort sets in that cycle, and no free
@@ -141,6 +149,9 @@ inductive over a single cycle):
   and no two jobs hold one waiting entry
 * the abort scan's matches are clear outside the scan, and a pending record
   emission names an entry whose record is owed
+* the table's abort mark (``abort_seen_q``) is set for every job on a unit
+  that the abort has reached, and only for a job on a unit, and a reached job
+  is on its unit or free
 * the watched job's fields, rung and state agree with its entry, and its
   queued record sits at its place in the record queue.
 
@@ -167,6 +178,10 @@ these flows, which shows that the properties are not vacuous along them:
      - 13
    * - rung 0 UNCORRECTABLE, rung 1 OK
      - 15
+
+It also reaches, at step 10, a RECOVER job's UNCORRECTABLE result below
+LADDER that a core returns after the abort has reached the job, so the abort
+before the result property is not vacuous.
 
 Every property was checked against a planted fault. These are deliberate
 test bugs, each applied to a copy of ``bal_job_table.sv`` outside ``rtl/``.
@@ -207,6 +222,9 @@ Next rung            ``job_table_recovery_next_entry = entry_q[result_job]`` to 
 Entry given back     ``if (abort_hit_queued || abort_hit_waiting)`` to                         ``job_table_recovery_end``  5
                      ``if (abort_hit_waiting)`` before ``abort_end``
 ===================  ========================================================================  ==========================  ====
+
+The abort before the result property was added after these runs and has
+not yet been run against a planted fault.
 
 The one terminal status and failure recorded faults both let an abort end a
 ladder that a re-read failure ends, and each fails the one terminal status,
@@ -532,6 +550,14 @@ Proof                         Engine          Mode                        Wall  
 ``bal_stats_cover``           smtbmc yices    cover, 20 cycles            69 s    23 s
 ``bal_stats_hist``            smtbmc bitwuzla bounded, 17 cycles          1539 s  478 s
 ============================  =============== ==========================  ======  =======
+
+The four job table proofs were run again after the abort mark was added to
+the job table, with ``run.sh`` and ``FORMAL_SKIP`` set to every other proof,
+on a host with a load average of about 50 on 8 cores, and all passed:
+``bal_job_table`` in 719 s (319 s process), ``bal_job_table_cover`` in
+182 s (63 s), ``bal_job_recovery`` in 105 s (58 s) and
+``bal_job_recovery_cover`` in 47 s (22 s). The table above keeps the times
+of the earlier runs.
 
 ``bal_job_recovery_cover`` reaches, within its 8 cycles, a terminal status of
 the watched job (step 4), its record queued (step 5), a queued RECOVER
