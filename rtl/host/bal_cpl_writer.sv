@@ -71,6 +71,8 @@ module bal_cpl_writer
   logic         [  AXI_ADDR_BITS-1:0] addr_q;
   logic                               take;
   logic                               commit;
+  logic                               holding;
+  logic                               ring_reset;
   logic         [RING_INDEX_BITS-1:0] tail_next;
   logic         [       PTR_BITS-1:0] low_index;
   logic         [       PTR_BITS-1:0] high_index;
@@ -162,6 +164,10 @@ module bal_cpl_writer
   // Retire written records
   assign tail_next = (tail_q + 1'b1) & mask;
 
+  // Reset the ring only when idle and empty, as the register block checks
+  assign holding = (count_q != '0) || (state_q != WRITE_IDLE);
+  assign ring_reset = regs_cpl_reset && !holding && (regs_cpl_head == tail_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q <= '0;
@@ -174,7 +180,7 @@ module bal_cpl_writer
         first_q <= first_q + 1'b1;
         tail_q  <= tail_next;
         if (tail_next == '0) phase_q <= !phase_q;
-      end else if (regs_cpl_reset) begin
+      end else if (ring_reset) begin
         tail_q  <= '0;
         phase_q <= 1'b1;
       end
@@ -183,7 +189,7 @@ module bal_cpl_writer
 
   assign cpl_regs_tail          = tail_q;
   assign cpl_regs_stalled       = (state_q == WRITE_STALL);
-  assign cpl_regs_holding       = (count_q != '0) || (state_q != WRITE_IDLE);
+  assign cpl_regs_holding       = holding;
   assign cpl_regs_error         = (state_q == WRITE_WAIT) && dma_cpl_wr_done && dma_cpl_wr_error;
   assign cpl_regs_commit_valid  = commit;
   assign cpl_regs_commit_record = buf_q[first_q];

@@ -147,7 +147,9 @@ module bal_regs
   logic       [  AXI_ADDR_BITS-1:0]                       cq_base_q;
   logic       [ RING_SIZE_BITS-1:0]                       cq_size_q;
   logic       [RING_INDEX_BITS-1:0]                       cq_head_q;
-  logic                                                   cq_reset_q;
+  logic                                                   cq_size_valid;
+  logic                                                   cq_ring_busy;
+  logic                                                   cq_reset;
   logic                                                   cq_retry_q;
 
   logic       [RING_INDEX_BITS-1:0]                       cq_pending_q;
@@ -189,7 +191,7 @@ module bal_regs
   always_comb begin
     wr_refused = 1'b0;
     unique case (wr_sel.id)
-      REG_NONE:          wr_refused = 1'b1;
+      REG_NONE:                       wr_refused = 1'b1;
       REG_SQ_BASE_LO, REG_SQ_BASE_HI: begin
         wr_refused = (fetch_regs_sq_head[wr_sel.index[1:0]] != sq_tail_q[wr_sel.index[1:0]]) ||
                      fetch_regs_sq_busy[wr_sel.index[1:0]];
@@ -203,26 +205,21 @@ module bal_regs
         wr_refused = (sq_size_q[wr_sel.index[1:0]] == '0) ||
             ((wr_data_q & ~{16'h0000, ring_mask(sq_size_q[wr_sel.index[1:0]])}) != '0);
       end
-      REG_CQ_BASE_LO, REG_CQ_BASE_HI: begin
-        wr_refused = (cq_head_q != cpl_regs_tail) || cpl_regs_holding;
-      end
-      REG_CQ_SIZE: begin
-        wr_refused = (cq_head_q != cpl_regs_tail) || cpl_regs_holding ||
-                     (wr_data_q[SQ_SIZE_FIELD-1:0] > SQ_SIZE_FIELD'(RING_SIZE_MAX));
-      end
+      REG_CQ_BASE_LO, REG_CQ_BASE_HI: wr_refused = cq_ring_busy;
+      REG_CQ_SIZE:                    wr_refused = cq_ring_busy || !cq_size_valid;
       REG_CQ_HEAD: begin
         wr_refused = (wr_data_q & ~{16'h0000, ring_mask(cq_size_q)}) != '0;
       end
       REG_SLOT_COMMIT: begin
         wr_refused = code_regs_wr_refused || (!wr_data_q[8] && !staged_ok);
       end
-      REG_LLR_TABLE:     wr_refused = job_table_regs_llr_busy[wr_sel.index];
+      REG_LLR_TABLE:                  wr_refused = job_table_regs_llr_busy[wr_sel.index];
       REG_RR_EPOCH: begin
         wr_refused = job_table_regs_recover_busy || (wr_data_q[RR_EPOCH_BITS-1:0] == rr_epoch_q);
       end
-      REG_RR_TIMEOUT:    wr_refused = wr_data_q[RR_TIMEOUT_BITS-1];
-      REG_LADDER_COMMIT: wr_refused = ladder_refused;
-      default:           wr_refused = 1'b0;
+      REG_RR_TIMEOUT:                 wr_refused = wr_data_q[RR_TIMEOUT_BITS-1];
+      REG_LADDER_COMMIT:              wr_refused = ladder_refused;
+      default:                        wr_refused = 1'b0;
     endcase
     if (wr_strb_q != 4'hF) wr_refused = 1'b1;
   end
@@ -334,25 +331,32 @@ module bal_regs
     end
   end
 
+  // Check the completion ring state for its register writes
+  assign cq_ring_busy = (cq_head_q != cpl_regs_tail) || cpl_regs_holding;
+  assign cq_size_valid = wr_data_q[SQ_SIZE_FIELD-1:0] <= SQ_SIZE_FIELD'(RING_SIZE_MAX);
+
+  // Offer the ring reset in the effect cycle of every CQ_SIZE write that
+  // passes its own checks. The writer applies it only when it holds no record
+  // and CQ_TAIL equals CQ_HEAD, the same test as cq_ring_busy, so CQ_HEAD and
+  // CQ_TAIL clear at one edge while the reset stays free of writer outputs.
+  assign cq_reset = wr_exec && (wr_sel.id == REG_CQ_SIZE) && (wr_strb_q == 4'hF) && cq_size_valid;
+
   // Write completion ring registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cq_base_q  <= '0;
       cq_size_q  <= '0;
       cq_head_q  <= '0;
-      cq_reset_q <= 1'b0;
       cq_retry_q <= 1'b0;
     end else begin
-      cq_reset_q <= 1'b0;
       cq_retry_q <= 1'b0;
       if (wr_apply) begin
         unique case (wr_sel.id)
           REG_CQ_BASE_LO: cq_base_q[31:0] <= {wr_data_q[31:CPL_BYTE_BITS], CPL_BYTE_BITS'(0)};
           REG_CQ_BASE_HI: cq_base_q[63:32] <= wr_data_q;
           REG_CQ_SIZE: begin
-            cq_size_q  <= wr_data_q[RING_SIZE_BITS-1:0];
-            cq_head_q  <= '0;
-            cq_reset_q <= 1'b1;
+            cq_size_q <= wr_data_q[RING_SIZE_BITS-1:0];
+            cq_head_q <= '0;
           end
           REG_CQ_HEAD:    cq_head_q <= wr_data_q[RING_INDEX_BITS-1:0];
           REG_CQ_ERROR:   cq_retry_q <= wr_data_q[0];
@@ -509,7 +513,7 @@ module bal_regs
   assign regs_cpl_base         = cq_base_q;
   assign regs_cpl_size         = cq_size_q;
   assign regs_cpl_head         = cq_head_q;
-  assign regs_cpl_reset        = cq_reset_q;
+  assign regs_cpl_reset        = cq_reset;
   assign regs_cpl_retry        = cq_retry_q;
 
 endmodule
