@@ -81,8 +81,10 @@ module bal_cpl_writer
 
   assign mask                = ring_mask(regs_cpl_size);
 
-  // Take records with room
-  assign cpl_job_table_ready = (count_q != BATCH_MAX);
+  // Take records with room and a ring to write
+  // Records wait in the job table while CQ_SIZE is 0 and in the effect cycle of
+  // a CQ_SIZE write, so no record is held that a new size of 0 would strand.
+  assign cpl_job_table_ready = (count_q != BATCH_MAX) && (regs_cpl_size != '0) && !regs_cpl_reset;
   assign take                = job_table_cpl_valid && cpl_job_table_ready;
   assign commit              = (state_q == WRITE_COMMIT);
 
@@ -126,7 +128,7 @@ module bal_cpl_writer
     end else begin
       unique case (state_q)
         WRITE_IDLE: begin
-          if ((count_q != '0) && (regs_cpl_size != '0) && !regs_cpl_reset) state_q <= WRITE_SIZE;
+          if (count_q != '0) state_q <= WRITE_SIZE;
         end
         WRITE_SIZE: state_q <= (batch_size == '0) ? WRITE_IDLE : WRITE_REQ;
         WRITE_REQ: begin
