@@ -6,6 +6,7 @@ rtl/check/bal_cnp_context_chk.sv
 rtl/check/bal_cnp_presort_chk.sv
 rtl/check/bal_cnp_switch_chk.sv
 rtl/check/bal_core_chk.sv
+rtl/check/bal_cpl_writer_chk.sv
 rtl/check/bal_dma_chk.sv
 rtl/check/bal_dma_rd_chk.sv
 rtl/check/bal_ecn_chk.sv

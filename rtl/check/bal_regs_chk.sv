@@ -3,6 +3,7 @@
 module bal_regs_chk
   import bal_pkg::*;
   import bal_host_pkg::*;
+  import bal_regs_pkg::*;
 (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -30,8 +31,23 @@ module bal_regs_chk
     input logic [RING_INDEX_BITS-1:0]                      cpl_regs_tail,
     input logic                                            regs_cpl_reset,
     input logic                                            cpl_regs_error,
-    input logic                                            irq
+    input logic                                            irq,
+    input logic                                            wr_apply,
+    input reg_e                                            wr_register,
+    input logic [ RING_SIZE_BITS-1:0]                      cq_size_q,
+    input logic [RING_INDEX_BITS-1:0]                      cq_head_q,
+    input logic                                            cpl_regs_holding,
+    input logic [RING_INDEX_BITS-1:0]                      cq_pending_q,
+    input logic                                            cpl_condition_q
 );
+
+  logic                       cq_size_write;
+  logic                       cq_head_write;
+  logic [RING_INDEX_BITS-1:0] unacknowledged;
+
+  assign cq_size_write  = wr_apply && (wr_register == REG_CQ_SIZE);
+  assign cq_head_write  = wr_apply && (wr_register == REG_CQ_HEAD);
+  assign unacknowledged = (cpl_regs_tail - cq_head_q) & ring_mask(cq_size_q);
 
   // Nothing accepted before live
   assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> !s_axil_awready && !s_axil_wready &&
@@ -67,6 +83,26 @@ module bal_regs_chk
 
   // Slot writes under held acceptance
   assert property (@(posedge clk) disable iff (!rst_n) regs_code_wr_valid |-> regs_job_table_hold);
+
+  // A CQ_SIZE write applies exactly when the writer resets its ring
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_size_write == (regs_cpl_reset && !cpl_regs_holding && (cq_head_q == cpl_regs_tail)));
+
+  // CQ_HEAD and CQ_TAIL cleared at one edge
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_size_write |=> (cq_head_q == '0) && (cpl_regs_tail == '0));
+
+  // No unacknowledged record appears on a CQ_SIZE write, for the count or the timer
+  assert property (@(posedge clk) disable iff (!rst_n) cq_size_write |=> (cq_pending_q == '0) [* 2]);
+
+  // The unacknowledged count grows by at most one record a cycle, except on a CQ_HEAD write
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !cq_head_write |=> 32'(unacknowledged) <= 32'($past(
+      unacknowledged
+  )) + 32'd1);
+
+  // Interrupt condition only with unacknowledged records
+  assert property (@(posedge clk) disable iff (!rst_n) cq_pending_q == '0 |=> !cpl_condition_q);
 
   // Cover points
   for (genvar r = 0; r < RINGS; r++) begin : g_ring_cover
@@ -125,5 +161,12 @@ bind bal_regs bal_regs_chk u_bal_regs_chk (
     .cpl_regs_tail             (cpl_regs_tail),
     .regs_cpl_reset            (regs_cpl_reset),
     .cpl_regs_error            (cpl_regs_error),
-    .irq                       (irq)
+    .irq                       (irq),
+    .wr_apply                  (wr_apply),
+    .wr_register               (wr_sel.id),
+    .cq_size_q                 (cq_size_q),
+    .cq_head_q                 (cq_head_q),
+    .cpl_regs_holding          (cpl_regs_holding),
+    .cq_pending_q              (cq_pending_q),
+    .cpl_condition_q           (cpl_condition_q)
 );

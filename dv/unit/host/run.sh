@@ -37,6 +37,7 @@ sources=(
   "$root/rtl/top/bal_code_table.sv"
   "$root/rtl/check/bal_check_pkg.sv"
   "$root/rtl/check/bal_fifo_chk.sv"
+  "$root/rtl/check/bal_cpl_writer_chk.sv"
   "$root/rtl/check/bal_regs_chk.sv"
   "$root/rtl/check/bal_stats_chk.sv"
   "$root/rtl/check/bal_job_queue_model.sv"
