@@ -49,6 +49,8 @@ module bal_recovery_chk
     input logic [RR_ENTRY_BITS-1:0] recovery_job_table_fail_entry,
     input logic [ENTRIES-1:0] job_table_recovery_end,
     input logic timeout_push,
+    input logic timeout_pop,
+    input logic [$clog2(RR_TIMEOUT_QUEUE+1)-1:0] timeout_count,
     input logic timeout_queue_room
 );
 
@@ -140,10 +142,45 @@ module bal_recovery_chk
     end
   end
 
+  // Timeouts that the queued requests were accepted with, in queue order
+  localparam int unsigned QUEUE_PTR_BITS = $clog2(RR_TIMEOUT_QUEUE);
+
+  logic [RR_TIMEOUT_QUEUE-1:0][RR_TIMEOUT_BITS-1:0] queued_timeout_q;
+  logic [  QUEUE_PTR_BITS-1:0]                      queued_first_q;
+  logic [    QUEUE_PTR_BITS:0]                      queued_count_q;
+  logic [ RR_TIMEOUT_BITS-1:0]                      queued_largest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_first_q <= '0;
+      queued_count_q <= '0;
+    end else begin
+      if (timeout_push) begin
+        queued_timeout_q[QUEUE_PTR_BITS'(queued_first_q+QUEUE_PTR_BITS'(queued_count_q))] <= regs_recovery_timeout;
+      end
+      if (timeout_pop) queued_first_q <= queued_first_q + 1'b1;
+      queued_count_q <= queued_count_q + (QUEUE_PTR_BITS + 1)'(timeout_push) - (QUEUE_PTR_BITS + 1)'(timeout_pop);
+    end
+  end
+
+  always_comb begin
+    queued_largest = '0;
+    for (int i = 0; i < RR_TIMEOUT_QUEUE; i++) begin
+      if ((QUEUE_PTR_BITS + 1)'(i) < queued_count_q &&
+          queued_timeout_q[QUEUE_PTR_BITS'(queued_first_q+QUEUE_PTR_BITS'(i))] > queued_largest) begin
+        queued_largest = queued_timeout_q[QUEUE_PTR_BITS'(queued_first_q+QUEUE_PTR_BITS'(i))];
+      end
+    end
+  end
+
+  // The copy follows the queue
+  assert property (@(posedge clk) disable iff (!rst_n) queued_count_q == timeout_count);
+
   // Re-read phase of each rung
-  // The sequencer cycles of a rung are bounded by n_k + T + 8 + S, with T the
-  // largest RR_TIMEOUT since the take. Cycles counted in P_k are excluded, and an
-  // entry that saw RR_TIMEOUT at 0 is not bounded.
+  // The sequencer cycles of a rung are bounded by n_k + T + 8 + S. T is the largest
+  // of the RR_TIMEOUT values since the take and of the timeouts of the requests
+  // queued at the take, because timeouts fire in acceptance order. Cycles counted
+  // in P_k are excluded, and an entry that saw RR_TIMEOUT at 0 is not bounded.
   localparam int unsigned PHASE_BITS = 34;
 
   logic [ENTRIES-1:0]                      phase_active_q;
@@ -151,7 +188,7 @@ module bal_recovery_chk
   logic [ENTRIES-1:0][       JOB_BITS-1:0] phase_job_q;
   logic [ENTRIES-1:0][      RUNG_BITS-1:0] phase_rung_q;
   logic [ENTRIES-1:0][  READ_COUNT_BITS:0] phase_issued_q;
-  logic [ENTRIES-1:0][RR_TIMEOUT_BITS-1:0] phase_timeout_q;
+  logic [ENTRIES-1:0][RR_TIMEOUT_BITS-1:0] job_timeout_q;
   logic [ENTRIES-1:0][     PHASE_BITS-1:0] phase_spent_q;
   logic [ENTRIES-1:0][     PHASE_BITS-1:0] phase_waited_q;
   logic [ENTRIES-1:0][  READ_COUNT_BITS:0] phase_reads;
@@ -194,7 +231,7 @@ module bal_recovery_chk
       phase_job_q       <= '0;
       phase_rung_q      <= '0;
       phase_issued_q    <= '0;
-      phase_timeout_q   <= '0;
+      job_timeout_q     <= '0;
       phase_spent_q     <= '0;
       phase_waited_q    <= '0;
     end else begin
@@ -204,20 +241,19 @@ module bal_recovery_chk
           else phase_spent_q[e] <= phase_spent_q[e] + 1'b1;
           if (request_fire && request_id.entry == RR_ENTRY_BITS'(e))
             phase_issued_q[e] <= phase_issued_q[e] + 1'b1;
-          if (regs_recovery_timeout > phase_timeout_q[e])
-            phase_timeout_q[e] <= regs_recovery_timeout;
           if (regs_recovery_timeout == '0) phase_unbounded_q[e] <= 1'b1;
         end
+        if (regs_recovery_timeout > job_timeout_q[e]) job_timeout_q[e] <= regs_recovery_timeout;
         if (phase_end[e]) phase_active_q[e] <= 1'b0;
         if (phase_start[e]) begin
-          phase_active_q[e]  <= 1'b1;
-          phase_spent_q[e]   <= '0;
-          phase_waited_q[e]  <= '0;
-          phase_issued_q[e]  <= '0;
-          phase_timeout_q[e] <= regs_recovery_timeout;
+          phase_active_q[e] <= 1'b1;
+          phase_spent_q[e]  <= '0;
+          phase_waited_q[e] <= '0;
+          phase_issued_q[e] <= '0;
           if (job_table_recovery_take_valid && recovery_job_table_entry == RR_ENTRY_BITS'(e)) begin
-            phase_job_q[e]       <= job_table_recovery_take_job;
-            phase_rung_q[e]      <= '0;
+            job_timeout_q[e]     <= (queued_largest > regs_recovery_timeout) ? queued_largest : regs_recovery_timeout;
+            phase_job_q[e] <= job_table_recovery_take_job;
+            phase_rung_q[e] <= '0;
             phase_unbounded_q[e] <= regs_recovery_timeout == '0;
           end else begin
             phase_rung_q[e] <= phase_rung_q[e] + 1'b1;
@@ -233,7 +269,7 @@ module bal_recovery_chk
   for (genvar e = 0; e < ENTRIES; e++) begin : g_phase
     assert property (@(posedge clk) disable iff (!rst_n)
       phase_active_q[e] && !phase_unbounded_q[e] |->
-        phase_spent_q[e] <= PHASE_BITS'(phase_reads[e]) + PHASE_BITS'(phase_timeout_q[e]) +
+        phase_spent_q[e] <= PHASE_BITS'(phase_reads[e]) + PHASE_BITS'(job_timeout_q[e]) +
                             PHASE_BITS'(TIMEOUT_GRACE + SEQUENCER_SHARE))
     else
       $error(
@@ -245,7 +281,7 @@ module bal_recovery_chk
           phase_waited_q[e],
           phase_issued_q[e],
           phase_reads[e],
-          phase_timeout_q[e]
+          job_timeout_q[e]
       );
   end
 
@@ -325,5 +361,7 @@ bind bal_recovery bal_recovery_chk #(
     .recovery_job_table_fail_entry     (recovery_job_table_fail_entry),
     .job_table_recovery_end            (job_table_recovery_end),
     .timeout_push                      (u_timeout.push),
+    .timeout_pop                       (u_timeout.pop),
+    .timeout_count                     (timeout_count),
     .timeout_queue_room                (u_timeout.u_queue.push_ready)
 );
