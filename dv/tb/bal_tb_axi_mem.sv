@@ -79,6 +79,7 @@ module bal_tb_axi_mem
   int unsigned  read_serial;
   int unsigned  read_current;
   int unsigned  write_current;
+  logic [63:0]  read_beat_addr;
   bit           reset_seen;
 
   // Helpers
@@ -272,6 +273,7 @@ module bal_tb_axi_mem
           if (burst.error) tb_mem_corrupt_beat(data);
           else tb_mem_read_beat({burst.addr[63:5], 5'd0} + 64'(32 * burst.beat), data);
           read_current <= burst.serial;
+          read_beat_addr <= {burst.addr[63:5], 5'd0} + 64'(32 * burst.beat);
           m_axi_rvalid <= 1;
           m_axi_rid <= burst.id;
           m_axi_rdata <= data;
@@ -348,6 +350,19 @@ module bal_tb_axi_mem
         fail($sformatf("AWCACHE %b AWPROT %b", m_axi_awcache, m_axi_awprot));
       if (crosses_4k(m_axi_awaddr, m_axi_awlen))
         fail($sformatf("write burst at 0x%0h with %0d beats crosses 4 KiB", m_axi_awaddr, m_axi_awlen + 1));
+    end
+  end
+
+  // Source beats and first output write of the RECOVER job a test follows
+  always @(posedge clk) begin
+    if (rst_n && bal_tb_recover_pkg::follow_page >= 0) begin
+      if (m_axi_rvalid && m_axi_rready && bal_tb_recover_pkg::follow_buffer_hit(
+                                                                 longint'(read_beat_addr), longint'(read_beat_addr) + 32))
+        bal_tb_recover_pkg::follow_source_beats.push_back(longint'(cycle));
+      if (m_axi_awvalid && m_axi_awready && bal_tb_recover_pkg::follow_first_write < 0 &&
+          longint'(m_axi_awaddr) < bal_tb_recover_pkg::follow_dst_hi &&
+          bal_tb_recover_pkg::follow_dst_lo < longint'(burst_end(m_axi_awaddr, int'(m_axi_awlen))))
+        bal_tb_recover_pkg::follow_first_write = longint'(cycle);
     end
   end
 

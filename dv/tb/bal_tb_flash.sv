@@ -54,6 +54,7 @@ module bal_tb_flash
   end
 
   bit buffer_wait;
+  int presented_page;
 
   // Publish the answer and port limits and any held answer for the ladder bound
   always @(posedge clk) begin
@@ -106,6 +107,7 @@ module bal_tb_flash
           rr_rsp_id <= requests[pick].id;
           rr_rsp_error <= tb_rr_request_error(requests[pick].request) != 0;
           rr_rsp_addr <= 64'(addr);
+          presented_page <= tb_rr_request_page(requests[pick].request);
           if (pick != 0) cover_hit("re-read answered out of order");
 
           // Arm the failing read's buffer before the subsystem can take it
@@ -133,6 +135,30 @@ module bal_tb_flash
     end
     rr_req_ready <= chance(flash_req_ready_pct);
     rr_rel_ready <= chance(flash_release_ready_pct);
+  end
+
+  // Follow one page's requests and responses at the port
+  bit request_waiting;
+
+  always @(posedge clk) begin
+    if (rst_n && follow_page >= 0) begin
+      if (rr_req_valid && !request_waiting && rr_req_die == 8'(tb_page_die(follow_page)) &&
+          rr_req_block == 16'(tb_page_block(follow_page)) && rr_req_page == 16'(tb_page_page(follow_page))) begin
+        follow_offer_cycles.push_back(longint'(cycle));
+        follow_offer_reads.push_back(int'(rr_req_id[RR_ID_READ_SHIFT+:3]));
+      end
+      if (rr_req_valid && rr_req_ready && rr_req_die == 8'(tb_page_die(follow_page)) &&
+          rr_req_block == 16'(tb_page_block(follow_page)) && rr_req_page == 16'(tb_page_page(follow_page))) begin
+        follow_accept_cycles.push_back(longint'(cycle));
+        follow_accept_reads.push_back(int'(rr_req_id[RR_ID_READ_SHIFT+:3]));
+      end
+      if (rr_rsp_valid && rr_rsp_ready && presented_page == follow_page) begin
+        follow_response_cycles.push_back(longint'(cycle));
+        follow_response_reads.push_back(int'(rr_rsp_id[RR_ID_READ_SHIFT+:3]));
+        if (!rr_rsp_error) follow_buffers.push_back(longint'(rr_rsp_addr));
+      end
+    end
+    request_waiting <= rst_n && rr_req_valid && !rr_req_ready;
   end
 
   // Idle port without RECOVER jobs

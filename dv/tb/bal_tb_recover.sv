@@ -88,6 +88,45 @@ package bal_tb_recover_pkg;
   int unsigned flash_releases;
   int unsigned flash_queue_peak;
 
+  // Port events of the one RECOVER job a test follows: the start of each
+  // re-read request offer and each acceptance (cycle and read), each response
+  // handshake, the read beats of its re-read buffers and its first output
+  // write address. Cleared by follow_job.
+  int          follow_page = -1;
+  longint      follow_dst_lo;
+  longint      follow_dst_hi;
+  longint      follow_buffer_bytes;
+  longint      follow_offer_cycles[$];
+  int          follow_offer_reads[$];
+  longint      follow_accept_cycles[$];
+  int          follow_accept_reads[$];
+  longint      follow_response_cycles[$];
+  int          follow_response_reads[$];
+  longint      follow_buffers[$];
+  longint      follow_source_beats[$];
+  longint      follow_first_write;
+
+  function automatic void follow_job(int page, longint dst, longint dst_bytes, longint buffer_bytes);
+    follow_page = page;
+    follow_dst_lo = dst;
+    follow_dst_hi = dst + dst_bytes;
+    follow_buffer_bytes = buffer_bytes;
+    follow_offer_cycles.delete();
+    follow_offer_reads.delete();
+    follow_accept_cycles.delete();
+    follow_accept_reads.delete();
+    follow_response_cycles.delete();
+    follow_response_reads.delete();
+    follow_buffers.delete();
+    follow_source_beats.delete();
+    follow_first_write = -1;
+  endfunction
+
+  function automatic bit follow_buffer_hit(longint lo, longint hi);
+    foreach (follow_buffers[i]) if (lo < follow_buffers[i] + follow_buffer_bytes && follow_buffers[i] < hi) return 1;
+    return 0;
+  endfunction
+
 endpackage
 
 package bal_tb_recover_tests_pkg;
@@ -113,6 +152,20 @@ package bal_tb_recover_tests_pkg;
   localparam int unsigned RR_ERROR = 1;
   localparam int unsigned RR_TIMEOUT = 2;
   localparam int unsigned LADDER_ERROR_BUSY = 4;
+
+  // Ladder of the attempt-end aborts: rung 1 adds reads at -1/8 and -1/4 V
+  // through a table fitted to a drift of 0.7 V, which puts about 8 % of read
+  // 0's bits in error at a spread of 0.3 V
+  localparam int unsigned ATTEMPT_TABLE = 19;
+  localparam int unsigned ATTEMPT_DRIFT = 700;
+  localparam int unsigned ATTEMPT_ITER_LIMIT = 2;
+  localparam int unsigned ATTEMPT_ANSWER = 4;
+  localparam int unsigned ATTEMPT_LATENCY = 16;
+  localparam int unsigned ATTEMPT_STEP = 6;
+  localparam int unsigned ATTEMPT_WINDOWS = 3;
+  localparam int unsigned WINDOW_BEFORE_VERDICT = 0;
+  localparam int unsigned WINDOW_BEFORE_RESULT = 1;
+  localparam int unsigned WINDOW_AFTER_RESULT = 2;
 
   typedef struct {
     int page;
@@ -156,6 +209,7 @@ package bal_tb_recover_tests_pkg;
         "recover_timeouts": test_recover_timeouts();
         "abort_slverr_recover": test_abort_slverr_recover();
         "recover_abort_error": test_recover_abort_error();
+        "abort_attempt_end": test_abort_attempt_end();
         default: known = 0;
       endcase
     endtask
@@ -1182,6 +1236,339 @@ package bal_tb_recover_tests_pkg;
       flash_latency_min = 20;
       flash_latency_max = 400;
       flash_req_ready_pct = 70;
+      flash_in_order = 0;
+      check_flash_quiet();
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // An abort at the end of a RECOVER attempt
+
+    longint attempt_verdict;
+    longint attempt_result;
+    int     attempt_lead;
+    int     attempt_hits        [ATTEMPT_WINDOWS];
+    int     attempt_aborted;
+    int     attempt_normal;
+
+    function automatic string window_name(int window);
+      case (window)
+        WINDOW_BEFORE_VERDICT: return "before the verdict";
+        WINDOW_BEFORE_RESULT: return "after the verdict and before the result";
+        default: return "with or after the result";
+      endcase
+    endfunction
+
+    // Rung 0 hard, rung 1 on three reads, and no rung 2 (LENGTH 2)
+    function automatic void define_attempt_ladder();
+      int sets[$];
+      sets = '{0, -8, -16};
+      tb_ladder_clear();
+      foreach (sets[r]) tb_ladder_thresh(r, sets[r] & 8'hFF);
+      tb_soft_table(ATTEMPT_TABLE, 3, pack_sets(sets), LADDER_SIGMA, ATTEMPT_DRIFT, LLR_SCALE_TENTHS);
+      tb_ladder_rung(0, 1, 0);
+      tb_ladder_rung(1, 3, ATTEMPT_TABLE);
+    endfunction
+
+    // A page whose rung 0 ends UNCORRECTABLE, its rung 1 ending as preferred when the draw allows
+    function automatic int attempt_page(int code, bit prefer_ok);
+      int page;
+      for (int pass = 0; pass < 2; pass++) begin
+        page = tb_page_search(code, 1, 1, pass == 0 ? prefer_ok : !prefer_ok, LADDER_SIGMA, ATTEMPT_DRIFT,
+                              ATTEMPT_DRIFT, PAGE_TRIES);
+        if (page >= 0) return page;
+      end
+      fail("no page drawn ends its rung 0 attempt UNCORRECTABLE");
+      return tb_page_new(code, LADDER_SIGMA, ATTEMPT_DRIFT);
+    endfunction
+
+    // Write ABORT straight on the AXI4-Lite channels and return the cycle of its
+    // address and data handshake and the first cycle of its response
+    task automatic timed_abort(int tag, output longint handshake, output longint response);
+      bit address_taken;
+      bit data_taken;
+      axil.write_lock.get(1);
+      @(vif.cb);
+      vif.awvalid <= 1;
+      vif.awaddr  <= 16'(reg_addr("ABORT"));
+      vif.awprot  <= 3'b000;
+      vif.wvalid  <= 1;
+      vif.wdata   <= tag;
+      vif.wstrb   <= 4'hF;
+      address_taken = 0;
+      data_taken = 0;
+      handshake = -1;
+      for (int i = 0; i < 200 && !(address_taken && data_taken); i++) begin
+        @(vif.cb);
+        if (vif.cb.awready && !address_taken) begin
+          address_taken = 1;
+          vif.awvalid <= 0;
+        end
+        if (vif.cb.wready && !data_taken) begin
+          data_taken = 1;
+          vif.wvalid <= 0;
+        end
+        if (address_taken && data_taken) handshake = longint'(cycle);
+      end
+      vif.bready <= 1;
+      do @(vif.cb); while (!vif.cb.bvalid);
+      response = longint'(cycle);
+      if (vif.cb.bresp != RESP_OKAY) fail($sformatf("ABORT write of 0x%04h answered %0d", tag, vif.cb.bresp));
+      vif.bready <= 0;
+      axil.write_lock.put(1);
+      if (handshake < 0) fail("ABORT write was never taken");
+    endtask
+
+    // One RECOVER whose rung 0 attempt ends UNCORRECTABLE, aborted with its
+    // handshake aim cycles after the attempt reached a core, or not aborted
+    // when aim is negative. The run without an abort measures when the core
+    // takes its verdict and returns its result.
+    task automatic attempt_trial(int code, int trial, longint aim);
+      int page;
+      int handle;
+      int tag;
+      int core;
+      int frames;
+      int accept;
+      int stale_before;
+      int stale_after;
+      int stale;
+      int late_offers;
+      int late_answers;
+      int added_answers;
+      int window;
+      bit abort;
+      bit rung_known;
+      bit added_before;
+      longint dispatched;
+      longint verdict;
+      longint result;
+      longint handshake;
+      longint response;
+      longint effect;
+      longint verdict_at;
+      longint next_dispatch;
+      longint last_beat;
+      longint start;
+      record_t record;
+
+      abort = aim >= 0;
+      page = attempt_page(code, trial % 2);
+      rreg_read("RR_STALE", stale_before);
+      accept = abort ? (1 << STATUS_ABORTED) | (1 << tb_page_reach_status(page)) : 0;
+      follow_job(page, 0, 0, BUFFER_BYTES);
+      submit_recover(page, code, 1, trial % RINGS, handle, tag, accept);
+      follow_dst_lo = tb_job_dst(handle);
+      follow_dst_hi = follow_dst_lo + tb_job_dst_bytes(handle);
+      watch_tag = tag;
+      watch_count = 0;
+
+      // Rung 0's attempt in its core
+      for (int i = 0; i < 40000 && tb_job_dispatch_cycle(handle) < 0; i++) @(vif.cb);
+      dispatched = tb_job_dispatch_cycle(handle);
+      if (dispatched < 0) begin
+        fail($sformatf("trial %0d: rung 0 of tag 0x%04h never reached a core", trial, tag));
+        finish_phase("attempt never dispatched");
+        return;
+      end
+      core = tb_job_core(handle);
+      frames = core_frames[core];
+
+      // Watch the core's verdict and result while the abort is written
+      verdict = -1;
+      result = -1;
+      handshake = -1;
+      response = -1;
+      fork
+        begin
+          bit busy_seen;
+          busy_seen = 0;
+          for (int i = 0; i < 200000 && result < 0; i++) begin
+            if (verdict < 0 && core_frames[core] > frames) verdict = longint'(core_frame_cycle[core][frames]);
+            if (core_busy_now[core]) busy_seen = 1;
+            else if (busy_seen) result = longint'(cycle);
+            @(vif.cb);
+          end
+        end
+        if (abort) begin
+          while (longint'(cycle) + longint'(attempt_lead) < dispatched + aim) @(vif.cb);
+          start = longint'(cycle);
+          timed_abort(tag, handshake, response);
+          if (handshake > start) attempt_lead = int'(handshake - start);
+        end
+      join
+      finish_phase($sformatf("trial %0d", trial));
+
+      // Every request answered and every buffer back before RR_STALE is read
+      for (int i = 0; i < 4000 && tb_page_responses(page) + tb_page_errors(page) < tb_page_requests(page); i++)
+        @(vif.cb);
+      for (int i = 0; i < 2000 && tb_rr_held() != 0; i++) @(vif.cb);
+      if (tb_rr_held() != 0)
+        fail($sformatf("trial %0d: %0d re-read buffers still held after the record", trial, tb_rr_held()));
+      wait_cycles(16);
+      rreg_read("RR_STALE", stale_after);
+      stale = stale_after - stale_before;
+      record = watch_record;
+      watch_tag = -1;
+      if (watch_count != 1) begin
+        fail($sformatf("trial %0d: %0d records for tag 0x%04h", trial, watch_count, tag));
+        return;
+      end
+
+      // The later attempt's dispatch and its last source beat
+      next_dispatch = tb_job_dispatch_cycle(handle) > dispatched ? tb_job_dispatch_cycle(handle) : -1;
+      last_beat = -1;
+      if (next_dispatch >= 0) foreach (follow_source_beats[i]) if (follow_source_beats[i] >= next_dispatch)
+        last_beat = follow_source_beats[i];
+      if (verdict < 0 && !abort) fail($sformatf("trial %0d: no verdict seen from core %0d", trial, core));
+
+      if (!abort) begin
+        attempt_verdict = verdict - dispatched;
+        attempt_result = result - dispatched;
+        $display("[%0d] trial %0d without an abort: status %0d rung %0d, verdict %0d and result %0d cycles after rung 0 reached core %0d",
+                 cycle, trial, record.status, record.rung, attempt_verdict, attempt_result, core);
+        if (stale != 0) fail($sformatf("trial %0d: RR_STALE rose by %0d without an abort", trial, stale));
+        if (attempt_result <= attempt_verdict)
+          fail($sformatf("trial %0d: result %0d cycles after the verdict", trial, attempt_result - attempt_verdict));
+        $fflush();
+        return;
+      end
+
+      // Window of the abort's effect cycle against the rung 0 attempt
+      effect = handshake + 1;
+      verdict_at = verdict >= 0 ? verdict : dispatched + attempt_verdict;
+      window = effect < verdict_at ? WINDOW_BEFORE_VERDICT :
+          (result < 0 || effect < result) ? WINDOW_BEFORE_RESULT : WINDOW_AFTER_RESULT;
+      attempt_hits[window]++;
+      late_offers = 0;
+      late_answers = 0;
+      added_answers = 0;
+      added_before = 0;
+      foreach (follow_offer_cycles[i]) if (follow_offer_cycles[i] > response) late_offers++;
+      foreach (follow_response_cycles[i]) begin
+        if (follow_response_cycles[i] > response) late_answers++;
+        if (follow_response_reads[i] != 0) added_answers++;
+      end
+      foreach (follow_accept_cycles[i]) if (follow_accept_reads[i] != 0 && follow_accept_cycles[i] < handshake)
+        added_before = 1;
+      $display("[%0d] trial %0d: abort effect %0d cycles after rung 0 reached core %0d (verdict %0d, result %0d), %s; response at %0d, status %0d rung %0d, %0d requests offered and %0d answers after the response, RR_STALE +%0d",
+               cycle, trial, effect - dispatched, core, verdict_at - dispatched,
+               result < 0 ? -1 : result - dispatched, window_name(window), response - dispatched, record.status,
+               record.rung, late_offers, late_answers, stale);
+      $fflush();
+
+      if (record.status == STATUS_ABORTED) begin
+        attempt_aborted++;
+
+        // Nothing requested after the response, and every later answer dropped as stale
+        if (late_offers != 0)
+          fail($sformatf("trial %0d: ABORTED job offered %0d re-read requests after the abort response", trial,
+                         late_offers));
+        if (stale < late_answers || stale > added_answers)
+          fail($sformatf("trial %0d: RR_STALE rose by %0d, with %0d answers after the abort response and %0d answers to added reads",
+                         trial, stale, late_answers, added_answers));
+        if (follow_first_write >= 0 && follow_first_write < handshake)
+          fail($sformatf("trial %0d: ABORTED although its first output write came %0d cycles before the abort handshake",
+                         trial, handshake - follow_first_write));
+
+        // The rung it had reached, where the ports tell
+        rung_known = window == WINDOW_BEFORE_VERDICT || added_before;
+        if (rung_known && record.rung != (added_before ? 1 : 0))
+          fail($sformatf("trial %0d: ABORTED at rung %0d, expected %0d", trial, record.rung, added_before ? 1 : 0));
+      end else begin
+        attempt_normal++;
+
+        // The job's own end needs the abort response at or after the last attempt's last source beat
+        if (last_beat < 0)
+          fail($sformatf("trial %0d: status %0d rung %0d, although no later attempt read its source", trial,
+                         record.status, record.rung));
+        else if (response < last_beat)
+          fail($sformatf("trial %0d: status %0d rung %0d, although the abort response came %0d cycles before the last source beat of the rung 1 attempt",
+                         trial, record.status, record.rung, last_beat - response));
+        if (stale != 0)
+          fail($sformatf("trial %0d: RR_STALE rose by %0d for a job that kept its own record", trial, stale));
+      end
+    endtask
+
+    task automatic test_abort_attempt_end();
+      int codes[$];
+      int code;
+      int trials;
+      int early;
+      int middle;
+      int late;
+      int trial;
+      longint span;
+
+      // Fixed memory and flash timing, so every attempt runs to the same cycle
+      mem_fast();
+      mem_cfg.read_latency_min = ATTEMPT_LATENCY;
+      mem_cfg.read_latency_max = ATTEMPT_LATENCY;
+      mem_cfg.write_latency_min = ATTEMPT_LATENCY;
+      mem_cfg.write_latency_max = ATTEMPT_LATENCY;
+      flash_latency_min = ATTEMPT_ANSWER;
+      flash_latency_max = ATTEMPT_ANSWER;
+      flash_req_ready_pct = 100;
+      flash_release_ready_pct = 100;
+      flash_in_order = 1;
+
+      // Slot of the dc 12, Z 16 code with ITER_LIMIT 2, and the two-rung ladder
+      code = tb_code_find("dc12_z16_short");
+      if (code < 0) begin
+        fail("the test codes hold no dc12_z16_short code");
+        return;
+      end
+      code = tb_code_derive(code, 0, ATTEMPT_ITER_LIMIT, -1, -1);
+      codes = '{code};
+      define_attempt_ladder();
+      start(default_setup(), codes);
+      load_ladder(2);
+      set_rr_timeout(0);
+      reg_read("RR_EPOCH", epoch);
+      tb_rr_epoch(epoch);
+      tb_rr_pool(POOL_BUFFERS, BUFFER_BYTES);
+      flash_enabled = 1;
+      attempt_lead = 2;
+      attempt_hits = '{0, 0, 0};
+      attempt_aborted = 0;
+      attempt_normal = 0;
+
+      // Measure the attempt without an abort
+      attempt_trial(code, 0, -1);
+      span = attempt_result - attempt_verdict;
+      if (span < 1) begin
+        fail("no cycle between the verdict and the result to aim at");
+        span = 1;
+      end
+
+      // Sweep the abort's effect cycle over the attempt's end: a quarter of the
+      // trials before the verdict, half up to the result, the rest after it
+      trials = count_of(24, 8);
+      early = trials / 4;
+      middle = trials / 2;
+      late = trials - early - middle;
+      trial = 1;
+      for (int k = 0; k < early; k++)
+        attempt_trial(code, trial++, attempt_verdict - 2 - longint'(ATTEMPT_STEP * k));
+      for (int k = 0; k < middle; k++)
+        attempt_trial(code, trial++, attempt_verdict - 1 + span * longint'(k) / longint'(middle));
+      for (int k = 0; k < late; k++)
+        attempt_trial(code, trial++, attempt_result - 1 + longint'(ATTEMPT_STEP * k));
+
+      $display("[%0d] abort at the attempt's end: %0d trials, %0d %s, %0d %s, %0d %s; %0d ABORTED, %0d kept the job's own record",
+               cycle, trials, attempt_hits[0], window_name(0), attempt_hits[1], window_name(1), attempt_hits[2],
+               window_name(2), attempt_aborted, attempt_normal);
+      $fflush();
+      for (int w = 0; w < ATTEMPT_WINDOWS; w++) begin
+        if (attempt_hits[w] == 0) fail($sformatf("no trial aborted %s", window_name(w)));
+        else cover_hit($sformatf("RECOVER abort %s of an attempt", window_name(w)));
+      end
+
+      follow_page = -1;
+      flash_latency_min = 20;
+      flash_latency_max = 400;
+      flash_req_ready_pct = 70;
+      flash_release_ready_pct = 70;
       flash_in_order = 0;
       check_flash_quiet();
       check_quiet();

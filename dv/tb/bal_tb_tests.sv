@@ -80,6 +80,7 @@ package bal_tb_tests_pkg;
         "stats": test_stats();
         "write_meets_read": test_write_meets_read();
         "slverr_output": test_slverr_output();
+        "slverr_encode_output": test_slverr_encode_output();
         "halt_bursts": test_halt_bursts();
         default: known = 0;
       endcase
@@ -2167,6 +2168,58 @@ package bal_tb_tests_pkg;
                          i == 0 ? 0 : bytes - 1, differ, first, last - 1));
       end
       clear_errors();
+      check_quiet();
+    endtask
+
+    // An ENCODE job whose output write is answered SLVERR, then the next ENCODE on the encoder. The
+    // failing job encodes the next job's source, so the next job's output, checked against the model,
+    // is what the bursts answered OKAY must hold
+    task automatic test_slverr_encode_output();
+      int codes[$];
+      mem_random();
+      clear_errors();
+      codes = '{nominal, named_code("dc16_z96")};
+      start(default_setup(), codes);
+      for (int round = 0; round < 4; round++) begin
+        int code;
+        int victim;
+        int next;
+        int bytes;
+        int failing;
+        int first;
+        int last;
+        int differ;
+        code = codes[(round / 2) % codes.size()];
+        next = tb_job_encode(code, slot_of(code), random_align(), random_align());
+        victim = tb_job_encode(code, slot_of(code), random_align(), round % 2 == 0 ? 32 : random_align());
+        copy_bytes(tb_job_src(next), tb_job_src(victim), tb_job_src_bytes(next));
+        bytes = tb_job_dst_bytes(victim);
+
+        // Fail the first output byte in even rounds and the last in odd ones
+        failing = round % 2 == 0 ? 0 : bytes - 1;
+        set_write_error(0, tb_job_dst(victim) + longint'(failing), 1);
+        write_errors_given = 0;
+        submit_job(round % RINGS, victim, code, 1, 1 << STATUS_AXI_ERROR);
+        finish_phase($sformatf("round %0d: ENCODE with a write error on output byte %0d", round, failing));
+        clear_errors();
+        if (write_errors_given == 0) fail($sformatf("round %0d: no write error response given", round));
+
+        // The next ENCODE on the encoder matches the model
+        submit_job((round + 1) % RINGS, next, code, 1, 0);
+        finish_phase($sformatf("round %0d: next ENCODE", round));
+
+        // Every byte 512 or more bytes from the failing one is in a burst answered OKAY
+        first = failing == 0 ? 512 : 0;
+        last = failing == 0 ? bytes : bytes - 512;
+        differ = dst_differs(victim, next, first, last);
+        $display("[%0d] round %0d: code %s, write error on output byte %0d of %0d, %0d bytes written, %0d of bytes %0d to %0d differ from the next job's frame",
+                 cycle, round, tb_code_name(code), failing, bytes, tb_job_dst_written(victim), differ, first,
+                 last - 1);
+        $fflush();
+        if (differ != 0)
+          fail($sformatf("round %0d: %0d bytes of the bursts answered OKAY (bytes %0d to %0d) do not hold the frame",
+                         round, differ, first, last - 1));
+      end
       check_quiet();
     endtask
 
