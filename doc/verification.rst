@@ -710,6 +710,11 @@ slverr_output           the destination after an AXI error, described under Orde
                         their tests
 halt_bursts             no AXI address after the cycle after the effect cycle of a HALT write,
                         described under Ordering rows and their tests
+abort_attempt_end       ABORT written in the last cycles of a RECOVER job's rung 0 attempt, which
+                        ends UNCORRECTABLE below the last rung, described under Ordering rows and
+                        their tests
+slverr_encode_output    an ENCODE job whose output write is answered SLVERR, then the next ENCODE
+                        job, described under Ordering rows and their tests
 ======================  =========================================================================
 
 Corner cases
@@ -992,9 +997,8 @@ first error response, or on one that lets a job with a read error reach its
 output stage. The first, planted as a write client whose beats carry no
 strobes after the first error response, made the test fail (section
 Deliberate test bugs for the ordering tests), and the second has not been
-planted. ENCODE output after a write error is
-not checked, because the model gives no second encoder job with the same
-source. In the small build with seed 7 the test passed, and the two
+planted. ``slverr_encode_output`` checks the ENCODE output after a write
+error. In the small build with seed 7 the test passed, and the two
 write-error decodes wrote 704 and 590 bytes of their 1,056.
 
 ``halt_bursts`` runs 16 trials (8 in the short form) with the memory taking
@@ -1016,6 +1020,43 @@ planted fault that lets the DMA see HALT one cycle late, the six trials that
 wrote HALT 7 to 9 cycles after core 0 took a job failed, each with a read
 address taken three cycles after the handshake (section Deliberate test bugs
 for the ordering tests). Neither test has run in the large build.
+
+``abort_attempt_end`` runs RECOVER jobs on the dc 12, Z 16 shortened code
+with ITER_LIMIT 2 and a ladder of two rungs: rung 0 with READS 1 and rung 1
+with READS 3 and a table fitted to a drift of 0.7 V, with rung 2 left at
+READS 0 (LENGTH 2). Each job has LADDER 1 and a page drawn at a spread of
+0.3 V and a drift of 0.7 V, about 8 % of read 0's bits in error, whose rung
+0 ends UNCORRECTABLE in the model. The memory answers every burst after 16
+cycles and the flash model accepts every request at once and answers it 4
+cycles later, so every attempt runs to the same cycle. A first job without
+an abort gives the cycles from the rung 0 attempt's dispatch to the core's
+verdict (``core_stats_iter_valid``) and to its result (``core_stats_busy``
+falling). Each later trial writes ABORT on the AXI4-Lite channels so that
+its effect cycle falls before the verdict (a quarter of the trials), from
+the verdict up to the result (half) or at or after the result (the rest).
+The test has 24 trials, 8 in the short form. The port watches of the flash
+and memory models give the start of every request offer, every response
+handshake, the read beats of the job's re-read buffers and its first output
+write. An ABORTED record must have no request offered after the abort
+response, RR_STALE must rise by at least the answers handed over after the
+response and by no more than the answers to reads 1 and 2, and no output
+write may come before the abort handshake. A record with the job's own
+status is allowed only when the abort response came at or after the last
+source beat of the rung 1 attempt, and RR_STALE must then be unchanged.
+Every buffer must be released by the end of each trial. The log counts the
+trials of each window, and a window without a trial fails the test.
+
+``slverr_encode_output`` runs four rounds, two on the nominal code and two
+on the dc 16, Z 96 code. In each round an ENCODE job gets SLVERR on the
+first (even rounds) or last (odd rounds) byte of its destination and must
+complete AXI_ERROR. Its source is a copy of the source of the round's next
+ENCODE job, which then runs on the same encoder and must match the model.
+Every byte of the failing job's destination 512 or more bytes from the
+failing byte lies in a burst answered OKAY and must equal the next job's
+frame.
+
+Neither test has completed a run. The first build of the small bench for
+them was stopped when the machine ran out of memory.
 
 On the design, ``abort_load_overlap`` and ``recover_abort_error`` pass in
 the small build with seed 7, in the full and the short form. The two tests
