@@ -223,6 +223,25 @@ recover halt                  HALT set while a request is offered and nine more 
                               then set, and the nine follow once HALT is cleared
 recover reserved at reset     an id reserved at a reset is taken again after it under its
                               generation, and the held answer of the old epoch is dropped
+completion ring set late      two to four ENCODE and invalid descriptors run to their end while
+                              CQ_SIZE is 0, and CQ_BASE_LO, CQ_BASE_HI and CQ_SIZE are then
+                              written once each, for rings of 2 to 16 entries: no completion
+                              write before the ring is configured, OKAY to every write, exactly
+                              one record per job in the new ring with its tag and status, and
+                              an empty job table
+completion ring resize irq    CQ_SIZE written with 1 to 4 once every record of a ring of 2 to 16
+                              entries has been acknowledged, with CQ_TAIL from 0 to 4: ``irq``
+                              stays low in every cycle from the write to 40 cycles after its
+                              effect cycle, IRQ_STATUS.CPL reads 0 in back-to-back reads over
+                              the same span, CQ_HEAD and CQ_TAIL read 0, and a record in the new
+                              ring raises ``irq``
+recover timeout shortened     RR_TIMEOUT shortened (400 to 100, 300 to 50, 600 to 200, 500 to
+                              20) between the acceptance of two reads that are never answered,
+                              the second accepted 1 to 60 cycles after the effect cycle: both
+                              jobs complete UNCORRECTABLE with RR_TIMEOUT at rung 0, no record
+                              comes before the first read can time out and both come within
+                              its timeout, S and a record margin, no bound checker fails, and
+                              the late answers are counted in RR_STALE and released
 order error clear             an ERR_STATUS clear of CPL with a completion write error moved
                               from three cycles before to two after the write's handshake, as
                               seen on ``cpl_regs_error``: the bit reads 1 when the error is in

@@ -2984,6 +2984,383 @@ module bal_host_tb
     $display("reserved at reset: %0d cycles", cycle - start);
   endtask
 
+  // Commit cycle of each tag's record, and the completion writes requested
+  int commit_cycle[logic [15:0]];
+  int cpl_request_count = 0;
+
+  // Cycles allowed on the record path after a ladder's end: the completion model's latency and
+  // one record ahead of it
+  localparam int RECORD_MARGIN = 100;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (commit_valid) commit_cycle[commit_record.tag] = cycle;
+      if (cpl_req_valid && cpl_req_ready) cpl_request_count++;
+    end
+  end
+
+  // Write the three completion ring registers once each and check every response
+  task automatic configure_cq(string rule, int size_log2);
+    logic [15:0] addrs[3];
+    logic [31:0] values[3];
+    logic [1:0] resp;
+    addrs  = '{CQ_BASE_LO, CQ_BASE_HI, CQ_SIZE};
+    values = '{32'(CQ_BASE), 32'(CQ_BASE >> 32), 32'(size_log2)};
+    for (int i = 0; i < (1 << size_log2) * CPL_BYTES; i++) mem[CQ_BASE+i] = 8'h00;
+    for (int r = 0; r < 3; r++) begin
+      axil_write(addrs[r], values[r], resp);
+      expect_eq($sformatf("%s: response to the first write of 0x%0h", rule, addrs[r]), resp, OKAY);
+    end
+    fw_cq_size  = 1 << size_log2;
+    fw_cq_head  = 0;
+    fw_cq_phase = 1'b1;
+  endtask
+
+  // Test: jobs that finish while CQ_SIZE is 0 are recorded in the ring configured after them
+  task automatic test_cpl_ring_late();
+    string rule;
+    int counts[RUNGS];
+    int jobs;
+    int size_log2;
+    int first;
+    int since;
+    int requests_before;
+    int extra;
+    bit finished;
+    logic [31:0] value;
+    rule = "completion ring set late";
+    $display("test %s: jobs finish while CQ_SIZE is 0, then the ring is configured", rule);
+    for (int trial = 0; trial < 8; trial++) begin
+      jobs      = 2 + trial % 3;
+      size_log2 = 1 + (3 * trial) % 4;
+      reset_subsystem();
+      read_expect(CQ_SIZE, 0);
+      setup_sq(0, 5, 1);
+      load_slot(0, 24, 64, 7);
+      write_ok(CTRL, 32'h1);
+
+      // One ENCODE job, one invalid descriptor, then a random mix
+      first = next_id;
+      for (int i = 0; i < jobs; i++) begin
+        logic [15:0] tag;
+        int kind;
+        tag  = 16'(16'hC500 + 16 * trial + i);
+        kind = (i == 0) ? 0 : (i == 1) ? 1 + trial % 2 : $urandom_range(0, 2);
+        case (kind)
+          0: place(0, OP_ENCODE, 0, 1, tag, STATUS_OK);
+          1: place(0, 3'd0, 0, 1, tag, STATUS_ABORTED, 1'b1);
+          default: place(0, OP_ENCODE, 9, 1, tag, STATUS_ABORTED, 1'b1);
+        endcase
+      end
+      requests_before = cpl_request_count;
+      doorbell(0);
+
+      // Wait until every descriptor is fetched and every valid job has returned its result
+      since    = cycle;
+      finished = 1'b0;
+      while (!finished && cycle - since < 4000) begin
+        wait_cycles(8);
+        finished = (job_held == '0);
+        for (int id = first; id < next_id; id++) if (!db[id].invalid && !db[id].dispatched) finished = 1'b0;
+        if (finished) begin
+          read_reg(sq_reg(0, 'h0C), value);
+          finished = (int'(value) == fw_sq_tail[0]);
+        end
+      end
+      expect_eq({rule, ": jobs finished"}, finished, 1);
+      wait_cycles($urandom_range(100, 300));
+      expect_eq({rule, ": completion writes while CQ_SIZE is 0"}, cpl_request_count - requests_before, 0);
+
+      // Configure the ring and collect one record per job
+      configure_cq(rule, size_log2);
+      since = cycle;
+      while (outstanding != 0 && cycle - since < 4000) drain_some();
+      expect_eq($sformatf("%s: %0d jobs, ring of %0d, records missing", rule, jobs, fw_cq_size), outstanding, 0);
+      wait_cycles(200);
+      read_new_records(extra);
+      expect_eq({rule, ": records beyond one per job"}, extra, 0);
+      read_expect(CQ_TAIL, 32'(fw_cq_head));
+      value = 32'hFFFF_FFFF;
+      since = cycle;
+      while (value[22:16] != 0 && cycle - since < 400) read_reg(STATUS, value);
+      expect_eq({rule, ": jobs left in the table"}, value[22:16], 0);
+      $display("%s: trial %0d, %0d jobs, ring of %0d entries, %0d records missing", rule, trial, jobs, fw_cq_size,
+               outstanding);
+    end
+
+    // Reset, which also frees a writer stuck on a record, and return to the running state
+    reset_subsystem();
+    counts = '{1, 0, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_EPOCH, 32'hC);
+    fw_epoch = 4'hC;
+    bring_up();
+  endtask
+
+  // Test: a CQ_SIZE write with every record acknowledged leaves irq and IRQ_STATUS.CPL low, for
+  // rings of 2 to 16 entries and several CQ_TAIL values
+  task automatic test_cpl_resize_irq();
+    string rule;
+    int ring_log2[12];
+    int records[12];
+    int new_log2[12];
+    int since;
+    int start;
+    int handshake;
+    int response;
+    int window_end;
+    int seen_handshake;
+    int irq_cycles;
+    int first_irq;
+    int watched;
+    int reads;
+    int read_addrs;
+    int cpl_reads;
+    logic [1:0] resp;
+    logic [31:0] value;
+    rule = "completion ring resize irq";
+    $display("test %s: CQ_SIZE written with every record acknowledged", rule);
+    ring_log2 = '{2, 3, 4, 1, 2, 4, 3, 1, 0, 0, 0, 0};
+    records   = '{3, 3, 3, 3, 6, 20, 8, 4, 0, 0, 0, 0};
+    new_log2  = '{1, 4, 2, 3, 4, 1, 2, 2, 0, 0, 0, 0};
+    for (int trial = 8; trial < 12; trial++) begin
+      ring_log2[trial] = $urandom_range(1, 4);
+      records[trial]   = $urandom_range(1, 12);
+      new_log2[trial]  = $urandom_range(1, 4);
+    end
+    write_ok(IRQ_ENABLE, 32'h1);
+    write_ok(COAL_COUNT, 32'd1);
+    write_ok(COAL_TIME, 32'd0);
+
+    for (int trial = 0; trial < 12; trial++) begin
+      setup_cq(ring_log2[trial]);
+
+      // Write the records and acknowledge every one of them
+      for (int i = 0; i < records[trial]; i++) submit(i % RINGS, OP_ENCODE, 0, 1, 16'(16'hC600 + 32 * trial + i), STATUS_OK);
+      drain_all(rule);
+      value = 32'hFFFF_FFFF;
+      since = cycle;
+      while (int'(value[15:0]) != fw_cq_head && cycle - since < 2000) read_reg(CQ_TAIL, value);
+      expect_eq({rule, ": CQ_TAIL before the write"}, value[15:0], records[trial] % fw_cq_size);
+      write_ok(CQ_HEAD, 32'(fw_cq_head));
+      wait_cycles(8);
+      expect_eq({rule, ": irq with every record acknowledged"}, irq, 0);
+      read_expect(IRQ_STATUS, 0);
+
+      // Write CQ_SIZE, with irq watched in every cycle and IRQ_STATUS read back to back
+      for (int i = 0; i < (1 << new_log2[trial]) * CPL_BYTES; i++) mem[CQ_BASE+i] = 8'h00;
+      start          = cycle + 2;
+      window_end     = start + 400;
+      seen_handshake = -1;
+      irq_cycles     = 0;
+      first_irq      = -1;
+      watched        = 0;
+      reads          = 0;
+      read_addrs     = 0;
+      cpl_reads      = 0;
+      fork
+        begin : write_side
+          timed_write(CQ_SIZE, 32'(new_log2[trial]), start, handshake, response, resp);
+        end
+        begin : irq_side
+          do drive_phase(); while (cycle < start);
+          while (cycle <= window_end) begin
+            @(negedge clk);
+            if (seen_handshake < 0 && s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) begin
+              seen_handshake = cycle;
+              window_end     = cycle + 1 + 40;
+            end
+            watched++;
+            if (irq) begin
+              irq_cycles++;
+              if (first_irq < 0) first_irq = cycle;
+            end
+            drive_phase();
+          end
+        end
+        begin : read_side
+          do drive_phase(); while (cycle < start);
+          s_axil_arvalid = 1'b1;
+          s_axil_araddr  = IRQ_STATUS;
+          s_axil_rready  = 1'b1;
+          for (int step = 0; step < 1000 && (cycle <= window_end || reads < read_addrs); step++) begin
+            @(negedge clk);
+            if (s_axil_arvalid && s_axil_arready) read_addrs++;
+            if (s_axil_rvalid && s_axil_rready) begin
+              reads++;
+              if (s_axil_rdata[0]) cpl_reads++;
+            end
+            drive_phase();
+            if (cycle > window_end) s_axil_arvalid = 1'b0;
+          end
+          s_axil_arvalid = 1'b0;
+          s_axil_rready  = 1'b0;
+        end
+      join
+      $display("%s: ring of %0d, CQ_TAIL %0d, CQ_SIZE %0d written: irq high in %0d of %0d cycles, CPL set in %0d of %0d reads",
+               rule, fw_cq_size, records[trial] % fw_cq_size, new_log2[trial], irq_cycles, watched, cpl_reads, reads);
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      expect_eq({rule, ": handshake seen"}, seen_handshake, handshake);
+      checks++;
+      if (irq_cycles != 0)
+        fail($sformatf("%s: irq high in %0d cycles, first %0d cycles after the effect cycle (CQ_TAIL %0d)", rule,
+                       irq_cycles, first_irq - handshake - 1, records[trial] % fw_cq_size));
+      checks++;
+      if (cpl_reads != 0)
+        fail($sformatf("%s: IRQ_STATUS.CPL read set in %0d reads (CQ_TAIL %0d)", rule, cpl_reads,
+                       records[trial] % fw_cq_size));
+      checks++;
+      if (reads < 10 || reads != read_addrs) fail($sformatf("%s: %0d IRQ_STATUS reads answered of %0d", rule, reads, read_addrs));
+      read_expect(CQ_SIZE, 32'(new_log2[trial]));
+      read_expect(CQ_HEAD, 0);
+      read_expect(CQ_TAIL, 0);
+      fw_cq_size  = 1 << new_log2[trial];
+      fw_cq_head  = 0;
+      fw_cq_phase = 1'b1;
+
+      // A record in the new ring still raises irq
+      submit(trial % RINGS, OP_ENCODE, 0, 1, 16'(16'hC600 + 32 * trial + 31), STATUS_OK);
+      since = cycle;
+      while (!irq && cycle - since < 2000) wait_cycles(1);
+      expect_eq({rule, ": irq for a record in the new ring"}, irq, 1);
+      drain_all(rule);
+      wait_cycles(6);
+      expect_eq({rule, ": irq after the new record was acknowledged"}, irq, 0);
+    end
+    write_ok(IRQ_ENABLE, 32'h0);
+    setup_cq(5);
+  endtask
+
+  // Test: RR_TIMEOUT shortened between the acceptance of two reads that are never answered. The
+  // second read's timeout waits behind the first, so both ladders end on RR_TIMEOUT after the
+  // first read's timeout, and no bound checker may object
+  task automatic test_recover_timeout_shortened();
+    string rule;
+    int counts[RUNGS];
+    int long_values[4];
+    int short_values[4];
+    int leads[4];
+    int gaps[4];
+    int ids[2];
+    int first;
+    int second;
+    int since;
+    int start;
+    int handshake;
+    int response;
+    int first_accept;
+    int second_accept;
+    int deadline;
+    logic [15:0] tags[2];
+    logic [1:0] resp;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    rule = "recover timeout shortened";
+    $display("test %s: RR_TIMEOUT shortened between two reads that are never answered", rule);
+    long_values  = '{400, 300, 600, 500};
+    short_values = '{100, 50, 200, 20};
+    leads        = '{10, 4, 60, 25};
+    gaps         = '{20, 5, 60, 1};
+    counts = '{1, 0, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    flash_late_cycles = 1000000;
+
+    for (int trial = 0; trial < 4; trial++) begin
+      write_ok(RR_TIMEOUT, 32'(long_values[trial]));
+      clear_flash_log();
+      read_reg(RR_STALE, stale_before);
+
+      // Hold the requests of two one-rung ladders whose reads are never answered
+      flash_refuse       = 1'b1;
+      flash_accept_cycle = -1;
+      for (int j = 0; j < 2; j++) begin
+        ids[j]  = next_id;
+        tags[j] = 16'(16'hB400 + 2 * trial + j);
+        place(j, OP_RECOVER, 0, 0, tags[j], STATUS_OK, 1'b0, 0, -1, 0);
+      end
+      doorbell(0);
+      doorbell(1);
+
+      // Accept the first request offered, whichever job it belongs to
+      since = cycle;
+      while (!rr_req_valid && cycle - since < 4000) wait_cycles(1);
+      expect_eq({rule, ": first request offered"}, rr_req_valid, 1);
+      first  = (int'(rr_req_block) == ids[1]) ? 1 : 0;
+      second = 1 - first;
+      flash_accept_cycle = cycle + 2;
+      since = cycle;
+      while (!flash_req_cycle.exists(ids[first]) && cycle - since < 100) wait_cycles(1);
+      expect_eq({rule, ": first request accepted"}, flash_req_cycle.exists(ids[first]), 1);
+      first_accept = flash_req_cycle.exists(ids[first]) ? flash_req_cycle[ids[first]] : cycle;
+      since = cycle;
+      while (!(rr_req_valid && int'(rr_req_block) == ids[second]) && cycle - since < 4000) wait_cycles(1);
+      expect_eq({rule, ": second request offered"}, rr_req_valid && int'(rr_req_block) == ids[second], 1);
+
+      // Shorten RR_TIMEOUT, then accept the second request gap cycles after the effect cycle
+      start = first_accept + leads[trial];
+      if (start < cycle + 2) start = cycle + 2;
+      fork
+        timed_write(RR_TIMEOUT, 32'(short_values[trial]), start, handshake, response, resp);
+        begin
+          since = cycle;
+          do @(negedge clk); while (!(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) &&
+                                    cycle - since < 300);
+          flash_accept_cycle = cycle + 1 + gaps[trial];
+        end
+      join
+      expect_eq({rule, ": RR_TIMEOUT write response"}, resp, OKAY);
+      since = cycle;
+      while (!flash_req_cycle.exists(ids[second]) && cycle - since < 200) wait_cycles(1);
+      flash_refuse       = 1'b0;
+      flash_accept_cycle = -1;
+      second_accept = flash_req_cycle.exists(ids[second]) ? flash_req_cycle[ids[second]] : -1;
+      expect_eq({rule, ": second request accepted after the effect cycle"}, second_accept - handshake - 1,
+                gaps[trial]);
+      $display("%s: RR_TIMEOUT %0d, read 0 of tag 0x%0h accepted, %0d cycles later written to %0d, read 0 of tag 0x%0h accepted %0d cycles after the effect cycle",
+               rule, long_values[trial], tags[first], handshake - first_accept, short_values[trial], tags[second],
+               second_accept - handshake - 1);
+
+      // Both ladders end on RR_TIMEOUT at rung 0, neither before the first read can time out
+      since = cycle;
+      while (!(db[ids[0]].recorded && db[ids[1]].recorded) && cycle - since < long_values[trial] + 2000) drain_some();
+      deadline = first_accept + long_values[trial] + 8;
+      if (second_accept + short_values[trial] + 8 > deadline) deadline = second_accept + short_values[trial] + 8;
+      deadline += int'(SEQUENCER_SHARE) + RECORD_MARGIN;
+      for (int j = 0; j < 2; j++) begin
+        int committed;
+        expect_eq($sformatf("%s: record of tag 0x%0h", rule, tags[j]), db[ids[j]].recorded, 1);
+        committed = commit_cycle.exists(tags[j]) ? commit_cycle[tags[j]] : -1;
+        checks++;
+        if (committed < first_accept + long_values[trial] || committed > deadline)
+          fail($sformatf("%s: record of tag 0x%0h %0d cycles after the first read's acceptance, expected %0d to %0d",
+                         rule, tags[j], committed - first_accept, long_values[trial], deadline - first_accept));
+      end
+      $display("%s: records %0d (first read) and %0d (second read) cycles after the first read's acceptance", rule,
+               commit_cycle.exists(tags[first]) ? commit_cycle[tags[first]] - first_accept : -1,
+               commit_cycle.exists(tags[second]) ? commit_cycle[tags[second]] - first_accept : -1);
+
+      // The late answers are stale, counted and released at once
+      for (int j = 0; j < 2; j++) if (flash_req_id.exists(ids[j])) answer_now(flash_req_id[ids[j]]);
+      since = cycle;
+      while (!(flash_rsp_cycle.exists(buffer_addr(ids[0], 0)) && flash_rsp_cycle.exists(buffer_addr(ids[1], 0)) &&
+               !flash_held.exists(buffer_addr(ids[0], 0)) && !flash_held.exists(buffer_addr(ids[1], 0))) &&
+             cycle - since < 1000) begin
+        wait_cycles(1);
+      end
+      for (int j = 0; j < 2; j++) begin
+        expect_eq($sformatf("%s: late answer of tag 0x%0h taken", rule, tags[j]),
+                  flash_rsp_cycle.exists(buffer_addr(ids[j], 0)), 1);
+        expect_eq($sformatf("%s: late answer of tag 0x%0h released", rule, tags[j]),
+                  flash_held.exists(buffer_addr(ids[j], 0)), 0);
+      end
+      wait_cycles(4);
+      read_reg(RR_STALE, stale_after);
+      expect_eq({rule, ": stale answers"}, stale_after - stale_before, 2);
+    end
+    write_ok(RR_TIMEOUT, 32'd0);
+    flash_late_cycles = 0;
+  endtask
+
   // Take the response of a write whose handshake the test watched
   task automatic write_finish(string rule, logic [1:0] want);
     drive_phase();
@@ -5865,6 +6242,9 @@ module bal_host_tb
     test_recover_late_timeout();
     test_recover_halt();
     test_recover_reset_reserved();
+    test_cpl_ring_late();
+    test_cpl_resize_irq();
+    test_recover_timeout_shortened();
     test_order_err_clear();
     test_order_idle_restart();
     test_order_timeout_write();
