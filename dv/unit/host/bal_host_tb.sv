@@ -934,6 +934,9 @@ module bal_host_tb
   bit [UNITS-1:0] unit_refuse_armed = '0;
   bit [UNITS-1:0] unit_refusing = '0;
 
+  // A unit presents no result of a descriptor before its cycle here, so a test can place the result
+  int result_hold_until[DESCS];
+
   // Decode cores and the encoder, each holding up to four jobs
   for (genvar u = 0; u < UNITS; u++) begin : g_unit
     initial begin : unit_model
@@ -962,7 +965,8 @@ module bal_host_tb
                             ($urandom % 4 != 0);
         if (!presenting) begin
           pick = -1;
-          for (int i = held_job.size() - 1; i >= 0; i--) if (held_finish[i] <= cycle) pick = i;
+          for (int i = held_job.size() - 1; i >= 0; i--)
+            if (held_finish[i] <= cycle && cycle >= result_hold_until[dst_id(held_dst[i])]) pick = i;
           if (pick > 0) begin
             held_job.push_front(held_job[pick]);
             held_job.delete(pick + 1);
@@ -1085,6 +1089,7 @@ module bal_host_tb
   bit flash_refuse = 1'b0;
   bit flash_exact = 1'b0;
   bit flash_release_block = 1'b0;
+  bit flash_hold_all = 1'b0;
   int flash_accept_cycle = -1;
   logic [15:0] flash_req_id[int];
   int flash_req_cycle[int];
@@ -1195,7 +1200,7 @@ module bal_host_tb
             answer.id    = rr_req_id;
             answer.error = (db[id].error_read == read);
             answer.addr  = answer.error ? 64'hDEAD_0000 : buffer_addr(id, read);
-            answer.due   = cycle + ((db[id].late_read == read) ? flash_late_cycles :
+            answer.due   = cycle + (flash_hold_all ? 1000000 : (db[id].late_read == read) ? flash_late_cycles :
                                     (db[id].slow_read == read) ? flash_slow_cycles : $urandom_range(1, 60));
             // Answer the error read and the next read in consecutive cycles
             if (flash_error_pair && db[id].error_read == read) begin
@@ -5509,126 +5514,313 @@ module bal_host_tb
     expect_eq("buffers not released after the ladder offer test", flash_held.size(), 0);
   endtask
 
-  // Test: two RECOVER ladders whose requests wait together, and whose buffers and records come
-  // back together. Requests of the two jobs, two releases, and a release and a record come in
-  // either order. Each job must request reads 0, 1 and 2 once each and in read order, release
-  // each of its three buffers once after its last result, and have one record
+  // Last job handshake of each descriptor with a unit
+  int dispatch_cycle[DESCS];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int u = 0; u < UNITS; u++)
+        if (unit_job_valid[u] && unit_job_ready[u]) dispatch_cycle[dst_id(unit_job_dst[u])] = cycle;
+    end
+  end
+
+  // Re-read port events by descriptor and read (key 8 x descriptor + read), for the tests from two
+  // ladders on. Answers whose id matches no accepted request are logged by their buffer
+  localparam int HOLD_FOREVER = 32'h3FFF_FFFF;
+  bit pair_log = 1'b0;
+  int pair_key_of_id[int];
+  int pair_offer[int];
+  int pair_request[int];
+  int pair_request_order[$];
+  int pair_answer[int];
+  int pair_answer_order[$];
+  int pair_other_answer[longint unsigned];
+  int pair_release[longint unsigned];
+  int pair_releases[longint unsigned];
+  longint unsigned pair_release_order[$];
+
+  always @(negedge clk) begin
+    if (rst_n && pair_log) begin
+      if (rr_req_valid && !pair_offer.exists(8 * int'(rr_req_block) + int'(rr_req_id[6:4])))
+        pair_offer[8*int'(rr_req_block)+int'(rr_req_id[6:4])] = cycle;
+      if (rr_req_valid && rr_req_ready) begin
+        pair_key_of_id[int'(rr_req_id)] = 8 * int'(rr_req_block) + int'(rr_req_id[6:4]);
+        pair_request[8*int'(rr_req_block)+int'(rr_req_id[6:4])] = cycle;
+        pair_request_order.push_back(8 * int'(rr_req_block) + int'(rr_req_id[6:4]));
+      end
+      if (rr_rsp_valid && rr_rsp_ready) begin
+        if (pair_key_of_id.exists(int'(rr_rsp_id))) begin
+          pair_answer[pair_key_of_id[int'(rr_rsp_id)]] = cycle;
+          pair_answer_order.push_back(pair_key_of_id[int'(rr_rsp_id)]);
+        end else begin
+          pair_other_answer[rr_rsp_addr] = cycle;
+        end
+      end
+      if (rr_rel_valid && rr_rel_ready) begin
+        pair_release[rr_rel_addr] = cycle;
+        pair_releases[rr_rel_addr] = pair_releases.exists(rr_rel_addr) ? pair_releases[rr_rel_addr] + 1 : 1;
+        pair_release_order.push_back(rr_rel_addr);
+      end
+    end
+  end
+
+  task automatic pair_clear_log();
+    pair_key_of_id.delete();
+    pair_offer.delete();
+    pair_request.delete();
+    pair_request_order.delete();
+    pair_answer.delete();
+    pair_answer_order.delete();
+    pair_other_answer.delete();
+    pair_release.delete();
+    pair_releases.delete();
+    pair_release_order.delete();
+  endtask
+
+  // Position of a request in the logged acceptance order, -1 when it was not accepted
+  function automatic int pair_request_rank(int key);
+    foreach (pair_request_order[i]) if (pair_request_order[i] == key) return i;
+    return -1;
+  endfunction
+
+  // Check that a buffer was released exactly once, not before the given cycle
+  task automatic expect_released(string what, longint unsigned addr, int after);
+    checks++;
+    if (!pair_releases.exists(addr)) fail($sformatf("%s: buffer 0x%0h never released", what, addr));
+    else if (pair_releases[addr] != 1) fail($sformatf("%s: buffer 0x%0h released %0d times", what, addr, pair_releases[addr]));
+    else if (pair_release[addr] < after)
+      fail($sformatf("%s: buffer 0x%0h released at cycle %0d, before cycle %0d", what, addr, pair_release[addr], after));
+  endtask
+
+  // Wait for a condition of a test below, at most a given number of cycles
+  task automatic wait_until_key(int key, int limit, bit answered);
+    int since;
+    since = cycle;
+    while (!(answered ? pair_answer.exists(key) : pair_request.exists(key)) && cycle - since < limit) wait_cycles(1);
+  endtask
+
+  // Test: two RECOVER ladders, A (rung 0 fails, rung 1 OK) and B (rung 0 fails, read 2 of rung 1
+  // answers with an error). Each trial first places B's acceptance against the result of A's rung
+  // 0, so that B's read 0 and A's read 1 fall due in one cycle or up to six cycles apart either
+  // way, and the two jobs' requests come in either order. It then ends both ladders together, A by
+  // its last result and B by its error answer, from six cycles apart to one cycle, with a stale
+  // answer placed among them, so that buffer releases of the two jobs and of the stale answer meet.
+  // Every read is requested once and in read order, every buffer released once and after its
+  // job's end, and each job has its own record
   task automatic test_order_two_ladders();
-    localparam int TRIALS = 6;
+    localparam int SPREAD = 6;
     string rule;
     int counts[RUNGS];
     int ids[2];
-    int since;
+    int last_to_request;
+    int result_to_request;
     int firsts[2];
-    int interleaved;
+    int due_together;
+    int ends_together;
+    int stale_together;
     int release_mixed;
     int release_before;
     int release_after;
-    logic [31:0] status;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
     rule = "re-read requests and releases of two jobs";
     $display("test order two ladders: %s", rule);
     counts = '{1, 3, 0, 0, 0, 0, 0};
     load_ladder(counts);
     write_ok(RR_TIMEOUT, 32'd0);
+    write_ok(sq_reg(0, 'h08), 32'd6);
+    fw_sq_tail[0] = 0;
+    fetch_exact = 1'b1;
+    fetch_accept_from = 0;
+    flash_exact = 1'b1;
+    flash_slow_cycles = 1000000;
     order_log = 1'b1;
+    pair_log = 1'b1;
+    last_to_request = 0;
+    result_to_request = 0;
     firsts = '{0, 0};
-    interleaved = 0;
+    due_together = 0;
+    ends_together = 0;
+    stale_together = 0;
     release_mixed = 0;
     release_before = 0;
     release_after = 0;
-    for (int trial = 0; trial < TRIALS; trial++) begin
+
+    // Trial -1 measures the two request latencies with the events far apart
+    for (int trial = -1; trial <= 2 * SPREAD; trial++) begin
+      int offset;
+      int lead;
+      int last_beat;
+      int result_at;
+      int end_at;
       int record_at[2];
+      int rank_a;
+      int rank_b;
+      int result_a;
+      int error_b;
+      int stale_b;
       int next_read[2];
-      int last_release[2];
-      bit switched;
+      longint unsigned stale_addr;
+      int owner;
+      bit mixed;
+      flash_answer_t stale;
+      offset = trial - SPREAD;
+      pair_clear_log();
+      clear_order_log();
+      read_reg(RR_STALE, stale_before);
 
-      // Hold the requests until both jobs are in the table
-      flash_refuse = 1'b1;
-      flash_accept_cycle = -1;
-      clear_reread_log();
-      for (int j = 0; j < 2; j++) begin
-        ids[j] = next_id;
-        place((trial % 2 == 0) ? j : 0, OP_RECOVER, 0, 1, 16'(16'hF700 + 2 * trial + j), STATUS_OK, 1'b0, 1);
-      end
+      // A runs rung 0 and its result is held in the core
+      ids[0] = next_id;
+      place(0, OP_RECOVER, 0, 1, 16'(16'hF700 + 2 * (trial + 1)), STATUS_OK, 1'b0, 1);
+      result_hold_until[ids[0]] = HOLD_FOREVER;
+      fetch_last_at = 0;
       doorbell(0);
-      if (trial % 2 == 0) doorbell(1);
-      status = '0;
-      since = cycle;
-      while (!(rr_req_valid && status[22:16] == 2) && cycle - since < 4000) read_reg(STATUS, status);
-      wait_cycles(20 + 7 * trial);
-      flash_refuse = 1'b0;
+      for (int waited = 0; waited < 4000 && db[ids[0]].attempts == 0; waited++) wait_cycles(1);
+      checks++;
+      if (db[ids[0]].attempts == 0) begin
+        fail($sformatf("%s: trial %0d, rung 0 of A never dispatched", rule, trial));
+        break;
+      end
 
-      // Watch for the records as they land
-      record_at = '{-1, -1};
-      since = cycle;
-      while ((record_at[0] < 0 || record_at[1] < 0) && cycle - since < 8000) begin
+      // The unit model finishes a job 10 to 120 cycles after taking it, so let that time pass
+      // before the held result is placed
+      while (cycle < dispatch_cycle[ids[0]] + 121) wait_cycles(1);
+
+      // B's descriptor is held at its last beat, then let go against A's result
+      ids[1] = next_id;
+      place(0, OP_RECOVER, 0, 1, 16'(16'hF701 + 2 * (trial + 1)), STATUS_OK, 1'b0, 1, 2);
+      db[ids[1]].slow_read = 2;
+      hold_fetch(0, rule);
+      clear_order_log();
+      lead = result_to_request - last_to_request + SPREAD;
+      fetch_last_at = cycle + 10 + ((lead > 0) ? lead : 0);
+      result_at = (trial < 0) ? fetch_last_at + 150 : fetch_last_at + last_to_request - result_to_request + offset;
+      result_hold_until[ids[0]] = result_at;
+      wait_until_key(8 * ids[0] + 1, 4000, 1'b0);
+      wait_until_key(8 * ids[1] + 0, 4000, 1'b0);
+      fetch_last_at = -1;
+      result_hold_until[ids[0]] = HOLD_FOREVER;
+      last_beat = (log_fetch_last.size() != 0) ? log_fetch_last[0] : -1;
+      result_a = result_cycle[ids[0]];
+      checks++;
+      if (last_beat < 0 || !pair_offer.exists(8 * ids[0] + 1) || !pair_offer.exists(8 * ids[1])) begin
+        fail($sformatf("%s: trial %0d, A's read 1 or B's read 0 never offered", rule, trial));
+        break;
+      end
+      if (trial < 0) begin
+        last_to_request = pair_offer[8*ids[1]] - last_beat;
+        result_to_request = pair_offer[8*ids[0]+1] - result_a;
+        $display("order two ladders: read 0 offered %0d cycles after the descriptor's last beat, read 1 %0d cycles after rung 0's result",
+                 last_to_request, result_to_request);
+      end else begin
+        rank_a = pair_request_rank(8 * ids[0] + 1);
+        rank_b = pair_request_rank(8 * ids[1]);
+        if (rank_a < rank_b) firsts[0]++;
+        else firsts[1]++;
+        if (result_a + result_to_request == last_beat + last_to_request) due_together++;
+        $display("order two ladders: trial %0d, A's read 1 due %0d cycles after B's read 0, %s requested first",
+                 trial, (result_a + result_to_request) - (last_beat + last_to_request),
+                 (rank_a < rank_b) ? "A's read 1" : "B's read 0");
+      end
+
+      // Wait until A's rung 1 attempt is in a core and B waits on its read 2 alone
+      for (int waited = 0; waited < 6000 && !(db[ids[0]].attempts == 2 && pair_request.exists(8 * ids[1] + 2) &&
+                                              pair_answer.exists(8 * ids[1] + 1)); waited++)
         wait_cycles(1);
-        for (int j = 0; j < 2; j++) if (record_at[j] < 0 && record_in_ring(ids[j])) record_at[j] = cycle;
+      checks++;
+      if (!(db[ids[0]].attempts == 2 && pair_request.exists(8 * ids[1] + 2) && pair_answer.exists(8 * ids[1] + 1))) begin
+        fail($sformatf("%s: trial %0d, A's rung 1 attempt or B's read 2 never came", rule, trial));
+        break;
+      end
+
+      // End A by its result and B by its error answer, offset cycles apart, with a stale answer
+      // among them at another offset
+      end_at = (cycle + 12 > dispatch_cycle[ids[0]] + 121) ? cycle + 12 : dispatch_cycle[ids[0]] + 121;
+      result_hold_until[ids[0]] = end_at;
+      foreach (flash_queue[i]) if (flash_queue[i].id == flash_req_id[ids[1]]) flash_queue[i].due = end_at + offset;
+      stale_addr = STALE_BASE + 64'h8000 + 64'h40 * longint'(trial + 1);
+      stale.id = flash_req_id[ids[1]];
+      stale.id[15:12] = fw_epoch ^ 4'h5;
+      stale.error = 1'b0;
+      stale.addr = stale_addr;
+      stale.due = end_at + (offset + 2 * SPREAD + 1) % (2 * SPREAD + 1) - SPREAD;
+      flash_queue.push_back(stale);
+      for (int j = 0; j < 2; j++) begin
+        run_until_recorded(ids[j]);
+        expect_eq({rule, ": job recorded"}, db[ids[j]].recorded, 1);
       end
       wait_cycles(100);
-      drain_some();
-      for (int j = 0; j < 2; j++) expect_eq({rule, ": job recorded"}, db[ids[j]].recorded, 1);
+      result_hold_until[ids[0]] = 0;
+      read_reg(RR_STALE, stale_after);
+      expect_eq($sformatf("%s: trial %0d, stale answers", rule, trial), stale_after - stale_before, 1);
+      result_a = result_cycle[ids[0]];
+      error_b = pair_answer.exists(8 * ids[1] + 2) ? pair_answer[8*ids[1]+2] : -1;
+      stale_b = pair_other_answer.exists(stale_addr) ? pair_other_answer[stale_addr] : -1;
+      checks++;
+      if (error_b < 0 || stale_b < 0) begin
+        fail($sformatf("%s: trial %0d, B's error answer or the stale answer not taken", rule, trial));
+        break;
+      end
+      if (trial >= 0 && error_b == result_a) ends_together++;
+      if (trial >= 0 && stale_b == result_a) stale_together++;
 
-      // Every request once, in read order within a job
+      // Every read once and in read order within a job
       next_read = '{0, 0};
-      switched = 1'b0;
-      foreach (log_rr_order_desc[i]) begin
+      foreach (pair_request_order[i]) begin
         int j;
-        j = (log_rr_order_desc[i] == ids[0]) ? 0 : (log_rr_order_desc[i] == ids[1]) ? 1 : -1;
+        j = (pair_request_order[i] / 8 == ids[0]) ? 0 : (pair_request_order[i] / 8 == ids[1]) ? 1 : -1;
         checks++;
         if (j < 0) begin
-          fail($sformatf("%s: request for descriptor %0d", rule, log_rr_order_desc[i]));
+          fail($sformatf("%s: request for descriptor %0d", rule, pair_request_order[i] / 8));
         end else begin
-          if (log_rr_order_read[i] != next_read[j])
-            fail($sformatf("%s: job %0d requested read %0d where read %0d was due", rule, j, log_rr_order_read[i],
+          if (pair_request_order[i] % 8 != next_read[j])
+            fail($sformatf("%s: job %0d requested read %0d where read %0d was due", rule, j, pair_request_order[i] % 8,
                            next_read[j]));
           next_read[j]++;
-          if (i > 0 && log_rr_order_desc[i] != log_rr_order_desc[i-1] && next_read[j] > 1) switched = 1'b1;
         end
       end
       for (int j = 0; j < 2; j++) expect_eq({rule, ": requests of one job"}, next_read[j], 3);
-      if (log_rr_order_desc.size() != 0) firsts[log_rr_order_desc[0] == ids[0] ? 0 : 1]++;
-      if (switched) interleaved++;
 
-      // Every buffer once, after the job's last result, and in any order against the records
-      last_release = '{-1, -1};
-      for (int j = 0; j < 2; j++) begin
-        for (int r = 0; r < 3; r++) begin
-          int seen;
-          seen = 0;
-          foreach (log_rel_addr[i]) begin
-            if (log_rel_addr[i] == buffer_addr(ids[j], r)) begin
-              seen++;
-              checks++;
-              if (log_rel_cycle[i] < result_cycle[ids[j]])
-                fail($sformatf("%s: buffer of read %0d released before the job's last result", rule, r));
-              if (log_rel_cycle[i] > last_release[j]) last_release[j] = log_rel_cycle[i];
-            end
-          end
-          expect_eq($sformatf("%s: releases of read %0d's buffer", rule, r), seen, 1);
+      // Every buffer once and after its job's end, the error answer's never
+      for (int r = 0; r < 3; r++) expect_released($sformatf("%s: A's read %0d", rule, r), buffer_addr(ids[0], r), result_a);
+      for (int r = 0; r < 2; r++) expect_released($sformatf("%s: B's read %0d", rule, r), buffer_addr(ids[1], r), error_b);
+      expect_released({rule, ": stale answer"}, stale_addr, stale_b);
+      expect_eq({rule, ": releases"}, pair_release_order.size(), 6);
+      mixed = 1'b0;
+      owner = -1;
+      foreach (pair_release_order[i]) begin
+        if (pair_release_order[i] >= BUF_BASE && pair_release_order[i] < STALE_BASE) begin
+          if (owner >= 0 && owner != int'((pair_release_order[i] - BUF_BASE) / JOB_SPAN)) mixed = 1'b1;
+          owner = int'((pair_release_order[i] - BUF_BASE) / JOB_SPAN);
         end
       end
-      expect_eq({rule, ": releases"}, log_rel_addr.size(), 6);
-      for (int i = 1; i < log_rel_addr.size(); i++) begin
-        if ((log_rel_addr[i] - BUF_BASE) / JOB_SPAN != (log_rel_addr[i-1] - BUF_BASE) / JOB_SPAN) begin
-          release_mixed++;
-          break;
-        end
+      if (mixed) release_mixed++;
+
+      // Releases and records in either order
+      record_at = '{-1, -1};
+      foreach (log_tail[i]) begin
+        if (i == 0) record_at[0] = log_tail[i];
+        record_at[1] = log_tail[i];
       end
-      for (int j = 0; j < 2; j++) begin
-        if (last_release[j] >= 0 && record_at[j] >= 0) begin
-          if (last_release[j] < record_at[j]) release_before++;
-          else release_after++;
-        end
-      end
-      $display("order two ladders: trial %0d, first request from job %0d, %s, records at %0d and %0d, last releases at %0d and %0d",
-               trial, (log_rr_order_desc.size() != 0 && log_rr_order_desc[0] == ids[1]) ? 1 : 0,
-               switched ? "requests of the two jobs interleaved" : "requests of one job after the other's",
-               record_at[0], record_at[1], last_release[0], last_release[1]);
+      if (pair_release[buffer_addr(ids[0], 2)] < record_at[1]) release_before++;
+      else release_after++;
+      $display("order two ladders: trial %0d, B's error answer %0d and the stale answer %0d cycles after A's last result, releases %s",
+               trial, error_b - result_a, stale_b - result_a, mixed ? "of both jobs mixed" : "one job after the other");
     end
-    $display("order two ladders: first request from the first job %0d times and from the second %0d times, %0d trials interleaved, %0d had releases of both jobs mixed, last release before the record %0d times and after it %0d times",
-             firsts[0], firsts[1], interleaved, release_mixed, release_before, release_after);
+    $display("order two ladders: A's read 1 requested first %0d times and B's read 0 %0d times, due in one cycle %0d times",
+             firsts[0], firsts[1], due_together);
+    $display("order two ladders: A's last result and B's error answer in one cycle %0d times, with the stale answer %0d times, releases mixed in %0d trials, A's last release before the last record %0d times and after it %0d times",
+             ends_together, stale_together, release_mixed, release_before, release_after);
+    checks++;
+    if (firsts[0] == 0 || firsts[1] == 0 || due_together == 0 || ends_together == 0 || stale_together == 0)
+      fail($sformatf("%s: a case was never reached (A first %0d, B first %0d, due together %0d, ends together %0d, stale together %0d)",
+                     rule, firsts[0], firsts[1], due_together, ends_together, stale_together));
+    pair_log = 1'b0;
     order_log = 1'b0;
+    flash_exact = 1'b0;
+    flash_slow_cycles = 0;
+    fetch_exact = 1'b0;
+    fetch_accept_from = -1;
     drain_all("order two ladders");
     wait_cycles(200);
     expect_eq("buffers not released after the two ladders test", flash_held.size(), 0);
@@ -5757,6 +5949,788 @@ module bal_host_tb
     fetch_exact = 1'b0;
     fetch_accept_from = -1;
     drain_all("order ring resize");
+  endtask
+
+  // Test: the reads of a rung answered in another order than their requests, in consecutive
+  // cycles and spread out, within one job and across two jobs. Each answer is matched by its id,
+  // so every attempt gets each read's buffer in its place, joins the dispatch queue only after its
+  // last answer and ends OK, and every buffer is released once after the job's last result
+  task automatic test_order_answer_reverse();
+    localparam int TRIALS = 6;
+    string rule;
+    int counts[RUNGS];
+    int orders[TRIALS][3];
+    int gaps[TRIALS];
+    int reversed;
+    logic [31:0] stale_before;
+    logic [31:0] stale_after;
+    rule = "re-read answers in another order than their requests";
+    $display("test order answer reverse: %s", rule);
+    counts = '{1, 4, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_TIMEOUT, 32'd0);
+    orders = '{'{3, 2, 1}, '{3, 2, 1}, '{2, 3, 1}, '{3, 1, 2}, '{1, 3, 2}, '{3, 2, 1}};
+    gaps = '{1, 5, 1, 1, 2, 1};
+    flash_exact = 1'b1;
+    flash_hold_all = 1'b1;
+    pair_log = 1'b1;
+    reversed = 0;
+    read_reg(RR_STALE, stale_before);
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      int jobs;
+      int ids[2];
+      int at;
+      int last_answer[2];
+      bit ready;
+      pair_clear_log();
+
+      // Rung 0 fails and rung 1 requests reads 1 to 3. The last trial runs two jobs and answers
+      // the later job's reads first
+      jobs = (trial == TRIALS - 1) ? 2 : 1;
+      for (int j = 0; j < jobs; j++) begin
+        ids[j] = next_id;
+        place(2, OP_RECOVER, 0, 1, 16'(16'hF900 + 2 * trial + j), STATUS_OK, 1'b0, 1);
+      end
+      doorbell(2);
+      for (int j = 0; j < jobs; j++) begin
+        wait_until_key(8 * ids[j], 4000, 1'b0);
+        answer_now(flash_req_id[ids[j]]);
+      end
+      ready = 1'b0;
+      for (int waited = 0; waited < 6000 && !ready; waited++) begin
+        wait_cycles(1);
+        ready = 1'b1;
+        for (int j = 0; j < jobs; j++) if (!pair_request.exists(8 * ids[j] + 3)) ready = 1'b0;
+      end
+      checks++;
+      if (!ready) begin
+        fail($sformatf("%s: trial %0d, reads 1 to 3 never requested", rule, trial));
+        break;
+      end
+
+      // Answer in the trial's order, the later job first
+      at = cycle + 4;
+      for (int j = jobs - 1; j >= 0; j--) begin
+        for (int k = 0; k < 3; k++) begin
+          foreach (flash_queue[i]) begin
+            if (pair_key_of_id.exists(int'(flash_queue[i].id)) &&
+                pair_key_of_id[int'(flash_queue[i].id)] == 8 * ids[j] + orders[trial][k])
+              flash_queue[i].due = at;
+          end
+          at += gaps[trial];
+        end
+      end
+      for (int j = 0; j < jobs; j++) begin
+        run_until_recorded(ids[j]);
+        expect_eq($sformatf("%s: trial %0d, job recorded", rule, trial), db[ids[j]].recorded, 1);
+      end
+      wait_cycles(60);
+
+      // Answers taken in the order given, each attempt after its last answer
+      for (int j = 0; j < jobs; j++) begin
+        last_answer[j] = -1;
+        for (int r = 1; r <= 3; r++) begin
+          checks++;
+          if (!pair_answer.exists(8 * ids[j] + r)) fail($sformatf("%s: trial %0d, read %0d not answered", rule, trial, r));
+          else if (pair_answer[8*ids[j]+r] > last_answer[j]) last_answer[j] = pair_answer[8*ids[j]+r];
+        end
+        expect_eq($sformatf("%s: trial %0d, attempts", rule, trial), db[ids[j]].attempts, 2);
+        checks++;
+        if (dispatch_cycle[ids[j]] <= last_answer[j])
+          fail($sformatf("%s: trial %0d, rung 1 attempt dispatched at cycle %0d, its last answer at %0d", rule, trial,
+                         dispatch_cycle[ids[j]], last_answer[j]));
+        for (int r = 0; r <= 3; r++)
+          expect_released($sformatf("%s: trial %0d, read %0d", rule, trial, r), buffer_addr(ids[j], r), result_cycle[ids[j]]);
+      end
+      expect_eq($sformatf("%s: trial %0d, releases", rule, trial), pair_release_order.size(), 4 * jobs);
+      checks++;
+      if (pair_answer_order.size() != 4 * jobs) begin
+        fail($sformatf("%s: trial %0d, %0d answers taken", rule, trial, pair_answer_order.size()));
+      end else begin
+        for (int j = jobs - 1; j >= 0; j--) begin
+          for (int k = 0; k < 3; k++) begin
+            if (pair_answer_order[jobs+3*(jobs-1-j)+k] != 8 * ids[j] + orders[trial][k])
+              fail($sformatf("%s: trial %0d, answer %0d taken out of the order given", rule, trial, k));
+          end
+        end
+        if (jobs == 2 || orders[trial][0] == 3) reversed++;
+      end
+      $display("order answer reverse: trial %0d, reads %0d, %0d, %0d answered %0d cycles apart%s, attempt dispatched %0d cycles after the last answer",
+               trial, orders[trial][0], orders[trial][1], orders[trial][2], gaps[trial],
+               (jobs == 2) ? ", the later job first" : "", dispatch_cycle[ids[0]] - last_answer[0]);
+    end
+    read_reg(RR_STALE, stale_after);
+    expect_eq({rule, ": stale answers"}, stale_after - stale_before, 0);
+    $display("order answer reverse: %0d trials answered read 3 first or the later job first", reversed);
+    checks++;
+    if (reversed == 0) fail({rule, ": no trial answered in reverse order"});
+    pair_log = 1'b0;
+    flash_hold_all = 1'b0;
+    flash_exact = 1'b0;
+    drain_all("order answer reverse");
+    wait_cycles(200);
+    expect_eq("buffers not released after the answer reverse test", flash_held.size(), 0);
+  endtask
+
+  // Test: an ABORT write meets the answer to read 1 of a ladder that waits on reads 1 and 2 of its
+  // rung 1. The answer's handshake is placed from four cycles before the abort handshake to eight
+  // after it. The job completes ABORTED in every trial. An answer taken after the abort response
+  // is stale, and one taken earlier may be taken or stale. Either way its buffer is released once,
+  // as is the buffer of read 0 and that of read 2, whose answer comes after the record
+  task automatic test_order_abort_answer();
+    localparam int FIRST = -4;
+    localparam int LAST = 8;
+    string rule;
+    int counts[RUNGS];
+    int before_abort;
+    int after_response;
+    int between;
+    int taken_count;
+    rule = "abort meets a re-read answer";
+    $display("test order abort answer: %s", rule);
+    counts = '{1, 3, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_TIMEOUT, 32'd0);
+    flash_exact = 1'b1;
+    flash_hold_all = 1'b1;
+    pair_log = 1'b1;
+    before_abort = 0;
+    after_response = 0;
+    between = 0;
+    taken_count = 0;
+    for (int offset = FIRST; offset <= LAST; offset++) begin
+      int id;
+      int start;
+      int handshake;
+      int response;
+      int answered;
+      int stale;
+      logic [15:0] tag;
+      logic [15:0] read_two;
+      logic [31:0] stale_before;
+      logic [31:0] stale_after;
+      logic [1:0] resp;
+      pair_clear_log();
+      read_reg(RR_STALE, stale_before);
+
+      // Rung 0 fails, and reads 1 and 2 of rung 1 wait for their answers
+      id = next_id;
+      tag = 16'(16'hFC00 + offset - FIRST);
+      place(1, OP_RECOVER, 0, 1, tag, STATUS_OK, 1'b0, 1);
+      doorbell(1);
+      wait_until_key(8 * id, 4000, 1'b0);
+      answer_now(flash_req_id[id]);
+      wait_until_key(8 * id + 2, 6000, 1'b0);
+      checks++;
+      if (!pair_request.exists(8 * id + 2)) begin
+        fail($sformatf("%s: reads of rung 1 never requested", rule));
+        break;
+      end
+      read_two = flash_req_id[id];
+
+      // Answer read 1 offset cycles after the abort handshake
+      start = cycle + 6;
+      foreach (flash_queue[i]) begin
+        if (pair_key_of_id.exists(int'(flash_queue[i].id)) && pair_key_of_id[int'(flash_queue[i].id)] == 8 * id + 1)
+          flash_queue[i].due = start + offset;
+      end
+      db[id].abort_requested = 1'b1;
+      timed_write(ABORT, 32'(tag), start, handshake, response, resp);
+      expect_eq({rule, ": abort response"}, resp, OKAY);
+      run_until_recorded(id);
+      expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
+      expect_eq({rule, ": attempts"}, db[id].attempts, 1);
+
+      // Read 2's answer comes after the record and is stale
+      answer_now(read_two);
+      wait_cycles(80);
+      read_reg(RR_STALE, stale_after);
+      answered = pair_answer.exists(8 * id + 1) ? pair_answer[8*id+1] : -1;
+      stale = stale_after - stale_before;
+      checks++;
+      if (answered < 0 || !pair_answer.exists(8 * id + 2)) begin
+        fail($sformatf("%s: answer to read 1 or read 2 not taken", rule));
+        break;
+      end
+      expect_eq($sformatf("%s: answer %0d cycles after the abort handshake aimed at %0d", rule, answered - handshake,
+                          offset), answered - handshake, offset);
+      checks++;
+      if (stale < 1 || stale > 2)
+        fail($sformatf("%s: %0d stale answers with read 1 answered %0d cycles after the abort handshake", rule, stale,
+                       answered - handshake));
+      if (answered > response) begin
+        after_response++;
+        expect_eq($sformatf("%s: stale answers with read 1 answered %0d cycles after the abort response", rule,
+                            answered - response), stale, 2);
+      end else begin
+        if (answered < handshake) before_abort++;
+        else between++;
+        if (stale == 1) taken_count++;
+      end
+      for (int r = 0; r < 3; r++)
+        expect_released($sformatf("%s: read %0d", rule, r), buffer_addr(id, r), (r == 0) ? handshake : pair_answer[8*id+r]);
+      expect_eq({rule, ": releases"}, pair_release_order.size(), 3);
+      $display("order abort answer: read 1 answered %0d cycles after the abort handshake, response after %0d, %s",
+               answered - handshake, response - handshake, (stale == 1) ? "taken" : "stale");
+    end
+    $display("order abort answer: %0d answers before the abort handshake, %0d up to its response (%0d taken in all before it), %0d after it",
+             before_abort, between, taken_count, after_response);
+    checks++;
+    if (before_abort == 0 || after_response == 0)
+      fail($sformatf("%s: %0d answers before the abort and %0d after its response", rule, before_abort, after_response));
+    pair_log = 1'b0;
+    flash_hold_all = 1'b0;
+    flash_exact = 1'b0;
+    drain_all("order abort answer");
+    wait_cycles(200);
+    expect_eq("buffers not released after the abort answer test", flash_held.size(), 0);
+  endtask
+
+  // Test: an ABORT write meets a re-read timeout and, in a second sweep, an error answer, both to
+  // read 0 of a ladder. With RR_TIMEOUT at 100 the abort handshake is placed from 94 to 110
+  // cycles after the read's acceptance. The job completes ABORTED when the abort response comes
+  // fewer than RR_TIMEOUT cycles after the acceptance and UNCORRECTABLE with RR_TIMEOUT when the
+  // handshake comes RR_TIMEOUT + 8 or more cycles after it, with one cut between the two. The error
+  // answer is then placed from two cycles before the abort handshake to eight after it, and the job
+  // completes ABORTED when the answer comes after the abort response, and ABORTED or with RR_ERROR
+  // before it. Each sweep must reach both ends
+  task automatic test_order_abort_timeout();
+    localparam int TIMEOUT_CYCLES = 100;
+    string rule;
+    int counts[RUNGS];
+    int aborted_low;
+    int timed_out_high;
+    int cut_breaks;
+    int error_after;
+    int error_before;
+    bit seen_timeout;
+    rule = "abort meets a re-read timeout or error answer";
+    $display("test order abort timeout: %s", rule);
+    counts = '{1, 3, 0, 0, 0, 0, 0};
+    load_ladder(counts);
+    write_ok(RR_TIMEOUT, 32'(TIMEOUT_CYCLES));
+    flash_late_cycles = 400;
+    flash_slow_cycles = 1000000;
+    flash_exact = 1'b1;
+    pair_log = 1'b1;
+    aborted_low = 0;
+    timed_out_high = 0;
+    cut_breaks = 0;
+    error_after = 0;
+    error_before = 0;
+    seen_timeout = 1'b0;
+
+    // Sweep 0 meets the timeout, sweep 1 the error answer, which comes with timeouts off
+    for (int sweep = 0; sweep < 2; sweep++) begin
+      if (sweep == 1) write_ok(RR_TIMEOUT, 32'd0);
+      for (int offset = (sweep == 0) ? TIMEOUT_CYCLES - 6 : -2; offset <= ((sweep == 0) ? TIMEOUT_CYCLES + 10 : 8);
+           offset++) begin
+        int id;
+        int accepted;
+        int start;
+        int handshake;
+        int response;
+        int answered;
+        logic [15:0] tag;
+        logic [1:0] resp;
+        pair_clear_log();
+        id = next_id;
+        tag = 16'(16'hFE00 + 32 * sweep + offset - ((sweep == 0) ? TIMEOUT_CYCLES - 6 : -2));
+        if (sweep == 0) begin
+          place(1, OP_RECOVER, 0, 1, tag, STATUS_OK, 1'b0, 1, -1, 0);
+        end else begin
+          place(1, OP_RECOVER, 0, 1, tag, STATUS_OK, 1'b0, 1, 0);
+          db[id].slow_read = 0;
+        end
+        doorbell(1);
+        wait_until_key(8 * id, 4000, 1'b0);
+        checks++;
+        if (!pair_request.exists(8 * id)) begin
+          fail($sformatf("%s: read 0 never requested", rule));
+          break;
+        end
+        accepted = pair_request[8*id];
+
+        // Abort offset cycles after the acceptance, or answer with the error offset cycles after the
+        // abort handshake
+        start = (sweep == 0) ? accepted + offset : cycle + 6;
+        if (sweep == 1) begin
+          foreach (flash_queue[i]) begin
+            if (pair_key_of_id.exists(int'(flash_queue[i].id)) && pair_key_of_id[int'(flash_queue[i].id)] == 8 * id)
+              flash_queue[i].due = start + offset;
+          end
+        end
+        db[id].abort_requested = 1'b1;
+        timed_write(ABORT, 32'(tag), start, handshake, response, resp);
+        expect_eq({rule, ": abort response"}, resp, OKAY);
+        run_until_recorded(id);
+        expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
+        expect_eq({rule, ": attempts"}, db[id].attempts, 0);
+        if (sweep == 0) begin
+          expect_eq($sformatf("%s: abort handshake %0d cycles after the read's acceptance, aimed at %0d", rule,
+                              handshake - accepted, offset), handshake - accepted, offset);
+          $display("order abort timeout: abort handshake %0d cycles after read 0's acceptance, response after %0d, %s",
+                   handshake - accepted, response - accepted, db[id].recorded_aborted ? "ABORTED" : "RR_TIMEOUT");
+          if (response - accepted < TIMEOUT_CYCLES) begin
+            aborted_low++;
+            expect_eq($sformatf("%s: ABORTED with the abort response %0d cycles after the acceptance", rule,
+                                response - accepted), db[id].recorded_aborted, 1);
+          end
+          if (handshake - accepted >= TIMEOUT_CYCLES + 8) begin
+            timed_out_high++;
+            expect_eq($sformatf("%s: RR_TIMEOUT with the abort handshake %0d cycles after the acceptance", rule,
+                                handshake - accepted), db[id].recorded_aborted, 0);
+          end
+          if (seen_timeout && db[id].recorded_aborted) cut_breaks++;
+          if (!db[id].recorded_aborted) seen_timeout = 1'b1;
+        end else begin
+          answered = pair_answer.exists(8 * id) ? pair_answer[8*id] : -1;
+          checks++;
+          if (answered < 0) begin
+            fail($sformatf("%s: error answer not taken", rule));
+          end else begin
+            $display("order abort timeout: error answer %0d cycles after the abort handshake, response after %0d, %s",
+                     answered - handshake, response - handshake, db[id].recorded_aborted ? "ABORTED" : "RR_ERROR");
+            if (answered > response) begin
+              error_after++;
+              expect_eq($sformatf("%s: ABORTED with the error answer %0d cycles after the abort response", rule,
+                                  answered - response), db[id].recorded_aborted, 1);
+            end else if (answered < handshake) begin
+              error_before++;
+            end
+          end
+        end
+        wait_cycles((sweep == 0) ? 420 : 20);
+      end
+    end
+    $display("order abort timeout: %0d trials ABORTED below RR_TIMEOUT, %0d timed out from RR_TIMEOUT + 8, %0d error answers before the abort and %0d after its response",
+             aborted_low, timed_out_high, error_before, error_after);
+    expect_eq({rule, ": ABORTED trials after a timed-out one"}, cut_breaks, 0);
+    checks++;
+    if (aborted_low == 0 || timed_out_high == 0 || error_before == 0 || error_after == 0)
+      fail({rule, ": a sweep did not reach both of its ends"});
+    pair_log = 1'b0;
+    flash_exact = 1'b0;
+    flash_late_cycles = 0;
+    flash_slow_cycles = 0;
+    write_ok(RR_TIMEOUT, 32'd0);
+    drain_all("order abort timeout");
+    wait_cycles(200);
+    expect_eq("buffers not released after the abort timeout test", flash_held.size(), 0);
+  endtask
+
+  // Test: a CQ_HEAD write that leaves one record unacknowledged meets the coalescing timer reaching
+  // COAL_TIME. The write's effect cycle is placed from seven cycles before to one cycle after the
+  // cycle in which irq rose without a write. Every write restarts the timer, so irq must be low from
+  // four cycles after the effect cycle until COAL_TIME cycles after it and high again four cycles
+  // later. Trials in which irq rose before the write took effect and trials in which it did not
+  // must both occur
+  task automatic test_order_head_timer();
+    localparam int TIME = 200;
+    localparam int FIRST = -7;
+    localparam int LAST = 1;
+    string rule;
+    int rise_delay;
+    int expired_first;
+    int restarted_first;
+    logic [31:0] value;
+    rule = "CQ_HEAD write meets the coalescing timer";
+    $display("test order head timer: %s", rule);
+    drain_all("order head timer, before");
+    write_ok(IRQ_ENABLE, 32'h1);
+    write_ok(COAL_COUNT, 32'd100);
+    write_ok(COAL_TIME, 32'(TIME));
+    order_log = 1'b1;
+    rise_delay = -1;
+    expired_first = 0;
+    restarted_first = 0;
+
+    // Trial FIRST - 1 measures the cycles from the first record's CQ_TAIL move to irq
+    for (int offset = FIRST - 1; offset <= LAST; offset++) begin
+      int moved;
+      int rise;
+      int handshake;
+      int response;
+      int effect;
+      int taken;
+      int low_late;
+      int high_at;
+      int since;
+      bit rose_early;
+      logic [1:0] resp;
+      clear_order_log();
+      place(3, OP_DECODE_HARD, 0, 1, 16'(16'hFA00 + 2 * (offset - FIRST + 1)), STATUS_OK);
+      place(3, OP_DECODE_HARD, 0, 1, 16'(16'hFA01 + 2 * (offset - FIRST + 1)), STATUS_OK);
+      doorbell(3);
+      since = cycle;
+      while (log_tail.size() == 0 && cycle - since < 4000) wait_cycles(1);
+      checks++;
+      if (log_tail.size() == 0) begin
+        fail($sformatf("%s: no record landed", rule));
+        break;
+      end
+
+      // CQ_TAIL shows a move in the cycle after it is made
+      moved = log_tail[0] - 1;
+      if (offset < FIRST) begin
+        while (!irq && cycle - moved < TIME + 100) wait_cycles(1);
+        rise_delay = cycle - moved;
+        $display("order head timer: irq rose %0d cycles after the first record's CQ_TAIL move", rise_delay);
+        checks++;
+        if (!irq || rise_delay <= TIME || rise_delay > TIME + 5)
+          fail($sformatf("%s: irq after %0d cycles with COAL_TIME %0d", rule, rise_delay, TIME));
+        drain_all("order head timer, measure");
+        wait_cycles(8);
+        continue;
+      end
+      rise = moved + rise_delay;
+      while (log_tail.size() < 2 && cycle < rise - 20) wait_cycles(1);
+      checks++;
+      if (log_tail.size() < 2) begin
+        fail($sformatf("%s: second record landed too late for offset %0d", rule, offset));
+        drain_all("order head timer, late");
+        continue;
+      end
+
+      // Acknowledge the first record only, with the effect cycle offset cycles from the rise
+      read_new_records(taken);
+      expect_eq({rule, ": records read"}, taken, 2);
+      rose_early = 1'b0;
+      low_late = 0;
+      high_at = -1;
+      fork
+        timed_write(CQ_HEAD, 32'((fw_cq_head + fw_cq_size - 1) % fw_cq_size), rise + offset - 1, handshake, response,
+                    resp);
+        begin
+          while (cycle < rise + offset + TIME + 30) begin
+            @(negedge clk);
+            if (irq && cycle <= rise + offset + 4) rose_early = 1'b1;
+            if (irq && cycle >= rise + offset + 5 && cycle <= rise + offset + TIME) low_late++;
+            if (irq && high_at < 0 && cycle > rise + offset + TIME) high_at = cycle;
+          end
+        end
+      join
+      effect = handshake + 1;
+      expect_eq({rule, ": write response"}, resp, OKAY);
+      expect_eq($sformatf("%s: effect cycle aimed %0d cycles from the rise", rule, offset), effect - rise, offset);
+      if (rose_early) expired_first++;
+      else restarted_first++;
+      $display("order head timer: effect cycle %0d cycles from the rise, irq %s before it, high again %0d cycles after it",
+               effect - rise, rose_early ? "rose" : "stayed low", high_at - effect);
+
+      // The restarted timer holds irq low, then raises it COAL_TIME cycles after the write
+      expect_eq($sformatf("%s: cycles with irq high after the effect cycle %0d cycles from the rise", rule, offset),
+                low_late, 0);
+      checks++;
+      if (high_at < 0 || high_at > effect + TIME + 5)
+        fail($sformatf("%s: irq high again %0d cycles after the effect cycle %0d cycles from the rise", rule,
+                       high_at - effect, offset));
+      read_reg(IRQ_STATUS, value);
+      expect_eq({rule, ": IRQ_STATUS.CPL with one record"}, value[0], 1);
+      write_ok(CQ_HEAD, 32'(fw_cq_head));
+      wait_cycles(8);
+      expect_eq({rule, ": irq with every record acknowledged"}, irq, 0);
+    end
+    $display("order head timer: irq rose before the write took effect in %0d trials and not in %0d", expired_first,
+             restarted_first);
+    checks++;
+    if (expired_first == 0 || restarted_first == 0)
+      fail($sformatf("%s: the timer reached COAL_TIME first in %0d trials and the write came first in %0d", rule,
+                     expired_first, restarted_first));
+    order_log = 1'b0;
+    write_ok(COAL_COUNT, 32'd1);
+    write_ok(COAL_TIME, 32'd0);
+    write_ok(IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Test: COAL_TIME and COAL_COUNT written while one record is unacknowledged. COAL_TIME is raised
+  // from 200 to 300 with the effect cycle from seven cycles before to one cycle after the cycle in
+  // which irq rose without a write, so the write meets the timer reaching the old value. The timer
+  // keeps counting, so irq must be low from four cycles after the effect cycle and rise again 300
+  // cycles after the record's CQ_TAIL move, within the four cycles the interrupt may take. Then
+  // COAL_COUNT is lowered from 100 to 1 before the timer runs out, and irq must rise within four
+  // cycles after the effect cycle and not before it
+  task automatic test_order_coalescing_write();
+    localparam int TIME = 200;
+    localparam int LONGER = 300;
+    localparam int FIRST = -7;
+    localparam int LAST = 1;
+    string rule;
+    int rise_delay;
+    int expired_first;
+    int written_first;
+    rule = "COAL_TIME or COAL_COUNT written with a record unacknowledged";
+    $display("test order coalescing write: %s", rule);
+    drain_all("order coalescing write, before");
+    write_ok(IRQ_ENABLE, 32'h1);
+    write_ok(COAL_COUNT, 32'd100);
+    order_log = 1'b1;
+    rise_delay = -1;
+    expired_first = 0;
+    written_first = 0;
+
+    // Offset FIRST - 1 measures the cycles from the record's CQ_TAIL move to irq, and offset LAST + 1
+    // lowers COAL_COUNT
+    for (int offset = FIRST - 1; offset <= LAST + 1; offset++) begin
+      int moved;
+      int rise;
+      int handshake;
+      int response;
+      int effect;
+      int early;
+      int low_late;
+      int high_at;
+      int since;
+      bit rose_early;
+      logic [1:0] resp;
+      write_ok(COAL_TIME, 32'(TIME));
+      clear_order_log();
+      submit(3, OP_DECODE_HARD, 0, 1, 16'(16'hFD00 + offset - FIRST + 1), STATUS_OK);
+      since = cycle;
+      while (log_tail.size() == 0 && cycle - since < 4000) wait_cycles(1);
+      checks++;
+      if (log_tail.size() == 0) begin
+        fail($sformatf("%s: no record landed", rule));
+        break;
+      end
+      moved = log_tail[0] - 1;
+      if (offset < FIRST) begin
+        while (!irq && cycle - moved < TIME + 100) wait_cycles(1);
+        rise_delay = cycle - moved;
+        $display("order coalescing write: irq rose %0d cycles after the record's CQ_TAIL move", rise_delay);
+        checks++;
+        if (!irq || rise_delay <= TIME || rise_delay > TIME + 5)
+          fail($sformatf("%s: irq after %0d cycles with COAL_TIME %0d", rule, rise_delay, TIME));
+        drain_all("order coalescing write, measure");
+        wait_cycles(8);
+        continue;
+      end
+      rise = moved + rise_delay;
+      early = 0;
+      low_late = 0;
+      high_at = -1;
+      rose_early = 1'b0;
+
+      // Lower COAL_COUNT to 1 well before the timer
+      if (offset > LAST) begin
+        fork
+          timed_write(COAL_COUNT, 32'd1, moved + 40, handshake, response, resp);
+          begin
+            while (cycle < moved + 80) begin
+              @(negedge clk);
+              if (irq && cycle <= moved + 41) early++;
+              if (irq && high_at < 0) high_at = cycle;
+            end
+          end
+        join
+        effect = handshake + 1;
+        expect_eq({rule, ": COAL_COUNT write response"}, resp, OKAY);
+        $display("order coalescing write: COAL_COUNT lowered to 1, irq high %0d cycles after the effect cycle",
+                 high_at - effect);
+        expect_eq({rule, ": cycles with irq high before COAL_COUNT took effect"}, early, 0);
+        checks++;
+        if (high_at < 0 || high_at > effect + 5 || high_at <= effect)
+          fail($sformatf("%s: irq high %0d cycles after COAL_COUNT's effect cycle", rule, high_at - effect));
+        drain_all("order coalescing write, count");
+        write_ok(COAL_COUNT, 32'd100);
+        wait_cycles(8);
+        continue;
+      end
+
+      // Raise COAL_TIME with the effect cycle offset cycles from the rise
+      fork
+        timed_write(COAL_TIME, 32'(LONGER), rise + offset - 1, handshake, response, resp);
+        begin
+          while (cycle < moved + LONGER + 30) begin
+            @(negedge clk);
+            if (irq && cycle <= rise + offset + 4) rose_early = 1'b1;
+            if (irq && cycle >= rise + offset + 5 && cycle <= moved + LONGER) low_late++;
+            if (irq && high_at < 0 && cycle > moved + LONGER) high_at = cycle;
+          end
+        end
+      join
+      effect = handshake + 1;
+      expect_eq({rule, ": COAL_TIME write response"}, resp, OKAY);
+      expect_eq($sformatf("%s: effect cycle aimed %0d cycles from the rise", rule, offset), effect - rise, offset);
+      if (rose_early) expired_first++;
+      else written_first++;
+      $display("order coalescing write: effect cycle %0d cycles from the rise, irq %s before it, high again %0d cycles after the move",
+               effect - rise, rose_early ? "rose" : "stayed low", high_at - moved);
+      expect_eq($sformatf("%s: cycles with irq high under the new COAL_TIME, effect cycle %0d cycles from the rise", rule,
+                          offset), low_late, 0);
+      checks++;
+      if (high_at < 0 || high_at > moved + LONGER + 5)
+        fail($sformatf("%s: irq high %0d cycles after the move with COAL_TIME raised to %0d", rule, high_at - moved,
+                       LONGER));
+      drain_all("order coalescing write, time");
+      wait_cycles(8);
+      expect_eq({rule, ": irq with every record acknowledged"}, irq, 0);
+    end
+    $display("order coalescing write: irq rose before the COAL_TIME write took effect in %0d trials and not in %0d",
+             expired_first, written_first);
+    checks++;
+    if (expired_first == 0 || written_first == 0)
+      fail($sformatf("%s: the timer reached COAL_TIME first in %0d trials and the write came first in %0d", rule,
+                     expired_first, written_first));
+    order_log = 1'b0;
+    write_ok(COAL_COUNT, 32'd1);
+    write_ok(COAL_TIME, 32'd0);
+    write_ok(IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Test: a reset in mid-traffic with a register write and a read in progress, and a write and a
+  // read offered from the first cycle after rst_n rises and held until taken. The accesses in
+  // progress get no response. No port takes a transfer or offers one while rst_n is low and in the
+  // first cycle after it rises. The bench drives the units' reset without the subsystem's reset
+  // synchronizer, so the three cycles of the interface specification are left to the subsystem
+  // tests. Both new accesses are then taken and answered, the read with the reset value and the
+  // write taking effect
+  task automatic test_order_reset_access();
+    string rule;
+    int first;
+    int quiet_bad;
+    int write_handshake;
+    int write_response;
+    int read_handshake;
+    int read_response;
+    int stray;
+    logic [31:0] status;
+    logic [31:0] rdata;
+    logic [1:0] bresp;
+    rule = "register access in progress at a reset and in the first cycle after it";
+    $display("test order reset access: %s", rule);
+    for (int i = 0; i < 16; i++) place(i % RINGS, OP_DECODE_HARD, 0, 1, 16'(16'hFB00 + i), STATUS_OK);
+    for (int r = 0; r < RINGS; r++) doorbell(r);
+    wait_cycles(120);
+
+    // Halt, wait for IDLE, then leave a write and a read without their responses
+    write_ok(CTRL, 32'h3);
+    status = '0;
+    first = cycle;
+    while (!status[0] && cycle - first < TIMEOUT) read_reg(STATUS, status);
+    expect_eq({rule, ": IDLE before the reset"}, status[0], 1);
+    read_reg(STATUS, status);
+    expect_eq({rule, ": jobs in the table at the reset"}, status[22:16] != 0, 1);
+    drive_phase();
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = COAL_TIME;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = 32'h0000_0555;
+    s_axil_wstrb   = 4'hF;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = ID;
+    write_handshake = -1;
+    read_handshake = -1;
+    for (int step = 0; step < 50 && (write_handshake < 0 || read_handshake < 0); step++) begin
+      @(negedge clk);
+      if (write_handshake < 0 && s_axil_awready && s_axil_wready) write_handshake = cycle;
+      if (read_handshake < 0 && s_axil_arready) read_handshake = cycle;
+      drive_phase();
+      if (write_handshake >= 0) begin
+        s_axil_awvalid = 1'b0;
+        s_axil_wvalid  = 1'b0;
+      end
+      if (read_handshake >= 0) s_axil_arvalid = 1'b0;
+    end
+    checks++;
+    if (write_handshake < 0 || read_handshake < 0) fail({rule, ": write or read before the reset not taken"});
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    wait_cycles(3);
+    checks++;
+    if (!s_axil_bvalid || !s_axil_rvalid) fail({rule, ": write and read not answered before the reset"});
+
+    // Reset with the responses still offered, and take any response from then on
+    rst_n = 1'b0;
+    s_axil_bready = 1'b1;
+    s_axil_rready = 1'b1;
+    quiet_bad = 0;
+    stray = 0;
+    repeat (3) begin
+      @(negedge clk);
+      if (s_axil_bvalid || s_axil_rvalid) stray++;
+      if (s_axil_awready || s_axil_wready || s_axil_arready || rr_req_valid || rr_rsp_ready || rr_rel_valid || irq)
+        quiet_bad++;
+      drive_phase();
+    end
+
+    // Offer a write and a read from the first cycle after rst_n rises
+    rst_n = 1'b1;
+    first = cycle;
+    for (int i = 0; i < DESCS; i++) db[i].used = 1'b0;
+    next_id          = 0;
+    outstanding      = 0;
+    fw_slot_valid    = '0;
+    job_held         = '0;
+    fw_ladder_length = 0;
+    fw_epoch         = '0;
+    clear_expected_statistics();
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = COAL_TIME;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = 32'h0000_1234;
+    s_axil_wstrb   = 4'hF;
+    s_axil_bready  = 1'b1;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = COAL_COUNT;
+    write_handshake = -1;
+    write_response = -1;
+    read_handshake = -1;
+    read_response = -1;
+    bresp = SLVERR;
+    rdata = '0;
+    for (int step = 0; step < 60 && (write_response < 0 || read_response < 0); step++) begin
+      @(negedge clk);
+      if (cycle == first) begin
+        if (s_axil_awready || s_axil_wready || s_axil_arready || rr_req_valid || rr_rsp_ready || rr_rel_valid || irq)
+          quiet_bad++;
+      end
+      if (write_handshake < 0 && s_axil_awready && s_axil_wready) write_handshake = cycle;
+      else if (write_handshake < 0 && s_axil_bvalid) stray++;
+      else if (write_handshake >= 0 && write_response < 0 && s_axil_bvalid) begin
+        write_response = cycle;
+        bresp = s_axil_bresp;
+      end
+      if (read_handshake < 0 && s_axil_arready) read_handshake = cycle;
+      else if (read_handshake < 0 && s_axil_rvalid) stray++;
+      else if (read_handshake >= 0 && read_response < 0 && s_axil_rvalid) begin
+        read_response = cycle;
+        rdata = s_axil_rdata;
+      end
+      drive_phase();
+      if (write_handshake >= 0) begin
+        s_axil_awvalid = 1'b0;
+        s_axil_wvalid  = 1'b0;
+      end
+      if (read_handshake >= 0) s_axil_arvalid = 1'b0;
+      if (write_response >= 0) s_axil_bready = 1'b0;
+      if (read_response >= 0) s_axil_rready = 1'b0;
+    end
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready  = 1'b0;
+    s_axil_rready  = 1'b0;
+    $display("order reset access: write taken %0d and read taken %0d cycles after rst_n rose, answered after %0d and %0d",
+             write_handshake - first, read_handshake - first, write_response - first, read_response - first);
+    expect_eq({rule, ": port transfers or offers in reset and the first cycle after it"}, quiet_bad, 0);
+    expect_eq({rule, ": responses to accesses from before the reset"}, stray, 0);
+    checks++;
+    if (write_handshake < 0 || read_handshake < 0 || write_response < 0 || read_response < 0) begin
+      fail({rule, ": access offered in the first cycle after the reset not answered"});
+    end else begin
+      checks++;
+      if (write_handshake == first || read_handshake == first)
+        fail({rule, ": access taken in the first cycle after the reset"});
+      expect_eq({rule, ": write response"}, bresp, OKAY);
+      expect_eq({rule, ": COAL_COUNT read after the reset"}, rdata, 1);
+    end
+    read_expect(COAL_TIME, 32'h0000_1234);
+    read_expect(CTRL, 0);
+    read_expect(STATUS, 0);
+    write_ok(COAL_TIME, 32'd0);
+    bring_up();
   endtask
 
   // Test: read back the ring, interrupt and staging registers
@@ -5892,6 +6866,12 @@ module bal_host_tb
     test_order_ladder_offer();
     test_order_two_ladders();
     test_order_ring_resize();
+    test_order_answer_reverse();
+    test_order_abort_answer();
+    test_order_abort_timeout();
+    test_order_head_timer();
+    test_order_coalescing_write();
+    test_order_reset_access();
     test_register_readback();
 
     // Reset under traffic after the halt sequence
