@@ -819,7 +819,10 @@ abort and a re-read response        ``recover_abort``: aborts while a ladder wai
                                     rung 1's read after rung 0's answer was taken. Each late answer is
                                     counted in RR_STALE, and every buffer is released by the end of the
                                     test. Host ``recover abort`` and ``recover abort while issuing``: every
-                                    buffer released and no answer left waiting
+                                    buffer released and no answer left waiting. Host ``order abort
+                                    answer``: the answer placed from four cycles before the abort handshake
+                                    to eight after it, stale after the abort response, and every buffer
+                                    released once
 abort and a re-read error or        ``recover_abort_error``: the four orders, described below. Host
 timeout                             ``recover abort decided``: an abort after a re-read error, while the
                                     failure waits for a record slot, leaves the failure's record
@@ -865,6 +868,9 @@ reset and traffic                   ``reset_traffic``: reset with jobs in flight
                                     no ready, valid or irq while ``rst_n`` is low and for three cycles after
                                     it, and no burst outstanding at the reset. ``recover_stale``: answers
                                     of the old epoch after a reset are dropped as stale
+reset and a register access in      host ``order reset access``: a write and a read taken before a reset in
+progress                            mid-traffic get no response, and a write and a read offered from the
+                                    first cycle after the reset are answered
 ==================================  ===========================================================================
 
 Four subsystem tests were added for the gaps of the table.

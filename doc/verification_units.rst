@@ -345,11 +345,16 @@ order ladder offer            a ladder ended by an error answer to read 1 of run
                               for 1,500 cycles, the record has RR_ERROR at rung 1, and read 2's
                               answer, once the request is taken, is counted in RR_STALE and its
                               buffer released
-order two ladders             two RECOVER jobs whose requests wait together, in six trials: each
-                              job requests reads 0, 1 and 2 once and in read order, each of its
-                              three buffers is released once and after its last result, and each
-                              job has one record. The orders of requests, releases and records
-                              are counted and printed, not checked
+order two ladders             two RECOVER jobs in 13 trials. B's acceptance is placed against the
+                              result of A's rung 0 so that B's read 0 and A's read 1 fall due from
+                              six cycles apart to one cycle, and A's last result, B's error answer
+                              to read 2 of rung 1 and a stale answer are placed from six cycles
+                              apart to one cycle: every read is requested once and in read order,
+                              every buffer is released once and after its job's end, the error
+                              answer's never, each job has one record and RR_STALE counts the
+                              stale answer. Either job's read must have gone first in some trial,
+                              and A's last result must have met B's error answer and the stale
+                              answer in one cycle
 order ring resize             SQ_BASE_LO, SQ_BASE_HI and SQ_SIZE written while ring 0's fetch is
                               held at its last beat are refused and change nothing. SQ_SIZE is
                               then written from three cycles before the last beat to two after
@@ -357,6 +362,36 @@ order ring resize             SQ_BASE_LO, SQ_BASE_HI and SQ_SIZE written while r
                               effect cycle is at or before the last beat, taken when it follows
                               both, either in between, HEAD and TAIL 0 after a taken write, and
                               the descriptor runs once
+order answer reverse          reads 1 to 3 of rung 1 answered in reverse and two other orders, in
+                              consecutive cycles and spread out, and two jobs with the later job's
+                              answers first: each attempt is dispatched after its last answer with
+                              every read's buffer in its place, ends OK, and releases each buffer
+                              once after its result, with no stale answer
+order abort answer            ABORT written for a ladder waiting on reads 1 and 2 of rung 1, with
+                              read 1 answered from four cycles before the abort handshake to eight
+                              after it: the record is ABORTED at rung 1, an answer after the abort
+                              response is stale, one before it is taken or stale, and every buffer
+                              is released once. Answers before the handshake and after the
+                              response must both occur
+order head timer              CQ_HEAD written to leave one of two records unacknowledged, with the
+                              effect cycle from seven cycles before to one after the cycle in
+                              which ``irq`` rose without the write (COAL_TIME 200, COAL_COUNT 100):
+                              ``irq`` is low from four cycles after the effect cycle to COAL_TIME
+                              cycles after it and high within five cycles more, and trials with
+                              ``irq`` risen before the write took effect and trials without must
+                              both occur
+order coalescing write        COAL_TIME raised from 200 to 300 with one record unacknowledged, the
+                              effect cycle placed as in ``order head timer``: ``irq`` is low from
+                              four cycles after the effect cycle until 300 cycles after the
+                              record's CQ_TAIL move and high within five cycles more, so the timer
+                              keeps counting. COAL_COUNT lowered from 100 to 1 raises ``irq``
+                              within four cycles after the effect cycle and not before it
+order reset access            a reset in mid-traffic after HALT and IDLE, with a write and a read
+                              taken and their responses held: neither is answered, no port takes
+                              or offers a transfer in reset and in the first cycle after it, and a
+                              write and a read offered from that first cycle and held until taken
+                              are answered, the read with the reset value of COAL_COUNT and the
+                              write taking effect
 register readback             ring, interrupt enable and staging registers, HI counter words
 reset                         the reset sequence in mid-traffic, reset values, then traffic
                               and a full completion ring
@@ -438,6 +473,22 @@ added later. With them the whole run with seed 7 in the small build took
 304,012 cycles and 13.3 CPU-seconds of simulation. They have not run in the
 large build.
 
+The tests from ``order answer reverse`` to ``order reset access`` and the
+current form of ``order two ladders`` were added later and have not run yet,
+so their trial counts, the cycles they reached and their run time are not
+known. They fail when a case that they aim at is never reached: both request
+orders and the two meetings of ``order two ladders``, an answer before the
+abort handshake and one after its response in ``order abort answer``, both
+ends of each sweep of ``order abort timeout``, and trials with the
+coalescing timer first and with the write first in ``order head timer`` and
+``order coalescing write``. Besides the models' exact modes above, the unit
+model can hold a descriptor's result until a given cycle and the flash model
+can hold every answer until the test gives its cycle. ``order reset access``
+drives the units' reset without the subsystem's reset synchronizer, so it
+checks the first cycle after the reset only, and the three cycles of the
+interface specification are checked at the subsystem ports by every
+subsystem test.
+
 The table below gives, for each row of the Ordering table of the interface
 specification that these tests share with the host units, the tests that
 check it and how. A row is named only where the checking code of the test
@@ -495,6 +546,10 @@ RR_EPOCH write and a RECOVER job      ``order recover accept``    as for the lad
                                                                   requests
 abort and a descriptor acceptance     ``order abort accept``      accepted up to the handshake is aborted, offered in
                                                                   the effect cycle is accepted after the response
+abort and a re-read response          ``order abort answer``      an answer after the abort response stale, one
+                                                                  before it taken or stale, ABORTED, every buffer
+                                                                  released once, answers before the handshake and
+                                                                  after the response both seen
 re-read response and its timeout      ``order timeout answer``    an answer below RR_TIMEOUT is taken and one past
                                                                   RR_TIMEOUT + 8 is stale, one record each
 re-read error and timeout of one job  ``order error timeout``     RR_ERROR when the error meets the timeout
@@ -510,9 +565,16 @@ ladder end and a request offered on   ``order ladder offer``      the request st
 ``rr_req_*``                                                      record has the error, and the answer is stale and
                                                                   released
 re-read requests of two jobs          ``order two ladders``       each job's reads requested once and in read order,
-                                                                  the order between the jobs counted, not checked
-two buffer releases, or a release     ``order two ladders``       every buffer released once and after its job's last
-and a record                                                      result, one record each, the orders counted
+                                                                  the two falling due from six cycles apart to one
+                                                                  cycle, and either job's read first in some trial
+re-read responses in another order    ``order answer reverse``    each answer matched by its id, the attempt after
+than their requests                                               its last answer with every buffer in its place, in
+                                                                  reverse and two other orders and across two jobs
+two buffer releases, or a release     ``order two ladders``       every buffer released once after its job's end,
+and a record                                                      with one job's last result, another's error answer
+                                                                  and a stale answer from six cycles apart to one
+                                                                  cycle, which must meet. One record each, and the
+                                                                  orders against the records counted
 release and ``rr_rel_ready`` low      ``order release full``      releases queue, ``rr_rsp_ready`` low only with 16
                                                                   taken, every buffer released once. The flash model
                                                                   also drops ``rr_rel_ready`` at random in every test
@@ -520,13 +582,23 @@ CQ_ERROR write while the writer is    ``order idle restart``,     OKAY and no ch
 not stalled                           ``order error cycles``      before is retried at its entry, a later one stalls
 CQ_HEAD write past CQ_TAIL            ``order head past tail``    read back as written, CPL set with no new record,
                                                                   two records written and the third held
-CQ_HEAD write and a record landing    ``order head landing``      CPL set after every trial, ``irq`` never falls
-                                                                  while P stays above 0
+CQ_HEAD write and a record landing    ``order head landing``,     CPL set after every trial, ``irq`` never falls
+                                      ``order head timer``        while P stays above 0. ``order head timer``: the
+                                                                  write restarts the coalescing timer also when it
+                                                                  meets the timer reaching COAL_TIME
+COAL_COUNT or COAL_TIME write and     ``order coalescing write``  a raised COAL_TIME applies from the effect cycle
+unacknowledged records                                            and the timer keeps counting, also when the write
+                                                                  meets the timer reaching the old value, and a
+                                                                  lowered COAL_COUNT raises ``irq`` within four
+                                                                  cycles
 STAT_CLEAR and a counter update       ``order statistics clear``  a move in the effect cycle or later counted after
                                                                   the clear, an earlier one cleared. ``statistics``
                                                                   also clears during busy cycles within four cycles
 counter read and a counter update     ``order statistics read``   seen from four cycles before the handshake, not
                                                                   seen in the cycle after it
+reset and a register access in        ``order reset access``      no response to the accesses in progress, no port
+progress                                                          transfer in reset and the first cycle after it,
+                                                                  and an access offered then is answered
 ====================================  ==========================  ==================================================
 
 Some rules name a cycle that is not seen at the unit ports, and the tests
@@ -580,6 +652,16 @@ read them as follows:
 * The fetcher's decision is not seen, so ``order doorbell fetch`` checks the
   tail only for bursts offered by the effect cycle. In the design the new tail
   was first used by a burst offered five cycles after the handshake.
+
+Three rows of the Ordering table are still not driven to their meeting
+cycle by any test. An abort and a job finishing is checked by the subsystem
+tests at the states of the job (loading, decoding, writing output, record
+waiting), not at its last source beat or first output write, and the host
+``abort`` test places its aborts at random. An abort and an AXI error of one
+job is checked at three points of the source read, which the rule allows in
+any order. Two units finishing together is checked by every test holding
+each tag to one record, with the results of the cores and the encoder at
+random cycles, never aimed at one cycle.
 
 The interface specification (Recovery ladder, section Re-read port) lowers
 ``rr_rsp_ready`` while 14 or more addresses wait in the release queue of 16.
@@ -759,7 +841,9 @@ order two ladders         ``bal_recovery_select.sv`` line 108:            not ca
                                                                           (cycle 278,472), which is still held. In both runs
                                                                           the two jobs' last releases came 48 to 126 cycles
                                                                           apart in every trial, so no two releases met in
-                                                                          one cycle
+                                                                          one cycle. Both rows were run against the earlier
+                                                                          form of the test, and the current form has not
+                                                                          been run against them
 order ring resize         ``bal_regs.sv`` line 193: ``REG_SQ_BASE_LO``    fails at cycle 296,464 with the SQ_BASE_LO write
                           removed from the case item ``REG_SQ_BASE_LO,    during the held fetch answered OKAY and the base
                           REG_SQ_BASE_HI``, so an SQ_BASE_LO write is     read back as 0x1E00 in place of 0xE00. Ring 0 is
