@@ -16,7 +16,7 @@
 #define BAL_FER_ITER_LIMIT 12
 
 /* Cell voltage spreads of the hard-read channel, one per point */
-static const double bal_fer_sigma[BAL_FER_POINTS] = {0.37, 0.39, 0.41};
+static const double bal_fer_sigma[BAL_FER_POINTS] = {0.355, 0.365, 0.375};
 
 /* Build the nominal code with seeded shifts and coefficients */
 static inline void bal_fer_code(bal_code_t *code, uint64_t *state)
