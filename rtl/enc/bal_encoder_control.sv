@@ -95,11 +95,12 @@ module bal_encoder_control
     logic                invalid;
   } enc_result_t;
 
-  typedef enum logic [1:0] {
-    SETUP_CODE    = 2'd0,
-    SETUP_CONST   = 2'd1,
-    SETUP_REQUEST = 2'd2,
-    SETUP_WAIT    = 2'd3
+  typedef enum logic [2:0] {
+    SETUP_READ    = 3'd0,
+    SETUP_CODE    = 3'd1,
+    SETUP_CONST   = 3'd2,
+    SETUP_REQUEST = 3'd3,
+    SETUP_WAIT    = 3'd4
   } setup_state_e;
 
   // Hold every port off until the cycle after reset release
@@ -117,20 +118,21 @@ module bal_encoder_control
   endfunction
 
   // Read the code slot, derive the constants and request the input
-  logic         setup_valid_q;
-  setup_state_e setup_state_q;
-  enc_context_t setup_context_q;
-  enc_context_t setup_context;
-  enc_columns_t setup_columns_q;
-  logic         job_accept;
-  logic         setup_move;
-  logic         setup_needs_buffer;
-  logic         rd_req_valid_q;
+  logic                              setup_valid_q;
+  setup_state_e                      setup_state_q;
+  enc_context_t                      setup_context_q;
+  enc_context_t                      setup_context;
+  enc_columns_t                      setup_columns_q;
+  logic         [CODE_SLOT_BITS-1:0] setup_slot_q;
+  logic                              job_accept;
+  logic                              setup_move;
+  logic                              setup_needs_buffer;
+  logic                              rd_req_valid_q;
 
   assign scheduler_enc_job_ready = alive_q && !setup_valid_q;
   assign job_accept              = scheduler_enc_job_valid && scheduler_enc_job_ready;
-  assign enc_code_rd_valid       = job_accept;
-  assign enc_code_rd_slot        = scheduler_enc_job.code_slot;
+  assign enc_code_rd_valid       = setup_valid_q && (setup_state_q == SETUP_READ);
+  assign enc_code_rd_slot        = setup_slot_q;
   assign setup_code_valid        = setup_valid_q && (setup_state_q == SETUP_CODE);
 
   always_comb begin
@@ -163,14 +165,15 @@ module bal_encoder_control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_valid_q  <= 1'b0;
-      setup_state_q  <= SETUP_CODE;
+      setup_state_q  <= SETUP_READ;
       rd_req_valid_q <= 1'b0;
     end else begin
       if (job_accept) begin
         setup_valid_q <= 1'b1;
-        setup_state_q <= SETUP_CODE;
+        setup_state_q <= SETUP_READ;
       end else if (setup_valid_q) begin
         unique case (setup_state_q)
+          SETUP_READ: setup_state_q <= SETUP_CODE;
           SETUP_CODE: setup_state_q <= SETUP_CONST;
           SETUP_CONST: begin
             if (const_valid) begin
@@ -188,9 +191,10 @@ module bal_encoder_control
               setup_state_q  <= SETUP_WAIT;
             end
           end
-          default: begin
+          SETUP_WAIT: begin
             if (setup_move) setup_valid_q <= 1'b0;
           end
+          default: ;
         endcase
       end
     end
@@ -198,6 +202,7 @@ module bal_encoder_control
 
   always_ff @(posedge clk) begin
     if (job_accept) begin
+      setup_slot_q        <= scheduler_enc_job.code_slot;
       setup_context_q     <= '0;
       setup_context_q.job <= scheduler_enc_job.job;
       setup_context_q.src <= scheduler_enc_job.src;
@@ -231,7 +236,7 @@ module bal_encoder_control
   assign unpack_start_z16 = setup_context.geometry.z16;
   assign unpack_start_user_symbols = setup_context.geometry.user_symbols;
   assign unpack_start_user_words = setup_context.geometry.user_words;
-  assign unpack_start_beats = setup_context.reads ? setup_context.geometry.in_beats : '0;
+  assign unpack_start_beats = setup_context_q.reads ? setup_context_q.geometry.in_beats : '0;
   assign unpack_start_columns = setup_columns_q;
   assign unpack_start_buffer = next_buffer_q;
   assign unpack_drop = input_context_q.aborted || !input_context_q.has_buffer;
