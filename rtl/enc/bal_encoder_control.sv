@@ -244,7 +244,7 @@ module bal_encoder_control
   assign accum_clear_valid = setup_move && setup_needs_buffer;
   assign accum_clear_buffer = next_buffer_q;
 
-  assign input_free = !input_valid_q || input_done;
+  assign input_free = !input_valid_q;
 
   // Hold a beat until the output has read the same beat of the previous frame on this buffer
   assign info_ram_free = !out_active || (out_buffer != input_context_q.buffer) || out_info_done
