@@ -4,33 +4,33 @@ module bal_encoder_control_chk
   import bal_pkg::*;
   import bal_encoder_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             alive,
-    input logic                             scheduler_enc_job_valid,
-    input logic                             scheduler_enc_job_ready,
-    input enc_job_t                         scheduler_enc_job,
-    input logic                             enc_code_rd_valid,
-    input logic     [   CODE_SLOT_BITS-1:0] enc_code_rd_slot,
-    input logic                             setup_code_valid,
-    input logic                             dma_enc_rd_ready,
-    input logic                             dma_enc_wr_done,
-    input logic     [RESULT_COUNT_BITS-1:0] done_count,
-    input logic                             done_valid,
-    input logic                             done_push_ready,
-    input logic                             result_push_valid,
-    input logic                             result_push_ready,
-    input logic     [RESULT_COUNT_BITS-1:0] result_count,
-    input logic                             setup_move,
-    input logic                             input_valid,
-    input logic                             input_done,
-    input logic     [          BUFFERS-1:0] buffer_busy,
-    input logic                             next_buffer,
-    input logic                             setup_needs_buffer,
-    input logic                             wait_valid,
-    input logic                             wait_sums,
-    input logic                             wait_start,
-    input logic                             wait_drop
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         alive,
+    input logic                         scheduler_enc_job_valid,
+    input logic                         scheduler_enc_job_ready,
+    input logic [   CODE_SLOT_BITS-1:0] job_code_slot,
+    input logic                         enc_code_rd_valid,
+    input logic [   CODE_SLOT_BITS-1:0] enc_code_rd_slot,
+    input logic                         setup_code_valid,
+    input logic                         dma_enc_rd_ready,
+    input logic                         dma_enc_wr_done,
+    input logic [RESULT_COUNT_BITS-1:0] done_count,
+    input logic                         done_valid,
+    input logic                         done_push_ready,
+    input logic                         result_push_valid,
+    input logic                         result_push_ready,
+    input logic [RESULT_COUNT_BITS-1:0] result_count,
+    input logic                         setup_move,
+    input logic                         input_valid,
+    input logic                         input_done,
+    input logic [          BUFFERS-1:0] buffer_busy,
+    input logic                         next_buffer,
+    input logic                         setup_needs_buffer,
+    input logic                         wait_valid,
+    input logic                         wait_sums,
+    input logic                         wait_start,
+    input logic                         wait_drop
 );
 
   // Nothing is accepted before the unit is out of reset
@@ -42,7 +42,7 @@ module bal_encoder_control_chk
 
   always_ff @(posedge clk) begin
     if (scheduler_enc_job_valid && scheduler_enc_job_ready) begin
-      accepted_slot_q <= scheduler_enc_job.code_slot;
+      accepted_slot_q <= job_code_slot;
     end
   end
 
@@ -92,7 +92,7 @@ bind bal_encoder_control bal_encoder_control_chk u_bal_encoder_control_chk (
     .alive                  (alive_q),
     .scheduler_enc_job_valid(scheduler_enc_job_valid),
     .scheduler_enc_job_ready(scheduler_enc_job_ready),
-    .scheduler_enc_job      (scheduler_enc_job),
+    .job_code_slot          (scheduler_enc_job.code_slot),
     .enc_code_rd_valid      (enc_code_rd_valid),
     .enc_code_rd_slot       (enc_code_rd_slot),
     .setup_code_valid       (setup_code_valid),
