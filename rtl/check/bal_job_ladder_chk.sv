@@ -59,7 +59,10 @@ module bal_job_ladder_chk
     input logic [JOBS-1:0][RR_ENTRY_BITS-1:0] sequencer_entry_q,
     input logic [JOBS-1:0] abort_reached,
     input logic record_push,
+    // The aborted end reads only some of the record fields
+    /* verilator lint_off UNUSEDSIGNAL */
     input cpl_record_t record,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [RR_ENTRIES-1:0] job_table_recovery_end
 );
 
