@@ -311,6 +311,7 @@ module bal_tb_axi_mem
       reads_held = 0;
       foreach (read_queue[i]) if (beat_held(next_beat(read_queue[i]))) reads_held++;
       writes_outstanding = write_wait.size() + write_done.size();
+      if (writes_outstanding > writes_outstanding_peak) writes_outstanding_peak = writes_outstanding;
     end
   end
 

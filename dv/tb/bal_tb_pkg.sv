@@ -161,6 +161,7 @@ package bal_tb_pkg;
   int unsigned flash_enabled;
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
+  int unsigned writes_outstanding_peak;
 
   // Flash model limits for the ladder bound, set by the model every cycle. The
   // answer limit is the longest delay the model gives a queued read, the port

@@ -1188,6 +1188,7 @@ package bal_tb_tests_pkg;
     task automatic test_encode();
       int batch[$];
       int handle;
+      int unsigned peak;
       int singular;
       int done;
       mem_random();
@@ -1209,6 +1210,20 @@ package bal_tb_tests_pkg;
         finish_phase($sformatf("encode, %0d of %0d codes", done, test_codes.size()));
       end
       if (status_count[STATUS_ABORTED] == 0) fail("the singular slot gave no ABORTED record");
+
+      // Hold every write response for 300 to 400 cycles behind a run of jobs
+      mem_random();
+      mem_cfg.aw_ready_pct = 100;
+      mem_cfg.w_ready_pct = 100;
+      mem_cfg.b_valid_pct = 100;
+      mem_cfg.write_latency_min = 300;
+      mem_cfg.write_latency_max = 400;
+      writes_outstanding_peak = 0;
+      for (int i = 0; i < 12; i++) submit_encode(batch[0], i % RINGS, 1, 1, handle);
+      finish_phase("encode with held write responses");
+      peak = writes_outstanding_peak;
+      $display("[%0d] encode: %0d write bursts outstanding at most with held responses", cycle, peak);
+      if (peak < 8) fail($sformatf("only %0d write bursts outstanding at most behind 12 ENCODE jobs", peak));
       check_quiet();
     endtask
 
