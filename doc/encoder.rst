@@ -48,8 +48,10 @@ reads up to a quarter of them at rotated positions. Together they come to
 Setup
 -----
 
-When a job is accepted, the encoder requests its code slot on the code table
-read port and keeps its own copy of the information columns. From the four
+When a job is accepted, the encoder registers it and requests its code slot
+on the code table read port in the next cycle, so no port of the encoder
+control drives the read from the scheduler's job combinationally. It keeps
+its own copy of the information columns. From the four
 staircase coefficients it computes, through log and antilog tables:
 
 * a = h(0,B)/h(0,A) and b = h(1,A)/h(1,B), the gains of the even and odd chain

@@ -262,7 +262,9 @@ rotating order while the record queue has room, and the next-rung request
 to the sequencer is made in the cycle of that take. The result must
 therefore be taken within CORES + 3 cycles in which the record queue has
 room (5 in the large build, 4 in the small build), and the take must come
-with the next-rung request for the job's own waiting entry. Cycles in which
+with the next-rung request for the job's own waiting entry or, for a job
+that the abort has reached, end the job with an ABORTED record at the
+attempt's rung, counts 0 and its waiting entry given back. Cycles in which
 the record queue is full count toward W.
 
 ``bal_recovery_chk`` bounds the sequencer's part of each rung. It follows

@@ -776,17 +776,17 @@ order release full        ``bal_recovery.sv``: ``assign rr_rsp_ready``    the ``
                                                                           267,295 with all 24 answers taken and
                                                                           ``rr_rsp_ready`` high, and at 269,315 with 16
                                                                           buffers released and 8 lost
-order read write          ``bal_regs.sv`` line 477: ``rd_addr_q`` takes   fails at cycles 278,324 and 278,368. A read of
+order read write          ``bal_regs.sv`` line 481: ``rd_addr_q`` takes   fails at cycles 278,324 and 278,368. A read of
                           ``s_axil_awaddr`` when a write is taken in the  COAL_COUNT taken in the handshake cycle of a
                           same cycle, so a read taken in the cycle of a   COAL_TIME write returns COAL_TIME, and the
                           write decodes the write's address               reverse. No other test fails
-order read write          ``bal_regs.sv`` line 479: ``rd_data_q`` takes   fails at cycles 278,418 and 278,477. A read taken
+order read write          ``bal_regs.sv`` line 483: ``rd_data_q`` takes   fails at cycles 278,418 and 278,477. A read taken
                           ``wr_data_q`` when the write in its effect      in the handshake cycle of a refused write returns
                           cycle has the read's address, so a read taken   the refused data, for RR_TIMEOUT with bit 31 set
                           in the handshake cycle of a write to its        and for COAL_TIME with partial strobes. No other
                           register returns the write data, refused or     test fails
                           not
-order write pair          ``bal_regs.sv`` lines 243 to 249:               fails at cycle 278,580 with the refused first
+order write pair          ``bal_regs.sv`` lines 240 to 246:               fails at cycle 278,580 with the refused first
                           ``wr_resp_q`` loaded when the next write is     write of two answered OKAY and the second SLVERR,
                           taken instead of in the effect cycle, so a      and then in each queue that holds a refused write.
                           response carries the refusal of the write       Every test with a refused write fails too, from
@@ -803,11 +803,11 @@ order full table          ``bal_ring_fetch.sv`` line 153:                 the ``
                           offers                                          at cycle 281,073 with 8 descriptors fetched after
                                                                           the abort that freed one entry, and no other test
                                                                           fails
-order doorbell stopped    ``bal_regs.sv`` lines 328 to 331: a SQ_TAIL     fails at cycle 283,596 with three bursts fetched
+order doorbell stopped    ``bal_regs.sv`` lines 325 to 328: a SQ_TAIL     fails at cycle 283,596 with three bursts fetched
                           write also sets ``sq_restart_q`` of its ring,   from the stopped ring 2, HEAD moved past the
                           so a doorbell clears STOPPED                    doorbell's descriptors and SQ_ERROR and
                                                                           STATUS.SQ_STOPPED reading 0. No other test fails
-order slot accept         ``bal_regs.sv`` line 258: ``REG_SLOT_COMMIT``   the ``bal_regs_chk`` assertion at line 69 stops
+order slot accept         ``bal_regs.sv`` line 255: ``REG_SLOT_COMMIT``   the ``bal_regs_chk`` assertion at line 85 stops
                           removed from ``assign regs_job_table_hold``,    the run at cycle 446 in ``slots``. With the run
                           so a descriptor is accepted in the effect       continued past assertion failures, the test fails
                           cycle of SLOT_COMMIT                            at cycles 284,634 and 345,378 with a descriptor
@@ -815,7 +815,7 @@ order slot accept         ``bal_regs.sv`` line 258: ``REG_SLOT_COMMIT``   the ``
                                                                           dispatched although its slot was cleared. No test
                                                                           before it fails, and its drain and that of ``order
                                                                           table accept`` end with two records outstanding
-order table accept        ``bal_regs.sv`` line 258: ``REG_LLR_TABLE``     fails at cycles 286,337 and 287,012 with a
+order table accept        ``bal_regs.sv`` line 255: ``REG_LLR_TABLE``     fails at cycles 286,337 and 287,012 with a
                           removed from ``assign regs_job_table_hold``,    descriptor accepted in the effect cycle, and at
                           so a descriptor is accepted in the effect       287,192 with no trial left that offered one in the
                           cycle of an LLR table write                     effect cycle. No other test fails
@@ -863,7 +863,7 @@ order two ladders         ``bal_recovery_select.sv`` line 108:            not ca
                                                                           one cycle. Both rows were run against the earlier
                                                                           form of the test, and the current form has not
                                                                           been run against them
-order ring resize         ``bal_regs.sv`` line 193: ``REG_SQ_BASE_LO``    fails at cycle 296,464 with the SQ_BASE_LO write
+order ring resize         ``bal_regs.sv`` line 195: ``REG_SQ_BASE_LO``    fails at cycle 296,464 with the SQ_BASE_LO write
                           removed from the case item ``REG_SQ_BASE_LO,    during the held fetch answered OKAY and the base
                           REG_SQ_BASE_HI``, so an SQ_BASE_LO write is     read back as 0x1E00 in place of 0xE00. Ring 0 is
                           never refused                                   then fetched from the new base, and none of the
