@@ -237,7 +237,8 @@ completion ring resize irq    CQ_SIZE written with 1 to 4 once every record of a
                               ring raises ``irq``
 recover timeout shortened     RR_TIMEOUT shortened (400 to 100, 300 to 50, 600 to 200, 500 to
                               20) between the acceptance of two reads that are never answered,
-                              the second accepted 1 to 60 cycles after the effect cycle: both
+                              the second job taken into the job table after the effect cycle
+                              and its read accepted 15 to 60 cycles after it: both
                               jobs complete UNCORRECTABLE with RR_TIMEOUT at rung 0, no record
                               comes before the first read can time out and both come within
                               its timeout, S and a record margin, no bound checker fails, and

@@ -3259,8 +3259,8 @@ module bal_host_tb
     $display("test %s: RR_TIMEOUT shortened between two reads that are never answered", rule);
     long_values  = '{400, 300, 600, 500};
     short_values = '{100, 50, 200, 20};
-    leads        = '{10, 4, 60, 25};
-    gaps         = '{20, 5, 60, 1};
+    leads        = '{20, 10, 60, 25};
+    gaps         = '{20, 30, 60, 15};
     counts = '{1, 0, 0, 0, 0, 0, 0};
     load_ladder(counts);
     flash_late_cycles = 1000000;
@@ -3270,55 +3270,58 @@ module bal_host_tb
       clear_flash_log();
       read_reg(RR_STALE, stale_before);
 
-      // Hold the requests of two one-rung ladders whose reads are never answered
-      flash_refuse       = 1'b1;
-      flash_accept_cycle = -1;
+      // Two one-rung ladders whose reads are never answered, the first one requesting at once
+      first  = 0;
+      second = 1;
       for (int j = 0; j < 2; j++) begin
         ids[j]  = next_id;
         tags[j] = 16'(16'hB400 + 2 * trial + j);
         place(j, OP_RECOVER, 0, 0, tags[j], STATUS_OK, 1'b0, 0, -1, 0);
       end
       doorbell(0);
-      doorbell(1);
-
-      // Accept the first request offered, whichever job it belongs to
       since = cycle;
-      while (!rr_req_valid && cycle - since < 4000) wait_cycles(1);
-      expect_eq({rule, ": first request offered"}, rr_req_valid, 1);
-      first  = (int'(rr_req_block) == ids[1]) ? 1 : 0;
-      second = 1 - first;
-      flash_accept_cycle = cycle + 2;
-      since = cycle;
-      while (!flash_req_cycle.exists(ids[first]) && cycle - since < 100) wait_cycles(1);
+      while (!flash_req_cycle.exists(ids[first]) && cycle - since < 4000) wait_cycles(1);
       expect_eq({rule, ": first request accepted"}, flash_req_cycle.exists(ids[first]), 1);
       first_accept = flash_req_cycle.exists(ids[first]) ? flash_req_cycle[ids[first]] : cycle;
-      since = cycle;
-      while (!(rr_req_valid && int'(rr_req_block) == ids[second]) && cycle - since < 4000) wait_cycles(1);
-      expect_eq({rule, ": second request offered"}, rr_req_valid && int'(rr_req_block) == ids[second], 1);
 
-      // Shorten RR_TIMEOUT, then accept the second request gap cycles after the effect cycle
+      // Hold the second descriptor's fetch at its last beat, so its job is accepted after the write
+      fetch_exact       = 1'b1;
+      fetch_accept_from = 0;
+      fetch_last_at     = -1;
+      hold_fetch(1, rule);
+      flash_refuse       = 1'b1;
+      flash_accept_cycle = -1;
+
+      // Shorten RR_TIMEOUT, then let the second job in and accept its request gap cycles after the
+      // effect cycle, or as soon as it is offered when that comes later
       start = first_accept + leads[trial];
       if (start < cycle + 2) start = cycle + 2;
-      fork
-        timed_write(RR_TIMEOUT, 32'(short_values[trial]), start, handshake, response, resp);
-        begin
-          since = cycle;
-          do @(negedge clk); while (!(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) &&
-                                    cycle - since < 300);
-          flash_accept_cycle = cycle + 1 + gaps[trial];
-        end
-      join
+      timed_write(RR_TIMEOUT, 32'(short_values[trial]), start, handshake, response, resp);
       expect_eq({rule, ": RR_TIMEOUT write response"}, resp, OKAY);
+      order_log = 1'b1;
+      clear_order_log();
+      fetch_last_at = cycle + 1;
+      since = cycle;
+      while (!(rr_req_valid && int'(rr_req_block) == ids[second]) && cycle - since < 400) wait_cycles(1);
+      expect_eq({rule, ": second request offered"}, rr_req_valid && int'(rr_req_block) == ids[second], 1);
+      flash_accept_cycle = (cycle + 2 > handshake + 1 + gaps[trial]) ? cycle + 2 : handshake + 1 + gaps[trial];
       since = cycle;
       while (!flash_req_cycle.exists(ids[second]) && cycle - since < 200) wait_cycles(1);
       flash_refuse       = 1'b0;
       flash_accept_cycle = -1;
+      fetch_exact        = 1'b0;
+      fetch_accept_from  = -1;
+      fetch_last_at      = -1;
+      order_log          = 1'b0;
       second_accept = flash_req_cycle.exists(ids[second]) ? flash_req_cycle[ids[second]] : -1;
-      expect_eq({rule, ": second request accepted after the effect cycle"}, second_accept - handshake - 1,
-                gaps[trial]);
-      $display("%s: RR_TIMEOUT %0d, read 0 of tag 0x%0h accepted, %0d cycles later written to %0d, read 0 of tag 0x%0h accepted %0d cycles after the effect cycle",
+      checks++;
+      if (log_accept.size() == 0 || log_accept[0] <= handshake + 1)
+        fail($sformatf("%s: second descriptor not accepted after the effect cycle", rule));
+      checks++;
+      if (second_accept <= handshake + 1) fail($sformatf("%s: second request not accepted after the effect cycle", rule));
+      $display("%s: RR_TIMEOUT %0d, read 0 of tag 0x%0h accepted, %0d cycles later written to %0d, tag 0x%0h accepted %0d and its read 0 %0d cycles after the effect cycle",
                rule, long_values[trial], tags[first], handshake - first_accept, short_values[trial], tags[second],
-               second_accept - handshake - 1);
+               (log_accept.size() != 0) ? log_accept[0] - handshake - 1 : -1, second_accept - handshake - 1);
 
       // Both ladders end on RR_TIMEOUT at rung 0, neither before the first read can time out
       since = cycle;
