@@ -447,9 +447,11 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
     without end, because it keeps an unchanged makefile with its old time.
 11. The subsystem scoreboard's ladder bound allows eight times the
     requirements' iteration target per iteration and 1,024 cycles per
-    attempt, because the interface specification gives no iteration, load
-    or output time, and it counts the jobs ahead of a job one after
-    another. So the bound is loose, with a largest ratio of counted cycles
+    attempt, and it counts the jobs ahead of a job one after another. The
+    interface specification's Ladder bound section gives a lone job's
+    load, iteration and output cycles of the small build and the large
+    build's iteration cycles (the large build's load and output cycles were
+    not measured), and the scoreboard has not been tightened to them. So the bound is loose, with a largest ratio of counted cycles
     to bound of 0.168 (`make test BUILD=small FORM=short SEED=7 TEST=top`),
     and it does not count the cycles that a test stops on purpose
     (verification chapter, Ladder bound). The ratio is that of the small
@@ -499,15 +501,21 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
     first's response is held, never two accepted at once. `halt_bursts`
     infers write addresses from the count of outstanding bursts, so a write
     response handed over in the cycle of a new write address would hide
-    that address. In `order two ladders` the first job requested first in
-    every trial, so the other order, which the chapter allows, was never
-    seen, and the two jobs' last releases came 48 to 126 cycles apart, so
-    two releases never met in one cycle. Two planted faults of that rule (a
-    release dropped when it meets another) passed the test and were caught
-    only by a `bal_recovery_chk` assertion and the held-buffer checks of
-    later tests (unit verification chapter, deliberate test bugs of the
-    ordering tests). `slverr_output` does not check an ENCODE job's output after a
-    write error, because the model has no second encode of one source. A
+    that address. `order two ladders` places the two jobs' requests and
+    releases so that both request orders, two requests due in one cycle and two releases
+    in one cycle are each reached, and fails if one is not. It and the new
+    host tests `order answer reverse`, `order abort answer`, `order abort
+    timeout`, `order head timer`, `order coalescing write` and `order reset
+    access` passed on both builds (seed 7), but the planted faults prepared
+    for them have not been run, so none of them is shown to catch the fault
+    it aims at. `order reset access` checks the first cycle after a reset
+    only, because the host bench drives the units' reset without the
+    subsystem's synchronizer. Three rows of the Ordering table are still not
+    driven to their meeting cycle: an abort and a job finishing, an abort
+    and an AXI error of one job, and two units finishing together (unit
+    verification chapter, Ordering tests at exact cycles). The subsystem
+    test `slverr_encode_output` checks the next ENCODE job's output after a
+    write error, and its planted fault has not been run. A
     core never took a job while its own aborted load was still draining,
     because the design takes the next job 13 cycles after the drained
     load's last beat, so `abort_load_overlap` requires the next job to be
