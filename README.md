@@ -108,7 +108,7 @@ of the units it covers.
 | Target 1, cycles per iteration of the nominal code (at most 180 / 560) | 171.8 (core 0) and 171.8 (core 1) back to back, 320.6 for a lone frame with its load, met (seed 7) | 515.5 back to back, 696.9 for a lone frame with its load, met (seed 7) | `make test BUILD=large TEST=iteration_time SEED=7`, `BUILD=small` |
 | Target 1 in the core bench | 168.6 back to back, 298.0 lone (seed 1, an earlier revision, core chapter, Results) | 519.8 back to back, 650.0 lone (seed 1, an earlier revision) | `make test BUILD=large TEST=core`, `BUILD=small` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.509 GB/s, 528,000 user bytes in 125,935 cycles, three iterations a frame, met (seed 7) | 0.247 GB/s, 528,000 user bytes in 769,899 cycles, three iterations a frame, met (seed 7) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
-| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at raw bit error rates 3.4e-3 / 5.2e-3 / 7.4e-3 | FER 2.40e-2 / 0.314 / 0.944 against 2.40e-2 / 0.303 / 0.935, ratio 1.00 / 1.04 / 1.01, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 36 and 96 frame errors, 585, 942 and 1,195 iterations) (`make fer BUILD=large FRAMES=2000`) | FER 3.35e-2 / 0.379 / 0.955 against 3.15e-2 / 0.370 / 0.951, ratio 1.06 / 1.02 / 1.00, met (model). The RTL decoded the first 100 frames of each point exactly as the model (4, 46 and 98 frame errors, 609, 969 and 1,195 iterations) | `make fer BUILD=small FRAMES=2000`; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames a build (known issue 9) |
+| Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at cell spreads 0.355 / 0.365 / 0.375 (raw bit error rates 2.43e-3 / 3.08e-3 / 3.83e-3) | FER 7.50e-3 / 1.80e-2 / 5.10e-2 against 5.50e-3 / 1.40e-2 / 4.65e-2, ratio 1.36 / 1.29 / 1.10, met (model, `make fer BUILD=large FRAMES=2000`, whose RTL part stopped when its testbench build was killed for lack of memory, so the large build's RTL has decoded none of these points' frames) | FER 9.00e-3 / 2.25e-2 / 6.70e-2 against 7.50e-3 / 1.95e-2 / 6.55e-2, ratio 1.20 / 1.15 / 1.02, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 1 and 6 frame errors, 466, 553 and 698 iterations) | `make fer BUILD=small FRAMES=2000`, which passed whole on this revision; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
 | Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 14 runs of the Layout table routed clean on this revision's constraints; `bal_cnp_start_line` and `bal_cnp_append` stopped twice and `bal_cnp_delay_46` once at the hold buffer limit in the clock tree step, and the rest of the table has no finished run under these constraints (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
@@ -438,7 +438,8 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    disk is free. The requirements aim at 30 minutes, which this does not
    meet.
 9. Target 3 on the hardware rests on the model beyond the 100 RTL frames
-   of each point. `make fer` takes 23 to 27 minutes per build (Runs of
+   of each point, and in the large build on the model alone at the present
+   points, whose RTL head frames were not run there. `make fer` takes 23 to 27 minutes per build (Runs of
    this revision), so CI runs `fer_rtl` with one frame a point.
 10. Verilator 5.052 can convert a hierarchical block twice at once in a
     parallel build and break its compile, so the core and subsystem bench
