@@ -953,9 +953,23 @@ This revision times every unit at 2,777 ps and loads every output with
 3.898 fF (section Constraints), so the runs of earlier revisions no longer
 stand for sign-off and every unit of the Layout table must be laid out
 again. The runs below were made by ``make pnr BUILD=small PNR_UNITS=...``
-commands started at the start of a working session, in the background, on
-a copy of commit 28bd7d6, pinned to six cores (``taskset -c 2-7``).
-Commit 28bd7d6 is this revision's RTL and constraints.
+commands in the background, pinned to six cores (``taskset -c 2-7``), on
+copies of three commits. Between them and this revision, ``git diff``
+over ``rtl`` and ``syn`` lists only the RTL of ``bal_job_table``,
+``bal_job_record``, ``bal_cpl_writer``, ``bal_regs`` and
+``bal_encoder_control``, the checkers, the configurations of
+``bal_cnp_delay_46``, ``bal_cnp_start_line`` and ``bal_cnp_append``, and
+``syn/clock_root.tcl`` with the line of ``syn/repair_limit.tcl`` that calls
+it, which changes nothing for a unit without ``BAL_CLOCK_ROOT_CELLS``.
+
+* R1 to R5 ran on commit 28bd7d6 in an earlier session, each started at its
+  start.
+* R6 to R14 ran on commit bce32c0, whose RTL is that of 28bd7d6, with the
+  ``syn`` folder of this revision (R6 to R9 started at the session's start,
+  before the three check node configurations changed, and R10 to R14 later
+  in the session).
+* R15 and R16 ran on this revision's RTL of the five changed units, started
+  in mid-session.
 
 =======  ===============================================================  ==================================
 Command  Units and ``PNR_MEMORY_GB``                                      Result
@@ -979,16 +993,36 @@ R4       the rest of R2's list (``bal_recovery_response``,                4 rout
          ``bal_vnp``, ``bal_chd_mem/bal_ram_1r1w``), 9
 R5       ``bal_cnp_start_line`` and ``bal_cnp_append``, second            both failed at once (see below)
          attempts, 7
+R6       ``bal_cnp_presort``, ``bal_cnp_switch_to_sorted``,               2 routed clean, the rest unfinished
+         ``bal_cnp_context``, ``bal_ecn_1x2``, ``bal_ecn_1x1``,
+         ``bal_vnp``, 5.5
+R7       ``bal_slot_decide``, ``bal_loader_fetch``,                       stopped in ``bal_stats``' detailed
+         ``bal_recovery_response``, ``bal_stats``, 6.5                    routing (see below)
+R8       ``bal_encoder_unpack``, ``bal_encoder_output``,                  stopped in ``bal_encoder_output``'s
+         ``bal_ring_fetch``, ``bal_recovery_timeout``, 10                 global route (see below)
+R9       ``bal_dec_mem/bal_ram_1r1w``, ``bal_chd_mem/bal_ram_1r1w``,      stopped in ``bal_encoder_chain``'s
+         ``bal_slot_align/bal_ram_1r1w``,                                 detailed routing (see below)
+         ``bal_slot_write/bal_ram_1r1w``, ``bal_encoder_chain``, 8
+R10      ``bal_cnp_delay_46``, ``bal_cnp_start_line``,                    all three failed (see below)
+         ``bal_cnp_append``, 10.5
+R11      ``bal_cnp_delay_46``, ``bal_cnp_start_line``, 7                  both routed clean
+R12      ``bal_cnp_append``, 4                                            routed clean
+R13      ``bal_recovery_response``, ``bal_loader_fetch``, the three       stopped (see below)
+         delay RAM blocks of R9, 7.5
+R14      ``bal_encoder_unpack``, ``bal_ring_fetch``, ``bal_stats``, 8.5   stopped (see below)
+R15      ``bal_encoder_control``, ``bal_cpl_writer``, 15                  both routed clean
+R16      ``bal_regs``, ``bal_job_table_8``, 26                            unfinished at the stop (see below)
 =======  ===============================================================  ==================================
 
 R2 admitted one flow at a time beside its 7 GB unit, so its command was
 stopped after its first two units had started, and their flows ran on to
 their results. R4 took the rest of its list. For their first hour the
-commands shared the machine with testbench builds and unit tests on every
-core, about five runnable processes a core, so the wall times below are
-several times those of a unit alone (``bal_cnp_switch_to_input`` took
-10,383 s here against 2,327 s in its first attempt). A command still running
-when these figures were taken has no result for its unfinished units.
+commands of both sessions shared the machine with testbench builds and unit
+tests on every core, about five to nine runnable processes a core, so the
+wall times below are several times those of a unit alone
+(``bal_cnp_switch_to_input`` took 10,383 s here against 2,327 s in its
+first attempt). A command still running when these figures were taken has
+no result for its unfinished units.
 
 Every unit below has every net routed, no router violation and no negative
 slack at WC and BC.
@@ -996,13 +1030,20 @@ slack at WC and BC.
 ===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
 Unit                             Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
 ===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+bal_cnp_append                    3,352     363.7    53.8  +1347.3 ps   +56.4 ps  +1595.8 ps   +13.3 ps     785     1.61
 bal_cnp_compact                     578      70.7    35.2   +559.9 ps   +54.6 ps   +854.3 ps   +32.1 ps     706     1.16
+bal_cnp_context                  11,266   1,405.1    32.8   +834.9 ps   +61.7 ps  +1432.1 ps   +18.2 ps   8,456     4.01
+bal_cnp_delay_46                    831     259.3    33.3  +1669.6 ps   +41.2 ps  +1797.9 ps    +4.2 ps   5,770     1.32
 bal_cnp_divide                    5,319     582.1    44.7  +1209.5 ps   +51.5 ps  +1497.4 ps   +22.9 ps   1,020     1.98
 bal_cnp_entry                    10,255   1,220.3    44.8   +855.6 ps   +77.7 ps   +984.9 ps   +18.2 ps   6,986     3.17
 bal_cnp_phase_nm                     96       8.9     6.7   +778.2 ps   +68.8 ps   +949.7 ps   +38.6 ps     403     1.08
 bal_cnp_phase_slot                   93       8.6     6.6   +775.9 ps   +69.4 ps   +949.5 ps   +33.4 ps     365     1.04
+bal_cnp_presort                   8,959   1,137.8    33.0  +1171.9 ps   +62.7 ps  +1501.7 ps   +18.7 ps   2,848     3.47
+bal_cnp_start_line                  327      40.3    23.6   +883.8 ps   +44.9 ps   +996.8 ps   +17.1 ps   5,573     1.12
 bal_cnp_switch_to_input          10,624   1,060.5    28.7   +430.2 ps  +154.6 ps   +784.3 ps   +60.3 ps  10,383     2.20
+bal_cpl_writer                    7,564     859.2    37.0   +742.8 ps   +64.5 ps   +940.4 ps   +15.7 ps   1,986     2.68
 bal_ecn_2x2                       7,672     943.8    31.3    +33.0 ps   +61.7 ps   +961.4 ps   +18.8 ps   5,782     3.24
+bal_encoder_control              13,017   1,511.6    47.8   +616.6 ps   +62.6 ps   +871.9 ps   +13.9 ps   3,649     3.86
 bal_encoder_setup                 8,446     961.6    35.3   +650.0 ps   +65.4 ps  +1289.2 ps   +25.5 ps   3,263     3.19
 bal_job_dispatch                  9,966   1,740.5    38.1   +547.4 ps   +53.6 ps   +842.1 ps   +16.6 ps  10,057     3.71
 bal_job_usage                     3,995     498.0    33.6   +740.6 ps   +60.6 ps   +930.5 ps   +19.4 ps   1,489     1.97
@@ -1012,18 +1053,47 @@ bal_recovery_request              5,432     458.0    26.1   +697.9 ps   +74.4 ps
 bal_recovery_select               3,449     292.3    34.2   +289.2 ps  +101.1 ps   +726.9 ps   +37.4 ps   1,016     1.27
 ===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
 
-Failures on this revision:
+The three shallowest check node parts take their own settings
+(``syn/clock_root.tcl`` and their configurations). ``bal_cnp_delay_46``
+and ``bal_cnp_start_line`` have clock trees two or three buffers deep, so
+their registered outputs would need 70 to 90 ps of hold buffers each
+against the port budget. A chain of hold buffer cells (one HB4xp67 and two)
+between the clock pin and the tree, built after clock tree synthesis,
+stands for the share of the top tree that taps such a unit, and their hold
+margin is 10 and 20 ps, because nearly every path runs from one flop to the
+next beside it. ``bal_cnp_append`` takes a 20 ps margin and no chain,
+because its inputs go nearly straight to flops.
+
+Failures and stopped runs on this revision:
 
 * ``bal_cnp_start_line`` and ``bal_cnp_append`` stopped in the clock tree
-  step at the hold repair's buffer limit (RSZ-0060) in R1. Their trees are
-  a buffer or two deep and nearly every flop drives an output, so each
-  output needs several hold buffers to reach the port clock's latency, more
-  than one buffer an instance in all. Their second attempts (R5) ran with a
-  limit of 400 % of the instances set in the copy's configurations, which
-  the repair refuses (STA-0576), so they stopped at once. The
-  configurations in this revision keep the shared limit of 100 %.
-* ``bal_cnp_delay_46`` stopped in the clock tree step at the buffer limit
-  (RSZ-0060) in R1, its first attempt, for the same reason.
+  step at the hold repair's buffer limit (RSZ-0060) in R1, and their second
+  attempts (R5) ran with a limit of 400 % that the repair refuses
+  (STA-0576). In R10 ``bal_cnp_start_line`` had the chain of two cells and
+  passed the clock tree step, and the global route step then crashed
+  (signal 11), because the chain was inserted a second time there. The
+  script now finds the chain by its name's prefix, which the tool extends.
+  In R10 ``bal_cnp_append`` had the same chain, which left its inputs up to
+  180 ps short of hold, and stopped at the buffer limit after 2,031 hold
+  buffers. Both routed clean in R11 and R12.
+* ``bal_cnp_delay_46`` stopped at the buffer limit in R1. In R10, with a
+  10 ps margin and no chain, it routed with every net routed and no router
+  violation, and hold at BC 0.4 ps short on an output (TNS -0.7 ps),
+  because its tree came out 9 ps faster after routing. It routed clean
+  with the chain in R11.
+* R7 to R9 were stopped after about two hours, when the machine had run out
+  of memory and detailed routing had slowed to a crawl. ``bal_stats`` was
+  half through the first pass of detailed routing with 1,052 violations,
+  ``bal_encoder_chain`` a fifth through it, and ``bal_encoder_output`` in
+  global route after its clock tree step had repaired its info RAM's write
+  data pins from 76 ps short of hold. Their other units had not started.
+* In R13 the kernel stopped the detailed router of
+  ``bal_slot_align/bal_ram_1r1w`` (5.4 GB) when memory ran out, and R13 and
+  R14 were then stopped to keep memory for the CI run, R14 in the detailed
+  routing of ``bal_encoder_unpack``.
+* R16's ``bal_regs`` and ``bal_job_table_8`` were in detailed routing at
+  7.3 and 7.9 GB, with thousands of violations left after the first pass,
+  when these figures were taken, and have no result on this revision.
 
 Runs on 8a28227 under the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

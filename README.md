@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at cell spreads 0.355 / 0.365 / 0.375 (raw bit error rates 2.43e-3 / 3.08e-3 / 3.83e-3) | FER 7.50e-3 / 1.80e-2 / 5.10e-2 against 5.50e-3 / 1.40e-2 / 4.65e-2, ratio 1.36 / 1.29 / 1.10, met (model, `make fer BUILD=large FRAMES=2000`, whose RTL part stopped when its testbench build was killed for lack of memory, so the large build's RTL has decoded none of these points' frames) | FER 9.00e-3 / 2.25e-2 / 6.70e-2 against 7.50e-3 / 1.95e-2 / 6.55e-2, ratio 1.20 / 1.15 / 1.02, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 1 and 6 frame errors, 466, 553 and 698 iterations) | `make fer BUILD=small FRAMES=2000`, which passed whole on this revision; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 14 runs of the Layout table routed clean on this revision's constraints; `bal_cnp_start_line` and `bal_cnp_append` stopped twice and `bal_cnp_delay_46` once at the hold buffer limit in the clock tree step, and the rest of the table has no finished run under these constraints (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
+| Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 21 runs of the Layout table routed clean on this revision, among them the three shallowest check node parts with settings of their own and `bal_encoder_control` and `bal_cpl_writer` on this revision's RTL; `bal_regs` and `bal_job_table_8` were unfinished at the stop, and the rest of the table has no finished run under these constraints (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.7 % of lines, 98.6 % of branches, 45 of 45 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -133,18 +133,18 @@ implementation chapter (Layout results).
 |--------|-------|---------------------|-------|
 | `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | `bal_ecn_2x2` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
 | `bal_vnp` | 8,043 | `bal_vnp`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
-| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp` own logic | 1 flow (37 instances) | none | wiring only |
-| `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | missed twice on this revision: the hold buffer limit in the clock tree step, then a limit of 400 % that the repair refuses (known issue 4) |
+| `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | routed clean on this revision (implementation chapter, Layout runs of this revision), with a clock root chain of two cells after two misses |
 | `bal_cnp_entry`: weighting, certain-zero substitution, parity and pre-sort keys | 5,091 flow | `bal_cnp_entry`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | `bal_cnp_switch_to_input` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, output switch routed clean in its first attempt, on the previous revision's RTL under the earlier constraints (implementation chapter, First attempts of the new parts), input switch not finished at the stop |
-| `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | missed twice on this revision: the hold buffer limit in the clock tree step, then a limit of 400 % that the repair refuses (known issue 4) |
-| `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | not laid out on this revision; routed clean in its first attempt, on the previous revision's RTL under the earlier constraints (implementation chapter, First attempts of the new parts) |
+| `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision), with a 20 ps hold margin after two misses |
+| `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_divide`, division and output registers | 2,814 flow | `bal_cnp_divide`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_phase`, two over n_m couples (entry, read) and two over T positions (switch, compaction) | 30 and 29 flow | `bal_cnp_phase_nm`, `LENGTH = 12`, and `bal_cnp_phase_slot`, `LENGTH = 16` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_network` own logic | 1 flow (179 instances) | none | wiring only |
-| `bal_cnp_delay`, 51 shapes of 13 or 14 bits and 1 to 46 stages in the network (21,166 flip-flops) | 658 flow at 14 x 46 | `bal_cnp_delay_46`, `WIDTH = 14`, `DELAY = 46`, the deepest line | first attempt on this revision stopped at the hold buffer limit in the clock tree step (known issue 4) |
+| `bal_cnp_delay`, 51 shapes of 13 or 14 bits and 1 to 46 stages in the network (21,166 flip-flops) | 658 flow at 14 x 46 | `bal_cnp_delay_46`, `WIDTH = 14`, `DELAY = 46`, the deepest line | routed clean on this revision (implementation chapter, Layout runs of this revision), with a clock root chain of one cell |
 | `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | not laid out on this revision; hold at BC -2.9 ps in its first run under this budget, laid out alone; its second run was killed in detailed routing when the machine ran out of memory (known issue 4) |
 | `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
 | `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | not laid out on this revision; stopped in detailed routing in its first run under this budget, configured with cell padding and not run (known issue 4) |
@@ -172,7 +172,7 @@ implementation chapter (Layout results).
 | `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
 | `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | not laid out on this revision; routed clean on bdd1de0 (implementation chapter, Runs on this revision's RTL), its first run |
 | `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | not laid out on this revision; configured, not run |
@@ -186,7 +186,7 @@ implementation chapter (Layout results).
 | `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | not laid out on this revision; hold at BC -7.8 ps in its first run under this budget; its second run was stopped in detailed routing for memory (known issue 4) |
 | `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | not laid out on this revision; laid out alone on 8a28227, which was stopped in detailed routing for memory; block not run |
 | `bal_encoder_accum` own logic (word data and stage control) | 948 flow, 294 flip-flops | `bal_encoder_accum` with its two rows as blocks | not laid out on this revision; configured, not run |
-| `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | not laid out on this revision; first attempt routed with hold 20 ps short at WC and BC on a path from an input port to an output port (known issue 4) |
+| `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | routed clean on this revision, with its code slot read and next input start registered (implementation chapter, Layout runs of this revision) |
 | `bal_encoder` own logic | 0 flow (6 instances) | none | wiring only |
 | `bal_top` own logic (reset synchronizer `bal_rst_sync`, one enable register, glue) | 35 flow, 3 flip-flops | none | wiring and a few registers |
 
@@ -283,24 +283,32 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    flop alone), nor since the next revision split the own logic of the
    check node processor, the loader, the encoder and the recovery
    sequencer into parts, so its figures are those of the earlier RTL, whose
-   signals the implementation chapter cites by their new names.
+   signals the implementation chapter cites by their new names. It has not
+   been run at 2,777 ps either, nor on this revision's RTL of the job table,
+   the completion writer, the registers and the encoder control, whose new
+   paths from the registers through the completion writer to the job table
+   only its boundary step would time. A run on this revision was started
+   and had not finished at the stop.
 4. Layout is not complete. This revision times every unit at 2,777 ps
    instead of 2,780 ps and loads every output with 3.898 fF, so only runs
-   under these constraints stand for sign-off. Under them, 14 runs routed
-   with every net routed, no router violation and no negative slack at WC
-   and BC: `bal_cnp_compact`, `bal_cnp_divide`, `bal_cnp_entry`,
-   `bal_cnp_phase_nm`, `bal_cnp_phase_slot`, `bal_cnp_switch_to_input`,
-   `bal_ecn_2x2`, `bal_encoder_setup`, `bal_job_dispatch`, `bal_job_usage`,
-   `bal_output`, `bal_recovery_entry`, `bal_recovery_request` and
-   `bal_recovery_select` (implementation chapter, Layout runs of this
-   revision). `bal_cnp_start_line` and `bal_cnp_append` stopped in the clock
-   tree step at the hold repair's buffer limit of one buffer an instance
-   (RSZ-0060), and their second attempts, with a limit of 400 % set in the
-   run's copy of their configurations, were refused (STA-0576), so both missed twice. Their trees are a
-   buffer or two deep and nearly every flop drives an output, so they need
-   another way to delay their outputs. `bal_cnp_delay_46` stopped at the
-   same limit in its first attempt. Every other run of the table has no
-   finished run under these constraints. The text below describes the runs
+   under these constraints stand for sign-off. Under them, 21 runs of the
+   Layout table routed with every net routed, no router violation and no
+   negative slack at WC and BC: `bal_cnp_append`, `bal_cnp_compact`,
+   `bal_cnp_context`, `bal_cnp_delay_46`, `bal_cnp_divide`,
+   `bal_cnp_entry`, `bal_cnp_phase_nm`, `bal_cnp_phase_slot`,
+   `bal_cnp_presort`, `bal_cnp_start_line`, `bal_cnp_switch_to_input`,
+   `bal_cpl_writer`, `bal_ecn_2x2`, `bal_encoder_control`,
+   `bal_encoder_setup`, `bal_job_dispatch`, `bal_job_usage`, `bal_output`,
+   `bal_recovery_entry`, `bal_recovery_request` and `bal_recovery_select`
+   (implementation chapter, Layout runs of this revision).
+   `bal_cnp_start_line` and `bal_cnp_append` routed only after two misses
+   each, with settings of their own (a clock root chain, a lower hold
+   margin), and `bal_cnp_delay_46` after one. `bal_regs` and
+   `bal_job_table_8`, whose RTL this revision changes, were in detailed
+   routing at the stop. Every other run of the table has no finished run
+   under these constraints, and the runs of R7 to R9 and R13 and R14 were
+   stopped when the machine ran out of memory (implementation chapter,
+   Layout runs of this revision). The text below describes the runs
    under the earlier constraints. The release record was being made of `make pnr
    BUILD=small PNR_UNITS=...` commands on commit 8a28227, each started at
    the start of a working session (implementation chapter, Release record
@@ -346,15 +354,15 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
      repair left 2,917 endpoints up to 1,327 ps short, the stage's
      registers behind its blocks' read data, and detailed placement then
      failed (DPL-0036). Its block routed clean.
-   - `bal_encoder_control` routed in its first attempt with every net
-     routed and no router violation, and with hold 19.9 ps short at WC and
-     20.0 ps at BC on the combinational path from `scheduler_enc_job` to
-     `enc_code_rd_slot`, which the hold repair does not buffer because it
-     runs from an input port to an output port. `bal_loader_control`
+   - `bal_encoder_control` routed in its first attempt with hold 20 ps
+     short on the combinational path from `scheduler_enc_job` to
+     `enc_code_rd_slot`, from an input port to an output port, which the
+     hold repair does not buffer. This revision reads the code slot through
+     a register, and the unit routed clean (above). `bal_loader_control`
      stopped at the hold buffer limit in its first attempt, with the count
      RAM's macro write data, which runs from input ports straight to the
-     macros, 45.6 ps short. Both need an RTL change (a register stage) or a
-     second attempt with other settings.
+     macros, 45.6 ps short, and a second attempt on an RTL variant with a
+     register stage, not kept, failed the same way, so it missed twice.
    - `bal_chd_mem`'s hierarchical parent reached 12.5 GB in detailed
      routing on a 592 um die for its 1,231 cells and 24 blocks and was
      stopped. The other hierarchical parents and blocks, `bal_addr_gen`,
