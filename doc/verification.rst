@@ -1063,8 +1063,15 @@ Every byte of the failing job's destination 512 or more bytes from the
 failing byte lies in a burst answered OKAY and must equal the next job's
 frame.
 
-Neither test has completed a run. The first build of the small bench for
-them was stopped when the machine ran out of memory.
+Both tests pass in the small build with seed 7 in their short form
+(``abort_attempt_end`` with 8 trials: 2 before the verdict, 4 between the
+verdict and the result and 2 with or after the result, every one ending
+ABORTED). On the RTL before the job table's abort mark,
+``abort_attempt_end`` fails: trials whose abort comes after the verdict end
+OK or UNCORRECTABLE at rung 1 with the abort response long before the last
+source beat of the rung 1 attempt. Neither test has run in the large build
+or in its full form, and the planted fault of ``slverr_encode_output`` has
+not been run.
 
 On the design, ``abort_load_overlap`` and ``recover_abort_error`` pass in
 the small build with seed 7, in the full and the short form. The two tests
