@@ -1703,14 +1703,14 @@ Results
 
 CI's own run (``ci-test-small`` and ``ci-coverage-small`` of ``make ci``,
 seed 7, the short form, on two pinned cores) passed the report. Every test
-passed and all 55 data files were read.
+passed and all 65 data files were read.
 
 =========================================  ==========================
 Figure, small build, CI's runs             Result
 =========================================  ==========================
-line points                                2,477 of 2,509, 98.7 %
-branch points                              1,835 of 1,862, 98.5 %
-cover properties of the bound checkers     45 of 45 hit
+line points                                2,493 of 2,524, 98.8 %
+branch points                              1,852 of 1,880, 98.5 %
+cover properties of the bound checkers     46 of 46 hit
 testbench cover points                     every one in the list hit
 files below 90 % in lines or branches      ``bal_loader_sweep.sv`` (88.7 % of branches)
 =========================================  ==========================
@@ -1728,6 +1728,9 @@ of the second core                  reaches it, and the large build's coverage h
                                     run
 ``bal_iter_ctrl.sv``, the empty     not analysed
 ``default`` of the frame state
+``bal_encoder_control.sv``, the     the setup state register takes only its four named states
+empty ``default`` of the setup
+state
 the bodies of ``bal_cnp``'s         constant functions, which run only at elaboration
 inverse table function and of the
 LLR generator's index mask
