@@ -1728,8 +1728,8 @@ of the second core                  reaches it, and the large build's coverage h
                                     run
 ``bal_iter_ctrl.sv``, the empty     not analysed
 ``default`` of the frame state
-``bal_encoder_control.sv``, the     the setup state register takes only its four named states
-empty ``default`` of the setup
+``bal_encoder_control.sv``, the     the setup state register takes only its five named states
+empty ``default`` of the setup      of eight codes, and it is reset
 state
 the bodies of ``bal_cnp``'s         constant functions, which run only at elaboration
 inverse table function and of the
