@@ -1178,6 +1178,35 @@ need about 45 minutes of CPU time.
 
    make fer BUILD=small FRAMES=2000 FER_RTL_FRAMES=100
 
+The three points are hard reads of the nominal code at cell voltage spreads
+of 0.355, 0.365 and 0.375 (``bal_fer_sigma`` in ``dv/fer/bal_fer_points.h``,
+which fer_rtl includes too). They lie on the waterfall of both builds, where
+the floating-point decoder fails between about 1e-3 and 1e-1 of the frames.
+1.5 times its frame errors then stays far below the 2,000 frames, so every
+point bounds the loss of the fixed-point decoder.
+
+The model part of ``make fer BUILD=small FRAMES=2000`` and ``make fer
+BUILD=large FRAMES=2000`` (seed 1, 2,000 frames a point) gave these
+figures. The error counts are frames.
+
+======  ========  =====  ==================  ==================  =====  ======
+Spread  Raw BER   Build  Floating-point      Fixed-point         Ratio  Target
+                         errors (FER)        errors (FER)
+======  ========  =====  ==================  ==================  =====  ======
+0.355   2.43e-3   small  15 (7.50e-3)        18 (9.00e-3)        1.20   met
+0.365   3.08e-3   small  39 (1.95e-2)        45 (2.25e-2)        1.15   met
+0.375   3.83e-3   small  131 (6.55e-2)       134 (6.70e-2)       1.02   met
+0.355   2.43e-3   large  11 (5.50e-3)        15 (7.50e-3)        1.36   met
+0.365   3.08e-3   large  28 (1.40e-2)        36 (1.80e-2)        1.29   met
+0.375   3.83e-3   large  93 (4.65e-2)        102 (5.10e-2)       1.10   met
+======  ========  =====  ==================  ==================  =====  ======
+
+Over the first 100 frames of each point the model made 1, 1 and 6 frame
+errors in 466, 553 and 698 iterations in the small build, and 1, 1 and 6 in
+451, 534 and 660 iterations in the large build. These are the totals that
+fer_rtl must repeat. fer_rtl has not yet run its 100 frames a point at these
+spreads in either build.
+
 Statistics
 ~~~~~~~~~~
 
