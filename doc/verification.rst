@@ -1260,8 +1260,10 @@ Spread  Raw BER   Build  Floating-point      Fixed-point         Ratio  Target
 Over the first 100 frames of each point the model made 1, 1 and 6 frame
 errors in 466, 553 and 698 iterations in the small build, and 1, 1 and 6 in
 451, 534 and 660 iterations in the large build. These are the totals that
-fer_rtl must repeat. fer_rtl has not yet run its 100 frames a point at these
-spreads in either build.
+fer_rtl must repeat. In the small build it did (``make fer BUILD=small
+FRAMES=2000``, which passed whole). In the large build it has not run its
+100 frames a point at these spreads, because its testbench build was killed
+for lack of memory.
 
 Statistics
 ~~~~~~~~~~
