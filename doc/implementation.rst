@@ -1011,7 +1011,7 @@ R13      ``bal_recovery_response``, ``bal_loader_fetch``, the three       stoppe
          delay RAM blocks of R9, 7.5
 R14      ``bal_encoder_unpack``, ``bal_ring_fetch``, ``bal_stats``, 8.5   stopped (see below)
 R15      ``bal_encoder_control``, ``bal_cpl_writer``, 15                  both routed clean
-R16      ``bal_regs``, ``bal_job_table_8``, 26                            unfinished at the stop (see below)
+R16      ``bal_regs``, ``bal_job_table_8``, 26                            stopped and unfinished (see below)
 =======  ===============================================================  ==================================
 
 R2 admitted one flow at a time beside its 7 GB unit, so its command was
@@ -1091,9 +1091,11 @@ Failures and stopped runs on this revision:
   ``bal_slot_align/bal_ram_1r1w`` (5.4 GB) when memory ran out, and R13 and
   R14 were then stopped to keep memory for the CI run, R14 in the detailed
   routing of ``bal_encoder_unpack``.
-* R16's ``bal_regs`` and ``bal_job_table_8`` were in detailed routing at
-  7.3 and 7.9 GB, with thousands of violations left after the first pass,
-  when these figures were taken, and have no result on this revision.
+* In R16 the kernel stopped the detailed router of ``bal_job_table_8`` at
+  10.2 GB when memory ran out, with 3,900 violations at 80 % of its first
+  pass, and ``bal_regs`` was in detailed routing at 9.3 GB with thousands
+  of violations when these figures were taken. Neither has a result on
+  this revision.
 
 Runs on 8a28227 under the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

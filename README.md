@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at cell spreads 0.355 / 0.365 / 0.375 (raw bit error rates 2.43e-3 / 3.08e-3 / 3.83e-3) | FER 7.50e-3 / 1.80e-2 / 5.10e-2 against 5.50e-3 / 1.40e-2 / 4.65e-2, ratio 1.36 / 1.29 / 1.10, met (model, `make fer BUILD=large FRAMES=2000`, whose RTL part stopped when its testbench build was killed for lack of memory, so the large build's RTL has decoded none of these points' frames) | FER 9.00e-3 / 2.25e-2 / 6.70e-2 against 7.50e-3 / 1.95e-2 / 6.55e-2, ratio 1.20 / 1.15 / 1.02, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 1 and 6 frame errors, 466, 553 and 698 iterations) | `make fer BUILD=small FRAMES=2000`, which passed whole on this revision; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames (known issue 9) |
 | Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 21 runs of the Layout table routed clean on this revision, among them the three shallowest check node parts with settings of their own and `bal_encoder_control` and `bal_cpl_writer` on this revision's RTL; `bal_regs` and `bal_job_table_8` were unfinished at the stop, and the rest of the table has no finished run under these constraints (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
+| Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 21 runs of the Layout table routed clean on this revision, among them the three shallowest check node parts with settings of their own and `bal_encoder_control` and `bal_cpl_writer` on this revision's RTL; `bal_job_table_8` was stopped for memory and `bal_regs` unfinished at the stop, and the rest of the table has no finished run under these constraints (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.8 % of lines, 98.5 % of branches, 46 of 46 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -303,8 +303,9 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    (implementation chapter, Layout runs of this revision).
    `bal_cnp_start_line` and `bal_cnp_append` routed only after two misses
    each, with settings of their own (a clock root chain, a lower hold
-   margin), and `bal_cnp_delay_46` after one. `bal_regs` and
-   `bal_job_table_8`, whose RTL this revision changes, were in detailed
+   margin), and `bal_cnp_delay_46` after one. Of the units whose RTL this
+   revision changes, `bal_job_table_8` was stopped by the kernel at 10.2 GB
+   in detailed routing when memory ran out, and `bal_regs` was in detailed
    routing at the stop. Every other run of the table has no finished run
    under these constraints, and the runs of R7 to R9 and R13 and R14 were
    stopped when the machine ran out of memory (implementation chapter,
