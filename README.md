@@ -207,40 +207,41 @@ accumulator, the sweep), and the configurations do not nest.
 
 ## Runs of this revision
 
-This revision times every unit at 2,777 ps, 360 MHz rounded down to the
-picosecond, and loads every output with 3.898 fF, the load that synthesis
-assumes, and it records the layout runs under these constraints (known
-issue 4). Its RTL and tests are those of the revision before, whose runs
-are below. `make synth` has not been run under the new period.
-
-This revision splits the own logic of `bal_cnp`, `bal_cnp_network`,
-`bal_loader`, `bal_encoder` and `bal_recovery` into parts that are laid out
-alone, each split shown equivalent to the previous RTL with Yosys
-(`equiv_simple` and `equiv_induct`), and makes the encoder keep a read
-error through an abort, so that an error response decides the status over
-an abort for every opcode (interface chapter, Abort at the ports). It adds
-eleven host ordering tests and the subsystem tests `write_meets_read`,
-`halt_bursts` and `slverr_output`, each shown to fail on a planted fault
-except `order two ladders` (known issue 15), and the interface chapter now
-states the register, error clear, doorbell, coalescing, reset, fetch and
-read-meets-write meetings in port terms. Runs marked with a commit were
-made on that commit and have not been repeated. Commit 8a28227 is the RTL
-of every unit of the release record, and no file of those units has
-changed since. Every run had every checker of its commit bound, on an
-eight-core machine shared with other runs.
+This revision mends four faults at the interface. An abort that reaches a
+RECOVER attempt on a core ends the job ABORTED when the attempt then fails
+below its last rung, the completion writer takes no record while CQ_SIZE
+is 0 or in a CQ_SIZE write's effect cycle, CQ_HEAD, CQ_TAIL and the phase
+change at one edge on a CQ_SIZE write, and the ladder-bound checker takes T
+from the timeouts queued ahead of a job. Each has a test that fails on the
+previous revision and passes here: host `completion ring set late`,
+`completion ring resize irq` and `recover timeout shortened`, and the
+subsystem test `abort_attempt_end`. It also reads the encoder's code slot
+through a register, moves the frame error rate points onto the waterfall,
+adds six host ordering tests and `slverr_encode_output`, and gives the
+interface chapter's open points. Runs marked with a commit were made on
+that commit and have not been repeated. Every run had every checker of its
+commit bound, on an eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
-| `.ci/run` under `taskset -c 0,1`, empty HOME, on d8ac8ff (this revision's code before the coverage exclusions of the wiring-only parents) | every step passed but the coverage report, which found no points in `bal_loader`, `bal_encoder` and `bal_recovery` (wiring only since the splits) and unhit lines in the inverse table's constant function; with the exclusions of the next commit the report passed on that run's data: 2,481 of 2,511 lines, 1,842 of 1,869 branches, 45 of 45 cover points; small tests 65 of 65; mutants 28 killed, 1 proved, 1 waived | 49 min 27 s on two cores beside layout runs (lint 155, elab 220, formal 755, small tests 1,735, mutants 1,129, large tests 1,829 s) |
-| `make test BUILD=small TEST=recover_abort` | passed | 3 min 37 s with the build, on two cores |
-| `make test BUILD=small SEED=7 TEST=host` and `BUILD=large` | passed, 118,929 and 117,101 checks | 332 s and 179 s with the build |
-| `make test BUILD=large SEED=7 TEST=abort_slverr_encode,write_meets_read,slverr_output,halt_bursts` | 4 of 4 passed | 3 min 4 s of tests after the build |
-| `make test BUILD=small SEED=7 TEST=encoder`, `TEST=cnp`, `TEST=core` | passed (core 12 of 12) | with the builds |
+| `.ci/run` under `taskset -c 0,1`, empty HOME, on this revision's code (0dbacf9, before the documents of the later commits) | passed: lint, elab, formal 10 of 10, small tests 67 of 67, coverage 2,493 of 2,524 lines, 1,852 of 1,880 branches, 46 of 46 cover properties and every testbench cover point, large tests 4 of 4, mutants 28 killed, 1 proved, 1 waived | 65 min 20 s on two cores beside layout runs, `make synth` and `make fer` (known issue 8) |
+| `make test BUILD=small SEED=7 TEST=host` and `BUILD=large` (host bench, `dv/unit/host/run.sh`) | passed, 121,828 and 122,775 checks | with the builds, beside layout runs |
+| `make test BUILD=small FORM=short SEED=7 TEST=abort_attempt_end,slverr_encode_output,recover_abort,encode` | 4 of 4 passed; `abort_attempt_end` reached all three windows in its 8 trials and ended every trial ABORTED | 99 s of tests after the build |
+| the same `abort_attempt_end` and `slverr_encode_output` on the previous revision's RTL | `abort_attempt_end` failed (trials whose abort came after the verdict kept the job going), `slverr_encode_output` passed | |
+| `make test BUILD=small TEST=encoder` and `BUILD=large` | passed, 36 cycles a frame for the three shapes in both builds | 210 s and 201 s with the builds |
+| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.20, 1.15 and 1.02, and the RTL's 300 frames as the model | about 20 min beside layout runs, the bench already built |
+| `make fer BUILD=large FRAMES=2000` | the model's three points met (ratios 1.36, 1.29, 1.10); the RTL part failed, because its testbench build was killed for lack of memory | |
+| `make pnr BUILD=small PNR_UNITS=...`, commands R6 to R16 (implementation chapter, Layout runs of this revision) | 7 more runs of the Layout table routed clean, `bal_job_table_8` stopped for memory and `bal_regs` unfinished, R7 to R9, R13 and R14 stopped for memory | up to 2 h 21 min a unit on six shared cores |
+| `make synth` | started on this revision's RTL and unfinished at the stop, so the synthesis figures are those of earlier RTL (known issue 3) | |
+| `make test BUILD=small TEST=recover_abort` | passed (the revision before 28bd7d6) | 3 min 37 s with the build, on two cores |
+| `make test BUILD=small SEED=7 TEST=host` and `BUILD=large` | passed (the revision before 28bd7d6), 118,929 and 117,101 checks | 332 s and 179 s with the build |
+| `make test BUILD=large SEED=7 TEST=abort_slverr_encode,write_meets_read,slverr_output,halt_bursts` | 4 of 4 passed (the revision before 28bd7d6) | 3 min 4 s of tests after the build |
+| `make test BUILD=small SEED=7 TEST=encoder`, `TEST=cnp`, `TEST=core` | passed (the revision before 28bd7d6) (core 12 of 12) | with the builds |
 | `make pnr BUILD=small PNR_MEMORY_GB=10.5 PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage bal_dec_mem/bal_ram_1r1w bal_loader_fetch bal_ecn_1x1 bal_ecn_1x2 bal_ecn_2x2 bal_cnp_presort bal_vnp bal_chd_mem/bal_ram_1r1w bal_job_dispatch"` (8a28227, release record run A) | passed, 12 of 12 routed clean | 9,460 s on six shared cores, 9.6 GB peak |
 | `make pnr BUILD=small PNR_MEMORY_GB=9 PNR_UNITS="bal_slot_decide bal_stats bal_output bal_cpl_writer bal_encoder_setup"` (8a28227, run B) | stopped before `bal_slot_decide` for the session's time, the other four routed clean | 10,409 s to its last result, one flow at a time, 7.2 GB largest |
 | `make pnr BUILD=small PNR_MEMORY_GB=6 PNR_UNITS="bal_slot_align/bal_ram_1r1w bal_slot_align"` (8a28227, run C) | failed: the block routed clean, the parent failed in the clock tree step (known issue 4) | 7,604 s, 6.3 GB peak |
 | `make pnr BUILD=small PNR_MEMORY_GB=11 PNR_UNITS="bal_encoder_accum_row bal_recovery_timeout"` (8a28227, run D) | stopped in detailed routing of its first unit when the machine ran short of memory | about 45 min |
-| `make pnr BUILD=small PNR_MEMORY_GB=6` over the new parts (this revision, first attempts) | `bal_recovery_select`, `bal_recovery_request`, `bal_recovery_response`, `bal_cnp_context` and `bal_cnp_switch_to_input` routed clean, `bal_encoder_control` routed with hold 20 ps short, `bal_loader_control` failed in the clock tree step, the rest stopped or not started (implementation chapter, First attempts of the new parts) | two commands beside the record |
+| `make pnr BUILD=small PNR_MEMORY_GB=6` over the new parts (the revision before 28bd7d6, first attempts) | `bal_recovery_select`, `bal_recovery_request`, `bal_recovery_response`, `bal_cnp_context` and `bal_cnp_switch_to_input` routed clean, `bal_encoder_control` routed with hold 20 ps short, `bal_loader_control` failed in the clock tree step, the rest stopped or not started (implementation chapter, First attempts of the new parts) | two commands beside the record |
 | `make test BUILD=large SEED=7` | 59 of 59 passed (bdd1de0, the testbench before the new tests) | 45 min 16 s, two jobs on six shared cores beside layout runs |
 | `make test BUILD=small SEED=7` | 59 of 59 passed (cf46fb6) | about 27 min, two jobs on six shared cores |
 | `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.06, 1.02 and 1.00, and the RTL's 300 frames as the model (cf46fb6) | about 31 min on two cores |
@@ -429,23 +430,19 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    accumulator half (verification chapter, Rows that needed a new check or
    a proof). Of the other rows, 28 are killed and row 13 is proved
    equivalent by eqy in both builds (`make mutants`).
-8. CI fits on two cores with little room. `.ci/run` on a clean clone with
-   an empty HOME under `taskset -c 0,1` took 56 minutes 0 seconds of wall
-   time on commit 81f54a1, while the machine's other six cores ran layout
-   flows and the large build's full `make test`. Its steps took: lint
-   147 s, elab 160 s, formal 1,021 s and the large build's four tests
-   2,024 s in one chain, which set the wall time, and the small build's
-   instrumented tests 1,861 s, the coverage report 1 s and the mutants
-   1,371 s (2,336 CPU-seconds) in the other. The coverage report failed in
-   that run, because Verible's formatting had moved the cover labels of the
-   checkers to the line above their `cover property`. The report script
-   reads them there since 5fd87d6, and
-   `python3 dv/scripts/bal_coverage.py --data build/coverage/data/small
-   --build small` with the fixed script passed on that run's data. The
-   whole of `.ci/run` has not been timed again with the fix, which changes
-   only that 1-second step. `.ci/run` stops at once when less than 4 GB of
-   disk is free. The requirements aim at 30 minutes, which this does not
-   meet.
+8. CI does not fit its hour on two cores when the machine is loaded.
+   `.ci/run` on a clean clone of this revision's code with an empty HOME
+   under `taskset -c 0,1` passed in 65 minutes 20 seconds of wall time,
+   while the machine's other six cores ran layout flows, `make synth` and
+   `make fer` and its memory ran out more than once. Its steps took: lint
+   132 s, elab 156 s, formal 1,452 s and the large build's four tests
+   1,151 s in one chain, and the small build's instrumented tests 2,323 s,
+   the coverage report 2 s and the mutants 1,581 s (2,608 CPU-seconds) in
+   the other, which set the wall time. The previous revision took 56
+   minutes beside layout flows, and this one adds the job table's new
+   proof property and eight tests. It has not been timed on an idle
+   machine. `.ci/run` stops at once when less than 4 GB of disk is free.
+   The requirements aim at 30 minutes, which this does not meet.
 9. Target 3 on the hardware rests on the model beyond the 100 RTL frames
    of each point, and in the large build on the model alone at the present
    points, whose RTL head frames were not run there. `make fer` takes 23 to 27 minutes per build (Runs of
