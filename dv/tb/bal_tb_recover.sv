@@ -1282,43 +1282,6 @@ package bal_tb_recover_tests_pkg;
       return tb_page_new(code, LADDER_SIGMA, ATTEMPT_DRIFT);
     endfunction
 
-    // Write ABORT straight on the AXI4-Lite channels and return the cycle of its
-    // address and data handshake and the first cycle of its response
-    task automatic timed_abort(int tag, output longint handshake, output longint response);
-      bit address_taken;
-      bit data_taken;
-      axil.write_lock.get(1);
-      @(vif.cb);
-      vif.awvalid <= 1;
-      vif.awaddr  <= 16'(reg_addr("ABORT"));
-      vif.awprot  <= 3'b000;
-      vif.wvalid  <= 1;
-      vif.wdata   <= tag;
-      vif.wstrb   <= 4'hF;
-      address_taken = 0;
-      data_taken = 0;
-      handshake = -1;
-      for (int i = 0; i < 200 && !(address_taken && data_taken); i++) begin
-        @(vif.cb);
-        if (vif.cb.awready && !address_taken) begin
-          address_taken = 1;
-          vif.awvalid <= 0;
-        end
-        if (vif.cb.wready && !data_taken) begin
-          data_taken = 1;
-          vif.wvalid <= 0;
-        end
-        if (address_taken && data_taken) handshake = longint'(cycle);
-      end
-      vif.bready <= 1;
-      do @(vif.cb); while (!vif.cb.bvalid);
-      response = longint'(cycle);
-      if (vif.cb.bresp != RESP_OKAY) fail($sformatf("ABORT write of 0x%04h answered %0d", tag, vif.cb.bresp));
-      vif.bready <= 0;
-      axil.write_lock.put(1);
-      if (handshake < 0) fail("ABORT write was never taken");
-    endtask
-
     // One RECOVER whose rung 0 attempt ends UNCORRECTABLE, aborted with its
     // handshake aim cycles after the attempt reached a core, or not aborted
     // when aim is negative. The run without an abort measures when the core
@@ -1393,7 +1356,7 @@ package bal_tb_recover_tests_pkg;
         if (abort) begin
           while (longint'(cycle) + longint'(attempt_lead) < dispatched + aim) @(vif.cb);
           start = longint'(cycle);
-          timed_abort(tag, handshake, response);
+          timed_reg_write("ABORT", tag, handshake, response);
           if (handshake > start) attempt_lead = int'(handshake - start);
         end
       join

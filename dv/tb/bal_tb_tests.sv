@@ -2241,15 +2241,16 @@ package bal_tb_tests_pkg;
     // ------------------------------------------------------------------
     // HALT and the AXI address channels
 
-    // Write CTRL straight on the AXI4-Lite channels and return the cycle in which both the address
-    // and the data have been taken. The completion loop's accesses wait on the write lock
-    task automatic timed_ctrl_write(int data, output longint handshake);
+    // Write a register straight on the AXI4-Lite channels and return the cycle in which both the
+    // address and the data have been taken, and the first cycle of the response. The completion
+    // loop's accesses wait on the write lock
+    task automatic timed_reg_write(string name, int data, output longint handshake, output longint response);
       bit address_taken;
       bit data_taken;
       axil.write_lock.get(1);
       @(vif.cb);
       vif.awvalid <= 1;
-      vif.awaddr  <= 16'(reg_addr("CTRL"));
+      vif.awaddr  <= 16'(reg_addr(name));
       vif.awprot  <= 3'b000;
       vif.wvalid  <= 1;
       vif.wdata   <= data;
@@ -2271,11 +2272,12 @@ package bal_tb_tests_pkg;
       end
       vif.bready <= 1;
       do @(vif.cb); while (!vif.cb.bvalid);
-      if (vif.cb.bresp != RESP_OKAY) fail($sformatf("CTRL write of 0x%0h answered %0d", data, vif.cb.bresp));
+      response = longint'(cycle);
+      if (vif.cb.bresp != RESP_OKAY) fail($sformatf("%s write of 0x%0h answered %0d", name, data, vif.cb.bresp));
       vif.bready <= 0;
       axil.write_lock.put(1);
-      bound_register("CTRL", data);
-      if (handshake < 0) fail("CTRL write was never taken");
+      bound_register(name, data);
+      if (handshake < 0) fail($sformatf("%s write was never taken", name));
     endtask
 
     // HALT set in heavy traffic with every address taken at once: an address handshake may come up
@@ -2297,6 +2299,7 @@ package bal_tb_tests_pkg;
       flowing = 0;
       for (int trial = 0; trial < trials; trial++) begin
         longint handshake;
+        longint response;
         int writes_base;
         int writes_prev;
         int late_writes;
@@ -2318,7 +2321,7 @@ package bal_tb_tests_pkg;
         wait_cycles(trial % 8);
 
         // Set HALT and hold write responses from the handshake on
-        timed_ctrl_write(tb_const("CTRL_ENABLE") | tb_const("CTRL_HALT"), handshake);
+        timed_reg_write("CTRL", tb_const("CTRL_ENABLE") | tb_const("CTRL_HALT"), handshake, response);
         mem_cfg.b_valid_pct = 0;
         while (longint'(cycle) < handshake + 2) @(vif.cb);
         @(negedge vif.clk);
