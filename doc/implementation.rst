@@ -75,9 +75,9 @@ clock ``clk``              2,777 ps (360 MHz is 2,777.8 ps)
 clock uncertainty          20 ps on both clocks
 port clock ``clk_ports``   virtual, 2,777 ps, source latency 135 ps
 ``clk`` before its tree    ideal, latency 135 ps
-input delay, maximum       30 % of the period (834 ps)
+input delay, maximum       30 % of the period (833.1 ps)
 input delay, minimum       0.5 % of the period (13.9 ps)
-output delay, maximum      30 % of the period (834 ps)
+output delay, maximum      30 % of the period (833.1 ps)
 output delay, minimum      -0.5 % of the period (-13.9 ps)
 input driver               BUFx2_ASAP7_75t_R
 output load                3.898 fF

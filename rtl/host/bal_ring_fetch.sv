@@ -207,6 +207,9 @@ module bal_ring_fetch
     end else begin
       unique case (state_q)
         FETCH_IDLE: begin
+          // End the visit of a ring that is empty, stopped or of weight 0
+          // Its count would otherwise carry over to the ring's next descriptors.
+          if (!eligible[ring_q]) quota_q <= '0;
           if (start) begin
             state_q <= FETCH_SIZE;
             if (!stay) begin
