@@ -97,7 +97,9 @@ slot request is followed by its release R = 11 + L_VNP + L_CNP cycles later.
 The other frame's row fills W T cycles, so the nominal code needs no idle
 slot when R is at most (W + 1) T. Otherwise a frame's rows start
 (W - 1) T + R cycles apart, and that is also the iteration time of two
-frames. A lone frame takes 2 ((W - 1) T + R) cycles per iteration.
+frames. A lone frame's rows take 2 ((W - 1) T + R) cycles per iteration,
+and its iterations measured 2 cycles more (650 small and 298 large for the
+nominal code, section Results).
 
 Latency budget
 ~~~~~~~~~~~~~~

@@ -805,32 +805,44 @@ W      the record path, from the terminal status to CQ_TAIL moving past the
 =====  ========================================================================
 
 A rung that ends on an error or a timeout ends the sum there, and an abort
-ends it at once, so every record arrives within B. E, P_k, Q_k and W are
+ends it at once, so every record arrives within B. E, P_k and Q_k are
 set by the environment and are 0 for a lone job whose sequencer accepts
-every request at once. E is unbounded while every entry is held by a job
+every request at once. W is set by the environment too, and a lone
+record's W is given below. E is unbounded while every entry is held by a job
 whose requests are never answered, and with RR_TIMEOUT = 0 there is no
 bound, because a request that is never answered waits for good.
 
-For a lone job, D_k is the frame load, then the iteration time for each
-iteration, then the output. W of a lone record is the record path's own
-share, from the cycle of the terminal status to the cycle in which CQ_TAIL
-moves past the record, plus the memory's time from the record's W beat to
-its write response. The table gives these figures for a hard attempt on the
-nominal code (1,536 symbols, dc 24), with every ready high and a memory that
-answers each burst 8 to 24 cycles after its address or last W beat. A
-slower memory adds its extra latency once to the load and once to the
-output. A soft attempt's load also fetches its further reads, one 256-bit
-beat a cycle, and the iteration time of other codes follows Decoder core,
-section Slot timing.
+For a lone job, D_k is the frame load, the iterations and the output. The
+load ends 2 + k I cycles before the verdict of k iterations, where I is
+the iteration time. W of a lone record is the record path's own share,
+from the cycle of the terminal status to the cycle in which CQ_TAIL moves
+past the record, plus the memory's time from the record's W beat to its
+write response. The table gives the largest figures of ten lone hard
+attempts on the nominal code (1,536 symbols, dc 24), with every ready high
+and a memory that answers each burst 8 to 24 cycles after its address or
+last W beat. A slower memory adds its extra latency once to the load and
+once to the output. A soft attempt's load also fetches its further reads,
+one 256-bit beat a cycle.
 
-=========================================  ============  =====
-Part                                       Large         Small
-=========================================  ============  =====
-Frame load, job handshake to load end      not measured  921
-Each iteration                             298           651
-Output, verdict to result handshake        not measured  528
-Record path's own share of W               16            16
-=========================================  ============  =====
+=========================================  =====  =====
+Part                                       Large  Small
+=========================================  =====  =====
+Frame load, job handshake to load end      450    935
+Iteration time I                           298    650
+Output, verdict to result handshake        273    536
+Record path's own share of W               16     16
+=========================================  =====  =====
+
+No other code has more groups, columns or user symbols than the nominal
+code, so the table bounds the load and output of every code slot with two
+additions. A code whose K - S user symbols leave a remainder r modulo 16
+loads up to 2r + 1 cycles longer, because each of its two parity columns is
+shifted by r before its first group. A code whose user data ends inside a
+256-bit beat writes that beat after its last column has been read, so its
+output can take up to the memory's time from that W beat to its write
+response longer, which the nominal code spends reading its two parity
+columns. In every code measured, I was 2 cycles more than the lone frame's
+iteration time that Decoder core, section Slot timing, gives.
 
 Buffer release
 ~~~~~~~~~~~~~~

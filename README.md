@@ -456,9 +456,8 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
     requirements' iteration target per iteration and 1,024 cycles per
     attempt, and it counts the jobs ahead of a job one after another. The
     interface specification's Ladder bound section gives a lone job's
-    load, iteration and output cycles of the small build and the large
-    build's iteration cycles (the large build's load and output cycles were
-    not measured), and the scoreboard has not been tightened to them. So the bound is loose, with a largest ratio of counted cycles
+    load, iteration and output cycles of both builds, and the scoreboard
+    has not been tightened to them. So the bound is loose, with a largest ratio of counted cycles
     to bound of 0.168 (`make test BUILD=small FORM=short SEED=7 TEST=top`),
     and it does not count the cycles that a test stops on purpose
     (verification chapter, Ladder bound). The ratio is that of the small
