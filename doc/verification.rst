@@ -1070,8 +1070,8 @@ ABORTED). On the RTL before the job table's abort mark,
 ``abort_attempt_end`` fails: trials whose abort comes after the verdict end
 OK or UNCORRECTABLE at rung 1 with the abort response long before the last
 source beat of the rung 1 attempt. Neither test has run in the large build
-or in its full form, and the planted fault of ``slverr_encode_output`` has
-not been run.
+or in its full form. The planted fault of ``slverr_encode_output`` was run
+in the short form (section Deliberate test bugs for the ordering tests).
 
 On the design, ``abort_load_overlap`` and ``recover_abort_error`` pass in
 the small build with seed 7, in the full and the short form. The two tests
@@ -1157,6 +1157,12 @@ line 264                      the read error condition, reverting the fix       
                               strobes, so the bursts of a request read                               differ from the reference. The other three
                               out after its first error response write no                            jobs behave as on the design, and no
                               byte                                                                   assertion fails
+``bal_dma_wr_align.sv`` line  ``resp_error_q <= 1'b0;`` removed from the   ``slverr_encode_output``  short form: fails in all four rounds, 4
+304                           ``resp_final`` branch, so an error response                            errors in 4,717 cycles. The next ENCODE
+                              of one write request stays set for the                                 job completes AXI_ERROR where the model
+                              client's next request                                                  gives OK, the first by cycle 1,626, and
+                                                                                                     its output matches the model. No assertion
+                                                                                                     fails
 ============================  ===========================================  ========================  ==========================================
 
 Throughput

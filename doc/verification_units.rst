@@ -498,8 +498,10 @@ current form of ``order two ladders`` were added later. With them and the
 three completion ring and timeout tests, the whole run with seed 7 passed
 in both builds, 121,828 checks in 347,657 cycles and 24.2 CPU-seconds of
 simulation in the small build and 122,775 checks in 326,059 cycles in the
-large build, and
-their planted faults have not been run. They fail when a case that they aim at is never reached: both request
+large build. Their planted faults were run in the small build (section
+Deliberate test bugs of the ordering tests). One fault survives ``order two
+ladders``, and two others stopped the run before the test they aim at. The
+tests fail when a case that they aim at is never reached: both request
 orders and the two meetings of ``order two ladders``, an answer before the
 abort handshake and one after its response in ``order abort answer``, both
 ends of each sweep of ``order abort timeout``, and trials with the
@@ -846,27 +848,26 @@ order ladder offer        ``bal_recovery_request.sv`` line 55: ``||       the ``
                                                                           2 never taken and no stale answer. No other test
                                                                           fails
 order two ladders         ``bal_recovery_release.sv`` line 102: ``&&      not caught by this test. The ``bal_recovery_chk``
-                          !response_stale`` removed from ``assign         assertion at line 100 (buffers held or released)
+                          !response_stale`` removed from ``assign         assertion at line 102 (buffers held or released)
                           release_engine_push``, so a held buffer's       stops the run at cycle 18,394 in ``recover``. With
-                          release in the cycle of a stale buffer's        the run continued past assertion failures, the
-                          release is dropped                              held buffer check at the end of ``recover`` and of
-                                                                          12 later tests fails. Every trial of this test
-                                                                          passes, and its own closing check fails only on
-                                                                          the one buffer lost in ``order timeout answer``
-                                                                          (cycle 257,063), which is still held
-order two ladders         ``bal_recovery_select.sv`` line 108:            not caught by this test. The ``bal_recovery_chk``
-                          ``entry_release[e]`` set to ``release_load &&   assertion at line 100 stops the run at cycle
-                          end_entries[e]``, so a ladder that has ended    22,224 in ``recover``. With the run continued past
-                          while another ladder's buffers are released is  assertion failures, the held buffer check fails in
-                          freed with it and its own release is dropped    ``recover`` and nine later tests. Every trial of
-                                                                          this test passes, and its closing check fails only
-                                                                          on the one buffer lost in ``order entries held``
-                                                                          (cycle 278,472), which is still held. In both runs
-                                                                          the two jobs' last releases came 48 to 126 cycles
-                                                                          apart in every trial, so no two releases met in
-                                                                          one cycle. Both rows were run against the earlier
-                                                                          form of the test, and the current form has not
-                                                                          been run against them
+                          release in the cycle of a stale buffer's        the run continued past assertion failures, every
+                          release is dropped                              trial of this test passes, and its closing check
+                                                                          fails only on the one buffer lost in ``order
+                                                                          timeout answer`` (cycle 269,000), which is still
+                                                                          held. ``order abort answer`` fails at cycle
+                                                                          318,405 with read 0's buffer never released, and
+                                                                          the held buffer checks at the end of 15 other
+                                                                          tests fail
+order two ladders         ``bal_recovery_select.sv`` line 108:            fails at cycles 309,498, 310,053 and 310,599, in
+                          ``entry_release[e]`` set to ``release_load &&   the trials with B's error answer three, three and
+                          end_entries[e]``, so a ladder that has ended    one cycles before A's last result. The three
+                          while another ladder's buffers are released is  buffers of A are never released in the first two
+                          freed with it and its own release is dropped    and the two of B in the third. The
+                                                                          ``bal_recovery_chk`` assertion at line 102 stops
+                                                                          the run first, at cycle 22,224 in ``recover``, and
+                                                                          with the run continued past assertion failures
+                                                                          only the held buffer checks at the end of other
+                                                                          tests fail
 order ring resize         ``bal_regs.sv`` line 195: ``REG_SQ_BASE_LO``    fails at cycle 296,464 with the SQ_BASE_LO write
                           removed from the case item ``REG_SQ_BASE_LO,    during the held fetch answered OKAY and the base
                           REG_SQ_BASE_HI``, so an SQ_BASE_LO write is     read back as 0x1E00 in place of 0xE00. Ring 0 is
@@ -875,6 +876,53 @@ order ring resize         ``bal_regs.sv`` line 195: ``REG_SQ_BASE_LO``    fails 
                                                                           ``registers`` fails too, at cycle 220, on the
                                                                           SQ_BASE_LO write with three descriptors not
                                                                           fetched
+order answer reverse      ``bal_recovery_entry.sv`` line 139:             not shown. The ``bal_recovery_chk`` assertion at
+                          ``(outstanding_q == '0)`` replaced by           line 124 stops the run at cycle 18,024 in
+                          ``!outstanding_q[next_read_q-1'b1]``, so an     ``recover``. With the run continued past assertion
+                          entry is ready once its last requested read is  failures, it hangs in ``recover abort while
+                          answered                                        issuing`` and ends at the global timeout before
+                                                                          this test runs
+order answer reverse      ``bal_recovery_release.sv`` line 57:            fails in all six trials from cycle 314,215. The
+                          ``response_read == RR_READ_BITS'(r)`` replaced  attempt of trial 0 gets read 1's buffer as the
+                          by ``response_read <= RR_READ_BITS'(r)``, so    source of read 2, and read 1's buffer is released
+                          an answer is also written to the address banks  three times and those of reads 2 and 3 never.
+                          of the later reads, and only answers in read    ``recover`` fails first, at cycle 18,040, and so
+                          order leave each address in place               do four other RECOVER tests and ``order two
+                                                                          ladders``. No assertion fails
+order abort answer        ``bal_job_table.sv`` lines 213, 661 and 663: a  the ``bal_job_sequencer_chk`` assertion at line
+                          shift register ``abort_end_late_q`` delays the  150 stops the run at cycle 34,515 in ``recover
+                          ``job_table_recovery_end`` bit of an abort by   abort``. With the run continued past assertion
+                          five cycles, so the waiting entry still takes   failures, the test fails at cycles 320,323 and
+                          answers after the abort response                320,507. Read 1's answers one and two cycles after
+                                                                          the abort response are taken, with one stale
+                                                                          answer where two are expected. No other check
+                                                                          fails
+order abort timeout       ``bal_job_table.sv`` line 494:                  fails at cycle 324,448. The abort handshake 97
+                          ``job_table_regs_abort_ready`` set to           cycles after read 0's acceptance, answered after
+                          ``(abort_q == ABORT_IDLE) &&                    99, ends the job with RR_TIMEOUT. No other check
+                          regs_job_table_abort_valid && dispatch_idle``,  fails, ``order abort accept`` and ``order abort
+                          so ABORT is answered as the scan starts,        answer`` included
+                          before it reaches the job
+order head timer          ``bal_regs.sv`` line 408: ``&&                  fails at cycle 333,535 in the trial with the
+                          coalesce_timer_q != coalesce_time_q`` added to  effect cycle three cycles before the rise, with
+                          the CQ_HEAD write term, so a write in the       ``irq`` high in all 196 cycles in which it must be
+                          cycle in which the timer reaches COAL_TIME      low. No other check fails
+                          does not restart it
+order coalescing write    ``bal_regs.sv`` line 408: ``wr_sel.id ==        fails in all nine COAL_TIME trials from cycle
+                          REG_CQ_HEAD`` replaced by ``wr_sel.id inside    336,634, with ``irq`` not high again within 330
+                          {REG_CQ_HEAD, REG_COAL_TIME}``, so a COAL_TIME  cycles of the record's move. The COAL_COUNT trial
+                          write restarts the timer                        passes, and no other check fails
+order reset access        ``bal_regs.sv`` line 492: ``rd_state_q <=       fails at cycle 340,627 with ``s_axil_rvalid`` high
+                          RD_IDLE`` replaced by ``rd_state_q <=           in four cycles from the reset on, for the read
+                          rd_state_q``, so the read channel keeps its     taken before it. No other check fails
+                          state through a reset
+order two ladders         ``bal_recovery_select.sv`` line 100:            not shown. The ``bal_recovery_chk`` assertion at
+                          ``(issue_pick == RR_ENTRY_BITS'(e))`` replaced  line 275 (re-read phase bound) stops the run at
+                          by ``issue_entries[e]``, so every entry due in  cycle 24,016 in ``recover``. With the run
+                          the cycle of a request counts a read as         continued past assertion failures, ``recover``
+                          requested                                       ends with 30 records outstanding at cycle 79,948,
+                                                                          and the run ends at the global timeout before this
+                                                                          test runs
 ========================  ==============================================  ==================================================
 
 The first fault tried for ``order entries held`` set
@@ -893,6 +941,23 @@ the whole tree, and ``make test BUILD=small SEED=7 TEST=host`` ran the bench
 on the copy. Their line numbers are those of the copy. Where a bound checker
 stopped such a run, the copy's bench was run again with
 ``+verilator+error+limit+100000`` to continue past assertion failures.
+The rows of ``order two ladders`` and those from ``order answer reverse`` on
+ran the small build's host bench alone (``BUILDS=0 JOBS=2 bash
+dv/unit/host/run.sh out_host 7``), which passed on the unchanged tree with
+121,794 checks in 347,924 cycles. The continued runs of the recovery rows
+used a limit of 1,000,000,000, because in the two that first used 100,000 a
+checker failing in every cycle reached the limit before the aimed test.
+
+The two rows of ``order two ladders`` were first run against the earlier
+form of the test, whose two jobs' last releases came 48 to 126 cycles
+apart, and neither fault was caught. The current form catches the fault of
+``bal_recovery_select.sv``. The fault of ``bal_recovery_release.sv`` still
+survives it, and this is a weakness of the test. The test places the stale
+answer from six cycles before to six cycles after A's last result so that it
+meets the releases, and the fault loses a held buffer whose release meets a
+stale one. In all 14 trials of a run of the design, however, the stale
+answer's release was queued before both jobs' releases or between them,
+never while a job's held buffers were being released.
 
 With seed 7 the six tests lengthened the run from 284,695 to 293,713 cycles
 in the small build, and ``make test TEST=host SEED=7`` passed on both
