@@ -554,8 +554,15 @@ SQ_BASE or SQ_SIZE and a fetch        ``order ring resize``,      refused with a
                                       ``registers``, ``resize``   effect cycle up to that beat, taken after the
                                                                   acceptance and HEAD move. ``registers``: refused
                                                                   with three descriptors not fetched
-SQ_WEIGHT write and a visit of that   ``order weight visit``      the visit keeps its count of 12 after a write of 2,
-ring                                                              later visits fetch 2, and weight 0 ends the visit
+SQ_WEIGHT write and a visit of that   ``order weight visit``,     the visit keeps its count of 12 after a write of 2,
+ring                                  ``order visit empty``       later visits fetch 2, and weight 0 ends the visit.
+                                                                  ``order visit empty``: a visit that ran its ring
+                                                                  empty or met weight 0 ends, so the next one has
+                                                                  the weight written since (16 with ENABLE clear, 1
+                                                                  while empty, 3 after 0) and keeps 16 through a
+                                                                  write of 1 after its first descriptor. Every fetch
+                                                                  is judged at its request for ring order, entry
+                                                                  and size against the rest of its visit's count
 descriptors and a full job table      ``order full table``        no fetch request while 64 jobs are held, and the
                                                                   descriptors fetched never exceed the entries freed
 slot write and a job naming the slot  ``order slot accept``,      refused for a job accepted up to the handshake,

@@ -651,7 +651,9 @@ module bal_host_tb
   assign dma_idle = !dma_busy_fetch && !dma_busy_cpl;
 
   // Exact timing for the ordering tests: the fetch model takes a request only in the cycles given
-  // and holds a burst's last beat until its cycle, and the completion model answers in its cycle
+  // and holds a burst's last beat until its cycle, and the completion model answers in its cycle.
+  // A fetch latency above 0 presents a burst's first beat that many cycles after its request, and
+  // the completion model can take every request and beat at once
   bit fetch_exact = 1'b0;
   int fetch_accept_at = -1;
   int fetch_accept_from = -1;
@@ -659,6 +661,8 @@ module bal_host_tb
   bit fetch_last_held = 1'b0;
   bit fetch_fail_next = 1'b0;
   bit cpl_exact = 1'b0;
+  bit cpl_ready_all = 1'b0;
+  int fetch_latency = 0;
   int cpl_done_at = -1;
   bit cpl_done_held = 1'b0;
   bit cpl_fail_next = 1'b0;
@@ -731,7 +735,7 @@ module bal_host_tb
       if (phase == 0 && fetch_req_valid && fetch_req_ready) begin
         request = fetch_req;
         phase = 1;
-        delay = $urandom_range(1, 20);
+        delay = (fetch_latency > 0) ? fetch_latency - 1 : $urandom_range(1, 20);
         beat = 0;
         beats = (int'(request.bytes) + 31) / 32;
         failed = overlaps(request.addr, int'(request.bytes), fetch_error_lo, fetch_error_hi) || fetch_fail_next;
@@ -769,8 +773,8 @@ module bal_host_tb
       if (!rst_n) phase = 0;
       cpl_wr_done   = 1'b0;
       cpl_wr_error  = 1'b0;
-      cpl_req_ready = rst_n && (phase == 0) && ($urandom % 3 != 0);
-      cpl_wr_ready  = (phase == 1) && ($urandom % 4 != 0);
+      cpl_req_ready = rst_n && (phase == 0) && (cpl_ready_all || $urandom % 3 != 0);
+      cpl_wr_ready  = (phase == 1) && (cpl_ready_all || $urandom % 4 != 0);
       if (phase == 2) begin
         if (cpl_exact ? !(cpl_done_at >= 0 && cycle >= cpl_done_at) : (delay != 0)) begin
           if (!cpl_exact) delay--;
@@ -5810,6 +5814,488 @@ module bal_host_tb
     fetch_accept_from = -1;
   endtask
 
+  // Weighted round-robin visits as the interface specification gives them, judged at every fetch
+  // request. The start of a visit or of a fetch is not seen at the ports, so a register write
+  // between the earliest start and the request allows either value, and a fetch size is checked
+  // exactly only where all of its inputs are known
+  bit visit_watch = 1'b0;
+  int visit_size[RINGS];
+  int visit_head[RINGS];
+  int visit_tail[RINGS];
+  int visit_tail_prev[RINGS];
+  int visit_tail_at[RINGS];
+  int visit_eligible_at[RINGS];
+  int visit_weight[RINGS];
+  int visit_weight_prev[RINGS];
+  int visit_weight_at[RINGS];
+  int visit_ring = -1;
+  int visit_rest = 0;
+  bit visit_open = 1'b0;
+  bit visit_exact = 1'b0;
+  bit visit_any_ring = 1'b1;
+  int visit_zero_ring = -1;
+  int visit_zero_at = -1;
+  int visit_free_min = 1 << 30;
+  int visit_accepted = 0;
+  int visit_sized = 0;
+  bit visit_aw_seen = 1'b0;
+  bit visit_w_seen = 1'b0;
+  logic [15:0] visit_aw_addr = '0;
+  logic [31:0] visit_w_data = '0;
+
+  // Fetches seen, with the cycles of the first descriptor's second beat and of the last beat
+  int fetch_log_ring[$];
+  int fetch_log_count[$];
+  int fetch_log_first[$];
+  int fetch_log_last[$];
+  int fetch_log_beats[$];
+
+  // Visits seen, with the count left when each ended
+  int visit_log_ring[$];
+  int visit_log_count[$];
+  int visit_log_rest[$];
+
+  function automatic int ring_fill(int ring, int tail);
+    return (visit_size[ring] == 0) ? 0 : (tail - visit_head[ring] + visit_size[ring]) % visit_size[ring];
+  endfunction
+
+  function automatic bit ring_eligible(int ring);
+    return visit_size[ring] != 0 && visit_weight[ring] != 0 && ring_fill(ring, visit_tail[ring]) != 0;
+  endfunction
+
+  // A ring that held descriptors and a weight above 0 through every cycle from cycle from
+  function automatic bit ring_surely_eligible(int ring, int from);
+    return ring_eligible(ring) && visit_eligible_at[ring] < from &&
+           (visit_weight_at[ring] <= from || visit_weight_prev[ring] != 0);
+  endfunction
+
+  // No ring can be visited, so the fetcher's place in the order is not given
+  function automatic bit rings_idle();
+    for (int r = 0; r < RINGS; r++) if (ring_eligible(r)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Apply a ring register write in its effect cycle
+  task automatic visit_register(logic [15:0] addr, logic [31:0] data, int effect);
+    int ring;
+    if (addr < 16'h0100 || addr >= 16'h0180) return;
+    ring = int'(addr - 16'h0100) / 32;
+    case (addr[4:0])
+      5'h08: begin
+        visit_size[ring]      = (data[4:0] == 0) ? 0 : 1 << data[4:0];
+        visit_head[ring]      = 0;
+        visit_tail[ring]      = 0;
+        visit_tail_prev[ring] = 0;
+        visit_tail_at[ring]   = effect;
+      end
+      5'h10: begin
+        if (ring_fill(ring, visit_tail[ring]) == 0) visit_eligible_at[ring] = effect;
+        visit_tail_prev[ring] = visit_tail[ring];
+        visit_tail[ring]      = int'(data[15:0]);
+        visit_tail_at[ring]   = effect;
+      end
+      5'h14: begin
+        if (visit_weight[ring] == 0 && data[7:0] != 0 && effect > visit_eligible_at[ring])
+          visit_eligible_at[ring] = effect;
+        visit_weight_prev[ring] = visit_weight[ring];
+        visit_weight[ring]      = int'(data[7:0]);
+        visit_weight_at[ring]   = effect;
+
+        // End the visit, and let only a fetch started by the effect cycle follow
+        if (data[7:0] == 0 && visit_open && visit_ring == ring) begin
+          visit_open      = 1'b0;
+          visit_zero_ring = ring;
+          visit_zero_at   = effect;
+          visit_log_rest[$] = visit_rest;
+          visit_any_ring  = rings_idle();
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Judge one fetch request against the visit order and the fetch size rule
+  task automatic visit_fetch(longint unsigned addr, int bytes, int at);
+    int ring;
+    int entry;
+    int count;
+    int fetch;
+    int fill;
+    int fill_low;
+    int earliest_fetch;
+    int earliest_visit;
+    int to_page;
+    int limit;
+    int other;
+    bit continues;
+    bit after_zero;
+    ring  = int'((addr - SQ_BASE) / SQ_STRIDE);
+    entry = int'((addr - SQ_BASE - SQ_STRIDE * longint'(ring) - 64'hE00) / DESC_BYTES);
+    count = bytes / DESC_BYTES;
+    fetch = fetch_log_ring.size();
+    fetch_log_ring.push_back(ring);
+    fetch_log_count.push_back(count);
+    fetch_log_first.push_back(-1);
+    fetch_log_last.push_back(-1);
+    fetch_log_beats.push_back(0);
+    checks++;
+    if (ring < 0 || ring >= RINGS || visit_size[ring] == 0) begin
+      fail($sformatf("fetch at 0x%0h outside every configured ring", addr));
+      return;
+    end
+
+    // A fetch starts after the last beat of the previous one, and a visit no earlier than the
+    // start of the previous fetch
+    earliest_fetch = (fetch >= 1 && fetch_log_last[fetch-1] >= 0) ? fetch_log_last[fetch-1] + 1 : at;
+    earliest_visit = (fetch >= 2) ? fetch_log_last[fetch-2] + 1 : 0;
+    if (earliest_visit < visit_eligible_at[ring]) earliest_visit = visit_eligible_at[ring];
+
+    // Every descriptor once and in ring order
+    checks++;
+    if (entry != visit_head[ring]) begin
+      fail($sformatf("fetch of ring %0d from entry %0d, the next entry to fetch is %0d", ring, entry,
+                     visit_head[ring]));
+      visit_head[ring] = entry;
+    end
+
+    // A fetch that could have started before the last doorbell saw the old tail, unless that left
+    // the ring empty
+    fill     = ring_fill(ring, visit_tail[ring]);
+    fill_low = (visit_tail_at[ring] < earliest_fetch) ? fill : ring_fill(ring, visit_tail_prev[ring]);
+    if (fill_low == 0) fill_low = fill;
+
+    // A visit in progress on another ring must have spent its count or run its ring empty
+    checks++;
+    if (visit_open && visit_ring != ring) begin
+      fail($sformatf("ring %0d fetched while ring %0d's visit has %0d of its count left and %0d descriptors",
+                     ring, visit_ring, visit_rest, ring_fill(visit_ring, visit_tail[visit_ring])));
+      visit_open = 1'b0;
+      visit_log_rest[$] = visit_rest;
+    end
+    after_zero = visit_zero_ring == ring && earliest_fetch <= visit_zero_at;
+    continues  = (visit_open && visit_ring == ring) || after_zero;
+    visit_zero_ring = -1;
+
+    if (!continues) begin
+      // Go to the first ring in order that surely holds descriptors
+      if (!visit_any_ring && visit_ring >= 0) begin
+        checks++;
+        for (int step = 1; step <= RINGS; step++) begin
+          other = (visit_ring + step) % RINGS;
+          if (other == ring) break;
+          if (ring_surely_eligible(other, earliest_visit)) begin
+            fail($sformatf("ring %0d visited after ring %0d, passing ring %0d with %0d descriptors", ring,
+                           visit_ring, other, ring_fill(other, visit_tail[other])));
+            break;
+          end
+        end
+      end
+
+      // Take the weight of the visit's start, either value when a write may meet it
+      visit_exact = !(visit_weight_at[ring] > earliest_visit && visit_weight_at[ring] <= at);
+      visit_rest  = (visit_exact || visit_weight[ring] > visit_weight_prev[ring]) ? visit_weight[ring] :
+                    visit_weight_prev[ring];
+      checks++;
+      if (visit_rest == 0) fail($sformatf("fetch from ring %0d of weight 0", ring));
+      visit_ring     = ring;
+      visit_any_ring = 1'b0;
+      visit_log_ring.push_back(ring);
+      visit_log_count.push_back(0);
+      visit_log_rest.push_back(visit_rest);
+    end
+
+    // Cut the visit's rest at the descriptors held, 8, the end of the ring and 4 KiB
+    to_page = int'((64'd4096 - ((SQ_BASE + SQ_STRIDE * longint'(ring) + 64'hE00 + 64 * longint'(entry)) % 4096)) /
+                   64);
+    limit = (fill < visit_rest) ? fill : visit_rest;
+    if (limit > 8) limit = 8;
+    if (limit > visit_size[ring] - entry) limit = visit_size[ring] - entry;
+    if (limit > to_page) limit = to_page;
+    checks++;
+    if (count < 1 || count > fill)
+      fail($sformatf("fetch of %0d descriptors from ring %0d, which holds %0d", count, ring, fill));
+    else if (count > visit_rest)
+      fail($sformatf("fetch of %0d descriptors from ring %0d with %0d left of its visit's count", count, ring,
+                     visit_rest));
+    else if (count > limit)
+      fail($sformatf("fetch of %0d descriptors from ring %0d entry %0d, at most %0d allowed", count, ring, entry,
+                     limit));
+    else if (visit_exact && fill_low == fill && visit_free_min >= limit) begin
+      checks++;
+      visit_sized++;
+      if (count != limit)
+        fail($sformatf("fetch of %0d descriptors from ring %0d with %0d left of its visit's count, expected %0d",
+                       count, ring, visit_rest, limit));
+    end
+
+    // Move past the fetch and end the visit when its count is spent or its ring is empty
+    visit_head[ring]       = (entry + count) % visit_size[ring];
+    visit_rest             = visit_rest - count;
+    visit_log_count[$]     = visit_log_count[$] + count;
+    visit_log_rest[$]      = visit_rest;
+    visit_open             = !after_zero && visit_rest > 0 && ring_fill(ring, visit_tail[ring]) > 0;
+    if (!visit_open) visit_any_ring = rings_idle();
+    visit_free_min         = 1 << 30;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && visit_watch) begin
+      if (int'(free_entries) < visit_free_min) visit_free_min = int'(free_entries);
+      if (desc_valid && desc_ready) visit_accepted++;
+      if (fetch_rd_valid && fetch_rd_ready && fetch_log_ring.size() != 0 && fetch_log_last[$] < 0) begin
+        fetch_log_beats[$] = fetch_log_beats[$] + 1;
+        if (fetch_log_beats[$] == 2) fetch_log_first[$] = cycle;
+        if (fetch_rd_last) fetch_log_last[$] = cycle;
+      end
+      if (fetch_req_valid && fetch_req_ready) visit_fetch(fetch_req.addr, int'(fetch_req.bytes), cycle);
+
+      // A register write takes effect in the cycle after its address and data are both taken
+      if (s_axil_awvalid && s_axil_awready) begin
+        visit_aw_seen = 1'b1;
+        visit_aw_addr = 16'(s_axil_awaddr);
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        visit_w_seen = 1'b1;
+        visit_w_data = s_axil_wdata;
+      end
+      if (visit_aw_seen && visit_w_seen) begin
+        visit_register(visit_aw_addr, visit_w_data, cycle + 1);
+        visit_aw_seen = 1'b0;
+        visit_w_seen  = 1'b0;
+      end
+    end else begin
+      visit_aw_seen = 1'b0;
+      visit_w_seen  = 1'b0;
+    end
+  end
+
+  // Start the visit model on empty rings, with the sizes and weights read back
+  task automatic visit_begin(string rule);
+    logic [31:0] value;
+    for (int r = 0; r < RINGS; r++) begin
+      read_reg(sq_reg(r, 'h0C), value);
+      expect_eq($sformatf("%s: ring %0d empty at the start", rule, r), value, fw_sq_tail[r]);
+      visit_head[r]      = int'(value[15:0]);
+      visit_tail[r]      = int'(value[15:0]);
+      visit_tail_prev[r] = int'(value[15:0]);
+      visit_tail_at[r]   = -1;
+      read_reg(sq_reg(r, 'h08), value);
+      visit_size[r] = (value[4:0] == 0) ? 0 : 1 << value[4:0];
+      read_reg(sq_reg(r, 'h14), value);
+      visit_weight[r]      = int'(value[7:0]);
+      visit_weight_prev[r] = int'(value[7:0]);
+      visit_weight_at[r]   = -1;
+      visit_eligible_at[r] = cycle;
+    end
+    visit_ring      = -1;
+    visit_rest      = 0;
+    visit_open      = 1'b0;
+    visit_any_ring  = 1'b1;
+    visit_zero_ring = -1;
+    visit_free_min  = 1 << 30;
+    visit_accepted  = 0;
+    visit_sized     = 0;
+    fetch_log_ring.delete();
+    fetch_log_count.delete();
+    fetch_log_first.delete();
+    fetch_log_last.delete();
+    fetch_log_beats.delete();
+    visit_log_ring.delete();
+    visit_log_count.delete();
+    visit_log_rest.delete();
+    visit_watch = 1'b1;
+  endtask
+
+  function automatic string visits_text(int from);
+    string text;
+    text = "";
+    for (int i = from; i < visit_log_ring.size(); i++)
+      text = {text, $sformatf(" %0d:%0d", visit_log_ring[i], visit_log_count[i])};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // Wait until the model has seen a ring's descriptors fetched up to its tail
+  task automatic visit_wait_ring(string rule, int ring);
+    int since;
+    since = cycle;
+    while (visit_head[ring] != visit_tail[ring] && cycle - since < TIMEOUT) wait_cycles(1);
+    checks++;
+    if (visit_head[ring] != visit_tail[ring])
+      fail($sformatf("%s: ring %0d not fetched to its tail, %0d descriptors left", rule, ring,
+                     ring_fill(ring, visit_tail[ring])));
+  endtask
+
+  // Write SQ_WEIGHT once the first descriptor of a fetch from the ring, counted from fetch from,
+  // has arrived, and check that the write took effect before that fetch's last beat, so that no
+  // later fetch of the visit had started
+  task automatic visit_weight_write(string rule, int ring, int from, int weight, output int fetch);
+    int since;
+    int handshake;
+    int response;
+    logic [1:0] resp;
+    since = cycle;
+    fetch = -1;
+    while (fetch < 0 && cycle - since < 3000) begin
+      for (int i = from; i < fetch_log_ring.size() && fetch < 0; i++)
+        if (fetch_log_ring[i] == ring && fetch_log_first[i] >= 0) fetch = i;
+      if (fetch < 0) wait_cycles(1);
+    end
+    checks++;
+    if (fetch < 0) begin
+      fail($sformatf("%s: no descriptor of ring %0d arrived", rule, ring));
+      return;
+    end
+    timed_write(sq_reg(ring, 'h14), 32'(weight), cycle + 1, handshake, response, resp);
+    expect_eq({rule, ": SQ_WEIGHT write response"}, resp, OKAY);
+    since = cycle;
+    while (fetch_log_last[fetch] < 0 && cycle - since < 2000) wait_cycles(1);
+    $display("order visit empty: weight %0d taken %0d cycles after the first descriptor of a fetch of %0d from ring %0d, %0d cycles before its last beat",
+             weight, handshake - fetch_log_first[fetch], fetch_log_count[fetch], ring, fetch_log_last[fetch] - handshake);
+    checks++;
+    if (handshake <= fetch_log_first[fetch] || fetch_log_last[fetch] < 0 || handshake + 1 >= fetch_log_last[fetch])
+      fail($sformatf("%s: weight %0d did not take effect between the first descriptor and the last beat of ring %0d's fetch",
+                     rule, weight, ring));
+  endtask
+
+  // Test: a fetch visit ends when its ring runs empty or its weight is written to 0, so the ring's
+  // next visit has the SQ_WEIGHT of that time and keeps it through a later write. The descriptors
+  // are invalid, the models' readies are high and every fetch is answered 60 cycles after its
+  // request. The visit model judges every fetch
+  task automatic test_order_visit_empty();
+    string rule;
+    int first;
+    int from;
+    int mark;
+    int fetch;
+    int fetched;
+    string visits;
+    string ones;
+    rule = "a visit ends when its ring runs empty or has weight 0";
+    $display("test order visit empty: %s", rule);
+    fetch_exact       = 1'b1;
+    fetch_accept_from = 0;
+    fetch_last_at     = 0;
+    fetch_latency     = 60;
+    cpl_ready_all     = 1'b1;
+    first             = next_id;
+
+    // Run ring 0 empty in a visit of one with two of its count of three left
+    write_ok(sq_reg(0, 'h08), 32'd6);
+    fw_sq_tail[0] = 0;
+    write_ok(sq_reg(0, 'h14), 32'd3);
+    visit_begin(rule);
+    for (int i = 0; i < 22; i++) place(0, 3'd0, 0, 1, 16'(16'hE700 + i), STATUS_ABORTED, 1'b1);
+    doorbell(0);
+    drain_all("order visit empty, weight 3");
+    $display("order visit empty: weight 3, visits%s", visits_text(0));
+    checks++;
+    if (visit_log_ring.size() == 0 || visit_log_ring[$] != 0 || visit_log_count[$] != 1 || visit_log_rest[$] != 2)
+      fail({rule, ": ring 0 did not run empty in a visit of one with two of its count left"});
+
+    // Clear ENABLE and give ring 0 24 descriptors of weight 16 and ring 1 three of weight 3
+    write_ok(CTRL, 32'h0);
+    setup_sq(0, 6, 16);
+    setup_sq(1, 5, 3);
+    write_ok(sq_reg(2, 'h14), 32'd0);
+    write_ok(sq_reg(3, 'h14), 32'd0);
+    for (int i = 0; i < 24; i++) place(0, 3'd0, 0, 1, 16'(16'hE720 + i), STATUS_ABORTED, 1'b1);
+    for (int i = 0; i < 3; i++) place(1, 3'd0, 0, 1, 16'(16'hE740 + i), STATUS_ABORTED, 1'b1);
+    doorbell(0);
+    doorbell(1);
+    mark    = visit_log_ring.size();
+    from    = fetch_log_ring.size();
+    fetched = visit_accepted;
+
+    // Set ENABLE and write weight 1 once ring 0's first descriptor has arrived
+    write_ok(CTRL, 32'h1);
+    visit_weight_write(rule, 0, from, 1, fetch);
+    drain_all("order visit empty, weight 16");
+    $display("order visit empty: weight 16 then 1, visits%s", visits_text(mark));
+
+    // Sixteen of ring 0 and three of ring 1 in either order, then ring 0 one a visit
+    ones = "";
+    for (int i = 0; i < 8; i++) ones = {ones, " 0:1"};
+    visits = visits_text(mark);
+    checks++;
+    if (visits != {" 0:16 1:3", ones} && visits != {" 1:3 0:16", ones})
+      fail($sformatf("%s: visits%s after weight 16, expected 0:16 and 1:3 in either order, then eight of 0:1", rule,
+                     visits_text(mark)));
+    read_expect(sq_reg(0, 'h0C), 32'd24);
+    read_expect(sq_reg(1, 'h0C), 32'd3);
+    expect_eq({rule, ": descriptors accepted after weight 16"}, visit_accepted - fetched, 27);
+
+    // Run ring 0 empty again with two of a count of three left, and write weight 1 once HEAD has
+    // moved past every descriptor, so the visit has ended
+    write_ok(sq_reg(0, 'h14), 32'd3);
+    mark = visit_log_ring.size();
+    for (int i = 0; i < 7; i++) place(0, 3'd0, 0, 1, 16'(16'hE750 + i), STATUS_ABORTED, 1'b1);
+    doorbell(0);
+    drain_all("order visit empty, weight 3 again");
+    read_expect(sq_reg(0, 'h0C), 32'd31);
+    $display("order visit empty: weight 3 again, visits%s", visits_text(mark));
+    checks++;
+    if (visits_text(mark) != " 0:3 0:3 0:1" || visit_log_rest[$] != 2)
+      fail($sformatf("%s: visits%s of weight 3, expected 0:3 0:3 0:1 with two left", rule, visits_text(mark)));
+    write_ok(sq_reg(0, 'h14), 32'd1);
+    mark = visit_log_ring.size();
+    for (int i = 0; i < 6; i++) place(0, 3'd0, 0, 1, 16'(16'hE760 + i), STATUS_ABORTED, 1'b1);
+    doorbell(0);
+    drain_all("order visit empty, weight 1 written while empty");
+    $display("order visit empty: weight 1 written while empty, visits%s", visits_text(mark));
+    checks++;
+    if (visits_text(mark) != " 0:1 0:1 0:1 0:1 0:1 0:1")
+      fail($sformatf("%s: visits%s after weight 1 was written while ring 0 was empty, expected six of 0:1", rule,
+                     visits_text(mark)));
+
+    // Clear ENABLE and give ring 0 24 descriptors of weight 16 and ring 1 four of weight 2
+    write_ok(CTRL, 32'h0);
+    setup_sq(0, 6, 16);
+    setup_sq(1, 5, 2);
+    for (int i = 0; i < 24; i++) place(0, 3'd0, 0, 1, 16'(16'hE770 + i), STATUS_ABORTED, 1'b1);
+    for (int i = 0; i < 4; i++) place(1, 3'd0, 0, 1, 16'(16'hE790 + i), STATUS_ABORTED, 1'b1);
+    doorbell(0);
+    doorbell(1);
+    mark = visit_log_ring.size();
+    from = fetch_log_ring.size();
+
+    // Set ENABLE and write weight 0 once ring 0's first descriptor has arrived
+    write_ok(CTRL, 32'h1);
+    visit_weight_write(rule, 0, from, 0, fetch);
+    visit_wait_ring(rule, 1);
+    wait_cycles(300);
+    $display("order visit empty: weight 0 in ring 0's first fetch, visits%s", visits_text(mark));
+    checks++;
+    visits = visits_text(mark);
+    if (visits != " 0:8 1:2 1:2" && visits != " 1:2 0:8 1:2")
+      fail($sformatf("%s: visits%s after weight 0, expected 0:8 and two of 1:2 in the order of the rings", rule,
+                     visits_text(mark)));
+    read_expect(sq_reg(0, 'h0C), 32'd8);
+
+    // Set weight 3, and ring 0's next visits have three each
+    write_ok(sq_reg(0, 'h14), 32'd3);
+    mark = visit_log_ring.size();
+    drain_all("order visit empty, weight 0 then 3");
+    $display("order visit empty: weight 3 after weight 0, visits%s", visits_text(mark));
+    checks++;
+    if (visits_text(mark) != " 0:3 0:3 0:3 0:3 0:3 0:1")
+      fail($sformatf("%s: visits%s after weight 3, expected five of 0:3 and 0:1", rule, visits_text(mark)));
+    read_expect(sq_reg(0, 'h0C), 32'd24);
+    for (int id = first; id < next_id; id++) expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
+
+    $display("order visit empty: %0d fetches, %0d of them checked against an exact size", fetch_log_ring.size(),
+             visit_sized);
+
+    // Give the rings back their sizes and weights
+    visit_watch = 1'b0;
+    setup_sq(1, 4, 1);
+    for (int r = 0; r < RINGS; r++) write_ok(sq_reg(r, 'h14), 32'd1);
+    fetch_exact       = 1'b0;
+    fetch_accept_from = -1;
+    fetch_last_at     = -1;
+    fetch_latency     = 0;
+    cpl_ready_all     = 1'b0;
+  endtask
+
   // Test: a RECOVER ladder ends on an error answer to read 1 of rung 1 while read 2 is offered and
   // not taken. The request stays offered with its fields, the record has RR_ERROR, and the answer
   // to read 2 once it is taken is stale and its buffer released
@@ -7246,6 +7732,7 @@ module bal_host_tb
     test_order_slot_accept(1'b1);
     test_order_halt_request();
     test_order_weight_visit();
+    test_order_visit_empty();
     test_order_ladder_offer();
     test_order_two_ladders();
     test_order_ring_resize();
