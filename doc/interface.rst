@@ -374,7 +374,11 @@ SQ_WEIGHT descriptors fetched, in one or more fetches, and the fetcher moves
 to the next ring when that count is spent or the ring has run empty. A ring
 with weight 0 is never fetched. A write to SQ_WEIGHT sets the count of the
 ring's next visit, and a visit in progress keeps its count. Weight 0 ends
-the visit, and no fetch from that ring starts after the effect cycle.
+the visit, and no fetch from that ring starts after the effect cycle. A
+visit also ends when its ring is stopped or unconfigured, while clearing
+ENABLE or setting HALT leaves it as it is. When no ring can be visited,
+the fetcher keeps its place in the order, and the next visit goes to the
+first ring after the last one visited that can be.
 
 The job table holds up to 64 accepted jobs. Decode jobs are handed to the
 cores oldest first, and ENCODE jobs to the encoder oldest first.
