@@ -365,16 +365,23 @@ order ladder offer            a ladder ended by an error answer to read 1 of run
                               for 1,500 cycles, the record has RR_ERROR at rung 1, and read 2's
                               answer, once the request is taken, is counted in RR_STALE and its
                               buffer released
-order two ladders             two RECOVER jobs in 13 trials. B's acceptance is placed against the
-                              result of A's rung 0 so that B's read 0 and A's read 1 fall due from
-                              six cycles apart to one cycle, and A's last result, B's error answer
-                              to read 2 of rung 1 and a stale answer are placed from six cycles
-                              apart to one cycle: every read is requested once and in read order,
-                              every buffer is released once and after its job's end, the error
-                              answer's never, each job has one record and RR_STALE counts the
-                              stale answer. Either job's read must have gone first in some trial,
-                              and A's last result must have met B's error answer and the stale
-                              answer in one cycle
+order two ladders             two RECOVER jobs in 13 placed trials. B's acceptance is placed against
+                              the result of A's rung 0 so that B's read 0 and A's read 1 fall due
+                              from six cycles apart to one cycle, and A's last result, B's error
+                              answer to read 2 of rung 1 and a stale answer are placed from six
+                              cycles apart to one cycle. A measuring trial and the swept trials
+                              after the placed ones hold ``rr_rel_ready`` high. The measuring trial
+                              gives the cycles from A's last result and B's error answer to each of
+                              the job's releases and from the stale answer's handshake to its
+                              release, and the swept trials move the stale release across each
+                              job's release pass, one cycle a trial, from the cycle before the
+                              pass to the cycle after it. In every trial each read is requested
+                              once and in read order, every buffer is released once and after its
+                              job's end, the error answer's never, each job has one record and
+                              RR_STALE counts the stale answer. Either job's read must have gone
+                              first in some trial, A's last result must have met B's error answer
+                              and the stale answer in one cycle, and the stale release must have
+                              fallen due in the cycle of each of the five held buffers' releases
 order ring resize             SQ_BASE_LO, SQ_BASE_HI and SQ_SIZE written while ring 0's fetch is
                               held at its last beat are refused and change nothing. SQ_SIZE is
                               then written from three cycles before the last beat to two after
@@ -476,7 +483,8 @@ Each test first measures the cycles from the model's event to the port it
 aims at (the last beat to the acceptance on ``job_table_fetch_desc_ready``, the
 failing last beat to ``fetch_regs_error``, the failing write response to
 ``cpl_regs_error``, the last beat to the next burst offer, a record's write
-response to the move on ``cpl_regs_tail``), and then places the event so that
+response to the move on ``cpl_regs_tail``, a job's end or a stale answer to its
+releases on ``rr_rel_*``), and then places the event so that
 it lands in the aimed cycle. Every trial is judged by the cycles that were
 seen, and a test fails when a meeting that it aims at was never reached. The
 first five tests lengthened the small build's run with seed 7 from 251,098 to
@@ -494,21 +502,28 @@ added later. With them the whole run with seed 7 in the small build took
 large build.
 
 The tests from ``order answer reverse`` to ``order reset access`` and the
-current form of ``order two ladders`` were added later. With them and the
+placed trials of ``order two ladders`` were added later. With them and the
 three completion ring and timeout tests, the whole run with seed 7 passed
 in both builds, 121,828 checks in 347,657 cycles and 24.2 CPU-seconds of
 simulation in the small build and 122,775 checks in 326,059 cycles in the
 large build. Their planted faults were run in the small build (section
-Deliberate test bugs of the ordering tests). One fault survives ``order two
-ladders``, and two others stopped the run before the test they aim at. The
+Deliberate test bugs of the ordering tests). One fault survived the placed
+trials of ``order two ladders``, and two others stopped the run before the
+test they aim at. The swept trials of ``order two ladders`` were added
+after those runs to reach the meeting that the surviving fault needs. With
+them the host bench alone passed with seed 7, 122,698 checks in 354,357
+cycles and 25.4 CPU-seconds of simulation in the small build and 123,652
+checks in 332,308 cycles and 20.3 CPU-seconds in the large build. The
 tests fail when a case that they aim at is never reached: both request
-orders and the two meetings of ``order two ladders``, an answer before the
-abort handshake and one after its response in ``order abort answer``, both
-ends of each sweep of ``order abort timeout``, and trials with the
-coalescing timer first and with the write first in ``order head timer`` and
-``order coalescing write``. Besides the models' exact modes above, the unit
-model can hold a descriptor's result until a given cycle and the flash model
-can hold every answer until the test gives its cycle. ``order reset access``
+orders, the two meetings at the jobs' ends and a stale release due in the
+cycle of each held buffer's release in ``order two ladders``, an answer
+before the abort handshake and one after its response in ``order abort
+answer``, both ends of each sweep of ``order abort timeout``, and trials
+with the coalescing timer first and with the write first in ``order head
+timer`` and ``order coalescing write``. Besides the models' exact modes
+above, the unit model can hold a descriptor's result until a given cycle,
+and the flash model can hold every answer until the test gives its cycle
+and can hold ``rr_rel_ready`` high. ``order reset access``
 drives the units' reset without the subsystem's reset synchronizer, so it
 checks the first cycle after the reset only, and the three cycles of the
 interface specification are checked at the subsystem ports by every
@@ -598,8 +613,12 @@ than their requests                                               its last answe
 two buffer releases, or a release     ``order two ladders``       every buffer released once after its job's end,
 and a record                                                      with one job's last result, another's error answer
                                                                   and a stale answer from six cycles apart to one
-                                                                  cycle, which must meet. One record each, and the
-                                                                  orders against the records counted
+                                                                  cycle, which must meet, and with the stale release
+                                                                  swept across each job's release pass with
+                                                                  ``rr_rel_ready`` high. It must fall due in the cycle
+                                                                  of each held buffer's release, judged from the
+                                                                  measured release latencies. One record each, and
+                                                                  the orders against the records counted
 release and ``rr_rel_ready`` low      ``order release full``      releases queue, ``rr_rsp_ready`` low only with 16
                                                                   taken, every buffer released once. The flash model
                                                                   also drops ``rr_rel_ready`` at random in every test
@@ -847,14 +866,15 @@ order ladder offer        ``bal_recovery_request.sv`` line 55: ``||       the ``
                           ladder ends                                     changed in 1,482 of the 1,500 cycles watched, read
                                                                           2 never taken and no stale answer. No other test
                                                                           fails
-order two ladders         ``bal_recovery_release.sv`` line 102: ``&&      not caught by this test. The ``bal_recovery_chk``
-                          !response_stale`` removed from ``assign         assertion at line 102 (buffers held or released)
-                          release_engine_push``, so a held buffer's       stops the run at cycle 18,394 in ``recover``. With
-                          release in the cycle of a stale buffer's        the run continued past assertion failures, every
-                          release is dropped                              trial of this test passes, and its closing check
-                                                                          fails only on the one buffer lost in ``order
-                                                                          timeout answer`` (cycle 269,000), which is still
-                                                                          held. ``order abort answer`` fails at cycle
+order two ladders         ``bal_recovery_release.sv`` line 102: ``&&      run before the swept trials were added, and not
+                          !response_stale`` removed from ``assign         caught by that form of the test. The
+                          release_engine_push``, so a held buffer's       ``bal_recovery_chk`` assertion at line 102 (buffers
+                          release in the cycle of a stale buffer's        held or released) stops the run at cycle 18,394 in
+                          release is dropped                              ``recover``. With the run continued past assertion
+                                                                          failures, every trial of this test passes, and its
+                                                                          closing check fails only on the one buffer lost in
+                                                                          ``order timeout answer`` (cycle 269,000), which is
+                                                                          still held. ``order abort answer`` fails at cycle
                                                                           318,405 with read 0's buffer never released, and
                                                                           the held buffer checks at the end of 15 other
                                                                           tests fail
@@ -948,16 +968,28 @@ dv/unit/host/run.sh out_host 7``), which passed on the unchanged tree with
 used a limit of 1,000,000,000, because in the two that first used 100,000 a
 checker failing in every cycle reached the limit before the aimed test.
 
-The two rows of ``order two ladders`` were first run against the earlier
+The two rows of ``order two ladders`` were first run against an earlier
 form of the test, whose two jobs' last releases came 48 to 126 cycles
-apart, and neither fault was caught. The current form catches the fault of
-``bal_recovery_select.sv``. The fault of ``bal_recovery_release.sv`` still
-survives it, and this is a weakness of the test. The test places the stale
-answer from six cycles before to six cycles after A's last result so that it
-meets the releases, and the fault loses a held buffer whose release meets a
-stale one. In all 14 trials of a run of the design, however, the stale
+apart, and neither fault was caught. The next form placed the stale answer
+from six cycles before to six cycles after A's last result. It catches the
+fault of ``bal_recovery_select.sv`` but not that of
+``bal_recovery_release.sv``, because in all 14 of its trials the stale
 answer's release was queued before both jobs' releases or between them,
 never while a job's held buffers were being released.
+
+The test now adds a measuring trial and nine swept trials with
+``rr_rel_ready`` held high. In both builds with seed 7, A's releases came 4
+to 6 cycles after its last result, B's 6 to 7 cycles after its error
+answer, and the stale answer's release 2 cycles after its handshake. The
+swept trials move the stale release from 3 to 7 cycles after A's last
+result and from 5 to 8 cycles after B's error answer. It fell due in the
+cycle of each of A's three and B's two held releases, and in each such
+trial the port showed the stale release in that cycle and the held one a
+cycle later, with the job's later releases one cycle later too. A meeting
+is counted only when the job's releases due before it came in their
+measured cycles. The fault of ``bal_recovery_release.sv`` loses a held
+release that meets a stale one, but it has not been run against the swept
+trials, so the table still gives the result of the earlier form.
 
 With seed 7 the six tests lengthened the run from 284,695 to 293,713 cycles
 in the small build, and ``make test TEST=host SEED=7`` passed on both

@@ -1089,6 +1089,7 @@ module bal_host_tb
   bit flash_refuse = 1'b0;
   bit flash_exact = 1'b0;
   bit flash_release_block = 1'b0;
+  bit flash_release_open = 1'b0;
   bit flash_hold_all = 1'b0;
   int flash_accept_cycle = -1;
   logic [15:0] flash_req_id[int];
@@ -1144,7 +1145,8 @@ module bal_host_tb
       if (answer_taken) rr_rsp_valid = 1'b0;
       answer_taken = 1'b0;
       rr_req_ready = rst_n && (flash_refuse ? (cycle == flash_accept_cycle) : ($urandom % 4 != 0));
-      rr_rel_ready = rst_n && !flash_release_block && ($urandom % 3 != 0);
+      // Draw the random ready also while it is held open, so the draws of later tests do not move
+      rr_rel_ready = rst_n && !flash_release_block && (($urandom % 3 != 0) || flash_release_open);
 
       // Hold the aimed request until its ladder has ended and the delay has run out
       if (!rst_n) begin
@@ -5980,18 +5982,27 @@ module bal_host_tb
   endtask
 
   // Test: two RECOVER ladders, A (rung 0 fails, rung 1 OK) and B (rung 0 fails, read 2 of rung 1
-  // answers with an error). Each trial first places B's acceptance against the result of A's rung
-  // 0, so that B's read 0 and A's read 1 fall due in one cycle or up to six cycles apart either
+  // answers with an error). Each placed trial first places B's acceptance against the result of A's
+  // rung 0, so that B's read 0 and A's read 1 fall due in one cycle or up to six cycles apart either
   // way, and the two jobs' requests come in either order. It then ends both ladders together, A by
   // its last result and B by its error answer, from six cycles apart to one cycle, with a stale
-  // answer placed among them, so that buffer releases of the two jobs and of the stale answer meet.
-  // Every read is requested once and in read order, every buffer released once and after its
-  // job's end, and each job has its own record
+  // answer placed among them. The first trial, with the three events apart, measures the cycles
+  // from each job's end to its releases and from the stale answer's handshake to its release. The
+  // swept trials then move the stale release from the cycle before each job's release pass to the
+  // cycle after it, so that it falls due with each of the job's held buffer releases. The first
+  // and the swept trials hold rr_rel_ready high, so every release leaves the queue in the cycle it
+  // is offered and two releases due in one cycle show as one of them a cycle late. Every read is
+  // requested once and in read order, every buffer released once and after its job's end, and
+  // each job has its own record
   task automatic test_order_two_ladders();
     localparam int SPREAD = 6;
+    localparam int PLACED = 2 * SPREAD + 1;
+    localparam int APART = 60;
     string rule;
+    string job_end[2];
     int counts[RUNGS];
     int ids[2];
+    int buffers[2];
     int last_to_request;
     int result_to_request;
     int firsts[2];
@@ -6001,6 +6012,14 @@ module bal_host_tb
     int release_mixed;
     int release_before;
     int release_after;
+    int end_delay[2];
+    int stale_latency;
+    int release_offset[2][3];
+    int release_first[2];
+    int release_last[2];
+    int sweeps[2];
+    int pass_meetings[2];
+    bit read_met[2][3];
     logic [31:0] stale_before;
     logic [31:0] stale_after;
     rule = "re-read requests and releases of two jobs";
@@ -6016,6 +6035,8 @@ module bal_host_tb
     flash_slow_cycles = 1000000;
     order_log = 1'b1;
     pair_log = 1'b1;
+    job_end = '{"A's last result", "B's error answer"};
+    buffers = '{3, 2};
     last_to_request = 0;
     result_to_request = 0;
     firsts = '{0, 0};
@@ -6025,26 +6046,47 @@ module bal_host_tb
     release_mixed = 0;
     release_before = 0;
     release_after = 0;
+    end_delay = '{0, 0};
+    stale_latency = 0;
+    release_first = '{0, 0};
+    release_last = '{0, 0};
+    sweeps = '{0, 0};
+    pass_meetings = '{0, 0};
+    read_met = '{default: 1'b0};
 
-    // Trial -1 measures the two request latencies with the events far apart
-    for (int trial = -1; trial <= 2 * SPREAD; trial++) begin
+    // Trial -1 measures the latencies with the events far apart, and the swept trials follow the
+    // placed ones once it has given the length of each release pass
+    for (int trial = -1; trial < PLACED + sweeps[0] + sweeps[1]; trial++) begin
       int offset;
       int lead;
       int last_beat;
       int result_at;
       int end_at;
+      int error_at;
+      int stale_at;
       int record_at[2];
       int rank_a;
       int rank_b;
       int result_a;
       int error_b;
       int stale_b;
+      int ends[2];
       int next_read[2];
+      int sweep_job;
+      int sweep_step;
       longint unsigned stale_addr;
       int owner;
+      int owner_changes;
+      bit placed;
+      bit released_all;
       bit mixed;
+      string order_seen;
       flash_answer_t stale;
+      placed = trial >= 0 && trial < PLACED;
       offset = trial - SPREAD;
+      sweep_job = (trial - PLACED < sweeps[0]) ? 0 : 1;
+      sweep_step = trial - PLACED - sweep_job * sweeps[0];
+      flash_release_open = !placed;
       pair_clear_log();
       clear_order_log();
       read_reg(RR_STALE, stale_before);
@@ -6074,7 +6116,7 @@ module bal_host_tb
       clear_order_log();
       lead = result_to_request - last_to_request + SPREAD;
       fetch_last_at = cycle + 10 + ((lead > 0) ? lead : 0);
-      result_at = (trial < 0) ? fetch_last_at + 150 : fetch_last_at + last_to_request - result_to_request + offset;
+      result_at = placed ? fetch_last_at + last_to_request - result_to_request + offset : fetch_last_at + 150;
       result_hold_until[ids[0]] = result_at;
       wait_until_key(8 * ids[0] + 1, 4000, 1'b0);
       wait_until_key(8 * ids[1] + 0, 4000, 1'b0);
@@ -6092,7 +6134,7 @@ module bal_host_tb
         result_to_request = pair_offer[8*ids[0]+1] - result_a;
         $display("order two ladders: read 0 offered %0d cycles after the descriptor's last beat, read 1 %0d cycles after rung 0's result",
                  last_to_request, result_to_request);
-      end else begin
+      end else if (placed) begin
         rank_a = pair_request_rank(8 * ids[0] + 1);
         rank_b = pair_request_rank(8 * ids[1]);
         if (rank_a < rank_b) firsts[0]++;
@@ -6113,17 +6155,29 @@ module bal_host_tb
         break;
       end
 
-      // End A by its result and B by its error answer, offset cycles apart, with a stale answer
-      // among them at another offset
-      end_at = (cycle + 12 > dispatch_cycle[ids[0]] + 121) ? cycle + 12 : dispatch_cycle[ids[0]] + 121;
+      // Place A's result, B's error answer and the stale answer: offset cycles apart in a placed
+      // trial, far apart in the measuring one, and the stale release swept across one job's release
+      // pass in a swept one
+      if (placed) begin
+        end_at = (cycle + 12 > dispatch_cycle[ids[0]] + 121) ? cycle + 12 : dispatch_cycle[ids[0]] + 121;
+        error_at = end_at + offset;
+        stale_at = end_at + (offset + 2 * SPREAD + 1) % (2 * SPREAD + 1) - SPREAD;
+      end else begin
+        end_at = (cycle + APART > dispatch_cycle[ids[0]] + 121) ? cycle + APART : dispatch_cycle[ids[0]] + 121;
+        error_at = end_at + APART;
+        if (trial < 0) stale_at = end_at - APART / 2;
+        else
+          stale_at = end_at + sweep_job * APART + end_delay[sweep_job] + release_first[sweep_job] - 1 + sweep_step -
+                     stale_latency;
+      end
       result_hold_until[ids[0]] = end_at;
-      foreach (flash_queue[i]) if (flash_queue[i].id == flash_req_id[ids[1]]) flash_queue[i].due = end_at + offset;
+      foreach (flash_queue[i]) if (flash_queue[i].id == flash_req_id[ids[1]]) flash_queue[i].due = error_at;
       stale_addr = STALE_BASE + 64'h8000 + 64'h40 * longint'(trial + 1);
       stale.id = flash_req_id[ids[1]];
       stale.id[15:12] = fw_epoch ^ 4'h5;
       stale.error = 1'b0;
       stale.addr = stale_addr;
-      stale.due = end_at + (offset + 2 * SPREAD + 1) % (2 * SPREAD + 1) - SPREAD;
+      stale.due = stale_at;
       flash_queue.push_back(stale);
       for (int j = 0; j < 2; j++) begin
         run_until_recorded(ids[j]);
@@ -6136,13 +6190,14 @@ module bal_host_tb
       result_a = result_cycle[ids[0]];
       error_b = pair_answer.exists(8 * ids[1] + 2) ? pair_answer[8*ids[1]+2] : -1;
       stale_b = pair_other_answer.exists(stale_addr) ? pair_other_answer[stale_addr] : -1;
+      ends = '{result_a, error_b};
       checks++;
       if (error_b < 0 || stale_b < 0) begin
         fail($sformatf("%s: trial %0d, B's error answer or the stale answer not taken", rule, trial));
         break;
       end
-      if (trial >= 0 && error_b == result_a) ends_together++;
-      if (trial >= 0 && stale_b == result_a) stale_together++;
+      if (placed && error_b == result_a) ends_together++;
+      if (placed && stale_b == result_a) stale_together++;
 
       // Every read once and in read order within a job
       next_read = '{0, 0};
@@ -6166,15 +6221,80 @@ module bal_host_tb
       for (int r = 0; r < 2; r++) expect_released($sformatf("%s: B's read %0d", rule, r), buffer_addr(ids[1], r), error_b);
       expect_released({rule, ": stale answer"}, stale_addr, stale_b);
       expect_eq({rule, ": releases"}, pair_release_order.size(), 6);
-      mixed = 1'b0;
+
+      // Judge release cycles only with every buffer released, as the checks above require
+      released_all = pair_release.exists(stale_addr);
+      for (int j = 0; j < 2; j++)
+        for (int r = 0; r < buffers[j]; r++) if (!pair_release.exists(buffer_addr(ids[j], r))) released_all = 1'b0;
+      if (!released_all) continue;
+
+      // Measure the cycles from each job's end to its releases and from the stale handshake to its release
+      if (trial < 0) begin
+        end_delay = '{result_a - end_at, error_b - error_at};
+        stale_latency = pair_release[stale_addr] - stale_b;
+        for (int j = 0; j < 2; j++) begin
+          for (int r = 0; r < buffers[j]; r++) begin
+            release_offset[j][r] = pair_release[buffer_addr(ids[j], r)] - ends[j];
+            if (r == 0 || release_offset[j][r] < release_first[j]) release_first[j] = release_offset[j][r];
+            if (r == 0 || release_offset[j][r] > release_last[j]) release_last[j] = release_offset[j][r];
+          end
+        end
+        $display("order two ladders: A's releases %0d to %0d cycles after its last result, B's %0d to %0d after its error answer, the stale answer's %0d after its handshake",
+                 release_first[0], release_last[0], release_first[1], release_last[1], stale_latency);
+        checks++;
+        if (pair_release[stale_addr] >= result_a + release_first[0] ||
+            result_a + release_last[0] >= error_b + release_first[1]) begin
+          fail($sformatf("%s: the measured release passes overlapped", rule));
+          break;
+        end
+        sweeps = '{release_last[0] - release_first[0] + 3, release_last[1] - release_first[1] + 3};
+      end
+
+      // Judge the swept trial by the cycles seen. The stale release meets a held release when both
+      // fall due in one cycle and every release of the job due before it came at its measured cycle
+      if (trial >= PLACED) begin
+        int stale_due;
+        int met;
+        bit on_time;
+        string seen;
+        string verdict;
+        stale_due = stale_b + stale_latency;
+        met = -1;
+        on_time = 1'b1;
+        seen = "";
+        for (int r = 0; r < buffers[sweep_job]; r++) begin
+          int due;
+          due = ends[sweep_job] + release_offset[sweep_job][r];
+          if (due == stale_due) met = r;
+          if (due < stale_due && pair_release[buffer_addr(ids[sweep_job], r)] != due) on_time = 1'b0;
+          seen = {seen, $sformatf(" %0d", pair_release[buffer_addr(ids[sweep_job], r)] - ends[sweep_job])};
+        end
+        if (met >= 0 && on_time) begin
+          pass_meetings[sweep_job]++;
+          read_met[sweep_job][met] = 1'b1;
+          verdict = $sformatf("due with read %0d's release", met);
+        end else if (met >= 0) begin
+          verdict = "aimed at a release, but earlier releases came off their measured cycles";
+        end else begin
+          verdict = "due with no release";
+        end
+        $display("order two ladders: trial %0d, stale release due %0d cycles after %s and seen after %0d, releases of reads 0 up seen after%s, %s",
+                 trial, stale_due - ends[sweep_job], job_end[sweep_job], pair_release[stale_addr] - ends[sweep_job],
+                 seen, verdict);
+        continue;
+      end
+
+      // Count the changes of owner along the releases, more than one when the jobs interleave
       owner = -1;
+      owner_changes = 0;
       foreach (pair_release_order[i]) begin
         if (pair_release_order[i] >= BUF_BASE && pair_release_order[i] < STALE_BASE) begin
-          if (owner >= 0 && owner != int'((pair_release_order[i] - BUF_BASE) / JOB_SPAN)) mixed = 1'b1;
+          if (owner >= 0 && owner != int'((pair_release_order[i] - BUF_BASE) / JOB_SPAN)) owner_changes++;
           owner = int'((pair_release_order[i] - BUF_BASE) / JOB_SPAN);
         end
       end
-      if (mixed) release_mixed++;
+      mixed = owner_changes > 1;
+      if (placed && mixed) release_mixed++;
 
       // Releases and records in either order
       record_at = '{-1, -1};
@@ -6182,19 +6302,32 @@ module bal_host_tb
         if (i == 0) record_at[0] = log_tail[i];
         record_at[1] = log_tail[i];
       end
-      if (pair_release[buffer_addr(ids[0], 2)] < record_at[1]) release_before++;
-      else release_after++;
+      if (placed && pair_release[buffer_addr(ids[0], 2)] < record_at[1]) release_before++;
+      else if (placed) release_after++;
+      if (mixed) order_seen = "of both jobs mixed";
+      else order_seen = "one job after the other";
       $display("order two ladders: trial %0d, B's error answer %0d and the stale answer %0d cycles after A's last result, releases %s",
-               trial, error_b - result_a, stale_b - result_a, mixed ? "of both jobs mixed" : "one job after the other");
+               trial, error_b - result_a, stale_b - result_a, order_seen);
     end
+    flash_release_open = 1'b0;
     $display("order two ladders: A's read 1 requested first %0d times and B's read 0 %0d times, due in one cycle %0d times",
              firsts[0], firsts[1], due_together);
-    $display("order two ladders: A's last result and B's error answer in one cycle %0d times, with the stale answer %0d times, releases mixed in %0d trials, A's last release before the last record %0d times and after it %0d times",
+    $display("order two ladders: A's last result and B's error answer in one cycle %0d times, with the stale answer %0d times, releases mixed in %0d placed trials, A's last release before the last record %0d times and after it %0d times",
              ends_together, stale_together, release_mixed, release_before, release_after);
+    $display("order two ladders: the stale release fell due with one of A's releases in %0d of %0d swept trials and with one of B's in %0d of %0d",
+             pass_meetings[0], sweeps[0], pass_meetings[1], sweeps[1]);
     checks++;
     if (firsts[0] == 0 || firsts[1] == 0 || due_together == 0 || ends_together == 0 || stale_together == 0)
       fail($sformatf("%s: a case was never reached (A first %0d, B first %0d, due together %0d, ends together %0d, stale together %0d)",
                      rule, firsts[0], firsts[1], due_together, ends_together, stale_together));
+    for (int j = 0; j < 2; j++) begin
+      for (int r = 0; r < buffers[j]; r++) begin
+        checks++;
+        if (!read_met[j][r])
+          fail($sformatf("%s: the stale release never fell due with the release of %s's read %0d", rule,
+                         (j == 0) ? "A" : "B", r));
+      end
+    end
     pair_log = 1'b0;
     order_log = 1'b0;
     flash_exact = 1'b0;
@@ -6862,6 +6995,8 @@ module bal_host_tb
       int high_at;
       int since;
       bit rose_early;
+      string early_seen;
+      string rise_seen;
       logic [1:0] resp;
       write_ok(COAL_TIME, 32'(TIME));
       clear_order_log();
@@ -6905,12 +7040,12 @@ module bal_host_tb
         join
         effect = handshake + 1;
         expect_eq({rule, ": COAL_COUNT write response"}, resp, OKAY);
-        $display("order coalescing write: COAL_COUNT lowered to 1, irq high %0d cycles after the effect cycle",
-                 high_at - effect);
+        if (high_at < 0) rise_seen = "irq did not rise after the effect cycle";
+        else rise_seen = $sformatf("irq high %0d cycles after the effect cycle", high_at - effect);
+        $display("order coalescing write: COAL_COUNT lowered to 1, %s", rise_seen);
         expect_eq({rule, ": cycles with irq high before COAL_COUNT took effect"}, early, 0);
         checks++;
-        if (high_at < 0 || high_at > effect + 5 || high_at <= effect)
-          fail($sformatf("%s: irq high %0d cycles after COAL_COUNT's effect cycle", rule, high_at - effect));
+        if (high_at < 0 || high_at > effect + 5 || high_at <= effect) fail($sformatf("%s: %s", rule, rise_seen));
         drain_all("order coalescing write, count");
         write_ok(COAL_COUNT, 32'd100);
         wait_cycles(8);
@@ -6934,14 +7069,17 @@ module bal_host_tb
       expect_eq($sformatf("%s: effect cycle aimed %0d cycles from the rise", rule, offset), effect - rise, offset);
       if (rose_early) expired_first++;
       else written_first++;
-      $display("order coalescing write: effect cycle %0d cycles from the rise, irq %s before it, high again %0d cycles after the move",
-               effect - rise, rose_early ? "rose" : "stayed low", high_at - moved);
+      if (rose_early) early_seen = "rose";
+      else early_seen = "stayed low";
+      if (high_at < 0) rise_seen = $sformatf("did not rise again within %0d cycles of the move", LONGER + 30);
+      else rise_seen = $sformatf("high again %0d cycles after the move", high_at - moved);
+      $display("order coalescing write: effect cycle %0d cycles from the rise, irq %s before it, %s", effect - rise,
+               early_seen, rise_seen);
       expect_eq($sformatf("%s: cycles with irq high under the new COAL_TIME, effect cycle %0d cycles from the rise", rule,
                           offset), low_late, 0);
       checks++;
       if (high_at < 0 || high_at > moved + LONGER + 5)
-        fail($sformatf("%s: irq high %0d cycles after the move with COAL_TIME raised to %0d", rule, high_at - moved,
-                       LONGER));
+        fail($sformatf("%s: with COAL_TIME raised to %0d, irq %s", rule, LONGER, rise_seen));
       drain_all("order coalescing write, time");
       wait_cycles(8);
       expect_eq({rule, ": irq with every record acknowledged"}, irq, 0);
