@@ -510,10 +510,14 @@ large build. Their planted faults were run in the small build (section
 Deliberate test bugs of the ordering tests). One fault survived the placed
 trials of ``order two ladders``, and two others stopped the run before the
 test they aim at. The swept trials of ``order two ladders`` were added
-after those runs to reach the meeting that the surviving fault needs. With
+after those runs to reach the meeting that the surviving fault needs, and
+they catch it. With
 them the host bench alone passed with seed 7, 122,698 checks in 354,357
 cycles and 25.4 CPU-seconds of simulation in the small build and 123,652
-checks in 332,308 cycles and 20.3 CPU-seconds in the large build. The
+checks in 332,308 cycles and 20.3 CPU-seconds in the large build. With
+``order visit empty`` added as well, it passed with 123,498 checks in
+358,030 cycles and 21.0 CPU-seconds (small) and 124,522 checks in 336,511
+cycles and 22.6 CPU-seconds (large). The
 tests fail when a case that they aim at is never reached: both request
 orders, the two meetings at the jobs' ends and a stale release due in the
 cycle of each held buffer's release in ``order two ladders``, an answer
@@ -873,18 +877,17 @@ order ladder offer        ``bal_recovery_request.sv`` line 55: ``||       the ``
                           ladder ends                                     changed in 1,482 of the 1,500 cycles watched, read
                                                                           2 never taken and no stale answer. No other test
                                                                           fails
-order two ladders         ``bal_recovery_release.sv`` line 102: ``&&      run before the swept trials were added, and not
-                          !response_stale`` removed from ``assign         caught by that form of the test. The
-                          release_engine_push``, so a held buffer's       ``bal_recovery_chk`` assertion at line 102 (buffers
-                          release in the cycle of a stale buffer's        held or released) stops the run at cycle 18,394 in
-                          release is dropped                              ``recover``. With the run continued past assertion
-                                                                          failures, every trial of this test passes, and its
-                                                                          closing check fails only on the one buffer lost in
-                                                                          ``order timeout answer`` (cycle 269,000), which is
-                                                                          still held. ``order abort answer`` fails at cycle
-                                                                          318,405 with read 0's buffer never released, and
-                                                                          the held buffer checks at the end of 15 other
-                                                                          tests fail
+order two ladders         ``bal_recovery_release.sv`` line 102: ``&&      fails at cycle 317,912 in the first swept trial
+                          !response_stale`` removed from ``assign         whose stale release meets a held one, with A's
+                          release_engine_push``, so a held buffer's       read 0 buffer never released, and again in the
+                          release in the cycle of a stale buffer's        four other meeting trials (A's reads 1 and 2, B's
+                          release is dropped                              reads 0 and 1). The ``bal_recovery_chk``
+                                                                          assertion at line 102 (buffers held or released)
+                                                                          stops the run first, at cycle 18,394 in
+                                                                          ``recover``, and with the run continued past
+                                                                          assertion failures the held buffer checks at the
+                                                                          end of ``recover`` and later tests fail too. The
+                                                                          placed trials alone did not catch it
 order two ladders         ``bal_recovery_select.sv`` line 108:            fails at cycles 309,498, 310,053 and 310,599, in
                           ``entry_release[e]`` set to ``release_load &&   the trials with B's error answer three, three and
                           end_entries[e]``, so a ladder that has ended    one cycles before A's last result. The three
@@ -994,9 +997,8 @@ cycle of each of A's three and B's two held releases, and in each such
 trial the port showed the stale release in that cycle and the held one a
 cycle later, with the job's later releases one cycle later too. A meeting
 is counted only when the job's releases due before it came in their
-measured cycles. The fault of ``bal_recovery_release.sv`` loses a held
-release that meets a stale one, but it has not been run against the swept
-trials, so the table still gives the result of the earlier form.
+measured cycles. The fault of ``bal_recovery_release.sv``, which loses a held
+release that meets a stale one, fails the swept trials (table above).
 
 With seed 7 the six tests lengthened the run from 284,695 to 293,713 cycles
 in the small build, and ``make test TEST=host SEED=7`` passed on both
