@@ -59,7 +59,10 @@ reads and writes. A read with SLVERR returns random data, and a write with
 SLVERR changes nothing. A test can also hold back the read data of an
 address range. A burst whose next beat lies in the range is not answered
 until the range is released, and the later bursts of its ID wait behind it,
-while other IDs go on.
+while other IDs go on. The write responses of another address range can be
+delayed by a given number of cycles. For up to two address ranges each way,
+the model notes the first address handshake, the beats handed over, the
+first SLVERR beat or response and the latest write response.
 
 Write data is committed to memory when its write response is handed over,
 not when it arrives. A completion record that is issued before the responses
@@ -717,6 +720,15 @@ abort_attempt_end       ABORT written in the last cycles of a RECOVER job's rung
                         their tests
 slverr_encode_output    an ENCODE job whose output write is answered SLVERR, then the next ENCODE
                         job, described under Ordering rows and their tests
+abort_finish_sweep      ABORT moved one cycle a trial over the last source beat and over the
+                        first output write of a DECODE_HARD and an ENCODE job, described under
+                        Ordering rows and their tests
+abort_error_meet        ABORT moved one cycle a trial over an SLVERR on the source and on the
+                        output of a DECODE_HARD and an ENCODE job, described under Ordering rows
+                        and their tests
+units_finish_together   the records of the core and the encoder, and in the large build of two
+                        cores, due at the completion writer in one cycle or adjacent cycles,
+                        described under Ordering rows and their tests
 ======================  =========================================================================
 
 Corner cases
@@ -809,7 +821,12 @@ counts whether such a cycle occurred.
 ==================================  ===========================================================================
 Row                                 Tests and what they check
 ==================================  ===========================================================================
-abort and a job finishing           ``abort_decode``: aborts while loading, decoding and encoding complete
+abort and a job finishing           ``abort_finish_sweep``: the abort response moved over the last source
+                                    beat and the handshake over the first output write, one cycle a trial,
+                                    for DECODE_HARD and ENCODE. ABORTED when the response came first, the
+                                    model's record when the output write came first, either in between,
+                                    and no output write from an ABORTED job.
+                                    ``abort_decode``: aborts while loading, decoding and encoding complete
                                     ABORTED with the destination untouched, and the next jobs of the unit
                                     match the model. ``abort_full_ring``: aborts of jobs whose records
                                     wait on a full completion ring are ignored, and their records are the
@@ -821,7 +838,10 @@ abort and an AXI error of one job   ``abort_slverr_decode`` and ``abort_slverr_r
                                     orders for a job in a core (section Abort meeting a load error).
                                     ``abort_slverr_encode``: AXI_ERROR for an ENCODE job aborted before its
                                     first SLVERR beat, between an SLVERR burst and its last source beat, and
-                                    after its last source beat
+                                    after its last source beat. ``abort_error_meet``: the abort handshake
+                                    moved one cycle a trial over an SLVERR on the first source beat and on
+                                    the first output write response of DECODE_HARD and ENCODE jobs, and
+                                    AXI_ERROR in every trial with an error response
 abort and a re-read response        ``recover_abort``: aborts while a ladder waits on rung 0's read, and on
                                     rung 1's read after rung 0's answer was taken. Each late answer is
                                     counted in RR_STALE, and every buffer is released by the end of the
@@ -833,7 +853,11 @@ abort and a re-read response        ``recover_abort``: aborts while a ladder wai
 abort and a re-read error or        ``recover_abort_error``: the four orders, described below. Host
 timeout                             ``recover abort decided``: an abort after a re-read error, while the
                                     failure waits for a record slot, leaves the failure's record
-two units finishing together        every subsystem test holds each tag to exactly one record. ``unaligned``,
+two units finishing together        ``units_finish_together``: the records of the core and the encoder, and
+                                    in the large build of two cores, due at the completion writer from 3
+                                    cycles apart in one order to 3 in the other, one record per job that
+                                    matches the model. Every subsystem test holds each tag to exactly one
+                                    record. ``unaligned``,
                                     ``backpressure``, ``slverr_read``, ``slverr_write``, ``reset_traffic``
                                     and ``decode_soft`` run ENCODE and decode jobs side by side, and
                                     ``dual_core`` runs both cores of the large build. Host ``traffic``
@@ -1082,6 +1106,97 @@ through an abort and before ``abort_slverr_encode`` took its three points.
 It reported 41 tests passed and ``abort_slverr_encode`` failing as a known
 issue in its error-first rounds, with 686 records checked and a largest
 ladder bound ratio of 0.1681 (``recover_timeouts``).
+
+Three more tests drive the rows of an abort and a job finishing, an abort
+and an AXI error of one job, and two units finishing together to their
+meeting cycles. They run on the dc 12, Z 16 shortened code, whose jobs are
+short, and decode codewords, which the model decodes OK in one iteration.
+The memory answers every burst 16 cycles after its address or its last W
+beat. Each job is placed through a doorbell that the bench writes on the
+AXI4-Lite channels, noting its handshake cycle. A lone job first gives the
+cycles from that handshake to the port event that the test aims at, and the
+trials are then placed around it. Every trial is judged by the cycles that
+the memory model saw at the ports, and a test fails when a case that it
+aims at is never reached. A job's first output write can come at another
+cycle from job to job, by up to 61 cycles for the core and 7 for the encoder
+in the small build. So when ``abort_finish_sweep`` or
+``units_finish_together`` has missed a case after its sweep, it aims up to 6
+more trials (12 in the full form) at it, using the latest cycle seen.
+
+``abort_finish_sweep`` moves the ABORT write one cycle a trial. The first
+sweep places its response from 3 cycles before the job's last source beat
+to 3 cycles after it, and the second places its handshake from 3 cycles
+before the first output write to 3 cycles after it (6 cycles each way in the
+full form). The record must be ABORTED when the abort response came before
+the last source beat, and the model's when the first output write came
+before the abort handshake. In between either is allowed, and an ABORTED job
+must have made no output write. The test also fails when a first output
+write comes before the last source beat, because rules 2 and 3 of section
+Abort at the ports would then both apply. For each opcode it needs trials
+with the abort response 1 or 2 cycles before the last source beat, at it or
+1 cycle after it, and with the handshake at the first output write or 1
+cycle before it and 1 or 2 cycles after it.
+
+``abort_error_meet`` arms SLVERR on the first byte of the job's source or
+of its output, so that the first source beat or the first output write
+response is an error response. A lone job gives the cycle of that response,
+and ABORT is then written with its handshake from 9 cycles before it to 3
+after it for a source error (12 and 6 in the full form), and from 3 before
+to 3 after for an output error (6 in the full form). Every trial with an
+error response must end AXI_ERROR, and a trial without one is held to the
+rules of ``abort_finish_sweep``. For each opcode and error the test needs a
+trial with the error response before the abort handshake and one at or
+after it. For a source error it also needs one with the error response
+between the handshake and the abort response, and one with it after the
+abort response, while the job's issued reads drained.
+
+``units_finish_together`` cannot see a record reach the completion writer.
+The ports show each job's last data write response and the write address of
+the burst that carries its record, and a lone job gives the cycles between
+the two, 17 for a core and 14 for the encoder in both builds. A record is
+taken as due at the writer that many cycles after its job's last response.
+One job is placed through its doorbell. The source reads of the other job
+were issued earlier and are held by the memory model, which lets them go a
+chosen number of cycles before or after that doorbell and answers that job's
+output writes 64 cycles later than the other's. Their output bursts are then
+far apart when their last responses come together, so neither job waits for
+the other on the write channel. The sweep moves the two due cycles from 3
+cycles apart in one order to 3 in the other (6 in the full form), one cycle
+a trial. The scoreboard holds each job to one record that matches the model,
+and the test needs a trial with the records due in one cycle or the held
+job's 1 cycle first, and one with them due in one cycle or the other job's 1
+cycle first. In the small build the two jobs are a DECODE_HARD on the core
+and an ENCODE on the encoder. The large build also runs two DECODE_HARD
+jobs, which must have run on different cores in some trial.
+
+=====================  =====  =====  =======  ============================================
+Test                   Build  Form   Cycles   Cases reached
+=====================  =====  =====  =======  ============================================
+abort_finish_sweep     small  short  14,363   every case of both opcodes in 2 trials
+abort_finish_sweep     small  full   24,850   every case in 1 to 3 trials
+abort_finish_sweep     large  full   15,708   every case in 1 to 3 trials
+abort_error_meet       small  short  15,988   every case, AXI_ERROR in all 44 trials
+abort_error_meet       small  full   26,486   every case, AXI_ERROR in all 68 trials
+abort_error_meet       large  full   17,344   every case, AXI_ERROR in all 68 trials
+units_finish_together  small  short  14,318   due within 1 cycle in 3 of 7 trials
+units_finish_together  small  full   23,353   due within 1 cycle in 3 of 13 trials
+units_finish_together  large  full   24,491   due within 1 cycle in 4 of 13 trials for the
+                                              core and the encoder and in 4 of 13 for two
+                                              cores
+=====================  =====  =====  =======  ============================================
+
+These runs used seed 7. The short forms also passed with seeds 1 to 6 and
+8 in the small build. On the design every trial whose abort response came up
+to 4 cycles after the last source beat (7 in the full form) ended ABORTED,
+and every trial whose abort handshake came from 3 cycles before the first
+output write on (6 in the full form) kept the model's record. No trial was
+placed between these points. Records due within one cycle of each other
+were written in one burst, in either
+order within it. With two or more cycles between them, the later record was
+written in its own burst 32 cycles after the earlier one. The three short
+forms take 44,669 cycles and 23 to 27 CPU-seconds in all on a loaded machine,
+uninstrumented, and their instrumented run in continuous integration has not
+been timed.
 
 Deliberate test bugs for the ordering tests
 """""""""""""""""""""""""""""""""""""""""""
@@ -1836,48 +1951,57 @@ implementation chapter. The RECOVER code change runs every RECOVER test's
 ladders on the nominal code with an iteration limit of 8 instead of 20, so
 each failing rung decodes for fewer iterations.
 
-=======================  ==========================================================  ========  ============
-Test                     Short form                                                  Full      Short
-=======================  ==========================================================  ========  ============
-``decode_hard_random``   16 jobs instead of 48 (96 in the large build)               95 s      28 s
-``decode_hard_nominal``  16 jobs instead of 48 (96)                                  78 s      22 s
-``unaligned``            12 jobs instead of 32                                       44 s      18 s
-``backpressure``         12 jobs instead of 28                                       50 s      20 s
-``abort_decode``         one round of each abort instead of three                    66 s      26 s
-``tag_reuse``            9 sequential and 6 shared-tag jobs instead of 24 and 12     74 s      39 s
-``reset_traffic``        12 jobs before and 4 after each reset instead of 20 and 12  74 s      40 s
-``invalid_desc``         one round of the invalid descriptors instead of two         45 s      23 s
-``mixed_dc``             8 alternating jobs per partner code instead of 24           78 s      26 s
-``parity_errors``        every parity position of the short code, and every eighth   226 s     73 s
-                         and the last two of the nominal code
-``shortened_errors``     4 jobs of multiple errors per code instead of 12            93 s      35 s
-``iteration_time``       24 frames instead of 60 (48 instead of 120)                 99 s      51 s
-``stats``                12 decodes instead of 24 (48)                               97 s      not measured
-``fer_rtl``              one frame of each point instead of three                    42 s      22 s
-``decode_soft``          two of its three rounds of read counts                      57 s      28 s
-``recover_ladder``       the RECOVER code change, and 2 late-answer ladders          377 s     153 s
-                         instead of 4
-``recover_stale``        the RECOVER code change, and 2 ladders after the reset      276 s     149 s
-                         instead of 4
-``recover_abort``        the RECOVER code change, and 2 random aborts instead        107 s     57 s
-                         of 6
-``recover_errors``       the RECOVER code change                                     86 s      52 s
-``recover_many``         the RECOVER code change                                     285 s     219 s
-``recover_mid_soft``     the RECOVER code change, and the first abort 1,000 to       not       not measured
-                         2,000 cycles after the attempt's dispatch instead of        measured
-                         2,500 to 4,000, because the large build's rung of eight
-                         iterations had ended 3,576 cycles after its dispatch
-other RECOVER tests      the RECOVER code change
-``abort_slverr_encode``  one round of each abort point instead of two                5 s       not measured
-``abort_load_overlap``   6 rounds instead of 12                                      32 s      15 s
-``recover_abort_error``  one ladder after the four instead of two                    23 s      11 s
-=======================  ==========================================================  ========  ============
+=========================  ==========================================================  ========  ============
+Test                       Short form                                                  Full      Short
+=========================  ==========================================================  ========  ============
+``decode_hard_random``     16 jobs instead of 48 (96 in the large build)               95 s      28 s
+``decode_hard_nominal``    16 jobs instead of 48 (96)                                  78 s      22 s
+``unaligned``              12 jobs instead of 32                                       44 s      18 s
+``backpressure``           12 jobs instead of 28                                       50 s      20 s
+``abort_decode``           one round of each abort instead of three                    66 s      26 s
+``tag_reuse``              9 sequential and 6 shared-tag jobs instead of 24 and 12     74 s      39 s
+``reset_traffic``          12 jobs before and 4 after each reset instead of 20 and 12  74 s      40 s
+``invalid_desc``           one round of the invalid descriptors instead of two         45 s      23 s
+``mixed_dc``               8 alternating jobs per partner code instead of 24           78 s      26 s
+``parity_errors``          every parity position of the short code, and every eighth   226 s     73 s
+                           and the last two of the nominal code
+``shortened_errors``       4 jobs of multiple errors per code instead of 12            93 s      35 s
+``iteration_time``         24 frames instead of 60 (48 instead of 120)                 99 s      51 s
+``stats``                  12 decodes instead of 24 (48)                               97 s      not measured
+``fer_rtl``                one frame of each point instead of three                    42 s      22 s
+``decode_soft``            two of its three rounds of read counts                      57 s      28 s
+``recover_ladder``         the RECOVER code change, and 2 late-answer ladders          377 s     153 s
+                           instead of 4
+``recover_stale``          the RECOVER code change, and 2 ladders after the reset      276 s     149 s
+                           instead of 4
+``recover_abort``          the RECOVER code change, and 2 random aborts instead        107 s     57 s
+                           of 6
+``recover_errors``         the RECOVER code change                                     86 s      52 s
+``recover_many``           the RECOVER code change                                     285 s     219 s
+``recover_mid_soft``       the RECOVER code change, and the first abort 1,000 to       not       not measured
+                           2,000 cycles after the attempt's dispatch instead of        measured
+                           2,500 to 4,000, because the large build's rung of eight
+                           iterations had ended 3,576 cycles after its dispatch
+other RECOVER tests        the RECOVER code change
+``abort_slverr_encode``    one round of each abort point instead of two                5 s       not measured
+``abort_load_overlap``     6 rounds instead of 12                                      32 s      15 s
+``recover_abort_error``    one ladder after the four instead of two                    23 s      11 s
+``abort_finish_sweep``     sweeps of 3 cycles each way instead of 6, and up to 6       12 s      7 s
+                           more trials instead of 12
+``abort_error_meet``       source errors from 9 cycles before to 3 after instead of    14 s      9 s
+                           12 and 6, output errors 3 cycles each way instead of 6
+``units_finish_together``  3 cycles each way instead of 6, and up to 6 more trials     10 s      8 s
+                           instead of 12
+=========================  ==========================================================  ========  ============
 
 The rows of ``abort_load_overlap`` and ``recover_abort_error`` were measured
 on this revision, beside a build. They take 47,649 and 41,525 cycles in the
 full form and 23,960 and 20,718 in the short form. ``abort_slverr_encode``
 with its three abort points takes 13,123 cycles in the full form, measured
 beside the layout runs, and its short form has not been measured.
+The last three rows were measured on this revision, two runs at a time on a
+loaded machine, and their cycles are given in section Ordering rows and
+their tests.
 
 A RECOVER test draws each page through the ladder model and keeps it only
 when the model's ladder ends at the wanted rung with the wanted status. The

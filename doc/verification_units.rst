@@ -676,15 +676,18 @@ read them as follows:
   tail only for bursts offered by the effect cycle. In the design the new tail
   was first used by a burst offered five cycles after the handshake.
 
-Three rows of the Ordering table are still not driven to their meeting
-cycle by any test. An abort and a job finishing is checked by the subsystem
-tests at the states of the job (loading, decoding, writing output, record
-waiting), not at its last source beat or first output write, and the host
-``abort`` test places its aborts at random. An abort and an AXI error of one
-job is checked at three points of the source read, which the rule allows in
-any order. Two units finishing together is checked by every test holding
-each tag to one record, with the results of the cores and the encoder at
-random cycles, never aimed at one cycle.
+Three rows of the Ordering table are driven to their meeting cycles by
+subsystem tests at the subsystem ports (Verification chapter, section
+Ordering rows and their tests). ``abort_finish_sweep`` moves the abort one
+cycle a trial over a DECODE_HARD or ENCODE job's last source beat and its
+first output write, and requires ABORTED before the last source beat and the
+model's record after the first output write. ``abort_error_meet`` moves it
+over an error response on the job's first source beat and first output
+write response, and requires AXI_ERROR whenever an error response was given.
+``units_finish_together`` brings the records of the core and the encoder,
+and of two cores in the large build, to the completion writer in one cycle
+or adjacent cycles in both orders, with one record per job that matches the
+model. The host ``abort`` test places its aborts at random.
 
 The interface specification (Recovery ladder, section Re-read port) lowers
 ``rr_rsp_ready`` while 14 or more addresses wait in the release queue of 16.

@@ -154,7 +154,8 @@ module bal_tb_axi_mem
         write_burst_t done;
         done = write_wait.pop_front();
         done.ready_cycle = longint'(cycle) + longint'(between(mem_cfg.write_latency_min,
-                                                                mem_cfg.write_latency_max));
+                                                                mem_cfg.write_latency_max)) +
+            longint'(write_delay_of(done.addr, burst_end(done.addr, done.len)));
         write_done.push_back(done);
       end
     end
@@ -233,6 +234,12 @@ module bal_tb_axi_mem
         if (m_axi_awaddr[4:0] != 0) cover_hit("axi write unaligned start");
         if (m_axi_awlen == 8'd15) cover_hit("axi write 16 beats");
         if (write_wait.size() + write_done.size() >= 8) cover_hit("axi 8 or more writes outstanding");
+        for (int w = 0; w < WATCHES; w++) begin
+          if (write_watch_hit(w, m_axi_awaddr, burst_end(m_axi_awaddr, int'(m_axi_awlen)))) begin
+            if (write_watch_first_issue[w] < 0) write_watch_first_issue[w] = longint'(cycle);
+            write_watch_issued[w]++;
+          end
+        end
         tb_mem_write_issue(m_axi_awaddr, int'(m_axi_awlen));
         write_wait.push_back(burst);
       end
@@ -254,6 +261,8 @@ module bal_tb_axi_mem
           for (int w = 0; w < WATCHES; w++) begin
             if (watch_hit(w, read_queue[index].addr, burst_end(read_queue[index].addr, read_queue[index].len))) begin
               watch_last_beat[w] = longint'(cycle);
+              watch_beats[w]++;
+              if (m_axi_rresp == RESP_SLVERR && watch_first_error[w] < 0) watch_first_error[w] = longint'(cycle);
               if (read_queue[index].beat == read_queue[index].len) watch_done[w]++;
             end
           end
@@ -287,6 +296,12 @@ module bal_tb_axi_mem
         write_burst_t burst;
         burst = write_done[write_current];
         write_done.delete(write_current);
+        for (int w = 0; w < WATCHES; w++) begin
+          if (write_watch_hit(w, burst.addr, burst_end(burst.addr, burst.len))) begin
+            write_watch_last_response[w] = longint'(cycle);
+            if (burst.error && write_watch_first_error[w] < 0) write_watch_first_error[w] = longint'(cycle);
+          end
+        end
         if (tb_mem_stage_close(burst.stage, burst.error ? 0 : 1, burst.aw_cycle, longint'(cycle)) > 0)
           last_cq_b_cycle = cycle;
       end

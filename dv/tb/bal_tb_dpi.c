@@ -73,6 +73,7 @@ typedef struct {
     int accept;
     int64_t bind_order;
     int64_t record_addr;
+    int64_t record_issue;
     int core;
     int64_t dispatch_cycle;
     uint8_t *sent;
@@ -459,6 +460,7 @@ static void check_record_order(uint64_t addr, int64_t aw_cycle)
     }
     best->recorded = 1;
     best->record_addr = (int64_t)addr;
+    best->record_issue = aw_cycle;
 }
 
 int tb_mem_stage_close(int handle, int commit, long long aw_cycle, long long b_cycle)
@@ -992,6 +994,7 @@ static job_t *job_new(int kind, int code, int slot)
     job->last_data_b_cycle = -1;
     job->ring = -1;
     job->record_addr = -1;
+    job->record_issue = -1;
     job->core = -1;
     job->dispatch_cycle = -1;
     return job;
@@ -1366,6 +1369,18 @@ void tb_job_bind_ring(int handle, int ring, int accept)
 long long tb_job_record_addr(int handle)
 {
     return (long long)jobs[handle].record_addr;
+}
+
+/* Cycle of the write address handshake of the burst that carried the record */
+long long tb_job_record_issue(int handle)
+{
+    return (long long)jobs[handle].record_issue;
+}
+
+/* Cycle of the latest write response to the job's destination */
+long long tb_job_last_response(int handle)
+{
+    return (long long)jobs[handle].last_data_b_cycle;
 }
 
 /* A core took the job whose destination is dst. A RECOVER job goes to a core

@@ -80,6 +80,8 @@ package bal_tb_pkg;
   import "DPI-C" function void tb_job_bind(input int handle, input int tag);
   import "DPI-C" function void tb_job_bind_ring(input int handle, input int ring, input int accept);
   import "DPI-C" function longint tb_job_record_addr(input int handle);
+  import "DPI-C" function longint tb_job_record_issue(input int handle);
+  import "DPI-C" function longint tb_job_last_response(input int handle);
   import "DPI-C" function void tb_job_dispatched(input longint dst, input int core, input longint cycle);
   import "DPI-C" function int tb_job_core(input int handle);
   import "DPI-C" function longint tb_job_dispatch_cycle(input int handle);
@@ -143,6 +145,12 @@ package bal_tb_pkg;
   longint unsigned read_hold_hi;
   int unsigned reads_held;
 
+  // Extra write response latency of bursts into one address range, inclusive
+  // low and exclusive high
+  longint unsigned write_delay_lo;
+  longint unsigned write_delay_hi;
+  int unsigned write_delay_cycles;
+
   // Read bursts of watched address ranges, inclusive low and exclusive high:
   // bursts answered in full, the cycle of the first address handshake and of
   // the last beat handed over
@@ -153,6 +161,20 @@ package bal_tb_pkg;
   int unsigned watch_done[WATCHES];
   longint watch_first_issue[WATCHES];
   longint watch_last_beat[WATCHES];
+
+  // Beats handed over from watched bursts, and the first of them answered SLVERR
+  int unsigned watch_beats[WATCHES];
+  longint watch_first_error[WATCHES];
+
+  // Write bursts of watched address ranges, inclusive low and exclusive high:
+  // the first address handshake, the latest write response and the first
+  // error response
+  longint unsigned write_watch_lo[WATCHES];
+  longint unsigned write_watch_hi[WATCHES];
+  int unsigned write_watch_issued[WATCHES];
+  longint write_watch_first_issue[WATCHES];
+  longint write_watch_last_response[WATCHES];
+  longint write_watch_first_error[WATCHES];
 
   // Shared run state
   longint unsigned cycle;
@@ -291,6 +313,31 @@ package bal_tb_pkg;
     watch_done[index] = 0;
     watch_first_issue[index] = -1;
     watch_last_beat[index] = -1;
+    watch_beats[index] = 0;
+    watch_first_error[index] = -1;
+  endfunction
+
+  function automatic void watch_writes(int index, longint unsigned lo, longint unsigned bytes);
+    write_watch_lo[index] = lo;
+    write_watch_hi[index] = lo + bytes;
+    write_watch_issued[index] = 0;
+    write_watch_first_issue[index] = -1;
+    write_watch_last_response[index] = -1;
+    write_watch_first_error[index] = -1;
+  endfunction
+
+  function automatic bit write_watch_hit(int index, longint unsigned lo, longint unsigned hi);
+    return lo < write_watch_hi[index] && write_watch_lo[index] < hi;
+  endfunction
+
+  function automatic void delay_writes(longint unsigned lo, longint unsigned bytes, int unsigned cycles);
+    write_delay_lo = lo;
+    write_delay_hi = lo + bytes;
+    write_delay_cycles = cycles;
+  endfunction
+
+  function automatic int unsigned write_delay_of(longint unsigned lo, longint unsigned hi);
+    return (lo < write_delay_hi && write_delay_lo < hi) ? write_delay_cycles : 0;
   endfunction
 
   function automatic bit watch_hit(int index, longint unsigned lo, longint unsigned hi);

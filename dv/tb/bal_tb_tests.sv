@@ -82,6 +82,9 @@ package bal_tb_tests_pkg;
         "slverr_output": test_slverr_output();
         "slverr_encode_output": test_slverr_encode_output();
         "halt_bursts": test_halt_bursts();
+        "abort_finish_sweep": test_abort_finish_sweep();
+        "abort_error_meet": test_abort_error_meet();
+        "units_finish_together": test_units_finish_together();
         default: known = 0;
       endcase
     endtask
@@ -2244,13 +2247,14 @@ package bal_tb_tests_pkg;
     // Write a register straight on the AXI4-Lite channels and return the cycle in which both the
     // address and the data have been taken, and the first cycle of the response. The completion
     // loop's accesses wait on the write lock
-    task automatic timed_reg_write(string name, int data, output longint handshake, output longint response);
+    task automatic timed_reg_write(string name, int data, output longint handshake, output longint response,
+                                   input int index = 0);
       bit address_taken;
       bit data_taken;
       axil.write_lock.get(1);
       @(vif.cb);
       vif.awvalid <= 1;
-      vif.awaddr  <= 16'(reg_addr(name));
+      vif.awaddr  <= 16'(reg_addr(name, index));
       vif.awprot  <= 3'b000;
       vif.wvalid  <= 1;
       vif.wdata   <= data;
@@ -2373,6 +2377,581 @@ package bal_tb_tests_pkg;
       $display("[%0d] halt bursts: %0d of %0d trials had the first read address of a frame load from four cycles before the handshake to the cycle after the effect cycle, %0d in the effect cycle or the one after",
                cycle, flowing, trials, reached);
       if (flowing == 0) fail("no trial had a frame load's first read address near the HALT write");
+      check_quiet();
+    endtask
+
+    // ------------------------------------------------------------------
+    // Aborts, errors and finishing units driven to their meeting cycles
+
+    localparam int PLACE_NONE = 0;
+    localparam int PLACE_SOURCE = 1;
+    localparam int PLACE_OUTPUT = 2;
+    localparam int MEET_LATENCY = 16;
+
+    // Port cycles of one timed job, -1 for an event that did not occur
+    typedef struct {
+      longint doorbell;
+      longint handshake;
+      longint response;
+      longint last_beat;
+      longint first_write;
+      longint read_error;
+      longint write_error;
+      int     status;
+      int     expected;
+      int     records;
+    } meet_trial_t;
+
+    int meet_lead;
+
+    // Fixed memory timing, so a job runs to the same cycle in every trial
+    task automatic meet_start(output int code);
+      int codes[$];
+      mem_fast();
+      mem_cfg.read_latency_min = MEET_LATENCY;
+      mem_cfg.read_latency_max = MEET_LATENCY;
+      mem_cfg.write_latency_min = MEET_LATENCY;
+      mem_cfg.write_latency_max = MEET_LATENCY;
+      clear_errors();
+      release_reads();
+      code = tb_code_find("dc12_z16_short");
+      if (code < 0) begin
+        fail("the test codes hold no dc12_z16_short code");
+        code = nominal;
+      end
+      codes = '{code};
+      start(default_setup(), codes);
+      meet_lead = 2;
+    endtask
+
+    // A codeword, which the model decodes OK in one iteration, keeps a decode trial short
+    function automatic int meet_decode(int code);
+      int handle;
+      handle = make_decode(code, 0, 32, 32);
+      if (tb_job_expect_status(handle) != STATUS_OK || tb_job_expect_iterations(handle) != 1)
+        fail($sformatf("a codeword decodes with status %0d in %0d iterations in the model",
+                       tb_job_expect_status(handle), tb_job_expect_iterations(handle)));
+      return handle;
+    endfunction
+
+    function automatic string unit_name(bit encode);
+      return encode ? "ENCODE" : "DECODE_HARD";
+    endfunction
+
+    // Place one job through a doorbell written on the AXI4-Lite channels, and
+    // write ABORT so that its handshake comes aim cycles after the doorbell's
+    // (no ABORT when aim is negative). An SLVERR can be armed on the first
+    // byte of the source or of the output.
+    task automatic meet_trial(int code, bit encode, int place, longint aim, output meet_trial_t trial);
+      int handle;
+      int accept;
+      int beats;
+      int tag;
+      longint source;
+      longint start;
+      longint doorbell_response;
+      handle = encode ? tb_job_encode(code, slot_of(code), 32, 32) : meet_decode(code);
+      source = tb_job_src(handle);
+      beats = int'(((source + longint'(tb_job_src_bytes(handle)) + 31) >> 5) - (source >> 5));
+      clear_errors();
+      if (place == PLACE_SOURCE) set_read_error(0, source, 1);
+      if (place == PLACE_OUTPUT) set_write_error(0, tb_job_dst(handle), 1);
+      watch_reads(0, source, tb_job_src_bytes(handle));
+      watch_writes(0, tb_job_dst(handle), tb_job_dst_bytes(handle));
+      trial.expected = place == PLACE_NONE ? tb_job_expect_status(handle) : STATUS_AXI_ERROR;
+      accept = (1 << trial.expected) | (aim >= 0 ? 1 << STATUS_ABORTED : 0);
+      submit_job(0, handle, code, encode, accept, 0);
+      tag = next_tag;
+      watch_tag = tag;
+      watch_count = 0;
+
+      // Ring the doorbell, then write ABORT at its aimed cycle
+      timed_reg_write("SQ_TAIL", sq_tail[0], trial.doorbell, doorbell_response, 0);
+      bound_start(0);
+      trial.handshake = -1;
+      trial.response = -1;
+      if (aim >= 0) begin
+        while (longint'(cycle) + longint'(meet_lead) < trial.doorbell + aim) @(vif.cb);
+        start = longint'(cycle);
+        timed_reg_write("ABORT", tag, trial.handshake, trial.response);
+        if (trial.handshake > start) meet_lead = int'(trial.handshake - start);
+      end
+      wait_outstanding_bounded(40000, "timed job");
+
+      // Collect the port cycles
+      trial.last_beat = watch_beats[0] >= beats ? watch_last_beat[0] : -1;
+      trial.first_write = write_watch_first_issue[0];
+      trial.read_error = watch_first_error[0];
+      trial.write_error = write_watch_first_error[0];
+      trial.status = watch_record.status;
+      trial.records = watch_count;
+      watch_tag = -1;
+      clear_errors();
+    endtask
+
+    // Shift a cycle to the doorbell of its trial, keeping -1 for none
+    function automatic string meet_at(longint event_cycle, longint doorbell);
+      return event_cycle < 0 ? "none" : $sformatf("%0d", event_cycle - doorbell);
+    endfunction
+
+    function automatic void meet_show(meet_trial_t t, string label);
+      $display("[%0d] %s: from the doorbell, abort handshake %s, response %s, last source beat %s, first output write %s, SLVERR beat %s, SLVERR response %s; status %0d",
+               cycle, label, meet_at(t.handshake, t.doorbell), meet_at(t.response, t.doorbell),
+               meet_at(t.last_beat, t.doorbell), meet_at(t.first_write, t.doorbell),
+               meet_at(t.read_error, t.doorbell), meet_at(t.write_error, t.doorbell), t.status);
+      $fflush();
+    endfunction
+
+    // Hold a trial to the rules of the interface specification (Abort at the ports)
+    function automatic void meet_judge(meet_trial_t t, string label);
+      longint error;
+      error = t.read_error >= 0 ? t.read_error : t.write_error;
+      if (t.records != 1) begin
+        fail($sformatf("%s: %0d records, expected 1", label, t.records));
+        return;
+      end
+
+      // Rules 2 and 3 hold together only when the output follows the source
+      if (t.first_write >= 0 && t.last_beat >= 0 && t.first_write < t.last_beat)
+        fail($sformatf("%s: first output write at cycle %0d, before the last source beat at %0d", label,
+                       t.first_write, t.last_beat));
+
+      if (error >= 0) begin
+        if (t.status != STATUS_AXI_ERROR)
+          fail($sformatf("%s: status %0d after an error response at cycle %0d, expected AXI_ERROR", label, t.status,
+                         error));
+      end else if (t.handshake < 0) begin
+        if (t.status != t.expected)
+          fail($sformatf("%s: status %0d without an abort, expected %0d", label, t.status, t.expected));
+      end else if (t.last_beat < 0 || t.response < t.last_beat) begin
+        if (t.status != STATUS_ABORTED)
+          fail($sformatf("%s: status %0d with the abort response at cycle %0d, before the last source beat at %s, expected ABORTED",
+                         label, t.status, t.response, t.last_beat < 0 ? "none" : $sformatf("%0d", t.last_beat)));
+      end else if (t.first_write >= 0 && t.first_write < t.handshake) begin
+        if (t.status != t.expected)
+          fail($sformatf("%s: status %0d with the first output write at cycle %0d, before the abort handshake at %0d, expected %0d",
+                         label, t.status, t.first_write, t.handshake, t.expected));
+      end else if (t.status != STATUS_ABORTED && t.status != t.expected) begin
+        fail($sformatf("%s: status %0d between the last source beat and the first output write, expected ABORTED or %0d",
+                       label, t.status, t.expected));
+      end
+      if (t.status == STATUS_ABORTED && t.first_write >= 0)
+        fail($sformatf("%s: ABORTED after an output write at cycle %0d", label, t.first_write));
+    endfunction
+
+    // The abort swept over the last source beat of a job and over its first
+    // output write. The first sweep moves the abort response from span cycles
+    // before the last source beat to span cycles after it, and the second the
+    // handshake over the first output write, for DECODE_HARD and ENCODE.
+    localparam int FINISH_BEFORE_LAST = 0;
+    localparam int FINISH_AT_LAST = 1;
+    localparam int FINISH_BEFORE_WRITE = 2;
+    localparam int FINISH_AFTER_WRITE = 3;
+
+    function automatic string finish_case(int index);
+      case (index)
+        FINISH_BEFORE_LAST: return "abort response 1 or 2 cycles before the last source beat";
+        FINISH_AT_LAST: return "abort response at the last source beat or 1 cycle after it";
+        FINISH_BEFORE_WRITE: return "abort handshake at the first output write or 1 cycle before it";
+        default: return "abort handshake 1 or 2 cycles after the first output write";
+      endcase
+    endfunction
+
+    task automatic test_abort_finish_sweep();
+      int code;
+      int span;
+      meet_start(code);
+      span = count_of(6, 3);
+      for (int encode = 0; encode < 2; encode++) begin
+        meet_trial_t lone;
+        longint to_last;
+        longint to_write;
+        longint latest_write;
+        longint latency;
+        int hits[4];
+        int aborted;
+        int moved;
+        int trials;
+        string unit;
+        unit = unit_name(encode);
+        hits = '{0, 0, 0, 0};
+        aborted = 0;
+        moved = 0;
+        trials = 0;
+
+        // Measure the job alone
+        meet_trial(code, encode, PLACE_NONE, -1, lone);
+        meet_show(lone, {unit, " alone"});
+        meet_judge(lone, {unit, " alone"});
+        if (lone.last_beat < 0 || lone.first_write < 0) begin
+          fail($sformatf("%s alone: no last source beat or no output write seen", unit));
+          continue;
+        end
+        to_last = lone.last_beat - lone.doorbell;
+        to_write = lone.first_write - lone.doorbell;
+        latest_write = to_write;
+        latency = 4;
+
+        // Step the abort over each event, then aim again at a case not yet reached
+        for (int sweep = 0; sweep < 2; sweep++) begin
+          longint aims[$];
+          int retries;
+          for (int step = -span; step <= span; step++) aims.push_back(sweep == 0 ? to_last - latency + step : to_write + step);
+          retries = 0;
+          while (aims.size() > 0) begin
+            meet_trial_t t;
+            longint aim;
+            longint write;
+            string label;
+            aim = aims.pop_front();
+            label = $sformatf("%s, %s sweep, aimed %0d cycles from it", unit, sweep == 0 ? "last beat" : "first write",
+                              sweep == 0 ? aim + latency - to_last : aim - to_write);
+            meet_trial(code, encode, PLACE_NONE, aim, t);
+            meet_show(t, label);
+            meet_judge(t, label);
+            trials++;
+            if (t.response > t.handshake) latency = t.response - t.handshake;
+            if (t.status == STATUS_ABORTED) aborted++;
+
+            // An aborted job shows no output write, so its cycle is taken from the lone job
+            write = t.first_write >= 0 ? t.first_write : t.doorbell + to_write;
+            if (t.first_write >= 0 && t.first_write - t.doorbell != to_write) moved++;
+            if (t.first_write >= 0) latest_write = t.first_write - t.doorbell;
+            if (t.last_beat >= 0 && t.response < t.last_beat && t.response >= t.last_beat - 2)
+              hits[FINISH_BEFORE_LAST]++;
+            if (t.last_beat >= 0 && t.response >= t.last_beat && t.response <= t.last_beat + 1) hits[FINISH_AT_LAST]++;
+            if (t.handshake >= write - 1 && t.handshake <= write) hits[FINISH_BEFORE_WRITE]++;
+            if (t.handshake > write && t.handshake <= write + 2) hits[FINISH_AFTER_WRITE]++;
+
+            // The output can start at another cycle from job to job, so a
+            // missed case gets more trials, aimed at the latest output seen
+            if (aims.size() == 0 && retries < 2 * span) begin
+              retries++;
+              if (sweep == 0 && hits[FINISH_BEFORE_LAST] == 0) aims.push_back(to_last - latency - 1);
+              else if (sweep == 0 && hits[FINISH_AT_LAST] == 0) aims.push_back(to_last - latency);
+              else if (sweep == 1 && hits[FINISH_BEFORE_WRITE] == 0) aims.push_back(latest_write);
+              else if (sweep == 1 && hits[FINISH_AFTER_WRITE] == 0) aims.push_back(latest_write + 1);
+            end
+          end
+        end
+
+        $display("[%0d] %s: last source beat %0d and first output write %0d cycles after the doorbell alone, %0d of %0d trials ABORTED, %0d with the first output write at another cycle",
+                 cycle, unit, to_last, to_write, aborted, trials, moved);
+        for (int h = 0; h < 4; h++) begin
+          $display("[%0d] %s: %0d trials with the %s", cycle, unit, hits[h], finish_case(h));
+          if (hits[h] == 0) fail($sformatf("%s: no trial with the %s", unit, finish_case(h)));
+          else cover_hit($sformatf("%s %s", unit, finish_case(h)));
+        end
+        $fflush();
+      end
+      check_quiet();
+    endtask
+
+    // The abort swept over an error response of the job, on its source (first
+    // source beat) and on its output (first write response). Every trial with
+    // an error response must end AXI_ERROR.
+    localparam int ERROR_AFTER_RESPONSE = 0;
+    localparam int ERROR_IN_WRITE = 1;
+    localparam int ERROR_BEFORE_HANDSHAKE = 2;
+    localparam int ERROR_NONE = 3;
+
+    function automatic string error_case(int index);
+      case (index)
+        ERROR_AFTER_RESPONSE: return "error response after the abort response";
+        ERROR_IN_WRITE: return "error response from the abort handshake to its response";
+        ERROR_BEFORE_HANDSHAKE: return "error response before the abort handshake";
+        default: return "no error response";
+      endcase
+    endfunction
+
+    task automatic test_abort_error_meet();
+      int code;
+      int span;
+      meet_start(code);
+      span = count_of(6, 3);
+      for (int encode = 0; encode < 2; encode++) begin
+        for (int place = PLACE_SOURCE; place <= PLACE_OUTPUT; place++) begin
+          meet_trial_t lone;
+          longint to_error;
+          int hits[4];
+          int first;
+          string label;
+          label = $sformatf("%s with an SLVERR on its %s", unit_name(encode), place == PLACE_SOURCE ? "source" : "output");
+          hits = '{0, 0, 0, 0};
+
+          // Measure the error response without an abort
+          meet_trial(code, encode, place, -1, lone);
+          meet_show(lone, {label, ", alone"});
+          meet_judge(lone, {label, ", alone"});
+          to_error = place == PLACE_SOURCE ? lone.read_error : lone.write_error;
+          if (to_error < 0) begin
+            fail($sformatf("%s: no error response given", label));
+            continue;
+          end
+          to_error -= lone.doorbell;
+
+          // A source error must also be reached after the abort response, while the reads drain
+          first = place == PLACE_SOURCE ? -span - 6 : -span;
+          for (int step = first; step <= span; step++) begin
+            meet_trial_t t;
+            longint error;
+            string name;
+            name = $sformatf("%s, step %0d", label, step);
+            meet_trial(code, encode, place, to_error + step, t);
+            meet_show(t, name);
+            meet_judge(t, name);
+            error = place == PLACE_SOURCE ? t.read_error : t.write_error;
+            if (error < 0) hits[ERROR_NONE]++;
+            else if (error < t.handshake) hits[ERROR_BEFORE_HANDSHAKE]++;
+            else if (error <= t.response) hits[ERROR_IN_WRITE]++;
+            else hits[ERROR_AFTER_RESPONSE]++;
+          end
+
+          for (int h = 0; h < 4; h++) $display("[%0d] %s: %0d trials with the %s", cycle, label, hits[h], error_case(h));
+          $fflush();
+          if (hits[ERROR_BEFORE_HANDSHAKE] == 0) fail($sformatf("%s: no trial with the %s", label, error_case(ERROR_BEFORE_HANDSHAKE)));
+          if (hits[ERROR_IN_WRITE] + hits[ERROR_AFTER_RESPONSE] == 0)
+            fail($sformatf("%s: no trial with the error response at or after the abort handshake", label));
+          if (place == PLACE_SOURCE) begin
+            if (hits[ERROR_IN_WRITE] == 0) fail($sformatf("%s: no trial with the %s", label, error_case(ERROR_IN_WRITE)));
+            if (hits[ERROR_AFTER_RESPONSE] == 0)
+              fail($sformatf("%s: no trial with the %s", label, error_case(ERROR_AFTER_RESPONSE)));
+          end
+          for (int h = 0; h < 3; h++) if (hits[h] != 0) cover_hit($sformatf("%s, %s", label, error_case(h)));
+        end
+      end
+      check_quiet();
+    endtask
+
+    // Two units finishing together. One job is placed through a timed doorbell
+    // on ring 0. The other job's source reads, issued earlier from ring 1, are
+    // held and let go a chosen number of cycles before or after that doorbell.
+    // Its output is answered UNIT_DELAY cycles later than the other's, so that
+    // the two jobs' write bursts are far apart when their last write responses
+    // come together, and neither job's bursts wait for the other's.
+    localparam int UNIT_NONE = -1;
+    localparam int UNIT_CORE = 0;
+    localparam int UNIT_ENCODER = 1;
+    localparam int UNIT_DELAY = 64;
+
+    typedef struct {
+      longint doorbell;
+      longint released;
+      longint free_last;
+      longint held_last;
+      longint free_record;
+      longint held_record;
+      longint free_entry;
+      longint held_entry;
+      int     free_core;
+      int     held_core;
+    } pair_trial_t;
+
+    function automatic int pair_job(int code, int kind);
+      return kind == UNIT_ENCODER ? tb_job_encode(code, slot_of(code), 32, 32) : meet_decode(code);
+    endfunction
+
+    // Let the held reads go from the next edge on
+    task automatic pair_release(output longint released);
+      released = longint'(cycle);
+      @(negedge vif.clk);
+      release_reads();
+    endtask
+
+    task automatic pair_trial(int code, int free_kind, int held_kind, longint offset, output pair_trial_t t);
+      int free_handle;
+      int held_handle;
+      int seen;
+      int jobs;
+      longint start;
+      longint response;
+      free_handle = -1;
+      held_handle = -1;
+      seen = records_seen;
+      jobs = 0;
+      if (free_kind != UNIT_NONE) jobs++;
+      if (held_kind != UNIT_NONE) jobs++;
+
+      // Issue the held job's reads and keep their data back
+      if (held_kind != UNIT_NONE) begin
+        held_handle = pair_job(code, held_kind);
+        hold_reads(tb_job_src(held_handle), tb_job_src_bytes(held_handle));
+        delay_writes(tb_job_dst(held_handle), tb_job_dst_bytes(held_handle), UNIT_DELAY);
+        submit_job(1, held_handle, code, held_kind == UNIT_ENCODER, 0);
+        for (int i = 0; i < 20000 && reads_held == 0; i++) @(vif.cb);
+        if (reads_held == 0) fail("the held job issued no read");
+        wait_cycles(64);
+      end
+
+      // Ring the other job's doorbell and let the held reads go, offset cycles apart
+      if (free_kind != UNIT_NONE) begin
+        free_handle = pair_job(code, free_kind);
+        submit_job(0, free_handle, code, free_kind == UNIT_ENCODER, 0, 0);
+      end
+      t.doorbell = -1;
+      t.released = -1;
+      if (free_kind != UNIT_NONE) begin
+
+        // The write's handshake comes meet_lead cycles after its start
+        if (held_kind != UNIT_NONE && offset + meet_lead < 0) begin
+          pair_release(t.released);
+          @(vif.cb);
+          start = t.released - offset - longint'(meet_lead);
+          while (longint'(cycle) < start) @(vif.cb);
+          start = longint'(cycle);
+          timed_reg_write("SQ_TAIL", sq_tail[0], t.doorbell, response, 0);
+        end else begin
+          start = longint'(cycle);
+          fork
+            timed_reg_write("SQ_TAIL", sq_tail[0], t.doorbell, response, 0);
+            if (held_kind != UNIT_NONE) begin
+              while (longint'(cycle) < start + meet_lead + offset) @(vif.cb);
+              pair_release(t.released);
+            end
+          join
+        end
+        if (t.doorbell > start) meet_lead = int'(t.doorbell - start);
+        bound_start(0);
+      end else begin
+        t.doorbell = longint'(cycle);
+        if (held_kind != UNIT_NONE) pair_release(t.released);
+      end
+      wait_outstanding_bounded(40000, "units finishing");
+      delay_writes(0, 0, 0);
+      if (records_seen - seen != jobs) fail($sformatf("%0d records for %0d jobs", records_seen - seen, jobs));
+
+      // Last data write responses and the record bursts
+      t.free_last = free_handle < 0 ? -1 : tb_job_last_response(free_handle);
+      t.held_last = held_handle < 0 ? -1 : tb_job_last_response(held_handle);
+      t.free_record = free_handle < 0 ? -1 : tb_job_record_issue(free_handle);
+      t.held_record = held_handle < 0 ? -1 : tb_job_record_issue(held_handle);
+      t.free_entry = free_handle < 0 ? -1 : (tb_job_record_addr(free_handle) - cq_base) / 16;
+      t.held_entry = held_handle < 0 ? -1 : (tb_job_record_addr(held_handle) - cq_base) / 16;
+      t.free_core = free_handle < 0 ? -1 : tb_job_core(free_handle);
+      t.held_core = held_handle < 0 ? -1 : tb_job_core(held_handle);
+    endtask
+
+    function automatic string kind_name(int kind);
+      return kind == UNIT_ENCODER ? "encoder" : "core";
+    endfunction
+
+    // The ports do not show a record reaching the completion writer. A job's
+    // record is due there a fixed number of cycles after its last data write
+    // response, which a lone job shows as the cycles from that response to its
+    // record's write address, so two records are due in one cycle when their
+    // last responses are apart by the difference of these counts. The sweep
+    // moves the two due cycles over each other one cycle a trial.
+    task automatic test_units_finish_together();
+      int code;
+      int span;
+      int pairs;
+      longint to_free[2];
+      longint to_held[2];
+      longint path_free[2];
+      longint path_held[2];
+      meet_start(code);
+      span = count_of(6, 3);
+
+      // Each unit's job alone, placed by its doorbell and let go from held reads
+      for (int kind = UNIT_CORE; kind <= UNIT_ENCODER; kind++) begin
+        pair_trial_t t;
+        pair_trial(code, kind, UNIT_NONE, 0, t);
+        to_free[kind] = t.free_last - t.doorbell;
+        path_free[kind] = t.free_record - t.free_last;
+        pair_trial(code, UNIT_NONE, kind, 0, t);
+        to_held[kind] = t.held_last - t.released;
+        path_held[kind] = t.held_record - t.held_last;
+        $display("[%0d] %s job alone: last data write response %0d cycles after its doorbell, or %0d after its held reads were let go, and its record's write address %0d or %0d cycles after that response",
+                 cycle, kind_name(kind), to_free[kind], to_held[kind], path_free[kind], path_held[kind]);
+        $fflush();
+      end
+
+      // Core and encoder, and in the large build two cores
+      pairs = is_large ? 2 : 1;
+      for (int pair = 0; pair < pairs; pair++) begin
+        int free_kind;
+        int held_kind;
+        int met[2];
+        int together;
+        int order[2];
+        int cores_apart;
+        int retries;
+        longint steps[$];
+        longint base;
+        longint aim;
+        string label;
+        string free_name;
+        string held_name;
+        held_kind = pair == 0 ? UNIT_ENCODER : UNIT_CORE;
+        free_kind = UNIT_CORE;
+
+        // Let go the job with the more cycles left, so that the reads are let go after the doorbell
+        if (pair == 0 && to_free[UNIT_ENCODER] - to_held[UNIT_CORE] + path_free[UNIT_ENCODER] - path_held[UNIT_CORE] >
+                         to_free[UNIT_CORE] - to_held[UNIT_ENCODER] + path_free[UNIT_CORE] - path_held[UNIT_ENCODER]) begin
+          free_kind = UNIT_ENCODER;
+          held_kind = UNIT_CORE;
+        end
+        base = to_free[free_kind] - to_held[held_kind];
+        aim = path_free[free_kind] - path_held[held_kind];
+        label = pair == 0 ? "core and encoder" : "two cores";
+        free_name = pair == 0 ? kind_name(free_kind) : "core of the doorbell's job";
+        held_name = pair == 0 ? kind_name(held_kind) : "core of the held job";
+        met = '{0, 0};
+        order = '{0, 0};
+        together = 0;
+        cores_apart = 0;
+
+        for (int step = -span; step <= span; step++) steps.push_back(step);
+        retries = 0;
+        while (steps.size() > 0) begin
+          pair_trial_t t;
+          longint offset;
+          longint apart;
+          longint due;
+          longint step;
+          bit held_first;
+          step = steps.pop_front();
+          offset = base + aim + step;
+          pair_trial(code, free_kind, held_kind, offset, t);
+
+          // Due cycles at the completion writer. A unit can finish on a grid of
+          // two cycles, so the next trial's aim moves only on a larger error.
+          apart = t.held_last - t.free_last;
+          due = apart - aim;
+          if (offset - apart > base + 1 || offset - apart < base - 1) base = offset - apart;
+          held_first = t.held_record < t.free_record ||
+              (t.held_record == t.free_record && t.held_entry < t.free_entry);
+          order[held_first]++;
+          if (t.held_record == t.free_record) together++;
+          if (due >= -1 && due <= 0) met[0]++;
+          if (due >= 0 && due <= 1) met[1]++;
+          if (t.free_core != t.held_core) cores_apart++;
+          $display("[%0d] %s, step %0d: reads let go %0d cycles after the doorbell, last data responses %s %0d and %s %0d cycles later, records due %0d apart, written at entries %0d and %0d from write addresses at %0d and %0d%s",
+                   cycle, label, step, t.released - t.doorbell, free_name, t.free_last - t.doorbell, held_name,
+                   t.held_last - t.released, due,
+                   t.free_entry, t.held_entry, t.free_record, t.held_record,
+                   t.held_record == t.free_record ? ", one burst" : "");
+          if (pair == 1 && t.free_core == t.held_core)
+            $display("[%0d] %s, step %0d: both jobs ran on core %0d", cycle, label, step, t.free_core);
+          $fflush();
+
+          // A unit's own timing can move its last response, so a missed order gets more trials
+          if (steps.size() == 0 && retries < 2 * span) begin
+            retries++;
+            if (met[0] == 0) steps.push_back(-(retries % 2));
+            else if (met[1] == 0) steps.push_back(retries % 2);
+          end
+        end
+
+        $display("[%0d] %s: records due in one cycle or the %s's 1 cycle first in %0d trials, in one cycle or the %s's 1 cycle first in %0d; in one burst in %0d, the %s's record first in %0d and the %s's in %0d",
+                 cycle, label, held_name, met[0], free_name, met[1], together, free_name, order[0], held_name,
+                 order[1]);
+        $fflush();
+        if (met[0] == 0 || met[1] == 0)
+          fail($sformatf("%s: the records were never due within one cycle in both orders", label));
+        else cover_hit($sformatf("%s finishing within one cycle in both orders", label));
+        if (pair == 1 && cores_apart == 0) fail("two cores: the two jobs never ran on different cores");
+      end
       check_quiet();
     endtask
 
