@@ -1775,85 +1775,100 @@ Results
 -------
 
 ``make synth`` was run as one command, both builds and no ``SYNTH_ONLY``,
-on the RTL of this revision apart from the recovery sequencer's request
-load, and passed in 1 hour 17 minutes of wall time, 62 minutes of CPU time
-and at most 3.3 GB (one core of a six-core machine whose other cores ran
-layout, CI and simulations). The recovery sequencer was then mapped again
-on this revision with ``make synth SYNTH_ONLY=bal_recovery``, which also
-repeats the boundary step and the summary, and the tables below are that
-summary. Every unit of both builds meets 2.78 ns timed alone, and every
-unit that holds others meets it timed with its held units as models.
+on this revision's RTL and took 1 hour 18 minutes of wall time, 77 minutes
+of CPU time and at most 3.3 GB (one core of an eight-core machine whose
+other cores ran layout flows and simulations). It failed. Every unit of
+both builds meets 2,777 ps timed alone except ``bal_recovery`` and
+``bal_job_table``, and ``bal_top`` misses timed with its held units as
+models (section Timing across unit boundaries and README, known issues).
+
+* ``bal_recovery`` (32 entries, the same in both builds) misses by
+  551.7 ps from the timeout queue's head through every waiting entry's
+  timeout match, the entry selection and the failure vector to its output
+  ``recovery_job_table_failed``, and by 5.6 ps on the same path to an
+  entry's own response register. The queue's head read leaves
+  ``u_timeout`` for the 32 entries and drives 320 pins unbuffered, 913 ps
+  of the path.
+* ``bal_job_table`` misses by 189.6 ps (large) and 108.7 ps (small) on the
+  path from ``regs_job_table_abort_valid`` through the record arbiter to
+  ``job_table_recovery_next_entry``, an input-to-output path that has 40 %
+  of the period when the unit is timed alone.
+
+As a trial outside ``make synth``, OpenROAD's ``repair_design`` and
+``repair_timing`` were run on these synthesized netlists with no placement
+and the platform's wire RC. They buffer and clone across the submodules,
+as the layout flow does, and left ``bal_recovery`` at +89.0 ps and
+``bal_job_table`` at +0.2 ps (large) and +6.5 ps (small).
 
 Cells, area and flip-flops are the unit's own, without the units that it
 holds, and the area includes the RAM macros. The time is the wall time of
-the unit's synthesis and timing in the one-command run, and for
-``bal_recovery`` in its rerun.
+the unit's synthesis and timing.
 
 Large build:
 
 ====================  =========  =======  ======  ========  ======  =================  ======
 Unit                  Instances  Cells    Macros  Area um2  Flops   Worst setup slack  Time s
 ====================  =========  =======  ======  ========  ======  =================  ======
-bal_rotate_16x12x0    48         1,615    0       160.9     0       +829 ps            10
-bal_rotate_16x1x0     48         140      0       13.8      0       +876 ps            8
-bal_rotate_16x12x1    48         1,615    0       160.8     0       +828 ps            12
-bal_ram_sp_192x64     144        1        7       526.8     0       +1,708 ps          7
-bal_ram_1r1w_192x128  96         1        3       825.6     0       +1,708 ps          2
-bal_ram_1r1w_96x16    48         8,387    0       1,177.9   1,632   +1,609 ps          14
-bal_ram_1r1w_96x4     192        1,947    0       315.6     480     +1,697 ps          7
-bal_ram_1r1w_768x36   2          1        12      2,751.9   0       +1,682 ps          5
-bal_ram_1r1w_304x96   2          2        5       1,376.0   0       +1,708 ps          5
-bal_ram_1r1w_192x64   96         1        3       688.0     0       +1,708 ps          5
-bal_ecn_2x2           448        9,215    0       1,109.7   795     +286 ps            17
-bal_ecn_1x2           704        7,561    0       931.4     776     +307 ps            14
-bal_ecn_1x1           960        6,270    0       808.7     771     +465 ps            11
-bal_vnp               768        11,932   0       1,489.5   1,009   +1,015 ps          22
-bal_cnp               32         80,631   0       15,237.2  26,377  +1,242 ps          89
-bal_llr_gen           16         28,798   0       3,537.0   2,369   +1,400 ps          55
-bal_dma               1          127,287  48      24,503.1  20,870  +1,170 ps          185
-bal_encoder           1          103,871  4       14,727.7  11,679  +936 ps            195
-bal_regs              1          25,194   0       3,171.6   3,214   +584 ps            36
-bal_job_table         1          60,661   3       8,799.4   8,451   +63 ps             103
-bal_recovery          1          161,603  0       22,135.2  27,368  +610 ps            323
-bal_ring_fetch        1          12,545   0       1,722.0   2,140   +869 ps            13
-bal_cpl_writer        1          5,641    0       692.9     670     +1,030 ps          8
-bal_code_table        1          92,138   0       11,724.2  12,122  +815 ps            69
-bal_core              2          568,237  0       76,263.1  74,601  +1,170 ps          1,623
-bal_top               1          29,908   0       4,241.1   4,730   +1,746 ps          41
+bal_rotate_16x12x0    48         1,615    0       160.9     0       +811.0 ps          5
+bal_rotate_16x1x0     48         140      0       13.8      0       +856.9 ps          3
+bal_rotate_16x12x1    48         1,615    0       160.8     0       +811.0 ps          5
+bal_ram_sp_192x64     144        1        7       526.8     0       +1,705.9 ps        3
+bal_ram_1r1w_192x128  96         1        3       825.6     0       +1,705.9 ps        3
+bal_ram_1r1w_96x16    48         8,387    0       1,177.9   1,632   +1,607.3 ps        8
+bal_ram_1r1w_96x4     192        1,947    0       315.6     480     +1,695.3 ps        4
+bal_ram_1r1w_768x36   2          1        12      2,751.9   0       +1,679.6 ps        4
+bal_ram_1r1w_304x96   2          2        5       1,376.0   0       +1,705.9 ps        3
+bal_ram_1r1w_192x64   96         1        3       688.0     0       +1,705.9 ps        3
+bal_ecn_2x2           448        9,215    0       1,109.7   795     +283.9 ps          26
+bal_ecn_1x2           704        7,561    0       931.4     776     +305.2 ps          22
+bal_ecn_1x1           960        6,270    0       808.7     771     +462.9 ps          20
+bal_vnp               768        11,932   0       1,489.5   1,009   +1,013.3 ps        33
+bal_cnp               32         81,073   0       15,248.1  26,381  +1,244.5 ps        130
+bal_llr_gen           16         28,798   0       3,537.0   2,369   +1,396.5 ps        89
+bal_dma               1          127,287  48      24,503.1  20,870  +1,167.6 ps        122
+bal_encoder           1          103,188  4       14,704.2  11,690  +1,045.9 ps        183
+bal_regs              1          25,657   0       3,204.8   3,213   +525.7 ps          44
+bal_job_table         1          65,991   3       9,212.9   8,515   -189.6 ps          153
+bal_recovery          1          168,093  0       22,700.2  27,368  -551.7 ps          167
+bal_ring_fetch        1          12,619   0       1,729.6   2,140   +853.6 ps          15
+bal_cpl_writer        1          5,701    0       700.4     670     +847.5 ps          9
+bal_code_table        1          92,138   0       11,724.2  12,122  +788.0 ps          109
+bal_core              2          568,263  0       76,263.6  74,601  +1,167.1 ps        1226
+bal_top               1          29,908   0       4,241.1   4,730   +1,736.6 ps        69
 ====================  =========  =======  ======  ========  ======  =================  ======
 
 Small build:
 
-===================  =========  =======  ======  ========  ======  =================  ======
-Unit                 Instances  Cells    Macros  Area um2  Flops   Worst setup slack  Time s
-===================  =========  =======  ======  ========  ======  =================  ======
-bal_rotate_4x12x0    24         267      0       27.9      0       +926 ps            3
-bal_rotate_4x1x0     24         22       0       2.2       0       +964 ps            3
-bal_rotate_4x12x1    24         267      0       27.2      0       +924 ps            2
-bal_ram_sp_48x192    72         182      6       422.5     2       +1,614 ps          2
-bal_ram_1r1w_48x384  48         187      3       845.3     2       +1,614 ps          2
-bal_ram_1r1w_24x64   24         8,104    0       1,142.3   1,560   +1,550 ps          8
-bal_ram_1r1w_24x16   96         2,123    0       299.4     408     +1,650 ps          3
-bal_ram_1r1w_768x36  1          1        12      2,751.9   0       +1,682 ps          2
-bal_ram_1r1w_76x384  1          283      6       1,683.1   2       +1,614 ps          3
-bal_ram_1r1w_48x64   48         16,142   0       2,277.3   3,120   +1,530 ps          13
-bal_ecn_2x2          56         8,038    0       963.8     665     +338 ps            15
-bal_ecn_1x2          88         6,390    0       801.1     646     +467 ps            12
-bal_ecn_1x1          120        5,371    0       692.0     641     +506 ps            11
-bal_vnp              96         8,043    0       1,045.1   785     +1,064 ps          16
-bal_cnp              4          80,377   0       15,246.8  26,551  +1,079 ps          84
-bal_llr_gen          4          26,968   0       3,310.9   2,148   +1,366 ps          56
-bal_dma              1          96,587   36      18,618.4  16,085  +1,174 ps          73
-bal_encoder          1          103,871  4       14,727.7  11,679  +936 ps            159
-bal_regs             1          22,695   0       2,919.2   3,214   +517 ps            36
-bal_job_table        1          59,550   3       8,676.8   8,448   +134 ps            103
-bal_recovery         1          161,603  0       22,135.2  27,368  +610 ps            323
-bal_ring_fetch       1          12,545   0       1,722.0   2,140   +869 ps            13
-bal_cpl_writer       1          5,641    0       692.9     670     +1,030 ps          8
-bal_code_table       1          73,514   0       9,766.0   11,484  +815 ps            52
-bal_core             1          277,603  0       36,922.8  37,525  +1,256 ps          405
-bal_top              1          16,086   0       2,284.7   2,555   +1,746 ps          26
-===================  =========  =======  ======  ========  ======  =================  ======
+====================  =========  =======  ======  ========  ======  =================  ======
+Unit                  Instances  Cells    Macros  Area um2  Flops   Worst setup slack  Time s
+====================  =========  =======  ======  ========  ======  =================  ======
+bal_rotate_4x12x0     24         267      0       27.9      0       +910.9 ps          3
+bal_rotate_4x1x0      24         22       0       2.2       0       +949.4 ps          3
+bal_rotate_4x12x1     24         267      0       27.2      0       +909.1 ps          4
+bal_ram_sp_48x192     72         182      6       422.5     2       +1,590.4 ps        4
+bal_ram_1r1w_48x384   48         187      3       845.3     2       +1,590.4 ps        4
+bal_ram_1r1w_24x64    24         8,104    0       1,142.3   1,560   +1,548.2 ps        12
+bal_ram_1r1w_24x16    96         2,123    0       299.4     408     +1,647.8 ps        6
+bal_ram_1r1w_768x36   1          1        12      2,751.9   0       +1,679.6 ps        3
+bal_ram_1r1w_76x384   1          283      6       1,683.1   2       +1,590.4 ps        4
+bal_ram_1r1w_48x64    48         16,142   0       2,277.3   3,120   +1,527.8 ps        17
+bal_ecn_2x2           56         8,038    0       963.8     665     +336.2 ps          19
+bal_ecn_1x2           88         6,390    0       801.1     646     +465.3 ps          16
+bal_ecn_1x1           120        5,371    0       692.0     641     +503.3 ps          15
+bal_vnp               96         8,043    0       1,045.1   785     +1,062.1 ps        21
+bal_cnp               4          81,237   0       15,292.2  26,555  +1,244.5 ps        115
+bal_llr_gen           4          26,968   0       3,310.9   2,148   +1,362.5 ps        79
+bal_dma               1          96,587   36      18,618.4  16,085  +1,172.1 ps        91
+bal_encoder           1          103,188  4       14,704.2  11,690  +1,045.9 ps        169
+bal_regs              1          22,863   0       2,954.7   3,213   +550.4 ps          44
+bal_job_table         1          64,347   3       9,105.2   8,512   -108.7 ps          156
+bal_recovery          1          168,093  0       22,700.2  27,368  -551.7 ps          167
+bal_ring_fetch        1          12,619   0       1,729.6   2,140   +853.6 ps          15
+bal_cpl_writer        1          5,701    0       700.4     670     +847.5 ps          9
+bal_code_table        1          73,514   0       9,766.0   11,484  +788.0 ps          72
+bal_core              1          277,631  0       36,925.3  37,525  +1,252.5 ps        477
+bal_top               1          16,086   0       2,284.7   2,555   +1,736.6 ps        30
+====================  =========  =======  ======  ========  ======  =================  ======
 
 The totals, and each holding unit with everything below it, as printed by
 ``make synth``:
@@ -1861,12 +1876,12 @@ The totals, and each holding unit with everything below it, as printed by
 =====================  =====  ===========  ======  ============  ==========
 Part                   Build  Cells        Macros  Area um2      Flops
 =====================  =====  ===========  ======  ============  ==========
-check node processor   large  564,083      0       75,525.0      77,709
-core                   large  14,875,088   809     2,066,261.9   1,809,601
-whole build            large  30,369,024   1,673   4,224,241.1   3,710,446
-check node processor   small  494,619      0       67,124.3      69,303
-core                   small  4,344,907    594     661,264.4     625,299
-whole build            small  4,896,999    637     742,807.3     708,942
+check node processor   large  564,525      0       75,535.9      77,713
+core                   large  14,882,186   809     2,066,436.9   1,809,665
+whole build            large  30,394,954   1,673   4,225,594.3   3,710,648
+check node processor   small  495,479      0       67,169.8      69,307
+core                   small  4,348,375    594     661,448.7     625,315
+whole build            small  4,911,373    637     744,012.1     709,032
 =====================  =====  ===========  ======  ============  ==========
 
 Timing across unit boundaries
@@ -1878,16 +1893,19 @@ models:
 ===========  =====  ==================  ==================  ==================================
 Unit         Build  Worst setup slack   Total negative      Worst path
 ===========  =====  ==================  ==================  ==================================
-bal_cnp      large  +995 ps             0                   network start register to an
+bal_cnp      large  +1,127.3 ps         0                   network start register to an
                                                             elementary node's ``in_start``
-bal_core     large  +665 ps             0                   ``u_read`` no-message register to
-                                                            the ``in_no_message`` pins of
-                                                            the 384 variable node lanes
-bal_top      large  +207 ps             0                   ``u_recovery`` to ``u_job_table``
-bal_cnp      small  +1,038 ps           0                   the same
-bal_core     small  +1,089 ps           0                   a ``u_write`` register through
+bal_core     large  +703.0 ps           0                   ``u_write`` ring slot register to
+                                                            ``u_iter_ctrl``'s result register
+bal_top      large  -465.3 ps           -24,562.4 ps        ``u_recovery``'s
+                                                            ``recovery_job_table_failed`` to
+                                                            ``u_job_table``
+bal_cnp      small  +1,172.7 ps         0                   the same
+bal_core     small  +1,085.9 ps         0                   a ``u_write`` register through
                                                             the write stage's look-ahead
-bal_top      small  +236 ps             0                   ``u_recovery`` to ``u_job_table``
+bal_top      small  -500.4 ps           -26,500.9 ps        ``u_recovery``'s
+                                                            ``recovery_job_table_failed`` to
+                                                            ``u_job_table``
 ===========  =====  ==================  ==================  ==================================
 
 The core's read, write and align stages drive the address and enable pins
@@ -1917,9 +1935,9 @@ A check node processor holds 66 elementary check nodes: 14 of two bubble
 rows and two columns, 22 of one row and two columns, and 30 of one row and
 one column, in both builds. Its own logic is the presorter, the switches,
 the delay lines of the forward-backward network, the compaction and the
-context store. With its elementary nodes it comes to 494,619 cells, 67,124.3
-um2 and 69,303 flip-flops in the small build and 564,083 cells, 75,525.0 um2
-and 77,709 flip-flops in the large build. The worst path of every elementary
+context store. With its elementary nodes it comes to 495,479 cells, 67,169.8
+um2 and 69,307 flip-flops in the small build and 564,525 cells, 75,535.9 um2
+and 77,713 flip-flops in the large build. The worst path of every elementary
 check node starts at ``in_start`` with its 30 % input budget, and the
 processor's own worst path runs from its start pipeline into the compaction
 queue (small build) or the context head (large build).
@@ -1964,37 +1982,37 @@ Worst paths
 ~~~~~~~~~~~
 
 Most worst paths are port paths, so they depend on the budgets of the
-constraint file. The closest unit is ``bal_job_table``, whose worst path runs
-from a record source's valid through the record arbiter and the result
-selection to ``job_table_recovery_next_entry`` (small build) or
-``job_table_recovery_end`` (large build). Each record source's release is
-decoded from its own result beside the arbiter, and the grant only selects
-among the decoded vectors, which removed an earlier miss of 153 ps on that
-path. The worst path of each unit in the small build:
+constraint file. ``bal_recovery`` and ``bal_job_table`` miss (section
+Results). In the job table, each record source's release is decoded from
+its own result beside the arbiter, and the grant only selects among the
+decoded vectors, which removed an earlier miss of 153 ps. The path from the
+abort input through the arbiter to ``job_table_recovery_next_entry`` now
+misses. The worst
+path of each unit in the small build:
 
-==============  ==============================  =================================  =========
-Unit            Start                           End                                Slack
-==============  ==============================  =================================  =========
-bal_ecn_2x2     ``in_start``                    ``pass_delayed`` registers         +338 ps
-bal_ecn_1x2     ``in_start``                    ``queue_q`` registers              +467 ps
-bal_ecn_1x1     ``in_start``                    ``pass_delayed`` registers         +506 ps
-bal_vnp         ``in_start``                    ``merge_shared_q`` registers       +1,064 ps
-bal_cnp         ``start_q`` registers           compaction ``queue_q``             +1,079 ps
-bal_llr_gen     ``list_s8`` registers           ``list_s9`` registers              +1,366 ps
-bal_dma         ``halt``                        read plan FIFO                     +1,174 ps
-bal_encoder     ``scheduler_enc_job_valid``     ``enc_code_rd_valid``              +936 ps
-bal_regs        ``cpl_regs_tail``               ``regs_stats_clear``               +517 ps
-bal_job_table   ``fetch_job_table_desc_valid``  ``job_table_recovery_next_entry``  +134 ps
-bal_recovery    ``regs_recovery_epoch``         ``recovery_job_table_failed``      +610 ps
-bal_ring_fetch  ``ladder_length``               ``fetch_job_table_desc_invalid``   +869 ps
-bal_cpl_writer  ``dma_cpl_wr_done``             ``cpl_regs_error``                 +1,030 ps
-bal_code_table  ``regs_code_wr_slot``           ``code_regs_wr_refused``           +815 ps
-bal_core        ``u_iter_ctrl`` register        ``u_addr_gen`` ``offset_s1``       +1,256 ps
-bal_top         reset synchronizer              ``m_axi_arvalid``                  +1,746 ps
-==============  ==============================  =================================  =========
+==============  ===============================  =================================  =========
+Unit            Start                            End                                Slack
+==============  ===============================  =================================  =========
+bal_ecn_2x2     ``in_start``                     ``pass_delayed`` registers         +336 ps
+bal_ecn_1x2     ``in_start``                     ``queue_q`` registers              +465 ps
+bal_ecn_1x1     ``in_start``                     ``pass_delayed`` registers         +503 ps
+bal_vnp         ``in_start``                     ``merge_shared_q`` registers       +1,062 ps
+bal_cnp         ``in_start``                     entry ``weighted_q`` registers     +1,245 ps
+bal_llr_gen     ``list_s8`` registers            ``list_s9`` registers              +1,363 ps
+bal_dma         ``halt``                         read plan FIFO                     +1,172 ps
+bal_encoder     ``code_enc_rd_data``             setup ``row_log_s1`` registers     +1,046 ps
+bal_regs        ``cpl_regs_tail``                ``regs_stats_clear``               +550 ps
+bal_job_table   ``regs_job_table_abort_valid``   ``job_table_recovery_next_entry``  -109 ps
+bal_recovery    timeout queue ``pop_ready``      ``recovery_job_table_failed``      -552 ps
+bal_ring_fetch  ``code_slot_valid``              ``fetch_job_table_desc_invalid``   +854 ps
+bal_cpl_writer  ``regs_cpl_size``                ``cpl_job_table_ready``            +848 ps
+bal_code_table  ``regs_code_wr_slot``            ``code_regs_wr_refused``           +788 ps
+bal_core        ``u_iter_ctrl`` register         ``u_addr_gen`` ``offset_s1``       +1,253 ps
+bal_top         ``rr_rsp_valid`` register        ``m_axi_arvalid``                  +1,737 ps
+==============  ===============================  =================================  =========
 
-Every RAM wrapper and rotator shape of the core has at least +924 ps in the
-small build and +828 ps in the large build. The RAM wrappers were checked in
+Every RAM wrapper and rotator shape of the core has at least +909 ps in the
+small build and +811 ps in the large build. The RAM wrappers were checked in
 simulation with their macro models by the DMA, host, encoder and core
 testbenches, and by a directed random comparison against a flop array for
 the depth-tiled and width-tiled shapes used by the cores, including

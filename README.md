@@ -109,8 +109,8 @@ of the units it covers.
 | Target 1 in the core bench | 168.6 back to back, 298.0 lone (seed 1, an earlier revision, core chapter, Results) | 519.8 back to back, 650.0 lone (seed 1, an earlier revision) | `make test BUILD=large TEST=core`, `BUILD=small` |
 | Target 2, sustained DECODE_HARD throughput of 500 back-to-back jobs on the nominal code (at least 1.0 GB/s / 180 MB/s) | 1.509 GB/s, 528,000 user bytes in 125,935 cycles, three iterations a frame, met (seed 7) | 0.247 GB/s, 528,000 user bytes in 769,899 cycles, three iterations a frame, met (seed 7) | `make test BUILD=large TEST=throughput_hard THROUGHPUT_JOBS=500 SEED=7`, `BUILD=small` |
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at cell spreads 0.355 / 0.365 / 0.375 (raw bit error rates 2.43e-3 / 3.08e-3 / 3.83e-3) | FER 7.50e-3 / 1.80e-2 / 5.10e-2 against 5.50e-3 / 1.40e-2 / 4.65e-2, ratio 1.36 / 1.29 / 1.10, met (model, `make fer BUILD=large FRAMES=2000`, whose RTL part stopped when its testbench build was killed for lack of memory, so the large build's RTL has decoded none of these points' frames) | FER 9.00e-3 / 2.25e-2 / 6.70e-2 against 7.50e-3 / 1.95e-2 / 6.55e-2, ratio 1.20 / 1.15 / 1.02, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 1 and 6 frame errors, 466, 553 and 698 iterations) | `make fer BUILD=small FRAMES=2000`, which passed whole on this revision; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames (known issue 9) |
-| Synthesis at 2.78 ns, slow corner, before placement, each unit timed alone | every unit with positive slack (closest `bal_job_table` +63 ps); 30.4 million cells, 4.22 million um2, 3.71 million flip-flops and 1,673 macros in all | every unit with positive slack (`bal_job_table` +134 ps); 4.90 million cells, 743,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
-| Timing with held units as extracted models | `bal_cnp` +995 ps, `bal_core` +665 ps, `bal_top` +207 ps, met | `bal_cnp` +1,038 ps, `bal_core` +1,089 ps, `bal_top` +236 ps, met | `make synth` (its boundary step, `make synth-boundary` alone) |
+| Synthesis at 2,777 ps, slow corner, before placement, each unit timed alone | missed: `bal_recovery` -551.7 ps, `bal_job_table` -189.6 ps, every other unit met; 30.4 million cells, 4.23 million um2, 3.71 million flip-flops and 1,673 macros in all | missed: `bal_recovery` -551.7 ps, `bal_job_table` -108.7 ps, every other unit met; 4.91 million cells, 744,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
+| Timing with held units as extracted models | `bal_cnp` +1,127.3 ps, `bal_core` +703.0 ps, `bal_top` -465.3 ps, missed | `bal_cnp` +1,172.7 ps, `bal_core` +1,085.9 ps, `bal_top` -500.4 ps, missed | `make synth` (its boundary step, `make synth-boundary` alone) |
 | Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 21 runs of the Layout table routed clean on this revision, among them the three shallowest check node parts with settings of their own and `bal_encoder_control` and `bal_cpl_writer` on this revision's RTL; `bal_job_table_8` was stopped for memory and `bal_regs` unfinished at the stop, and the rest of the table has no finished run under these constraints (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.8 % of lines, 98.5 % of branches, 46 of 46 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
@@ -167,9 +167,9 @@ implementation chapter (Layout results).
 | `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | not laid out on this revision; configured, through floorplan |
 | `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | not laid out on this revision; missed twice under this budget: floorplan (MPL-0040), then with its macro grid the buffer limit at 549 ps short (known issue 4) |
 | `bal_core` own logic | 0 flow (41 instances) | none | wiring only |
-| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,695 | `bal_regs`, whole | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_ring_fetch` | 12,545 | `bal_ring_fetch`, whole | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 59,550 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,863 | `bal_regs`, whole | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_ring_fetch` | 12,619 | `bal_ring_fetch`, whole | routed clean on this revision's RTL (implementation chapter, Layout runs of this revision) |
+| `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 64,347 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean on this revision's RTL (implementation chapter, Layout runs of this revision) |
 | `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
@@ -268,28 +268,25 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    Verilator 5.052 does not reuse a parameterized hierarchical block. A
    port change of a wrapper must be made in both wrappers and both
    stand-ins (implementation chapter, Simulation speed).
-3. `make synth` passed as one command for both builds in 1 hour 17
-   minutes (62 CPU-minutes, 3.3 GB) on the commit before the recovery
-   sequencer's timeout queue fix, and `make synth SYNTH_ONLY=bal_recovery`
-   then mapped that unit again on this revision and repeated the boundary
-   step. Every unit meets 2.78 ns timed alone, and `bal_cnp`, `bal_core`
-   and `bal_top` meet timed with their held units as models. These are
-   figures before placement, with an ideal clock and no wire load, and only
-   the units of the layout table have been timed after routing (known
-   issue 4). `make synth` has not been run since the previous revision renamed the
-   RTL's signals and split the recovery sequencer, the encoder's check-sum
-   accumulator, the code table and the slot ring, nor since this revision's
-   style edits (named widths, names, formatting, the job table's record
-   arbiter in its own module and `bal_cnp`'s output start driven from its
-   flop alone), nor since the next revision split the own logic of the
-   check node processor, the loader, the encoder and the recovery
-   sequencer into parts, so its figures are those of the earlier RTL, whose
-   signals the implementation chapter cites by their new names. It has not
-   been run at 2,777 ps either, nor on this revision's RTL of the job table,
-   the completion writer, the registers and the encoder control, whose new
-   paths from the registers through the completion writer to the job table
-   only its boundary step would time. A run on this revision was started
-   and had not finished at the stop.
+3. `make synth` fails on this revision at 2,777 ps (one command, both
+   builds, 1 hour 18 minutes, 3.3 GB). Every other unit meets timed alone,
+   but `bal_recovery` misses by 551.7 ps from its timeout queue's head
+   through the 32 waiting entries' timeout match and the entry selection
+   to its output `recovery_job_table_failed`, and `bal_job_table` by
+   189.6 ps (large) and 108.7 ps (small) from `regs_job_table_abort_valid`
+   through the record arbiter to `job_table_recovery_next_entry`. Timed
+   with their held units as models, `bal_cnp` and `bal_core` meet and
+   `bal_top` misses by 465.3 ps (large) and 500.4 ps (small) on
+   `recovery_job_table_failed` into the job table. The synthesis maps each
+   submodule apart and leaves the timeout queue's head read, which drives
+   320 pins in the waiting entries, unbuffered (913 ps of the path).
+   OpenROAD's `repair_design` and `repair_timing` on the synthesized
+   netlists, tried outside `make synth`, left `bal_recovery` at +89.0 ps
+   and `bal_job_table` at +0.2 ps (large) and +6.5 ps (small) with no
+   wires, so the paths have no margin and need registers in the RTL, which
+   have not been added. The layout runs time the recovery sequencer's parts
+   and `bal_job_table_8` each alone against the port budgets, so none of
+   them times these paths whole (implementation chapter, Results).
 4. Layout is not complete. This revision times every unit at 2,777 ps
    instead of 2,780 ps and loads every output with 3.898 fF, so only runs
    under these constraints stand for sign-off. Under them, 21 runs of the
@@ -395,8 +392,8 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    of the recovery sequencer runs one combinational path across three
    parts (entry, selection, request, selection, entry), which the port
    budgets of the parts do not cover, so only `make synth`, which times the
-   sequencer whole, would time that path, and it has not been run on this
-   revision.
+   sequencer whole, times that path, and the timeout path through the
+   parts misses there (known issue 3).
    `make gls BUILD=small` over the whole table has not been run, because
    its parents need the abstracts that `make pnr` writes. It passed on
    53d19b4 over the 14 units of that revision's configurations in 21 min
