@@ -1196,89 +1196,134 @@ order within it. With two or more cycles between them, the later record was
 written in its own burst 32 cycles after the earlier one. The three short
 forms take 44,669 cycles and 23 to 27 CPU-seconds in all on a loaded machine,
 uninstrumented, and their instrumented run in continuous integration has not
-been timed.
+been timed. Each of the three short forms failed on a deliberate test bug
+aimed at its own row, in the small build with seed 7 (section Deliberate
+test bugs for the ordering tests). With the fault aimed at
+``units_finish_together``, a bound checker stopped the run first. The faults
+have not been run in the large build or in the full forms.
 
 Deliberate test bugs for the ordering tests
 """""""""""""""""""""""""""""""""""""""""""
 
 These are deliberate test bugs. The rows of ``bal_loader_fetch.sv``,
-``bal_job_table.sv`` and ``bal_host_pkg.sv`` were each applied to a copy of
-one RTL file outside ``rtl/``, and the small build's bench was built from a
-file list that named the copies in place of the originals (seed 7, short
-form). To save builds, one bench carried the faults of several units. The
-loader copy was built with copies of ``bal_encoder.sv`` and
-``bal_job_table.sv`` whose faults touch only ENCODE jobs and RECOVER jobs,
-which ``abort_load_overlap`` does not run, and the ``bal_job_table.sv`` and
-``bal_host_pkg.sv`` rows share one bench with that copy of
-``bal_encoder.sv``. The failure messages show which fault each test caught.
-The other rows were each planted in their own copy of the whole tree, and
-``make test BUILD=small SEED=7 TEST=<test>`` ran the test on the copy in
-the full form. Their line numbers are those of the copy. A copy of the
-unchanged tree passed the three tests with the same command.
+``bal_job_table.sv`` and ``bal_host_pkg.sv`` that give no line were each
+applied to a copy of one RTL file outside ``rtl/``, and the small build's
+bench was built from a file list that named the copies in place of the
+originals (seed 7, short form). To save builds, one bench carried the
+faults of several units. The loader copy was built with copies of
+``bal_encoder.sv`` and ``bal_job_table.sv`` whose faults touch only ENCODE
+jobs and RECOVER jobs, which ``abort_load_overlap`` does not run, and the
+``bal_job_table.sv`` and ``bal_host_pkg.sv`` rows share one bench with that
+copy of ``bal_encoder.sv``. The failure messages show which fault each test
+caught. The other rows were each planted in their own copy of the whole
+tree, and ``make test BUILD=small SEED=7 TEST=<test>`` ran the test on the
+copy, in the full form unless the result says short form (``FORM=short``).
+Their line numbers are those of the copy. A copy of the unchanged tree
+passed the three tests with the same command. The copies of the last three
+rows also ran ``abort_decode``, ``abort_slverr_decode``,
+``abort_slverr_encode``, ``abort_attempt_end``, ``dual_core``,
+``encode_decode`` and the other two of ``abort_finish_sweep``,
+``abort_error_meet`` and ``units_finish_together`` in the short form, all
+of which passed on a copy of the unchanged tree.
 
-============================  ===========================================  ========================  ==========================================
-Copy of                       Change                                       Test                      Result
-============================  ===========================================  ========================  ==========================================
-``bal_loader_fetch.sv``       ``|| stop_q`` added to ``completed_q ==      ``abort_load_overlap``    fails in all 6 rounds. The later
-                              issued_q`` in ``assign finished``, so an                               DECODE_HARD job completes UNCORRECTABLE
-                              aborted load is answered before its reads                              after 20 iterations, where the model
-                              drain                                                                  gives OK in 3. In round 0 the core took
-                                                                                                     it while the aborted reads drained.
-                                                                                                     The assertion at line 75 of
-                                                                                                     ``bal_loader_chk`` fails as well
-``bal_encoder_control.sv``    the status of a job ended without output     ``abort_decode``          fails in all three rounds that abort while
-line 424                      set to ``STATUS_AXI_ERROR`` in place of                                encoding. Each aborted ENCODE job, with no
-                              ``wait_context.read_error ?                                            error response, completes with status 2
-                              STATUS_AXI_ERROR : STATUS_ABORTED``                                    (AXI_ERROR) where ABORTED is expected.
-                                                                                                     ``abort_slverr_encode`` expects AXI_ERROR
-                                                                                                     in every round, so it cannot catch this
-                                                                                                     fault
-``bal_job_table.sv``          ``&& !(entry_valid_q[abort_pick] &&          ``recover_abort_error``   the ladders ended by the re-read error
-                              recovery_job_table_failed[...])`` removed                              and by the timeout complete ABORTED,
-                              from ``assign abort_hit_waiting``, so an                               where UNCORRECTABLE is expected, and the
-                              abort ends a ladder whose failure waits                                assertions at lines 589 and 599 of
-                              for the record path                                                    ``bal_job_table_chk`` fail
-``bal_host_pkg.sv``           ``image[97:96] = record.ring`` replaced by   every test with records   ``unaligned`` fails with 9 errors, each
-                              ``image[97:96] = 2'd0``, so every record     of rings 1 to 3           ``RING 0, its descriptor was written to
-                              names ring 0                                                           ring N`` and no other error.
-                                                                                                     ``smoke_decode_hard``, on ring 0 only,
-                                                                                                     passes
-``bal_top.sv`` line 573       ``.dma_enc_wr_done`` driven by the           ``write_meets_read``      fails in its first round (read first) by
-                              encoder's last write beat taken by the DMA                             cycle 5,046. The record came before the
-                              (``client_dma_wr_valid``,                                              frame had landed, so the frame differs
-                              ``dma_client_wr_ready`` and                                            from the model at byte 0 and has a nonzero
-                              ``client_dma_wr_last`` of its client) in                               syndrome, and the rest of the frame is
-                              place of the DMA's ``wr_done``, so the                                 written after the record. The run stops at
-                              ENCODE record is offered before its last                               the error limit before the write-first
-                              write response                                                         round
-``bal_encoder_control.sv``    ``&& !input_context.aborted`` added back to  ``abort_slverr_encode``   fails at cycles 1,059, 2,299, 7,313 and
-line 264                      the read error condition, reverting the fix                            8,553, in both rounds of the abort before
-                              that keeps an encoder read error through an                            the first SLVERR beat and of the abort
-                              abort, so an abort before the last source                              between an SLVERR burst and the last
-                              beat hides the read error                                              source beat, with status 3 (ABORTED) where
-                                                                                                     AXI_ERROR is expected. The rounds with the
-                                                                                                     abort after the last source beat pass
-``bal_dma.sv``                lines 89 and 90: a flop ``halt_late_q``      ``halt_bursts``           full form: fails in the six trials that
-                              takes ``halt`` every cycle and drives the                              wrote HALT 7 to 9 cycles after core 0 took
-                              ``halt`` input of both engines (lines 100                              a job, each with a read address taken
-                              and 131), so the DMA sees HALT one cycle                               three cycles after the handshake (the
-                              late                                                                   first at cycle 9,690). The assertion at
-                                                                                                     line 187 of ``bal_dma_chk`` fails in each
-                                                                                                     of them
-``bal_dma_wr_align.sv``       line 260, with the buffer's read data        ``slverr_output``         full form: fails at cycle 9,692. The
-                              renamed ``read_word_raw`` (lines 101 and                               decode with the error on output byte 0
-                              257): a beat read from the write buffer                                wrote no byte, where the design writes
-                              while ``resp_error_q`` is set has no                                   704, and all 544 bytes from byte 512 on
-                              strobes, so the bursts of a request read                               differ from the reference. The other three
-                              out after its first error response write no                            jobs behave as on the design, and no
-                              byte                                                                   assertion fails
-``bal_dma_wr_align.sv`` line  ``resp_error_q <= 1'b0;`` removed from the   ``slverr_encode_output``  short form: fails in all four rounds, 4
-304                           ``resp_final`` branch, so an error response                            errors in 4,717 cycles. The next ENCODE
-                              of one write request stays set for the                                 job completes AXI_ERROR where the model
-                              client's next request                                                  gives OK, the first by cycle 1,626, and
-                                                                                                     its output matches the model. No assertion
-                                                                                                     fails
-============================  ===========================================  ========================  ==========================================
+============================  ===========================================  =========================  ==========================================
+Copy of                       Change                                       Test                       Result
+============================  ===========================================  =========================  ==========================================
+``bal_loader_fetch.sv``       ``|| stop_q`` added to ``completed_q ==      ``abort_load_overlap``     fails in all 6 rounds. The later
+                              issued_q`` in ``assign finished``, so an                                DECODE_HARD job completes UNCORRECTABLE
+                              aborted load is answered before its reads                               after 20 iterations, where the model
+                              drain                                                                   gives OK in 3. In round 0 the core took
+                                                                                                      it while the aborted reads drained.
+                                                                                                      The assertion at line 75 of
+                                                                                                      ``bal_loader_chk`` fails as well
+``bal_encoder_control.sv``    the status of a job ended without output     ``abort_decode``           fails in all three rounds that abort while
+line 424                      set to ``STATUS_AXI_ERROR`` in place of                                 encoding. Each aborted ENCODE job, with no
+                              ``wait_context.read_error ?                                             error response, completes with status 2
+                              STATUS_AXI_ERROR : STATUS_ABORTED``                                     (AXI_ERROR) where ABORTED is expected.
+                                                                                                      ``abort_slverr_encode`` expects AXI_ERROR
+                                                                                                      in every round, so it cannot catch this
+                                                                                                      fault
+``bal_job_table.sv``          ``&& !(entry_valid_q[abort_pick] &&          ``recover_abort_error``    the ladders ended by the re-read error
+                              recovery_job_table_failed[...])`` removed                               and by the timeout complete ABORTED,
+                              from ``assign abort_hit_waiting``, so an                                where UNCORRECTABLE is expected, and the
+                              abort ends a ladder whose failure waits                                 assertions at lines 589 and 599 of
+                              for the record path                                                     ``bal_job_table_chk`` fail
+``bal_host_pkg.sv``           ``image[97:96] = record.ring`` replaced by   every test with records    ``unaligned`` fails with 9 errors, each
+                              ``image[97:96] = 2'd0``, so every record     of rings 1 to 3            ``RING 0, its descriptor was written to
+                              names ring 0                                                            ring N`` and no other error.
+                                                                                                      ``smoke_decode_hard``, on ring 0 only,
+                                                                                                      passes
+``bal_top.sv`` line 573       ``.dma_enc_wr_done`` driven by the           ``write_meets_read``       fails in its first round (read first) by
+                              encoder's last write beat taken by the DMA                              cycle 5,046. The record came before the
+                              (``client_dma_wr_valid``,                                               frame had landed, so the frame differs
+                              ``dma_client_wr_ready`` and                                             from the model at byte 0 and has a nonzero
+                              ``client_dma_wr_last`` of its client) in                                syndrome, and the rest of the frame is
+                              place of the DMA's ``wr_done``, so the                                  written after the record. The run stops at
+                              ENCODE record is offered before its last                                the error limit before the write-first
+                              write response                                                          round
+``bal_encoder_control.sv``    ``&& !input_context.aborted`` added back to  ``abort_slverr_encode``    fails at cycles 1,059, 2,299, 7,313 and
+line 264                      the read error condition, reverting the fix                             8,553, in both rounds of the abort before
+                              that keeps an encoder read error through an                             the first SLVERR beat and of the abort
+                              abort, so an abort before the last source                               between an SLVERR burst and the last
+                              beat hides the read error                                               source beat, with status 3 (ABORTED) where
+                                                                                                      AXI_ERROR is expected. The rounds with the
+                                                                                                      abort after the last source beat pass
+``bal_dma.sv``                lines 89 and 90: a flop ``halt_late_q``      ``halt_bursts``            full form: fails in the six trials that
+                              takes ``halt`` every cycle and drives the                               wrote HALT 7 to 9 cycles after core 0 took
+                              ``halt`` input of both engines (lines 100                               a job, each with a read address taken
+                              and 131), so the DMA sees HALT one cycle                                three cycles after the handshake (the
+                              late                                                                    first at cycle 9,690). The assertion at
+                                                                                                      line 187 of ``bal_dma_chk`` fails in each
+                                                                                                      of them
+``bal_dma_wr_align.sv``       line 260, with the buffer's read data        ``slverr_output``          full form: fails at cycle 9,692. The
+                              renamed ``read_word_raw`` (lines 101 and                                decode with the error on output byte 0
+                              257): a beat read from the write buffer                                 wrote no byte, where the design writes
+                              while ``resp_error_q`` is set has no                                    704, and all 544 bytes from byte 512 on
+                              strobes, so the bursts of a request read                                differ from the reference. The other three
+                              out after its first error response write no                             jobs behave as on the design, and no
+                              byte                                                                    assertion fails
+``bal_dma_wr_align.sv`` line  ``resp_error_q <= 1'b0;`` removed from the   ``slverr_encode_output``   short form: fails in all four rounds, 4
+304                           ``resp_final`` branch, so an error response                             errors in 4,717 cycles. The next ENCODE
+                              of one write request stays set for the                                  job completes AXI_ERROR where the model
+                              client's next request                                                   gives OK, the first by cycle 1,626, and
+                                                                                                      its output matches the model. No assertion
+                                                                                                      fails
+``bal_encoder_control.sv``    ``input_valid_q`` replaced by ``1'b0`` as    ``abort_finish_sweep``     short form: fails at cycles 12,488 and
+line 261                      the first argument of ``abort_hits`` in the                             12,644, in the two ENCODE trials whose
+                              input stage, so an abort that reaches an                                abort response came 2 and 1 cycles before
+                              ENCODE job while its source is read is                                  the last source beat, with status 0 (OK)
+                              ignored                                                                 where ABORTED is expected. The DECODE_HARD
+                                                                                                      trials pass and no assertion fails.
+                                                                                                      ``abort_decode`` fails as well, with an
+                                                                                                      ENCODE job aborted while encoding that
+                                                                                                      completes OK
+``bal_loader_fetch.sv``       ``&& !stop_q`` added to the condition that   ``abort_error_meet``       short form: fails in 12 of the 13
+line 95                       sets ``error_q``, so an error response to a                             DECODE_HARD trials with an SLVERR on the
+                              load read is lost once the abort has                                    source, the first at cycle 716, each with
+                              reached the load                                                        status 3 (ABORTED) where AXI_ERROR is
+                                                                                                      expected. Only the trial with the abort
+                                                                                                      handshake at the last source beat ends
+                                                                                                      AXI_ERROR. No assertion fails.
+                                                                                                      ``abort_slverr_decode`` fails as well, at
+                                                                                                      cycles 4,461 and 8,463
+``bal_job_table.sv`` lines    ``core_source_grant[c] &&`` and              ``units_finish_together``  short form: the assertion at line 195 of
+437 and 440                   ``enc_grant &&`` removed from the two                                   ``bal_job_invariant_chk`` fails from cycle
+                              result ready signals, so a unit result that                             5,186 in the first trial of the sweep,
+                              meets another record in one cycle is taken                              whose records were due in one cycle, and
+                              and dropped                                                             in every cycle after it, so the run stops
+                                                                                                      at the error limit at cycle 5,705. Run
+                                                                                                      with ``+verilator+noassert``, the test
+                                                                                                      fails on its own check in both trials with
+                                                                                                      the records due in one cycle. The
+                                                                                                      encoder's record is dropped in one and the
+                                                                                                      core's in the other, each reported as 1
+                                                                                                      record for 2 jobs after the 40,000-cycle
+                                                                                                      wait (the first at cycle 45,245). No other
+                                                                                                      test run on the copy fails, nor do the six
+                                                                                                      that run ENCODE and decode jobs side by
+                                                                                                      side (section Ordering rows and their
+                                                                                                      tests)
+============================  ===========================================  =========================  ==========================================
 
 Throughput
 ~~~~~~~~~~
