@@ -949,18 +949,20 @@ session.
 Layout runs of this revision
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-This revision times every unit at 2,777 ps and loads every output with
-3.898 fF (section Constraints), so the runs of earlier revisions no longer
-stand for sign-off and every unit of the Layout table must be laid out
-again. The runs below were made by ``make pnr BUILD=small PNR_UNITS=...``
-commands in the background, pinned to six cores (``taskset -c 2-7``), on
-copies of three commits. Between them and this revision, ``git diff``
-over ``rtl`` and ``syn`` lists only the RTL of ``bal_job_table``,
-``bal_job_record``, ``bal_cpl_writer``, ``bal_regs`` and
-``bal_encoder_control``, the checkers, the configurations of
-``bal_cnp_delay_46``, ``bal_cnp_start_line`` and ``bal_cnp_append``, and
-``syn/clock_root.tcl`` with the line of ``syn/repair_limit.tcl`` that calls
-it, which changes nothing for a unit without ``BAL_CLOCK_ROOT_CELLS``.
+The current constraints time every unit at 2,777 ps and load every output
+with 3.898 fF (section Constraints), so the runs of earlier revisions no
+longer stand for sign-off and every unit of the Layout table must be laid
+out again. The runs below were made by ``make pnr BUILD=small
+PNR_UNITS=...`` commands in the background, pinned to six cores
+(``taskset -c 2-7``), on copies of several commits. Between commit 28bd7d6
+and this revision, ``git diff`` over ``rtl`` and ``syn`` lists only the RTL
+of ``bal_job_table``, ``bal_job_record``, ``bal_cpl_writer``, ``bal_regs``,
+``bal_encoder_control`` and ``bal_ring_fetch``, the checkers, the
+configurations of ``bal_cnp_delay_46``, ``bal_cnp_start_line`` and
+``bal_cnp_append``, and ``syn/clock_root.tcl`` with the line of
+``syn/repair_limit.tcl`` that calls it, which changes nothing for a unit
+without ``BAL_CLOCK_ROOT_CELLS``. A unit with changed RTL stands only in a
+run on its new RTL.
 
 * R1 to R5 ran on commit 28bd7d6 in an earlier session, each started at its
   start.
@@ -968,8 +970,12 @@ it, which changes nothing for a unit without ``BAL_CLOCK_ROOT_CELLS``.
   ``syn`` folder of this revision (R6 to R9 started at the session's start,
   before the three check node configurations changed, and R10 to R14 later
   in the session).
-* R15 and R16 ran on this revision's RTL of the five changed units, started
-  in mid-session.
+* R15 and R16 ran on commit 0dbacf9, this revision's RTL of every unit but
+  ``bal_ring_fetch``, started in mid-session.
+* R17 to R27 ran in the next session. R17 and R18 ran on commit 90ef65c,
+  whose RTL differs from this revision's in ``bal_ring_fetch`` alone, and
+  R19 to R27 on this revision's RTL (5b6a538 and later commits that change
+  no RTL), each started while the session's tests ran.
 
 =======  ===============================================================  ==================================
 Command  Units and ``PNR_MEMORY_GB``                                      Result
@@ -1012,6 +1018,24 @@ R13      ``bal_recovery_response``, ``bal_loader_fetch``, the three       stoppe
 R14      ``bal_encoder_unpack``, ``bal_ring_fetch``, ``bal_stats``, 8.5   stopped (see below)
 R15      ``bal_encoder_control``, ``bal_cpl_writer``, 15                  both routed clean
 R16      ``bal_regs``, ``bal_job_table_8``, 26                            stopped and unfinished (see below)
+R17      ``bal_job_table_8``, 12.5                                        routed clean
+R18      ``bal_cnp_switch_to_sorted``, ``bal_vnp``, ``bal_ecn_1x2``,      stopped for memory (see below)
+         ``bal_ecn_1x1``, ``bal_loader_fetch``,
+         ``bal_recovery_response`` and the delay and bank RAM blocks of
+         ``bal_slot_write``, ``bal_slot_align``, ``bal_dec_mem`` and
+         ``bal_chd_mem``, 9
+R19      ``bal_ring_fetch``, 7.5                                          routed clean
+R20      ``bal_cnp_switch_to_sorted``, the rest of R18's list, 7          only the first unit run,
+                                                                          unfinished (see below)
+R21      ``bal_regs``, 13                                                 routed clean
+R22      ``bal_stats``, ``bal_encoder_unpack``, ``bal_encoder_chain``, 8  all three routed clean
+R23      ``bal_addr_gen``, ``bal_slot_decide``, 8                         both routed clean
+R24      ``bal_vnp``, ``bal_ecn_1x2``, ``bal_ecn_1x1``,                   all five routed clean
+         ``bal_loader_fetch``, ``bal_recovery_response``, 5
+R25      ``bal_recovery_timeout``, 10                                     routed clean
+R26      ``bal_encoder_output``, 11                                       unfinished
+R27      ``bal_dec_mem/bal_ram_1r1w``, ``bal_chd_mem/bal_ram_1r1w``, 7    one routed clean, the other
+                                                                          unfinished
 =======  ===============================================================  ==================================
 
 R2 admitted one flow at a time beside its 7 GB unit, so its command was
@@ -1030,6 +1054,8 @@ slack at WC and BC.
 ===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
 Unit                             Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
 ===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
+bal_addr_gen                     23,764   3,193.1    33.4   +794.4 ps   +91.6 ps  +1362.3 ps    +7.7 ps   3,043     7.88
+bal_chd_mem/bal_ram_1r1w          9,288   1,270.2    33.6   +927.1 ps   +81.7 ps  +1382.0 ps   +17.0 ps   1,776     8.58
 bal_cnp_append                    3,352     363.7    53.8  +1347.3 ps   +56.4 ps  +1595.8 ps   +13.3 ps     785     1.61
 bal_cnp_compact                     578      70.7    35.2   +559.9 ps   +54.6 ps   +854.3 ps   +32.1 ps     706     1.16
 bal_cnp_context                  11,266   1,405.1    32.8   +834.9 ps   +61.7 ps  +1432.1 ps   +18.2 ps   8,456     4.01
@@ -1042,15 +1068,28 @@ bal_cnp_presort                   8,959   1,137.8    33.0  +1171.9 ps   +62.7 ps
 bal_cnp_start_line                  327      40.3    23.6   +883.8 ps   +44.9 ps   +996.8 ps   +17.1 ps   5,573     1.12
 bal_cnp_switch_to_input          10,624   1,060.5    28.7   +430.2 ps  +154.6 ps   +784.3 ps   +60.3 ps  10,383     2.20
 bal_cpl_writer                    7,564     859.2    37.0   +742.8 ps   +64.5 ps   +940.4 ps   +15.7 ps   1,986     2.68
+bal_ecn_1x1                       5,780     737.5    31.9    +42.5 ps   +65.7 ps   +970.6 ps   +26.5 ps   1,160     2.58
+bal_ecn_1x2                       6,793     849.4    31.8    +40.0 ps   +54.2 ps   +984.0 ps   +23.3 ps   1,289     3.06
 bal_ecn_2x2                       7,672     943.8    31.3    +33.0 ps   +61.7 ps   +961.4 ps   +18.8 ps   5,782     3.24
+bal_encoder_chain                23,738   3,131.9    35.4  +1390.3 ps   +87.8 ps  +1650.3 ps   +10.3 ps   3,079     7.93
 bal_encoder_control              13,017   1,511.6    47.8   +616.6 ps   +62.6 ps   +871.9 ps   +13.9 ps   3,649     3.86
 bal_encoder_setup                 8,446     961.6    35.3   +650.0 ps   +65.4 ps  +1289.2 ps   +25.5 ps   3,263     3.19
+bal_encoder_unpack               11,631   1,331.5    40.4   +622.3 ps   +58.2 ps   +870.9 ps   +19.6 ps   1,746     3.99
 bal_job_dispatch                  9,966   1,740.5    38.1   +547.4 ps   +53.6 ps   +842.1 ps   +16.6 ps  10,057     3.71
+bal_job_table_8                  33,919   4,169.4    37.3   +162.4 ps   +98.8 ps   +668.0 ps   +19.3 ps   4,099     9.92
 bal_job_usage                     3,995     498.0    33.6   +740.6 ps   +60.6 ps   +930.5 ps   +19.4 ps   1,489     1.97
+bal_loader_fetch                  7,317     735.3    23.2   +747.1 ps   +51.7 ps   +939.6 ps   +16.1 ps     781     4.52
 bal_output                       15,102   1,872.7    34.7   +962.1 ps   +74.6 ps  +1421.9 ps   +14.0 ps   7,557     4.86
 bal_recovery_entry                3,254     340.2    46.3   +450.8 ps   +48.2 ps   +809.8 ps   +27.0 ps   3,701     1.69
 bal_recovery_request              5,432     458.0    26.1   +697.9 ps   +74.4 ps   +912.3 ps   +26.1 ps   2,023     2.28
+bal_recovery_response             1,390     130.3    67.1   +706.4 ps   +46.9 ps   +911.6 ps   +33.9 ps     266     1.22
 bal_recovery_select               3,449     292.3    34.2   +289.2 ps  +101.1 ps   +726.9 ps   +37.4 ps   1,016     1.27
+bal_recovery_timeout             19,517   2,688.4    32.2   +429.2 ps   +84.9 ps   +950.1 ps   +10.5 ps   2,646     6.92
+bal_regs                         30,447   3,578.4    35.8   +170.5 ps   +81.9 ps   +680.2 ps    +8.9 ps   4,981     9.24
+bal_ring_fetch                   16,311   2,052.7    36.0   +718.5 ps   +73.7 ps   +915.2 ps    +8.9 ps   1,936     5.47
+bal_slot_decide                  18,059   2,033.0    23.7   +237.3 ps   +68.1 ps   +685.0 ps   +18.4 ps   4,239     8.77
+bal_stats                        22,455   2,758.0    36.4   +904.7 ps   +90.2 ps  +1368.6 ps   +18.8 ps   3,059     6.82
+bal_vnp                           8,113   1,079.9    30.7   +435.3 ps   +58.4 ps  +1183.6 ps   +19.3 ps   1,637     3.67
 ===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
 
 The three shallowest check node parts take their own settings
@@ -1094,8 +1133,17 @@ Failures and stopped runs on this revision:
 * In R16 the kernel stopped the detailed router of ``bal_job_table_8`` at
   10.2 GB when memory ran out, with 3,900 violations at 80 % of its first
   pass, and ``bal_regs`` was in detailed routing at 9.3 GB with thousands
-  of violations when these figures were taken. Neither has a result on
-  this revision.
+  of violations at the stop. Both routed clean in R17 and R21.
+* R18 was stopped after 36 minutes, when the machine's memory had run out
+  with three flows in detailed routing. The detailed router of
+  ``bal_slot_write/bal_ram_1r1w`` held 6.2 GB with 3,253 violations at half
+  of its second pass, and the other units of R18 had not started. Its
+  first six units were run again in R20 and R24.
+* R20's runner was stopped after its first unit had started, and its other
+  units were run in R24. ``bal_cnp_switch_to_sorted`` was still in detailed
+  routing after more than four hours, with 1,149 violations after 13
+  passes, falling by about 8 % a pass, when these figures were taken.
+  Global routing had left no overflow at 31 % utilization.
 
 Runs on 8a28227 under the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

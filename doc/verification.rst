@@ -1900,13 +1900,13 @@ Results
 
 CI's own run (``ci-test-small`` and ``ci-coverage-small`` of ``make ci``,
 seed 7, the short form, on two pinned cores) passed the report. Every test
-passed and all 65 data files were read.
+passed and all 68 data files were read.
 
 =========================================  ==========================
 Figure, small build, CI's runs             Result
 =========================================  ==========================
-line points                                2,493 of 2,524, 98.8 %
-branch points                              1,852 of 1,880, 98.5 %
+line points                                2,495 of 2,526, 98.8 %
+branch points                              1,854 of 1,882, 98.5 %
 cover properties of the bound checkers     46 of 46 hit
 testbench cover points                     every one in the list hit
 files below 90 % in lines or branches      ``bal_loader_sweep.sv`` (88.7 % of branches)

@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at cell spreads 0.355 / 0.365 / 0.375 (raw bit error rates 2.43e-3 / 3.08e-3 / 3.83e-3) | FER 7.50e-3 / 1.80e-2 / 5.10e-2 against 5.50e-3 / 1.40e-2 / 4.65e-2, ratio 1.36 / 1.29 / 1.10, met (model, `make fer BUILD=large FRAMES=2000`, whose RTL part stopped when its testbench build was killed for lack of memory, so the large build's RTL has decoded none of these points' frames) | FER 9.00e-3 / 2.25e-2 / 6.70e-2 against 7.50e-3 / 1.95e-2 / 6.55e-2, ratio 1.20 / 1.15 / 1.02, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 1 and 6 frame errors, 466, 553 and 698 iterations) | `make fer BUILD=small FRAMES=2000`, which passed whole on this revision; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames (known issue 9) |
 | Synthesis at 2,777 ps, slow corner, before placement, each unit timed alone | missed: `bal_recovery` -551.7 ps, `bal_job_table` -189.6 ps, every other unit met; 30.4 million cells, 4.23 million um2, 3.71 million flip-flops and 1,673 macros in all | missed: `bal_recovery` -551.7 ps, `bal_job_table` -108.7 ps, every other unit met; 4.91 million cells, 744,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +1,127.3 ps, `bal_core` +703.0 ps, `bal_top` -465.3 ps, missed | `bal_cnp` +1,172.7 ps, `bal_core` +1,085.9 ps, `bal_top` -500.4 ps, missed | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 21 runs of the Layout table routed clean on this revision, among them the three shallowest check node parts with settings of their own and `bal_encoder_control` and `bal_cpl_writer` on this revision's RTL; `bal_job_table_8` was stopped for memory and `bal_regs` unfinished at the stop, and the rest of the table has no finished run under these constraints (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
+| Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 36 of the 59 runs of the Layout table routed clean on this revision, among them the three shallowest check node parts with settings of their own; the rest have no finished run under these constraints, and four units missed twice (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.8 % of lines, 98.5 % of branches, 46 of 46 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -131,14 +131,14 @@ implementation chapter (Layout results).
 
 | Module | Cells | Layout run and size | State |
 |--------|-------|---------------------|-------|
-| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | `bal_ecn_2x2` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
-| `bal_vnp` | 8,043 | `bal_vnp`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | all three shapes routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp` own logic | 1 flow (37 instances) | none | wiring only |
 | `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | routed clean on this revision (implementation chapter, Layout runs of this revision), with a clock root chain of two cells after two misses |
 | `bal_cnp_entry`: weighting, certain-zero substitution, parity and pre-sort keys | 5,091 flow | `bal_cnp_entry`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | `bal_cnp_switch_to_input` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, output switch routed clean in its first attempt, on the previous revision's RTL under the earlier constraints (implementation chapter, First attempts of the new parts), input switch not finished at the stop |
+| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | `bal_cnp_switch_to_input` routed clean on this revision (implementation chapter, Layout runs of this revision); `bal_cnp_switch_to_sorted` not laid out on this revision, still in detailed routing after four hours with 1,149 violations at the stop (known issue 4) |
 | `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision), with a 20 ps hold margin after two misses |
 | `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_divide`, division and output registers | 2,814 flow | `bal_cnp_divide`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
@@ -146,44 +146,44 @@ implementation chapter (Layout results).
 | `bal_cnp_network` own logic | 1 flow (179 instances) | none | wiring only |
 | `bal_cnp_delay`, 51 shapes of 13 or 14 bits and 1 to 46 stages in the network (21,166 flip-flops) | 658 flow at 14 x 46 | `bal_cnp_delay_46`, `WIDTH = 14`, `DELAY = 46`, the deepest line | routed clean on this revision (implementation chapter, Layout runs of this revision), with a clock root chain of one cell |
 | `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | not laid out on this revision; hold at BC -2.9 ps in its first run under this budget, laid out alone; its second run was killed in detailed routing when the machine ran out of memory (known issue 4) |
-| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | not laid out on this revision; stopped in detailed routing in its first run under this budget, configured with cell padding and not run (known issue 4) |
 | `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | not laid out on this revision; configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
 | `bal_loader_control`, the load sequencer and RAM ports, with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 3,350 flow, 614 flip-flops and 18 register file macros | `bal_loader_control`, whole | not laid out on this revision; first attempt stopped at the hold buffer limit in the clock tree step, the count RAM's macro write data 45.6 ps short (known issue 4) |
 | `bal_loader` own logic | 0 flow (4 instances) | none | wiring only |
 | `bal_output` | 12,260 flow | `bal_output`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | not laid out on this revision; missed twice under this budget: the buffer limit, then detailed routing at 15.6 GB with 9,430 violations after the first pass (known issue 4) |
-| `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | not laid out on this revision; first run under this budget not finished (known issue 4) |
+| `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | not laid out on this revision; missed twice under this budget; met hold in a clock tree trial with 18,757 buffers (known issue 4) |
-| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | not laid out on this revision; routed clean under this budget on 8a71321 with one site of cell padding (implementation chapter, Second attempts under the split hold budget), not run on the previous revision |
+| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | routed clean on this revision (implementation chapter, Layout runs of this revision), 20 % utilization with one site of cell padding |
 | `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | not laid out on this revision; configured, not run |
 | `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | not laid out on this revision; configured, through synthesis |
 | `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | not laid out on this revision; first attempt under this budget failed in the clock tree step (hold 1,327 ps short, DPL-0036), on 8a28227 (known issue 4) |
 | `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | not laid out on this revision; `bal_slot_align/bal_ram_1r1w` routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints), the other stage's block not run |
 | `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | not laid out on this revision; configured, through synthesis |
 | `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
-| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | not laid out on this revision; its parent stopped in detailed routing at 12.5 GB (known issue 4) |
+| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | block `bal_chd_mem/bal_ram_1r1w` routed clean on this revision (implementation chapter, Layout runs of this revision); the parent not laid out on this revision, its parent stopped in detailed routing at 12.5 GB (known issue 4) |
 | `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
 | `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | not laid out on this revision; configured, through floorplan |
 | `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | not laid out on this revision; missed twice under this budget: floorplan (MPL-0040), then with its macro grid the buffer limit at 549 ps short (known issue 4) |
 | `bal_core` own logic | 0 flow (41 instances) | none | wiring only |
-| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,863 | `bal_regs`, whole | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_ring_fetch` | 12,619 | `bal_ring_fetch`, whole | routed clean on this revision's RTL (implementation chapter, Layout runs of this revision) |
-| `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 64,347 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean on this revision's RTL (implementation chapter, Layout runs of this revision) |
+| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,863 | `bal_regs`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_ring_fetch` | 12,619 | `bal_ring_fetch`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 64,347 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | not laid out on this revision; routed clean on bdd1de0 (implementation chapter, Runs on this revision's RTL), its first run |
+| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | not laid out on this revision; configured, not run |
-| `bal_recovery` own logic: entry selection (`bal_recovery_select`), re-read request stage (`bal_recovery_request`) and response stage (`bal_recovery_response`) | 2,407, 3,522 and 429 flow at 32 entries (5,946 flow as one block before the split) | `bal_recovery_select` at 25 % utilization, `bal_recovery_request` at 18 %, `bal_recovery_response`, whole each | `bal_recovery_select`, `bal_recovery_request` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, `bal_recovery_select`, `bal_recovery_request` and `bal_recovery_response` routed clean in its first attempt, on the previous revision's RTL under the earlier constraints (implementation chapter, First attempts of the new parts) |
+| `bal_recovery` own logic: entry selection (`bal_recovery_select`), re-read request stage (`bal_recovery_request`) and response stage (`bal_recovery_response`) | 2,407, 3,522 and 429 flow at 32 entries (5,946 flow as one block before the split) | `bal_recovery_select` at 25 % utilization, `bal_recovery_request` at 18 %, `bal_recovery_response`, whole each | all three routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_recovery` around its parts | 1 flow (37 instances) | none | wiring only |
 | `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | not laid out on this revision; configured, not run |
-| `bal_stats` | 16,082 flow | `bal_stats`, whole | not laid out on this revision; routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
+| `bal_stats` | 16,082 flow | `bal_stats`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | not laid out on this revision; met hold in the clock tree step of its second attempt under this budget and was stopped before detailed routing (known issue 4) |
-| `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | `bal_encoder_setup` routed clean on this revision (implementation chapter, Layout runs of this revision); the rest not laid out on this revision, routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | both routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
-| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | not laid out on this revision; hold at BC -7.8 ps in its first run under this budget; its second run was stopped in detailed routing for memory (known issue 4) |
+| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision), after a hold miss of 7.8 ps at BC in its first run under the split budget |
 | `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | not laid out on this revision; laid out alone on 8a28227, which was stopped in detailed routing for memory; block not run |
 | `bal_encoder_accum` own logic (word data and stage control) | 948 flow, 294 flip-flops | `bal_encoder_accum` with its two rows as blocks | not laid out on this revision; configured, not run |
 | `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | routed clean on this revision, with its code slot read and next input start registered (implementation chapter, Layout runs of this revision) |
@@ -207,32 +207,38 @@ accumulator, the sweep), and the configurations do not nest.
 
 ## Runs of this revision
 
-This revision mends four faults at the interface. An abort that reaches a
-RECOVER attempt on a core ends the job ABORTED when the attempt then fails
-below its last rung, the completion writer takes no record while CQ_SIZE
-is 0 or in a CQ_SIZE write's effect cycle, CQ_HEAD, CQ_TAIL and the phase
-change at one edge on a CQ_SIZE write, and the ladder-bound checker takes T
-from the timeouts queued ahead of a job. Each has a test that fails on the
-previous revision and passes here: host `completion ring set late`,
-`completion ring resize irq` and `recover timeout shortened`, and the
-subsystem test `abort_attempt_end`. It also reads the encoder's code slot
-through a register, moves the frame error rate points onto the waterfall,
-adds six host ordering tests and `slverr_encode_output`, and gives the
-interface chapter's open points. Runs marked with a commit were made on
-that commit and have not been repeated. Every run had every checker of its
-commit bound, on an eight-core machine shared with other runs.
+This revision ends a ring's fetch visit when the ring is empty, stopped,
+unconfigured or of weight 0, so a ring that refills starts a visit with
+its SQ_WEIGHT of that time. The host test `order visit empty` fails on the
+previous revision's fetcher and passes here. It also drives three more
+Ordering rows to their meeting cycles (subsystem tests
+`abort_finish_sweep`, `abort_error_meet` and `units_finish_together`),
+makes `order two ladders` meet a stale release with each held release,
+runs the planted faults of the newer ordering tests, gives the ladder
+bound's load and output figures for both builds and every code, and lays
+out 15 more runs of the Layout table, among them `bal_ring_fetch`,
+`bal_job_table_8` and `bal_regs`. `make synth` on this RTL misses 2,777 ps
+in two units (known issue 3). Runs
+marked with a commit were made on that commit and have not been repeated.
+Every run had every checker of its commit bound, on an eight-core machine
+shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
-| `.ci/run` under `taskset -c 0,1`, empty HOME, on this revision's code (0dbacf9, before the documents of the later commits) | passed: lint, elab, formal 10 of 10, small tests 67 of 67, coverage 2,493 of 2,524 lines, 1,852 of 1,880 branches, 46 of 46 cover properties and every testbench cover point, large tests 4 of 4, mutants 28 killed, 1 proved, 1 waived | 65 min 20 s on two cores beside layout runs, `make synth` and `make fer` (known issue 8) |
-| `make test BUILD=small SEED=7 TEST=host` and `BUILD=large` (host bench, `dv/unit/host/run.sh`) | passed, 121,828 and 122,775 checks | with the builds, beside layout runs |
-| `make test BUILD=small FORM=short SEED=7 TEST=abort_attempt_end,slverr_encode_output,recover_abort,encode` | 4 of 4 passed; `abort_attempt_end` reached all three windows in its 8 trials and ended every trial ABORTED | 99 s of tests after the build |
-| the same `abort_attempt_end` and `slverr_encode_output` on the previous revision's RTL | `abort_attempt_end` failed (trials whose abort came after the verdict kept the job going), `slverr_encode_output` passed | |
-| `make test BUILD=small TEST=encoder` and `BUILD=large` | passed, 36 cycles a frame for the three shapes in both builds | 210 s and 201 s with the builds |
-| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.20, 1.15 and 1.02, and the RTL's 300 frames as the model | about 20 min beside layout runs, the bench already built |
-| `make fer BUILD=large FRAMES=2000` | the model's three points met (ratios 1.36, 1.29, 1.10); the RTL part failed, because its testbench build was killed for lack of memory | |
-| `make pnr BUILD=small PNR_UNITS=...`, commands R6 to R16 (implementation chapter, Layout runs of this revision) | 7 more runs of the Layout table routed clean, `bal_job_table_8` stopped for memory and `bal_regs` unfinished, R7 to R9, R13 and R14 stopped for memory | up to 2 h 21 min a unit on six shared cores |
-| `make synth` | started on this revision's RTL and unfinished at the stop, so the synthesis figures are those of earlier RTL (known issue 3) | |
+| `.ci/run` under `taskset -c 0,1`, empty HOME, on this revision's code (300e3e8, before the documents of the later commits) | passed: lint, elab, formal 10 of 10, small tests 70 of 70, coverage 2,495 of 2,526 lines, 1,854 of 1,882 branches, 46 of 46 cover properties and every testbench cover point, large tests 4 of 4, mutants 28 killed, 1 proved, 1 waived | 68 min 51 s on two cores beside layout runs (known issue 8) |
+| `BUILDS="0 1" dv/unit/host/run.sh out_host 7` (host bench of both builds, as `make test TEST=host SEED=7` runs it) | passed, 123,498 checks in 358,030 cycles (small) and 124,522 in 336,511 cycles (large) | 21.0 and 22.6 CPU-seconds of simulation |
+| the same bench, small build, with the previous revision's `bal_ring_fetch.sv` | failed: `order visit empty` failed 6 checks, the first at cycle 303,792 (a fetch of 2 descriptors with 16 left of its visit's count) | |
+| `make test BUILD=small FORM=short TEST=abort_finish_sweep,abort_error_meet,units_finish_together`, seeds 1 to 8, and seed 7 in the full form | passed | 24 CPU-seconds of simulation for the three short forms, seed 7 |
+| the same three tests, `BUILD=large SEED=7` | passed (the revision before the last edit of a comment in the tests) | |
+| planted faults of the newer ordering tests, each on a copy (unit verification chapter, Deliberate test bugs of the ordering tests, and verification chapter, Deliberate test bugs for the ordering tests) | small build, seed 7: every newer test caught a fault aimed at its rule, two faults stopped the run in an earlier test, two tests caught theirs only past a bound checker (known issue 15) | |
+| `smoke_decode_hard`-style lone jobs with a probe bound to the core, both builds, 15 code shapes (probe and test not committed) | the Ladder bound figures of the interface specification | |
+| `make synth` | failed: `bal_recovery` and `bal_job_table` miss 2,777 ps timed alone and `bal_top` timed with its units as models (known issue 3) | 1 h 18 min, 3.3 GB |
+| `make pnr BUILD=small PNR_UNITS=...`, commands R17 to R27 (implementation chapter, Layout runs of this revision) | 15 more runs of the Layout table routed clean, among them `bal_ring_fetch` on its mended RTL, `bal_job_table_8` and `bal_regs`; R18 was stopped for memory, and `bal_cnp_switch_to_sorted`, `bal_encoder_output` and `bal_dec_mem/bal_ram_1r1w` were unfinished at the stop | up to 1 h 23 min a unit on six shared cores |
+| `make test BUILD=small FORM=short SEED=7 TEST=abort_attempt_end,slverr_encode_output,recover_abort,encode` | 4 of 4 passed; `abort_attempt_end` reached all three windows in its 8 trials and ended every trial ABORTED (90ef65c) | 99 s of tests after the build |
+| `make test BUILD=small TEST=encoder` and `BUILD=large` | passed, 36 cycles a frame for the three shapes in both builds (90ef65c) | 210 s and 201 s with the builds |
+| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.20, 1.15 and 1.02, and the RTL's 300 frames as the model (90ef65c) | about 20 min beside layout runs, the bench already built |
+| `make fer BUILD=large FRAMES=2000` | the model's three points met (ratios 1.36, 1.29, 1.10); the RTL part failed, because its testbench build was killed for lack of memory (90ef65c) |  |
+| `make pnr BUILD=small PNR_UNITS=...`, commands R6 to R16 (implementation chapter, Layout runs of this revision) | 7 more runs of the Layout table routed clean, `bal_job_table_8` stopped for memory and `bal_regs` unfinished, R7 to R9, R13 and R14 stopped for memory (bce32c0 and 0dbacf9) | up to 2 h 21 min a unit on six shared cores |
 | `make test BUILD=small TEST=recover_abort` | passed (the revision before 28bd7d6) | 3 min 37 s with the build, on two cores |
 | `make test BUILD=small SEED=7 TEST=host` and `BUILD=large` | passed (the revision before 28bd7d6), 118,929 and 117,101 checks | 332 s and 179 s with the build |
 | `make test BUILD=large SEED=7 TEST=abort_slverr_encode,write_meets_read,slverr_output,halt_bursts` | 4 of 4 passed (the revision before 28bd7d6) | 3 min 4 s of tests after the build |
@@ -289,25 +295,37 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    them times these paths whole (implementation chapter, Results).
 4. Layout is not complete. This revision times every unit at 2,777 ps
    instead of 2,780 ps and loads every output with 3.898 fF, so only runs
-   under these constraints stand for sign-off. Under them, 21 runs of the
-   Layout table routed with every net routed, no router violation and no
-   negative slack at WC and BC: `bal_cnp_append`, `bal_cnp_compact`,
+   under these constraints stand for sign-off. Under them, 36 of the 59
+   runs of the Layout table routed with every net routed, no router
+   violation and no negative slack at WC and BC: `bal_addr_gen`,
+   `bal_chd_mem/bal_ram_1r1w`, `bal_cnp_append`, `bal_cnp_compact`,
    `bal_cnp_context`, `bal_cnp_delay_46`, `bal_cnp_divide`,
    `bal_cnp_entry`, `bal_cnp_phase_nm`, `bal_cnp_phase_slot`,
    `bal_cnp_presort`, `bal_cnp_start_line`, `bal_cnp_switch_to_input`,
-   `bal_cpl_writer`, `bal_ecn_2x2`, `bal_encoder_control`,
-   `bal_encoder_setup`, `bal_job_dispatch`, `bal_job_usage`, `bal_output`,
-   `bal_recovery_entry`, `bal_recovery_request` and `bal_recovery_select`
-   (implementation chapter, Layout runs of this revision).
-   `bal_cnp_start_line` and `bal_cnp_append` routed only after two misses
-   each, with settings of their own (a clock root chain, a lower hold
-   margin), and `bal_cnp_delay_46` after one. Of the units whose RTL this
-   revision changes, `bal_job_table_8` was stopped by the kernel at 10.2 GB
-   in detailed routing when memory ran out, and `bal_regs` was in detailed
-   routing at the stop. Every other run of the table has no finished run
-   under these constraints, and the runs of R7 to R9 and R13 and R14 were
-   stopped when the machine ran out of memory (implementation chapter,
-   Layout runs of this revision). The text below describes the runs
+   `bal_cpl_writer`, `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`,
+   `bal_encoder_chain`, `bal_encoder_control`, `bal_encoder_setup`,
+   `bal_encoder_unpack`, `bal_job_dispatch`, `bal_job_table_8`,
+   `bal_job_usage`, `bal_loader_fetch`, `bal_output`, `bal_recovery_entry`,
+   `bal_recovery_request`, `bal_recovery_response`, `bal_recovery_select`,
+   `bal_recovery_timeout`, `bal_regs`, `bal_ring_fetch`, `bal_slot_decide`,
+   `bal_stats` and `bal_vnp` (implementation chapter, Layout runs of this
+   revision). `bal_cnp_start_line` and `bal_cnp_append` routed only after
+   two misses each, with settings of their own (a clock root chain, a lower
+   hold margin), and `bal_cnp_delay_46` after one.
+   `bal_cnp_switch_to_sorted` was still in detailed routing after four
+   hours, with 1,149 violations after 13 passes, at the stop.
+   `bal_iter_ctrl`, `bal_intr_mem`, `bal_slot_read` and
+   `bal_loader_control` missed twice (below). These runs have no finished
+   run under these constraints: `bal_loader_gather`,
+   `bal_loader_sweep/bal_llr_gen`, `bal_loader_sweep`,
+   `bal_slot_write/bal_ram_1r1w`, `bal_slot_write`,
+   `bal_slot_align/bal_ram_1r1w`, `bal_slot_align`,
+   `bal_dec_mem/bal_ram_1r1w`, `bal_dec_mem`, `bal_chd_mem`, `bal_c2v_mem`,
+   `bal_dma_1`, `bal_encoder_output`,
+   `bal_encoder_accum/bal_encoder_accum_row`, `bal_encoder_accum`,
+   `bal_recovery_release_8`, `bal_code_table_8` and `bal_slot_ring_4`.
+   Several commands were stopped when the machine ran out of memory
+   (implementation chapter, Layout runs of this revision). The text below describes the runs
    under the earlier constraints. The release record was being made of `make pnr
    BUILD=small PNR_UNITS=...` commands on commit 8a28227, each started at
    the start of a working session (implementation chapter, Release record
@@ -345,9 +363,10 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
      before detailed routing to free memory.
    - `bal_loader_gather` has not run with the cell padding that let
      `bal_slot_decide` route.
-   - `bal_loader_sweep/bal_llr_gen` and `bal_encoder_chain` were stopped in
-     detailed routing when the machine ran short of memory, after routing
-     clean but for 2.9 and 7.8 ps of hold at BC in their first attempts.
+   - `bal_loader_sweep/bal_llr_gen` was stopped in detailed routing when
+     the machine ran short of memory, after routing clean but for 2.9 ps of
+     hold at BC in its first attempt. `bal_encoder_chain` routed clean on
+     this revision after the same kind of miss (7.8 ps).
    - `bal_slot_align`'s hierarchical parent failed its first attempt
      under this budget in the record's run C: the clock tree step's hold
      repair left 2,917 endpoints up to 1,327 ps short, the stage's
@@ -364,22 +383,14 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
      register stage, not kept, failed the same way, so it missed twice.
    - `bal_chd_mem`'s hierarchical parent reached 12.5 GB in detailed
      routing on a 592 um die for its 1,231 cells and 24 blocks and was
-     stopped. The other hierarchical parents and blocks, `bal_addr_gen`,
+     stopped. The other hierarchical parents and blocks,
      `bal_recovery_release_8`, `bal_code_table_8`, `bal_slot_ring_4`,
      `bal_encoder_accum_row` (whose run in the record's run D was stopped
      when five detailed routers had left the machine less than 100 MB),
-     `bal_c2v_mem`, `bal_recovery_timeout` and the units laid out clean
-     under the earlier budget but not yet under this one (`bal_regs`,
-     `bal_ring_fetch`, `bal_job_table_8`, `bal_encoder_unpack`,
-     `bal_encoder_output`) have no finished run under this budget.
-   - `bal_slot_decide`, which routed clean on 8a71321 with cell padding in
-     79 minutes, was not run in the record, because its command reached it
-     too late in the session and was stopped. The new parts split out in
-     this revision have first attempts only (implementation chapter, First
-     attempts of the new parts): `bal_recovery_select`,
-     `bal_recovery_request`, `bal_recovery_response`, `bal_cnp_context`
-     and the output switch routed clean, and the other check node parts
-     and `bal_encoder_accum` have not run.
+     `bal_c2v_mem` and `bal_encoder_output`, have no finished run under
+     these constraints.
+   - `bal_slot_decide` routed clean on this revision with one site of cell
+     padding at 20 % utilization.
 
    The detailed router's memory, 7 to 16 GB for the larger units, limits
    how many flows run at once on the 23 GB machine, so `make pnr
@@ -428,18 +439,19 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    a proof). Of the other rows, 28 are killed and row 13 is proved
    equivalent by eqy in both builds (`make mutants`).
 8. CI does not fit its hour on two cores when the machine is loaded.
-   `.ci/run` on a clean clone of this revision's code with an empty HOME
-   under `taskset -c 0,1` passed in 65 minutes 20 seconds of wall time,
-   while the machine's other six cores ran layout flows, `make synth` and
-   `make fer` and its memory ran out more than once. Its steps took: lint
-   132 s, elab 156 s, formal 1,452 s and the large build's four tests
-   1,151 s in one chain, and the small build's instrumented tests 2,323 s,
-   the coverage report 2 s and the mutants 1,581 s (2,608 CPU-seconds) in
-   the other, which set the wall time. The previous revision took 56
-   minutes beside layout flows, and this one adds the job table's new
-   proof property and eight tests. It has not been timed on an idle
-   machine. `.ci/run` stops at once when less than 4 GB of disk is free.
-   The requirements aim at 30 minutes, which this does not meet.
+   `.ci/run` on a clean clone of this revision's code (300e3e8) with an
+   empty HOME under `taskset -c 0,1` passed in 68 minutes 51 seconds of
+   wall time, while the machine's other six cores ran three or four layout
+   flows and testbench builds of other work, with memory nearly exhausted
+   for part of the run. Its steps took: lint 133 s, elab 150 s, formal
+   1,439 s and the large build's four tests 1,360 s in one chain, and the
+   small build's instrumented tests 2,247 s, the coverage report 3 s and
+   the mutants 1,872 s (2,985 CPU-seconds) in the other, which set the wall
+   time. The previous revision took 65 minutes 20 seconds beside layout
+   runs, `make synth` and `make fer`, and this one adds three subsystem
+   tests and two host tests. It has not been timed on an idle machine.
+   `.ci/run` stops at once when less than 4 GB of disk is free. The
+   requirements aim at 30 minutes, which this does not meet.
 9. Target 3 on the hardware rests on the model beyond the 100 RTL frames
    of each point, and in the large build on the model alone at the present
    points, whose RTL head frames were not run there. `make fer` takes 23 to 27 minutes per build (Runs of
@@ -490,36 +502,39 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
     fetch, re-read, release, interrupt and statistics rows at exact cycles,
     and the subsystem tests `abort_slverr_decode`, `abort_slverr_recover`,
     `abort_slverr_encode`, `abort_load_overlap`, `recover_abort_error`,
-    `write_meets_read`, `halt_bursts` and `slverr_output` check the rows
-    where an abort meets an error response, a draining load, a re-read
-    error or a timeout, where a job's write meets another job's read, and
-    where HALT or an error response meets a job's bursts (the unit
-    verification and verification chapters map every row to its tests).
-    Cycles that the ports do not show are read as the interface chapter's
-    sections on clearing ENABLE and on abort and descriptor acceptance give
-    them, and some rules are checked only at their ends (unit verification
-    chapter, Ordering tests at exact cycles). The subsystem's AXI4-Lite
-    slave takes a second write only after the first write's response, so
-    `order write pair` checks two writes with the second offered while the
-    first's response is held, never two accepted at once. `halt_bursts`
-    infers write addresses from the count of outstanding bursts, so a write
+    `write_meets_read`, `halt_bursts`, `slverr_output`,
+    `abort_finish_sweep`, `abort_error_meet` and `units_finish_together`
+    check the rows where an abort meets a job's end, an error response, a
+    draining load, a re-read error or a timeout, where two units finish
+    together, where a job's write meets another job's read, and where HALT
+    or an error response meets a job's bursts (the unit verification and
+    verification chapters map every row to its tests). Cycles that the
+    ports do not show are read as the interface chapter's sections on
+    clearing ENABLE and on abort and descriptor acceptance give them, and
+    some rules are checked only at their ends (unit verification chapter,
+    Ordering tests at exact cycles). The subsystem's AXI4-Lite slave takes
+    a second write only after the first write's response, so `order write
+    pair` checks two writes with the second offered while the first's
+    response is held, never two accepted at once. `halt_bursts` infers
+    write addresses from the count of outstanding bursts, so a write
     response handed over in the cycle of a new write address would hide
-    that address. `order two ladders` places the two jobs' requests and
-    releases so that both request orders, two requests due in one cycle and two releases
-    in one cycle are each reached, and fails if one is not. It and the new
-    host tests `order answer reverse`, `order abort answer`, `order abort
-    timeout`, `order head timer`, `order coalescing write` and `order reset
-    access` passed on both builds (seed 7), but the planted faults prepared
-    for them have not been run, so none of them is shown to catch the fault
-    it aims at. `order reset access` checks the first cycle after a reset
-    only, because the host bench drives the units' reset without the
-    subsystem's synchronizer. Three rows of the Ordering table are still not
-    driven to their meeting cycle: an abort and a job finishing, an abort
-    and an AXI error of one job, and two units finishing together (unit
-    verification chapter, Ordering tests at exact cycles). The subsystem
-    test `slverr_encode_output` checks the next ENCODE job's output after a
-    write error, and its planted fault has not been run. A
-    core never took a job while its own aborted load was still draining,
-    because the design takes the next job 13 cycles after the drained
-    load's last beat, so `abort_load_overlap` requires the next job to be
-    taken between the abort and the aborted job's record instead.
+    that address. Each newer ordering test caught a planted fault aimed at
+    its rule (deliberate test bugs, in the small build), but two faults
+    aimed at `order answer reverse` and `order two ladders` stopped the run
+    in an earlier test, `order abort answer` and `units_finish_together`
+    caught theirs only after a bound checker had stopped the run, and none
+    of these faults has run in the large build. `order reset access` checks
+    the first cycle after a reset only, because the host bench drives the
+    units' reset without the subsystem's synchronizer. `order visit empty`
+    fails on the fetcher before its visit mend in its empty-ring trials,
+    not in its weight 0 trial, saw only ring 1 visited first and has no
+    trial of a stopped ring. `abort_error_meet` covers DECODE_HARD and
+    ENCODE jobs, not RECOVER or DECODE_SOFT. In the short form
+    `abort_finish_sweep` reached an ENCODE abort response before the last
+    source beat in two trials, and two of the seven trials of
+    `units_finish_together` brought the two results into one cycle, whose
+    dropped record the test sees only at its 40,000-cycle wait. A core never
+    took a job while its own aborted load was still draining, because the
+    design takes the next job 13 cycles after the drained load's last beat,
+    so `abort_load_overlap` requires the next job to be taken between the
+    abort and the aborted job's record instead.
