@@ -162,7 +162,7 @@ implementation chapter (Layout results).
 | `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | not laid out on this revision; `bal_slot_align/bal_ram_1r1w` routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints), the other stage's block not run |
 | `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | not laid out on this revision; configured, through synthesis |
 | `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
-| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | block `bal_chd_mem/bal_ram_1r1w` routed clean on this revision (implementation chapter, Layout runs of this revision); the parent not laid out on this revision, its parent stopped in detailed routing at 12.5 GB (known issue 4) |
+| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | block `bal_chd_mem/bal_ram_1r1w` routed clean on this revision (implementation chapter, Layout runs of this revision); the parent not laid out on this revision, stopped in detailed routing at 12.5 GB under the split budget (known issue 4) |
 | `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
 | `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | not laid out on this revision; configured, through floorplan |
 | `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | not laid out on this revision; missed twice under this budget: floorplan (MPL-0040), then with its macro grid the buffer limit at 549 ps short (known issue 4) |
