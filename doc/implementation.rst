@@ -972,9 +972,9 @@ run on its new RTL.
   in the session).
 * R15 and R16 ran on commit 0dbacf9, this revision's RTL of every unit but
   ``bal_ring_fetch``, started in mid-session.
-* R17 to R27 ran in the next session. R17 and R18 ran on commit 90ef65c,
+* R17 to R28 ran in the next session. R17 and R18 ran on commit 90ef65c,
   whose RTL differs from this revision's in ``bal_ring_fetch`` alone, and
-  R19 to R27 on this revision's RTL (5b6a538 and later commits that change
+  R19 to R28 on this revision's RTL (5b6a538 and later commits that change
   no RTL), each started while the session's tests ran.
 
 =======  ===============================================================  ==================================
@@ -1033,9 +1033,9 @@ R23      ``bal_addr_gen``, ``bal_slot_decide``, 8                         both r
 R24      ``bal_vnp``, ``bal_ecn_1x2``, ``bal_ecn_1x1``,                   all five routed clean
          ``bal_loader_fetch``, ``bal_recovery_response``, 5
 R25      ``bal_recovery_timeout``, 10                                     routed clean
-R26      ``bal_encoder_output``, 11                                       unfinished
-R27      ``bal_dec_mem/bal_ram_1r1w``, ``bal_chd_mem/bal_ram_1r1w``, 7    one routed clean, the other
-                                                                          unfinished
+R26      ``bal_encoder_output``, 11                                       routed clean
+R27      ``bal_dec_mem/bal_ram_1r1w``, ``bal_chd_mem/bal_ram_1r1w``, 7    both routed clean
+R28      ``bal_slot_write/bal_ram_1r1w``, 7                               routed clean
 =======  ===============================================================  ==================================
 
 R2 admitted one flow at a time beside its 7 GB unit, so its command was
@@ -1068,11 +1068,13 @@ bal_cnp_presort                   8,959   1,137.8    33.0  +1171.9 ps   +62.7 ps
 bal_cnp_start_line                  327      40.3    23.6   +883.8 ps   +44.9 ps   +996.8 ps   +17.1 ps   5,573     1.12
 bal_cnp_switch_to_input          10,624   1,060.5    28.7   +430.2 ps  +154.6 ps   +784.3 ps   +60.3 ps  10,383     2.20
 bal_cpl_writer                    7,564     859.2    37.0   +742.8 ps   +64.5 ps   +940.4 ps   +15.7 ps   1,986     2.68
+bal_dec_mem/bal_ram_1r1w          2,575     337.1    34.1  +1345.6 ps   +63.8 ps  +1589.0 ps   +26.1 ps     326     1.69
 bal_ecn_1x1                       5,780     737.5    31.9    +42.5 ps   +65.7 ps   +970.6 ps   +26.5 ps   1,160     2.58
 bal_ecn_1x2                       6,793     849.4    31.8    +40.0 ps   +54.2 ps   +984.0 ps   +23.3 ps   1,289     3.06
 bal_ecn_2x2                       7,672     943.8    31.3    +33.0 ps   +61.7 ps   +961.4 ps   +18.8 ps   5,782     3.24
 bal_encoder_chain                23,738   3,131.9    35.4  +1390.3 ps   +87.8 ps  +1650.3 ps   +10.3 ps   3,079     7.93
 bal_encoder_control              13,017   1,511.6    47.8   +616.6 ps   +62.6 ps   +871.9 ps   +13.9 ps   3,649     3.86
+bal_encoder_output               29,039   4,200.0    36.1   +496.2 ps   +98.8 ps   +819.6 ps   +31.2 ps   5,499     9.52
 bal_encoder_setup                 8,446     961.6    35.3   +650.0 ps   +65.4 ps  +1289.2 ps   +25.5 ps   3,263     3.19
 bal_encoder_unpack               11,631   1,331.5    40.4   +622.3 ps   +58.2 ps   +870.9 ps   +19.6 ps   1,746     3.99
 bal_job_dispatch                  9,966   1,740.5    38.1   +547.4 ps   +53.6 ps   +842.1 ps   +16.6 ps  10,057     3.71
@@ -1088,6 +1090,7 @@ bal_recovery_timeout             19,517   2,688.4    32.2   +429.2 ps   +84.9 ps
 bal_regs                         30,447   3,578.4    35.8   +170.5 ps   +81.9 ps   +680.2 ps    +8.9 ps   4,981     9.24
 bal_ring_fetch                   16,311   2,052.7    36.0   +718.5 ps   +73.7 ps   +915.2 ps    +8.9 ps   1,936     5.47
 bal_slot_decide                  18,059   2,033.0    23.7   +237.3 ps   +68.1 ps   +685.0 ps   +18.4 ps   4,239     8.77
+bal_slot_write/bal_ram_1r1w      18,423   2,538.6    33.5   +862.4 ps   +92.0 ps  +1335.1 ps    +7.3 ps   2,434     6.36
 bal_stats                        22,455   2,758.0    36.4   +904.7 ps   +90.2 ps  +1368.6 ps   +18.8 ps   3,059     6.82
 bal_vnp                           8,113   1,079.9    30.7   +435.3 ps   +58.4 ps  +1183.6 ps   +19.3 ps   1,637     3.67
 ===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
@@ -1138,12 +1141,13 @@ Failures and stopped runs on this revision:
   with three flows in detailed routing. The detailed router of
   ``bal_slot_write/bal_ram_1r1w`` held 6.2 GB with 3,253 violations at half
   of its second pass, and the other units of R18 had not started. Its
-  first six units were run again in R20 and R24.
+  first six units were run again in R20 and R24, and three of its blocks
+  in R27 and R28.
 * R20's runner was stopped after its first unit had started, and its other
-  units were run in R24. ``bal_cnp_switch_to_sorted`` was still in detailed
-  routing after more than four hours, with 1,149 violations after 13
-  passes, falling by about 8 % a pass, when these figures were taken.
-  Global routing had left no overflow at 31 % utilization.
+  units were run in R24. ``bal_cnp_switch_to_sorted`` was stopped after
+  more than four hours of detailed routing, with 1,149 violations after 13
+  passes, falling by about 8 % a pass. Global routing had left no overflow
+  at 31 % utilization.
 
 Runs on 8a28227 under the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -111,7 +111,7 @@ of the units it covers.
 | Target 3, frame errors against floating-point EMS (at most 1.5 times), 2,000 hard-read frames at cell spreads 0.355 / 0.365 / 0.375 (raw bit error rates 2.43e-3 / 3.08e-3 / 3.83e-3) | FER 7.50e-3 / 1.80e-2 / 5.10e-2 against 5.50e-3 / 1.40e-2 / 4.65e-2, ratio 1.36 / 1.29 / 1.10, met (model, `make fer BUILD=large FRAMES=2000`, whose RTL part stopped when its testbench build was killed for lack of memory, so the large build's RTL has decoded none of these points' frames) | FER 9.00e-3 / 2.25e-2 / 6.70e-2 against 7.50e-3 / 1.95e-2 / 6.55e-2, ratio 1.20 / 1.15 / 1.02, met (model). The RTL decoded the first 100 frames of each point exactly as the model (1, 1 and 6 frame errors, 466, 553 and 698 iterations) | `make fer BUILD=small FRAMES=2000`, which passed whole on this revision; every record and output byte of the RTL frames checked, and the full figure rests on the model held bit-exact on those 300 frames (known issue 9) |
 | Synthesis at 2,777 ps, slow corner, before placement, each unit timed alone | missed: `bal_recovery` -551.7 ps, `bal_job_table` -189.6 ps, every other unit met; 30.4 million cells, 4.23 million um2, 3.71 million flip-flops and 1,673 macros in all | missed: `bal_recovery` -551.7 ps, `bal_job_table` -108.7 ps, every other unit met; 4.91 million cells, 744,000 um2, 709,000 flip-flops and 637 macros in all | `make synth` (known issue 3) |
 | Timing with held units as extracted models | `bal_cnp` +1,127.3 ps, `bal_core` +703.0 ps, `bal_top` -465.3 ps, missed | `bal_cnp` +1,172.7 ps, `bal_core` +1,085.9 ps, `bal_top` -500.4 ps, missed | `make synth` (its boundary step, `make synth-boundary` alone) |
-| Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 36 of the 59 runs of the Layout table routed clean on this revision, among them the three shallowest check node parts with settings of their own; the rest have no finished run under these constraints, and four units missed twice (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
+| Layout at 360 MHz on ASAP7 (2,777 ps, 3.898 fF on every output) | not run | 39 of the 59 runs of the Layout table routed clean on this revision, among them the three shallowest check node parts with settings of their own; the rest have no finished run under these constraints, and four units missed twice (known issue 4) | `make pnr BUILD=small PNR_UNITS=...` |
 | Line and branch coverage, cover points (at least 90 %, every point) | not run | 98.8 % of lines, 98.5 % of branches, 46 of 46 checker cover properties, every testbench cover point (seed 7, short form) | `make ci` (`ci-test-small`, `ci-coverage-small`) |
 
 ## Layout table
@@ -138,7 +138,7 @@ implementation chapter (Layout results).
 | `bal_cnp` own logic | 1 flow (37 instances) | none | wiring only |
 | `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | routed clean on this revision (implementation chapter, Layout runs of this revision), with a clock root chain of two cells after two misses |
 | `bal_cnp_entry`: weighting, certain-zero substitution, parity and pre-sort keys | 5,091 flow | `bal_cnp_entry`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | `bal_cnp_switch_to_input` routed clean on this revision (implementation chapter, Layout runs of this revision); `bal_cnp_switch_to_sorted` not laid out on this revision, still in detailed routing after four hours with 1,149 violations at the stop (known issue 4) |
+| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | `bal_cnp_switch_to_input` routed clean on this revision (implementation chapter, Layout runs of this revision); `bal_cnp_switch_to_sorted` not laid out on this revision, stopped after more than four hours of detailed routing with 1,149 violations (known issue 4) |
 | `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision), with a 20 ps hold margin after two misses |
 | `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_cnp_divide`, division and output registers | 2,814 flow | `bal_cnp_divide`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
@@ -157,10 +157,10 @@ implementation chapter (Layout results).
 | `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | not laid out on this revision; missed twice under this budget; met hold in a clock tree trial with 18,757 buffers (known issue 4) |
 | `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | routed clean on this revision (implementation chapter, Layout runs of this revision), 20 % utilization with one site of cell padding |
 | `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | not laid out on this revision; configured, not run |
-| `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | not laid out on this revision; configured, through synthesis |
+| `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | block `bal_slot_write/bal_ram_1r1w` routed clean on this revision (implementation chapter, Layout runs of this revision); the parent not laid out on this revision, configured, through synthesis |
 | `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | not laid out on this revision; first attempt under this budget failed in the clock tree step (hold 1,327 ps short, DPL-0036), on 8a28227 (known issue 4) |
 | `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | not laid out on this revision; `bal_slot_align/bal_ram_1r1w` routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints), the other stage's block not run |
-| `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | not laid out on this revision; configured, through synthesis |
+| `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | block `bal_dec_mem/bal_ram_1r1w` routed clean on this revision (implementation chapter, Layout runs of this revision); the parent not laid out on this revision, configured, through synthesis |
 | `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
 | `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | block `bal_chd_mem/bal_ram_1r1w` routed clean on this revision (implementation chapter, Layout runs of this revision); the parent not laid out on this revision, stopped in detailed routing at 12.5 GB under the split budget (known issue 4) |
 | `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
@@ -182,7 +182,7 @@ implementation chapter (Layout results).
 | `bal_stats` | 16,082 flow | `bal_stats`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | not laid out on this revision; met hold in the clock tree step of its second attempt under this budget and was stopped before detailed routing (known issue 4) |
 | `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | both routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | not laid out on this revision; routed clean under the earlier port hold budget (df71bce), not run under this one |
+| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
 | `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision), after a hold miss of 7.8 ps at BC in its first run under the split budget |
 | `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | not laid out on this revision; laid out alone on 8a28227, which was stopped in detailed routing for memory; block not run |
 | `bal_encoder_accum` own logic (word data and stage control) | 948 flow, 294 flip-flops | `bal_encoder_accum` with its two rows as blocks | not laid out on this revision; configured, not run |
@@ -216,7 +216,7 @@ Ordering rows to their meeting cycles (subsystem tests
 makes `order two ladders` meet a stale release with each held release,
 runs the planted faults of the newer ordering tests, gives the ladder
 bound's load and output figures for both builds and every code, and lays
-out 15 more runs of the Layout table, among them `bal_ring_fetch`,
+out 18 more runs of the Layout table, among them `bal_ring_fetch`,
 `bal_job_table_8` and `bal_regs`. `make synth` on this RTL misses 2,777 ps
 in two units (known issue 3). Runs
 marked with a commit were made on that commit and have not been repeated.
@@ -225,7 +225,8 @@ shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
-| `.ci/run` under `taskset -c 0,1`, empty HOME, on this revision's code (300e3e8, before the documents of the later commits) | passed: lint, elab, formal 10 of 10, small tests 70 of 70, coverage 2,495 of 2,526 lines, 1,854 of 1,882 branches, 46 of 46 cover properties and every testbench cover point, large tests 4 of 4, mutants 28 killed, 1 proved, 1 waived | 68 min 51 s on two cores beside layout runs (known issue 8) |
+| `.ci/run` under `taskset -c 0,1`, empty HOME, on f612649 (this revision before the documents of the last commit) | passed: lint, elab, formal 10 of 10, small tests 70 of 70, coverage 2,495 of 2,526 lines, 1,854 of 1,882 branches, 46 of 46 cover properties and every testbench cover point, large tests 4 of 4, mutants 28 killed, 1 proved, 1 waived | 57 min 58 s on two cores beside one or two layout flows (known issue 8) |
+| the same on 300e3e8, this revision's code before the documents of the later commits | passed with the same figures | 68 min 51 s beside three or four layout flows and other testbench builds |
 | `BUILDS="0 1" dv/unit/host/run.sh out_host 7` (host bench of both builds, as `make test TEST=host SEED=7` runs it) | passed, 123,498 checks in 358,030 cycles (small) and 124,522 in 336,511 cycles (large) | 21.0 and 22.6 CPU-seconds of simulation |
 | the same bench, small build, with the previous revision's `bal_ring_fetch.sv` | failed: `order visit empty` failed 6 checks, the first at cycle 303,792 (a fetch of 2 descriptors with 16 left of its visit's count) | |
 | `make test BUILD=small FORM=short TEST=abort_finish_sweep,abort_error_meet,units_finish_together`, seeds 1 to 8, and seed 7 in the full form | passed | 24 CPU-seconds of simulation for the three short forms, seed 7 |
@@ -233,7 +234,7 @@ shared with other runs.
 | planted faults of the newer ordering tests, each on a copy (unit verification chapter, Deliberate test bugs of the ordering tests, and verification chapter, Deliberate test bugs for the ordering tests) | small build, seed 7: every newer test caught a fault aimed at its rule, two faults stopped the run in an earlier test, two tests caught theirs only past a bound checker (known issue 15) | |
 | `smoke_decode_hard`-style lone jobs with a probe bound to the core, both builds, 15 code shapes (probe and test not committed) | the Ladder bound figures of the interface specification | |
 | `make synth` | failed: `bal_recovery` and `bal_job_table` miss 2,777 ps timed alone and `bal_top` timed with its units as models (known issue 3) | 1 h 18 min, 3.3 GB |
-| `make pnr BUILD=small PNR_UNITS=...`, commands R17 to R27 (implementation chapter, Layout runs of this revision) | 15 more runs of the Layout table routed clean, among them `bal_ring_fetch` on its mended RTL, `bal_job_table_8` and `bal_regs`; R18 was stopped for memory, and `bal_cnp_switch_to_sorted`, `bal_encoder_output` and `bal_dec_mem/bal_ram_1r1w` were unfinished at the stop | up to 1 h 23 min a unit on six shared cores |
+| `make pnr BUILD=small PNR_UNITS=...`, commands R17 to R28 (implementation chapter, Layout runs of this revision) | 18 more runs of the Layout table routed clean, among them `bal_ring_fetch` on its mended RTL, `bal_job_table_8` and `bal_regs`; R18 was stopped for memory, and `bal_cnp_switch_to_sorted` was stopped unfinished after more than four hours of detailed routing | up to 1 h 32 min a unit on six shared cores |
 | `make test BUILD=small FORM=short SEED=7 TEST=abort_attempt_end,slverr_encode_output,recover_abort,encode` | 4 of 4 passed; `abort_attempt_end` reached all three windows in its 8 trials and ended every trial ABORTED (90ef65c) | 99 s of tests after the build |
 | `make test BUILD=small TEST=encoder` and `BUILD=large` | passed, 36 cycles a frame for the three shapes in both builds (90ef65c) | 210 s and 201 s with the builds |
 | `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.20, 1.15 and 1.02, and the RTL's 300 frames as the model (90ef65c) | about 20 min beside layout runs, the bench already built |
@@ -295,33 +296,32 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    them times these paths whole (implementation chapter, Results).
 4. Layout is not complete. This revision times every unit at 2,777 ps
    instead of 2,780 ps and loads every output with 3.898 fF, so only runs
-   under these constraints stand for sign-off. Under them, 36 of the 59
+   under these constraints stand for sign-off. Under them, 39 of the 59
    runs of the Layout table routed with every net routed, no router
    violation and no negative slack at WC and BC: `bal_addr_gen`,
    `bal_chd_mem/bal_ram_1r1w`, `bal_cnp_append`, `bal_cnp_compact`,
    `bal_cnp_context`, `bal_cnp_delay_46`, `bal_cnp_divide`,
    `bal_cnp_entry`, `bal_cnp_phase_nm`, `bal_cnp_phase_slot`,
    `bal_cnp_presort`, `bal_cnp_start_line`, `bal_cnp_switch_to_input`,
-   `bal_cpl_writer`, `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`,
-   `bal_encoder_chain`, `bal_encoder_control`, `bal_encoder_setup`,
+   `bal_cpl_writer`, `bal_dec_mem/bal_ram_1r1w`, `bal_ecn_1x1`,
+   `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_encoder_chain`,
+   `bal_encoder_control`, `bal_encoder_output`, `bal_encoder_setup`,
    `bal_encoder_unpack`, `bal_job_dispatch`, `bal_job_table_8`,
    `bal_job_usage`, `bal_loader_fetch`, `bal_output`, `bal_recovery_entry`,
    `bal_recovery_request`, `bal_recovery_response`, `bal_recovery_select`,
    `bal_recovery_timeout`, `bal_regs`, `bal_ring_fetch`, `bal_slot_decide`,
-   `bal_stats` and `bal_vnp` (implementation chapter, Layout runs of this
-   revision). `bal_cnp_start_line` and `bal_cnp_append` routed only after
-   two misses each, with settings of their own (a clock root chain, a lower
-   hold margin), and `bal_cnp_delay_46` after one.
-   `bal_cnp_switch_to_sorted` was still in detailed routing after four
-   hours, with 1,149 violations after 13 passes, at the stop.
-   `bal_iter_ctrl`, `bal_intr_mem`, `bal_slot_read` and
+   `bal_slot_write/bal_ram_1r1w`, `bal_stats` and `bal_vnp` (implementation
+   chapter, Layout runs of this revision). `bal_cnp_start_line` and
+   `bal_cnp_append` routed only after two misses each, with settings of
+   their own (a clock root chain, a lower hold margin), and
+   `bal_cnp_delay_46` after one. `bal_cnp_switch_to_sorted` was stopped
+   after more than four hours of detailed routing, with 1,149 violations
+   after 13 passes. `bal_iter_ctrl`, `bal_intr_mem`, `bal_slot_read` and
    `bal_loader_control` missed twice (below). These runs have no finished
    run under these constraints: `bal_loader_gather`,
-   `bal_loader_sweep/bal_llr_gen`, `bal_loader_sweep`,
-   `bal_slot_write/bal_ram_1r1w`, `bal_slot_write`,
-   `bal_slot_align/bal_ram_1r1w`, `bal_slot_align`,
-   `bal_dec_mem/bal_ram_1r1w`, `bal_dec_mem`, `bal_chd_mem`, `bal_c2v_mem`,
-   `bal_dma_1`, `bal_encoder_output`,
+   `bal_loader_sweep/bal_llr_gen`, `bal_loader_sweep`, `bal_slot_write`,
+   `bal_slot_align/bal_ram_1r1w`, `bal_slot_align`, `bal_dec_mem`,
+   `bal_chd_mem`, `bal_c2v_mem`, `bal_dma_1`,
    `bal_encoder_accum/bal_encoder_accum_row`, `bal_encoder_accum`,
    `bal_recovery_release_8`, `bal_code_table_8` and `bal_slot_ring_4`.
    Several commands were stopped when the machine ran out of memory
@@ -387,8 +387,7 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
      `bal_recovery_release_8`, `bal_code_table_8`, `bal_slot_ring_4`,
      `bal_encoder_accum_row` (whose run in the record's run D was stopped
      when five detailed routers had left the machine less than 100 MB),
-     `bal_c2v_mem` and `bal_encoder_output`, have no finished run under
-     these constraints.
+     and `bal_c2v_mem`, have no finished run under these constraints.
    - `bal_slot_decide` routed clean on this revision with one site of cell
      padding at 20 % utilization.
 
@@ -438,20 +437,19 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    accumulator half (verification chapter, Rows that needed a new check or
    a proof). Of the other rows, 28 are killed and row 13 is proved
    equivalent by eqy in both builds (`make mutants`).
-8. CI does not fit its hour on two cores when the machine is loaded.
-   `.ci/run` on a clean clone of this revision's code (300e3e8) with an
-   empty HOME under `taskset -c 0,1` passed in 68 minutes 51 seconds of
-   wall time, while the machine's other six cores ran three or four layout
-   flows and testbench builds of other work, with memory nearly exhausted
-   for part of the run. Its steps took: lint 133 s, elab 150 s, formal
-   1,439 s and the large build's four tests 1,360 s in one chain, and the
-   small build's instrumented tests 2,247 s, the coverage report 3 s and
-   the mutants 1,872 s (2,985 CPU-seconds) in the other, which set the wall
-   time. The previous revision took 65 minutes 20 seconds beside layout
-   runs, `make synth` and `make fer`, and this one adds three subsystem
-   tests and two host tests. It has not been timed on an idle machine.
-   `.ci/run` stops at once when less than 4 GB of disk is free. The
-   requirements aim at 30 minutes, which this does not meet.
+8. CI fits its hour on two cores only when the machine is not loaded much
+   further. `.ci/run` on a clean clone of this revision (f612649) with an
+   empty HOME under `taskset -c 0,1` passed in 57 minutes 58 seconds of
+   wall time, while the other six cores ran one or two layout flows. Its
+   steps took: lint 98 s, elab 104 s, formal 1,201 s and the large build's
+   four tests 891 s in one chain, and the small build's instrumented tests
+   1,925 s, the coverage report 3 s and the mutants 1,546 s (2,712
+   CPU-seconds) in the other, which set the wall time. An earlier run of
+   the same code (300e3e8) took 68 minutes 51 seconds beside three or four
+   layout flows and other testbench builds, with memory nearly exhausted
+   for part of it. It has not been timed on an idle machine. `.ci/run`
+   stops at once when less than 4 GB of disk is free. The requirements aim
+   at 30 minutes, which this does not meet.
 9. Target 3 on the hardware rests on the model beyond the 100 RTL frames
    of each point, and in the large build on the model alone at the present
    points, whose RTL head frames were not run there. `make fer` takes 23 to 27 minutes per build (Runs of
