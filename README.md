@@ -218,10 +218,9 @@ runs the planted faults of the newer ordering tests, gives the ladder
 bound's load and output figures for both builds and every code, and lays
 out 18 more runs of the Layout table, among them `bal_ring_fetch`,
 `bal_job_table_8` and `bal_regs`. `make synth` on this RTL misses 2,777 ps
-in two units (known issue 3). Runs
-marked with a commit were made on that commit and have not been repeated.
-Every run had every checker of its commit bound, on an eight-core machine
-shared with other runs.
+in two units (known issue 3). Runs marked with a commit were made on that
+commit and have not been repeated. Every run had every checker of its
+commit bound, on an eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
@@ -365,8 +364,7 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
      `bal_slot_decide` route.
    - `bal_loader_sweep/bal_llr_gen` was stopped in detailed routing when
      the machine ran short of memory, after routing clean but for 2.9 ps of
-     hold at BC in its first attempt. `bal_encoder_chain` routed clean on
-     this revision after the same kind of miss (7.8 ps).
+     hold at BC in its first attempt.
    - `bal_slot_align`'s hierarchical parent failed its first attempt
      under this budget in the record's run C: the clock tree step's hold
      repair left 2,917 endpoints up to 1,327 ps short, the stage's
@@ -383,13 +381,9 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
      register stage, not kept, failed the same way, so it missed twice.
    - `bal_chd_mem`'s hierarchical parent reached 12.5 GB in detailed
      routing on a 592 um die for its 1,231 cells and 24 blocks and was
-     stopped. The other hierarchical parents and blocks,
-     `bal_recovery_release_8`, `bal_code_table_8`, `bal_slot_ring_4`,
-     `bal_encoder_accum_row` (whose run in the record's run D was stopped
-     when five detailed routers had left the machine less than 100 MB),
-     and `bal_c2v_mem`, have no finished run under these constraints.
-   - `bal_slot_decide` routed clean on this revision with one site of cell
-     padding at 20 % utilization.
+     stopped. `bal_encoder_accum_row`'s run in the record's run D was
+     stopped when five detailed routers had left the machine less than
+     100 MB.
 
    The detailed router's memory, 7 to 16 GB for the larger units, limits
    how many flows run at once on the 23 GB machine, so `make pnr
