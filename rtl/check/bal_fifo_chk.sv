@@ -26,8 +26,10 @@ module bal_fifo_chk #(
     end
   end
 
-  // Occupancy stays in range
-  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL);
+  // Occupancy stays in range, where the count can pass it
+  if (FULL != '1) begin : g_range
+    assert property (@(posedge clk) disable iff (!rst_n) count <= FULL);
+  end
 
   // Full and empty flags
   assert property (@(posedge clk) disable iff (!rst_n) push_ready == (count != FULL));

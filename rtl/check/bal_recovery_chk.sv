@@ -363,5 +363,5 @@ bind bal_recovery bal_recovery_chk #(
     .timeout_push                      (u_timeout.push),
     .timeout_pop                       (u_timeout.pop),
     .timeout_count                     (timeout_count),
-    .timeout_queue_room                (u_timeout.u_queue.push_ready)
+    .timeout_queue_room                (timeout_count != TIMEOUT_COUNT_BITS'(RR_TIMEOUT_QUEUE))
 );

@@ -206,6 +206,7 @@ module bal_job_table
   logic         [          CORES-1:0]                     core_below_last;
   logic         [          CORES-1:0]                     core_abort;
   logic         [          CORES-1:0]                     core_continue;
+  logic         [          CORES-1:0][ RR_ENTRY_BITS-1:0] core_entry;
   logic         [          CORES-1:0]                     core_grant;
   logic         [          CORES-1:0][    RR_ENTRIES-1:0] core_end;
   logic         [     RR_ENTRIES-1:0]                     enc_end;
@@ -446,11 +447,13 @@ module bal_job_table
 
   // A failed RECOVER attempt below its last rung goes on to the next rung,
   // unless the abort has reached the job, which then ends ABORTED
-  // Each core's outcome is decoded beside the arbiter and only then selected by
-  // its grant, to keep the arbiter off the path from the ports to job_table_recovery_end.
+  // Each core's outcome and waiting entry are decoded beside the arbiter and only
+  // then selected by its grant, to keep the arbiter off the paths from the ports to
+  // job_table_recovery_end and job_table_recovery_next_entry.
   always_comb begin
     for (int c = 0; c < CORES; c++) begin
       core_grant[c] = core_source_grant[c] && record_push_ready;
+      core_entry[c] = entry_q[core_scheduler_result[c].job];
       core_below_last[c] = recover_q[core_scheduler_result[c].job] &&
                            (core_scheduler_result[c].status == STATUS_UNCORRECTABLE) &&
                            (rung_q[core_scheduler_result[c].job] != last_q[core_scheduler_result[c].job]);
@@ -459,9 +462,15 @@ module bal_job_table
     end
   end
 
+  always_comb begin
+    job_table_recovery_next_entry = core_entry[0];
+    for (int c = 1; c < CORES; c++) begin
+      if (core_source_grant[c]) job_table_recovery_next_entry = core_entry[c];
+    end
+  end
+
   assign result_continue               = (core_grant & core_continue) != '0;
   assign job_table_recovery_next_valid = result_continue;
-  assign job_table_recovery_next_entry = entry_q[result_job];
 
   // Emit records of aborted queued jobs one at a time
   assign emit_fire                     = abort_grant && record_push;

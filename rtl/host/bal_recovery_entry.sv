@@ -27,9 +27,9 @@ module bal_recovery_entry
     input  logic                                                    zombie_clear,
     output logic                                                    response_match,
     output logic                                                    zombie_match,
-    input  logic         [    RR_GEN_BITS-1:0]                      timeout_generation,
-    input  logic         [   RR_READ_BITS-1:0]                      timeout_read,
-    input  logic         [    NUMBER_BITS-1:0]                      timeout_number,
+    input  logic         [    RR_GEN_BITS-1:0]                      timeout_next_generation,
+    input  logic         [   RR_READ_BITS-1:0]                      timeout_next_read,
+    input  logic         [    NUMBER_BITS-1:0]                      timeout_next_number,
     input  logic                                                    timeout,
     output logic                                                    timeout_match,
     input  logic                                                    failing,
@@ -71,6 +71,9 @@ module bal_recovery_entry
   logic         [   RR_PAGE_BITS-1:0]                  page_q;
   logic         [        RR_GENS-1:0][  READS_MAX-1:0] zombie_q;
   logic         [      READS_MAX-1:0][NUMBER_BITS-1:0] timeout_last_q;
+  logic         [    RR_GEN_BITS-1:0]                  timeout_generation_q;
+  logic         [   RR_READ_BITS-1:0]                  timeout_read_q;
+  logic         [    NUMBER_BITS-1:0]                  timeout_number_q;
   logic                                                retire;
   logic         [      READS_MAX-1:0]                  retire_ids;
 
@@ -85,8 +88,23 @@ module bal_recovery_entry
   assign response_match = (state_q == ENTRY_ISSUE) && (generation_q == response_generation) &&
                           outstanding_q[response_read];
   assign zombie_match = zombie_q[response_generation][response_read];
-  assign timeout_match = (state_q == ENTRY_ISSUE) && (generation_q == timeout_generation) &&
-                         outstanding_q[timeout_read] && (timeout_last_q[timeout_read] == timeout_number);
+  assign timeout_match = (state_q == ENTRY_ISSUE) && (generation_q == timeout_generation_q) &&
+                         outstanding_q[timeout_read_q] && (timeout_last_q[timeout_read_q] == timeout_number_q);
+
+  // Copy the timeout queue head
+  // Every entry keeps its own copy, so no head field drives all 32 entries on
+  // the path from the queue head to the timeout.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_generation_q <= '0;
+      timeout_read_q       <= '0;
+      timeout_number_q     <= '0;
+    end else begin
+      timeout_generation_q <= timeout_next_generation;
+      timeout_read_q       <= timeout_next_read;
+      timeout_number_q     <= timeout_next_number;
+    end
+  end
 
   // Remember the queue number of the last request of each read
   always_ff @(posedge clk or negedge rst_n) begin
