@@ -34,7 +34,7 @@ gls:
 	  if [ -n "$$missing" ]; then \
 	    echo "gls: $$unit needs the abstracts of$$missing from make pnr"; failed="$$failed $$unit"; continue; \
 	  fi; \
-	  echo "gls: $$unit BUILD=$(BUILD), synthesizing with the flow"; \
+	  echo "gls: $$unit BUILD=$(LAYOUT_BUILD), synthesizing with the flow"; \
 	  if ! TMPDIR=/tmp $(PNR_FLOW) DESIGN_CONFIG=$$config synth > $$stem.synth.log 2>&1; then \
 	    echo "gls: $$unit synthesis failed, see $$stem.synth.log"; failed="$$failed $$unit"; continue; \
 	  fi; \
@@ -60,8 +60,8 @@ gls:
 	  else failed="$$failed $$unit"; fi; \
 	done; \
 	for bench in $(GLS_BENCHES); do \
-	  echo "gls: $$bench bench on netlists, BUILD=$(BUILD)"; \
-	  if dv/gls/bal_gls_bench.sh $$bench $(BUILD) $(PNR_WORK)/results/asap7 $(GLS_WORK)/$${bench}_$(BUILD); then \
+	  echo "gls: $$bench bench on netlists, BUILD=$(LAYOUT_BUILD)"; \
+	  if dv/gls/bal_gls_bench.sh $$bench $(LAYOUT_BUILD) $(PNR_WORK)/results/asap7 $(GLS_WORK)/$${bench}_$(LAYOUT_BUILD); then \
 	    passed="$$passed $$bench-bench"; \
 	  else failed="$$failed $$bench-bench"; fi; \
 	done; \

@@ -1,5 +1,10 @@
 # Unit-by-unit layout with OpenROAD-flow-scripts
 
+# Lay out the small build unless a build is named
+# The Layout table holds the small build's units, so plain make pnr and
+# make gls take that build, whatever the default BUILD of the tests is.
+LAYOUT_BUILD := $(if $(filter command line environment,$(origin BUILD)),$(BUILD),small)
+
 # Lay out every run of the layout table
 # A hierarchical run names its blocks as parent/block, each before its
 # parent. The standalone configurations of bal_llr_gen, bal_encoder_accum_row
@@ -22,10 +27,10 @@ PNR_UNITS ?= bal_ecn_1x1 bal_ecn_1x2 bal_ecn_2x2 bal_vnp bal_cnp_presort bal_cnp
 PNR_CORES ?= 2
 PNR_MEMORY_GB ?= 18
 PNR_WORK = $(abspath $(OUT))/pnr
-PNR_RUN = $(if $(findstring /,$(1)),$(subst /,_$(BUILD)_,$(1)),$(1)_$(BUILD))
+PNR_RUN = $(if $(findstring /,$(1)),$(subst /,_$(LAYOUT_BUILD)_,$(1)),$(1)_$(LAYOUT_BUILD))
 PNR_RESULTS = $(foreach unit,$(PNR_UNITS),$(PNR_WORK)/reports/asap7/$(call PNR_RUN,$(unit))/base/bal_pnr_result.txt)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_WORK) \
-           BAL_BUILD=$(BUILD) NUM_CORES=$(PNR_CORES)
+           BAL_BUILD=$(LAYOUT_BUILD) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr
 
@@ -39,6 +44,6 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	@rm -f $(PNR_RESULTS)
-	@python3 syn/pnr_run.py --work $(PNR_WORK) --syn $(CURDIR)/syn --build $(BUILD) \
+	@python3 syn/pnr_run.py --work $(PNR_WORK) --syn $(CURDIR)/syn --build $(LAYOUT_BUILD) \
 	  --memory-gb $(PNR_MEMORY_GB) --flow "$(PNR_FLOW)" $(PNR_UNITS)
 	@python3 syn/summary.py pnr $(PNR_RESULTS)
