@@ -12,7 +12,7 @@ export CORE_UTILIZATION = 24
 export PLACE_DENSITY = 0.40
 
 # Declare the flow's peak memory for the layout runner
-BAL_PEAK_GB = 13
+BAL_PEAK_GB = 16
 
 # Build a shallower clock tree
 # Stronger tree buffers and larger sink clusters bring the tree's latency at

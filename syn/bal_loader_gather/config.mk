@@ -9,7 +9,7 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.40
 
 # Declare the flow's peak memory for the layout runner
-BAL_PEAK_GB = 11
+BAL_PEAK_GB = 15
 
 # Pad the cells for pin access
 # The first runs passed global routing without overflow but ended detailed

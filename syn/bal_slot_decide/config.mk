@@ -12,7 +12,7 @@ export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.35
 
 # Declare the flow's peak memory for the layout runner
-BAL_PEAK_GB = 6.5
+BAL_PEAK_GB = 9
 
 # Pad the cells for pin access
 # The first runs passed global routing without overflow but ended detailed

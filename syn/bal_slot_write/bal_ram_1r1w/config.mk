@@ -4,4 +4,4 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../../bal_ram_1r1w_48x64/config.mk
 include $(BAL_SYN_DIR)/abstract.mk
 
 # Declare the flow's peak memory for the layout runner
-BAL_PEAK_GB = 6
+BAL_PEAK_GB = 7
