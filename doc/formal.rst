@@ -248,11 +248,12 @@ HALT clear and no epoch write. A descriptor that validation passes has a
 known opcode, a RECOVER LADDER below the ladder length and a DECODE_SOFT
 read count from 1 to 7.
 
-The script cuts the timeout queue's head, valid flag and count
-(``cutpoint``), so they are free signals. A timeout can then fire on any
-waiting read in any cycle, and requests can be held back as if the queue
-were full. Every behavior of the real queue is among these, so a pass holds
-for it, and the 3,276 flip-flops of the queue leave the problem.
+The script cuts the first item and the valid flag of the FIFO behind the
+timeout queue's head register (``cutpoint``), so they are free signals. Any
+item can then enter the head whenever the head moves on, so a timeout can
+fire on any waiting read. Every behavior of the real queue is among these,
+so a pass holds for it, and the FIFO's 3,213 storage flip-flops leave the
+problem. The head register and the queue's count are kept.
 
 The watched job is the one accepted descriptor that carries a freely chosen
 tag, which no other accepted descriptor carries. Its record is found by that
@@ -585,7 +586,8 @@ Not covered
   with an unknown opcode is assumed away.
 * The job table and recovery proof is 8 cycles deep, so no RECOVER job gets
   past its first requests in it. It holds the registers at one setting and
-  cuts the timeout queue, so the queue's own order is not proved.
+  cuts the FIFO behind the timeout queue's head, so the queue's own order
+  is not proved.
 * The statistics proofs never write STAT_CLEAR and read only the watched
   counter, so the clear timing and the rule that a HI read after a LO read of
   another counter returns the current bits are checked in simulation only
