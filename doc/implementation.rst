@@ -307,11 +307,17 @@ are written under ``build/synth/<build>`` and ``build/synth/common``.
 Layout
 ------
 
-``make pnr BUILD=small`` runs the units listed in ``PNR_UNITS``, each with
-its own ``syn/<unit>/config.mk``, which includes ``syn/common.mk``. A run is
-named after its configuration folder, so one module can be laid out in
-several shapes (the three elementary check node shapes are all
-``bal_ecn``). The shared settings are:
+The design is laid out unit by unit. ``make pnr`` runs the units listed in
+``PNR_UNITS``, each with its own ``syn/<unit>/config.mk``, which includes
+the shared settings of ``syn/common.mk``, and every run reads the one
+constraint file ``syn/constraint.sdc``. A unit past 40,000 cells is laid
+out at a reduced size, as its parts, or with its repeated submodules as
+blocks (Reduced sizes and parts, Hierarchical runs). ``make pnr`` lays out
+the small build unless you give ``BUILD`` on the command line
+(``LAYOUT_BUILD`` in ``syn/pnr.mk``). A run is named after its
+configuration folder, so one module can be laid out in several shapes (the
+three elementary check node shapes are all ``bal_ecn``). The shared
+settings are:
 
 * the slang frontend, with unit parameters passed as ``VERILOG_TOP_PARAMS``
 * ``SYNTH_ARGS = -noabc`` and an empty ``ADDER_MAP_FILE``, because the
@@ -322,25 +328,22 @@ several shapes (the three elementary check node shapes are all
   and ``GDS_ALLOW_EMPTY = fake.*``
 * ``HOLD_SLACK_MARGIN = 40`` (ps), and a hold repair buffer limit of the
   instance count (``BAL_MAX_BUFFER_PERCENT = 100`` through
-  ``syn/repair_limit.tcl``), see Routing and hold
-* for the units with the deepest clock trees, ``CTS_ARGS`` with ``BUFx12f``
-  tree buffers and sink clusters of up to 40 sinks within 80 um, and for
-  the two that stopped in detailed routing, one site of cell padding
+  ``syn/repair_limit.tcl``)
+* in a few units, a shallower clock tree, a clock root chain, a lower hold
+  margin, cell padding or a lower utilization (Routing and hold)
 
 By default ``PNR_UNITS`` holds every run of the README's Layout table, 59
-in all, among them the units that missed under earlier constraints
-(``bal_encoder_chain``, ``bal_loader_fetch`` and ``bal_iter_ctrl``) and
-the blocks and parents of six hierarchical runs. The standalone
+in all, with the blocks and parents of six hierarchical runs. The standalone
 configurations of ``bal_llr_gen``, ``bal_encoder_accum_row`` and the three
 RAM shapes are not in the list, because the sweep, the accumulator, the
 slot stages and the decision memories harden the same shapes as their
-blocks. ``make gls`` takes the same list.
-Every unit is laid out at a placement density of 0.50 and, unless its
-configuration says otherwise, at 30 % utilization.
+blocks. ``make gls`` takes the same list. Every unit is laid out at 30 %
+utilization and a placement density of 0.50, unless the table below gives
+other figures.
 
-=========================  ================  ==========================================
+=========================  ================  ==========================================================
 Unit                       Module            Parameters (small)
-=========================  ================  ==========================================
+=========================  ================  ==========================================================
 bal_ecn_1x1                bal_ecn           T = 16, 1 x 1 bubbles
 bal_ecn_1x2                bal_ecn           T = 16, 1 x 2 bubbles
 bal_ecn_2x2                bal_ecn           T = 16, 2 x 2 bubbles
@@ -349,7 +352,7 @@ bal_cnp_presort            own name          none
 bal_cnp_compact            own name          NM = 12
 bal_cnp_start_line         own name          LENGTH = 58, at 15 % utilization
 bal_cnp_entry              own name          NM = 12
-bal_cnp_switch_to_sorted   bal_cnp_switch    WIDTH = 13, TO_SORTED = 1
+bal_cnp_switch_to_sorted   bal_cnp_switch    WIDTH = 13, TO_SORTED = 1, at 15 % and a density of 0.30
 bal_cnp_switch_to_input    bal_cnp_switch    WIDTH = 12, TO_SORTED = 0
 bal_cnp_append             own name          NM = 12
 bal_cnp_context            own name          DEPTH = 5
@@ -359,13 +362,13 @@ bal_cnp_phase_slot         bal_cnp_phase     LENGTH = 16, at 3 % utilization
 bal_cnp_delay_46           bal_cnp_delay     WIDTH = 14, DELAY = 46
 bal_llr_gen                own name          NM = 12, SYMS = 1
 bal_loader_fetch           own name          WORDS = 36, at 15 % utilization
-bal_loader_gather          own name          BUILD small
+bal_loader_gather          own name          BUILD small, at a density of 0.40
 bal_loader_sweep           own name          BUILD small, four bal_llr_gen blocks
 bal_loader_control         own name          BUILD small
 bal_output                 own name          BUILD small
-bal_iter_ctrl              own name          BUILD small
+bal_iter_ctrl              own name          BUILD small, at 24 % and a density of 0.40
 bal_addr_gen               own name          BUILD small
-bal_slot_read              own name          BUILD small
+bal_slot_read              own name          BUILD small, at 18 % utilization
 bal_slot_decide            own name          BUILD small, at 20 % and a density of 0.35
 bal_slot_write             own name          BUILD small, 24 bal_ram_1r1w blocks
 bal_slot_align             own name          BUILD small, 24 bal_ram_1r1w blocks
@@ -391,7 +394,7 @@ bal_encoder_*              own name          none (setup, unpack, output, chain)
 bal_encoder_control        own name          none
 bal_encoder_accum          own name          none, two bal_encoder_accum_row blocks
 bal_encoder_accum_row      own name          none
-=========================  ================  ==========================================
+=========================  ================  ==========================================================
 
 The RAM shapes take their parameters from their instances: 48 x 64 is the
 delay buffer of each of the 24 columns of the slot write and align stages,
@@ -445,119 +448,91 @@ fails keeps its parent from starting, and both then have no result. The
 slot write and align stages each harden their own copy of the 48 x 64 RAM,
 because the parent's flow looks for the abstract under its own run name.
 
-None of these runs has been laid out. Each parent was put through the
-flow's synthesis step with placeholder abstracts of its blocks, and the
-sweep and the align stage through floorplan, which places the blocks as
-macros and builds the power grid over them. The placeholders were written
-by the abstract step from the block's floorplan
-(``ABSTRACT_SOURCE=2_floorplan``), and for floorplan from its placement
-(``3_place``), because a floorplan abstract has no pin shapes and no power
-pins, and the parent's grid then found nothing to connect to (PDN-0233).
-The parent's cells are those of its own logic in the flow's synthesis,
-with each block as one instance, and the block's are those of its own run.
+These units are laid out as hierarchical runs. The cells are from the
+flow's synthesis step, the parent's with each block as one instance.
 
-==================  ==========  =====================  ===========  ======  ==============================
-Parent              Own cells   Block                  Block cells  Copies  Checked
-==================  ==========  =====================  ===========  ======  ==============================
-bal_loader_sweep    39,788      bal_llr_gen            25,375       4       synthesis, floorplan
-bal_slot_write      25,736      bal_ram_1r1w 48 x 64   16,142       24      synthesis
-bal_slot_align      13,075      bal_ram_1r1w 48 x 64   16,142       24      synthesis, floorplan
-bal_dec_mem         10,139      bal_ram_1r1w 24 x 16   2,123        96      synthesis
-bal_chd_mem         1,231       bal_ram_1r1w 24 x 64   8,104        24      synthesis
-==================  ==========  =====================  ===========  ======  ==============================
+==================  ==========  =========================  ===========  ======
+Parent              Own cells   Block                      Block cells  Copies
+==================  ==========  =========================  ===========  ======
+bal_loader_sweep    39,788      bal_llr_gen                25,375       4
+bal_slot_write      25,736      bal_ram_1r1w 48 x 64       16,142       24
+bal_slot_align      13,075      bal_ram_1r1w 48 x 64       16,142       24
+bal_dec_mem         10,139      bal_ram_1r1w 24 x 16       2,123        96
+bal_chd_mem         1,231       bal_ram_1r1w 24 x 64       8,104        24
+bal_encoder_accum   948         bal_encoder_accum_row      22,452       2
+==================  ==========  =========================  ===========  ======
 
 A parent's die is drawn at 30 % of its cell and macro area, like any
 unit's, and the blocks bring their own free space, so the parent's own
-cells fill little of it. The sweep's floorplan took 459 s and at most
-0.5 GB, with a die 414 um square, four generators of 106 um square and its
-own cells on 5 % of the core. The align stage's took 227 s and 0.7 GB,
-with a die 822 um square, 24 RAMs of 91 um square and its own cells on
-0.3 % of the core. A higher utilization for the parents has not been
-tried.
+cells fill little of it (5 % of the sweep's core and 0.3 % of the align
+stage's). The configurations do not nest, so a block cannot itself be a
+hierarchical run.
 
 Reduced sizes and parts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The job table holds 64 entries in the design and synthesizes to about
 59,000 cells. ``bal_job_table_8`` lays it out with ``ENTRIES = 8``, its own
-parameter, which the formal proofs also reduce. The flow's synthesis gives
-22,470 cells at 8 entries. At 16 and 32 entries it gave 38,357 and 37,599
-cells, because below 32 entries the 163-bit dispatch payload RAM stays in
-flops (4,096 bits or less), so neither size is much smaller than 40,000
-cells. The completion record queue (``CPL_QUEUE_DEPTH``) and the dispatch
-registers of each unit do not depend on ``ENTRIES`` and keep their size.
-The dispatch queues (``bal_job_dispatch``, 5,162 cells and three register
-file macros at 64 entries) and the usage counters (``bal_job_usage``,
-3,271 cells) are also laid out alone at full size.
+parameter, which the formal proofs also reduce, and the flow's synthesis
+gives 22,470 cells at that size. Below 32 entries the 163-bit dispatch
+payload RAM stays in flops (4,096 bits or less), so 16 and 32 entries give
+38,357 and 37,599 cells, neither much smaller than 40,000. The completion
+record queue (``CPL_QUEUE_DEPTH``) and the dispatch registers of each unit
+do not depend on ``ENTRIES`` and keep their size. The dispatch queues
+(``bal_job_dispatch``, 5,162 cells and three register file macros at 64
+entries) and the usage counters (``bal_job_usage``, 3,271 cells) are also
+laid out alone at full size.
 
 The encoder synthesizes to about 104,000 cells and has no size parameter,
-so it is laid out as its submodules. Its job setup (``bal_encoder_setup``,
-about 6,800 cells in ``make synth``), input unpacker (7,400), frame output
-(14,300, with the info RAM's four register file macros) and staircase
-chain (18,200) each have a configuration of their own. Its check-sum
-accumulator holds one lane per check row (``bal_encoder_accum_row``,
-22,452 cells in the flow's synthesis, two in the accumulator), and each
-row is laid out alone. The accumulator's own logic (the shared word data
-and stage control) and the encoder's own logic outside its parts (5,801
-cells with 1,584 flip-flops in the flow's synthesis) would need
-hierarchical runs with their parts as blocks, and neither has been
-configured.
+so it is laid out as its parts, each with a configuration of its own: the
+job setup (``bal_encoder_setup``, about 6,800 cells in ``make synth``), the
+input unpacker (7,400), the frame output (14,300, with the info RAM's four
+register file macros), the staircase chain (18,200) and the job registers
+and result FIFOs (``bal_encoder_control``, 5,944 cells with 1,584
+flip-flops in the flow's synthesis). The check-sum accumulator holds one
+lane per check row (``bal_encoder_accum_row``, 22,452 cells in the flow's
+synthesis), and ``bal_encoder_accum`` is laid out with its two rows as
+blocks. ``bal_encoder`` itself holds only the wiring between its parts.
 
 The core is laid out as its own units below ``bal_core``, each whole at
 the small build's parameters as ``bal_core`` and ``bal_loader`` give them
 (``BUILD`` small, and the default ``WORDS`` of 36 for the loader's fetch
-and gather). ``bal_core``'s own logic is wiring between its 41 instances.
-The flow's synthesis step, run alone with the configuration that ``make
-pnr BUILD=small PNR_UNITS=<unit>`` uses, gives these cell counts:
+and gather). ``bal_core``'s own logic is wiring between its 41 instances,
+and ``bal_loader``'s between its parts, because its load sequencer and RAM
+ports are the module ``bal_loader_control``. The flow's synthesis step, run
+alone with the configuration that ``make pnr PNR_UNITS=<unit>`` uses,
+gives these cell counts:
 
-=====================  =========  ==============================
-Unit                   Cells      Layout
-=====================  =========  ==============================
-``bal_loader_fetch``   3,909      missed twice
-``bal_output``         12,260     routed
-``bal_slot_decide``    14,284     no finished run
-``bal_addr_gen``       20,561     not run yet
-``bal_slot_read``      23,514     not run yet
-``bal_llr_gen``        25,375     not run yet
-``bal_loader_gather``  33,767     not run yet
-``bal_iter_ctrl``      37,668     missed, see below
-``bal_slot_ring``      43,311     at 8 tags, laid out at 4
-=====================  =========  ==============================
-
-``bal_iter_ctrl`` failed in both of its runs. At 30 % utilization the
-clock tree step found about 5,100 hold violations of up to 115 ps, on the
-flops that register the job and code descriptors straight from the
-inputs, and stopped at the hold repair's buffer limit (RSZ-0060) after
-8,373 buffers. A second run at 55 % utilization and a placement density
-of 0.70, meant to shorten the clock tree, stopped in pin placement
-(PPL-0024), because the smaller die has too few pin positions for the
-unit's ports. The input minimum delay is measured from an ideal clock, so
-a flop that takes an input directly must absorb the whole clock tree
-latency as hold time. The committed configuration is the first one. With
-the port delays taken from the neighbours' tree, its clock tree step
-passed, and the repair after global routing then worked on the outputs for
-more than 50 minutes and was stopped (Layout results).
+=======================  ======================================================
+Unit                     Cells
+=======================  ======================================================
+``bal_loader_control``   3,350, with 614 flip-flops and 18 register file macros
+``bal_loader_fetch``     3,909
+``bal_output``           12,260
+``bal_slot_decide``      14,284
+``bal_addr_gen``         20,561
+``bal_slot_read``        23,514
+``bal_llr_gen``          25,375
+``bal_loader_gather``    33,767
+``bal_iter_ctrl``        37,668
+``bal_slot_ring``        43,311 at 8 tags, laid out at 4
+=======================  ======================================================
 
 ``bal_slot_ring`` holds the context of every slot in flight, one per slot
 tag, and ``bal_slot_ring_4`` lays it out with ``TAGS = 4`` (21,021 cells)
 in place of the design's 8. The slot write and align stages hold a 64-entry
 delay buffer for each of their 24 columns, 48 bits wide at four lanes, so
 each buffer (3,072 bits) stays in flops, and ``bal_slot_write`` whole gave
-439,119 cells in the flow's synthesis. The memories of the core hold their
-RAM wrappers in one shape each. The decision and channel hard decision
+439,119 cells in the flow's synthesis. Both stages are therefore laid out
+with their buffers as blocks. The memories of the core hold their RAM
+wrappers in one shape each. The decision and channel hard decision
 memories keep their banks in flops and are laid out with the banks as
 blocks. The check-to-variable and intrinsic memories map their banks to
 register file and SRAM macros and are laid out whole with 144 and 432
-macros. The check-to-variable memory went through floorplan in 243 s, its
-macros placed in a die 376 um square.
-The intrinsic memory's floorplan failed. At 30 % utilization the macro
-placer found no valid placement for its 432 macros (MPL-0040), whose halos
-double their area. At 20 % (``CORE_UTILIZATION=20`` on the command line)
-the macros were placed, and the power grid could not fit a rail in a
-channel left beside them (PDN-0179). The configuration keeps 30 %, and a
-placement of the macros in rows or a larger channel has not been tried. The loader's own logic (2,684 cells) is not laid out, because its
-run would hold the sweep, itself a hierarchical run, as a block, and the
-configurations do not nest.
+macros. The flow's macro placer finds no placement of the intrinsic
+memory's 432 macros, whose halos double their area (MPL-0040), so
+``syn/bal_intr_mem/macro_grid.tcl`` places its 72 banks in a 9 by 8 grid of
+blocks, each two macros wide facing a pin channel.
 
 The other units are too large to lay out whole, so ``make synth`` covers
 them. ``bal_cnp`` with its 66 elementary check nodes synthesizes to about
@@ -589,12 +564,9 @@ The switches are combinational and have no clock port, so only their port
 to port paths are timed, against the port clock. Every delay line is a
 shift register of one flip-flop per stage and bit, so the deepest of the
 network's 51 shapes (14 bits, 46 stages) stands for all of them, and the
-processor's start line for the network's shorter one. The phase counters
-and the start line are drawn at 3 % and 15 % utilization, so that even
-these few cells have a core two power stripe pitches (5.4 um) wide.
-``bal_core`` of the small build, with its 96 VNP
-lanes and four check node processors, synthesizes to about 4.6 million
-cells.
+processor's start line for the network's shorter one. ``bal_core`` of the
+small build, with its 96 VNP lanes and four check node processors,
+synthesizes to about 4.6 million cells.
 
 ``bal_dma`` synthesizes to about 96,000 cells with three clients, and its
 read and write engines gave 54,367 and 39,772 cells in the flow's
@@ -603,34 +575,22 @@ which the arbiter keeps a one-bit index, and the flow's synthesis gives
 36,524 cells and 12 register file macros. Every per-client part of the DMA
 is in it once at full size.
 
-The recovery sequencer (about 161,600 cells in ``make synth`` before it
-was split) holds its 32 waiting entries, a deadline queue, the buffer
-banks with their release engine, the entry selection and the re-read
-request and response stages as modules of their own, so ``bal_recovery``
-itself is wiring (one buffer cell in the flow's synthesis). Each part is
-laid out alone: one entry (``bal_recovery_entry``, 1,647 cells), the
-deadline queue (``bal_recovery_timeout``, 18,335 cells, most of them its
-64-deep FIFO), the release engine at 8 of its 32 entries
-(``bal_recovery_release_8``, 27,372 cells, against 81,781 at 32), and the
-entry selection (``bal_recovery_select``, 2,407 cells), the request stage
+The recovery sequencer holds its 32 waiting entries, a deadline queue, the
+buffer banks with their release engine, the entry selection and the
+re-read request and response stages as modules of their own, so
+``bal_recovery`` itself is wiring (one buffer cell in the flow's
+synthesis). Each part is laid out alone: one entry
+(``bal_recovery_entry``, 1,647 cells), the deadline queue
+(``bal_recovery_timeout``, 18,335 cells, most of them its 64-deep FIFO),
+the release engine at 8 of its 32 entries (``bal_recovery_release_8``,
+27,372 cells, against 81,781 at 32), and the entry selection
+(``bal_recovery_select``, 2,407 cells), the request stage
 (``bal_recovery_request``, 3,522 cells) and the response stage
 (``bal_recovery_response``, 429 cells) at 32 entries. The sequencer's
-``ENTRIES`` parameter sizes all of them. The whole sequencer at 4 entries
-gave 43,971 cells.
-
-The selection, request and response logic was one block of 5,946 cells
-(flow) in ``bal_recovery`` before it was moved into its three modules. The
-move was checked with Yosys against the sequencer before it, at 32
-entries, with the entries, the deadline queue and the release engine cut
-out into free ports (``expose -evert``), by ``equiv_make``,
-``equiv_simple -seq 2`` and ``equiv_induct -seq 2``. Every one of the
-11,200 equivalence points was proven, and two faults planted in copies of
-the new modules were each found unproven. The request stage takes the
-fields of all 32 entries (1,679 pins) and the selection takes their status
-(1,169 pins), so their cores are drawn at 18 % and 25 % utilization to give
-the die edge enough pin positions. The selection holds the wake-up
-register that gates the entry offer and the response port's ready, so it
-has a clock of its own like every other laid-out unit.
+``ENTRIES`` parameter sizes all of them, and the whole sequencer gave
+43,971 cells even at 4 entries. The selection holds the wake-up register
+that gates the entry offer and the response port's ready, so it has a
+clock of its own like every other laid-out unit.
 
 The code table holds 16 slots of about 700 bits in flops and gave about
 73,500 cells in ``make synth``. ``bal_code_table_8`` lays it out with
@@ -660,724 +620,258 @@ the declared peaks of the running units leave room within
 ``PNR_MEMORY_GB`` (18 GB by default), largest first, so the small units
 fill in at the end. Each flow runs with ``PNR_CORES`` threads (2 by
 default). The runner prints the total wall time and the peak resident
-memory of the flows together, sampled every 10 seconds. The configurations
-that have not been run declare peaks from the measured ones in Layout
-results, about 3 GB at 7,000 cells after routing and 11 GB at 48,000, and
-allow for hold buffers, which took some units to more than twice their
-synthesized cells.
-
-Routing and hold
-~~~~~~~~~~~~~~~~
-
-The earlier runs at 40 to 50 % utilization and a density of 0.60 to 0.65
-had not finished detailed routing. In the run of ``bal_cpl_writer`` at 30 %
-and 0.50, global routing used at most 23 % of any layer (M2) with no
-overflow. The detailed router's first pass left 1,078 violations, mostly
-end-of-line keep-out and recheck markers on M2, and three more iterations
-brought them to 83, 26 and 0. The router's CPU
-time was close to its wall time with three threads on a machine loaded to
-about 25 on eight cores, so it ran at about one core's speed, and the
-detailed routing of those 6,500 cells took 25 minutes.
-
-Under the constraint file of the runs below, every output had a minimum
-delay of -5 % of the period from ``clk_ports``, so a flop that drives an
-output must hold its value until 294 ps after the
-ideal clock edge (the 135 ps latency of the neighbours' tree, 139 ps and
-the 20 ps uncertainty). The unit's own tree brings its flops to about the
-same latency, so the flop, the output wire and the hold buffers after it
-must give about 160 ps at the fast corner, some 130 ps more than a flop and
-a wire. The flow's repair therefore puts a chain of delay buffers on every
-output, and these chains are most of what the clock tree step adds to a
-unit. In the one-command run below the design area grew by 13 to 63 % in
-that step (``bal_vnp`` 13 %, ``bal_cpl_writer`` 63 %), and the repair
-after global routing added up to 2,700 more hold buffers in a unit.
-
-The repair works from the parasitics estimated after placement and after
-global routing, and the wires extracted after detailed routing come out
-faster. With a 30 ps margin ``bal_ring_fetch`` and ``bal_job_table_8``
-routed but missed hold at BC by 10.8 and 19.1 ps on such chains, so the
-runs below used ``HOLD_SLACK_MARGIN = 60``. At that margin the chains asked
-for more buffers than the repair's default limit of 20 % of the instances
-(``RSZ-0060``) in ten of the units, and the runs below sourced a script
-before the clock tree and global route steps that raised the limit to 50 %
-(``-max_buffer_percent``).
-
-The constraint file now splits each port's hold budget at 0.5 % of the
-period, and the repair runs with a 40 ps margin and a buffer limit of the
-instance count (Second attempts under the split hold budget). The first runs under the split budget had a
-20 ps margin, and two of them routed with hold at BC a few picoseconds
-short on paths that lost about 25 ps after detailed routing (Layout under
-the split hold budget). There are no timing exceptions.
+memory of the flows together, sampled every 10 seconds. The detailed
+router takes most of a flow's memory, 7 to 16 GB in the larger units, so
+on a machine of 23 GB only a few large flows run at once. You can lay out
+part of the table by naming its runs, for example ``make pnr
+PNR_UNITS="bal_vnp bal_ecn_1x1"``.
 
 Layout under the split hold budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units that had never finished a layout were laid out first under the
-split budget, with ``make pnr BUILD=small`` on a copy of commit 1e725ee
-(the RTL before the renames and the splits of this revision), pinned to
-six cores, with ``PNR_MEMORY_GB=18``, ``PNR_CORES=2`` and the repair's
-20 ps margin of that commit. The hold budget
-works as intended only where a unit's own clock tree is about as long as
-the 135 ps that the port clock assumes. The trees are not. A small unit's
-tree reaches its flops in 65 to 76 ps at BC (``bal_loader_fetch``), so its
-outputs must be held up to 60 ps longer and its inputs have that much to
-spare. A large unit's tree is two or three times the assumed figure, so
-its inputs arrive 60 to 200 ps too early for the flops that register them.
+The port delays are taken from the port clock, whose source latency is
+fixed at 135 ps (Constraints). The split hold budget works as intended
+only where a unit's own clock tree is about that long, and most trees are
+not:
 
-=====================  ==================  ===========================================
-Unit                   Clock tree (ps)     First attempt under the split budget
-=====================  ==================  ===========================================
-``bal_loader_fetch``   65 to 76 at BC      routed, every net, no router violation,
-                                           hold at BC -4.6 ps on one output chain
-``bal_llr_gen``        not read            routed, every net, no router violation,
-                                           hold at BC -2.9 ps (total -51.6 ps),
-                                           100 hold buffers, 24,364 cells, 52 min
-``bal_encoder_chain``  not read            routed, every net, no router violation,
-                                           hold at BC -7.8 ps (total -1,639 ps),
-                                           1,327 hold buffers, 19,907 cells, 47 min
-``bal_addr_gen``       not read            clock tree step passed with 721 hold
-                                           buffers on 265 endpoints, detailed
-                                           routing not finished
-``bal_slot_read``      not read            pin placement at 30 % (5,702 pins,
-                                           PPL-0024), then at 18 % the clock tree
-                                           step, hold buffer limit after 6,169
-                                           buffers, worst -232 ps
-``bal_iter_ctrl``      196 to 340          clock tree step, hold buffer limit
-                                           (RSZ-0060) after 8,373 buffers, 5,044
-                                           endpoints, worst -157 ps
-``bal_dma_1``          273 to 474          clock tree step, hold buffer limit after
-                                           7,894 buffers, worst -286 ps
-``bal_loader_gather``  not read            clock tree step passed with 5,963 hold
-                                           buffers on 1,784 endpoints, stopped in
-                                           detailed routing with 17,369 violations
-                                           after 58 minutes, at 14.5 GB
-``bal_slot_decide``    not read            clock tree step passed with 2,048 hold
-                                           buffers, stopped in detailed routing with
-                                           11,135 violations after 65 minutes
-=====================  ==================  ===========================================
+* The trees of the smallest units are two or three buffers deep, so their
+  registered outputs change about 40 ps before the neighbours' hold edge
+  and need hold buffers.
+* The trees of the largest units are five to seven buffers deep, 164 to
+  309 ps at BC and 248 to 420 ps at WC, so every flop that takes an input
+  directly needs up to 200 ps of delay at WC.
+* The clock pins of RAM macros sit behind a deeper tree than the port
+  clock assumes, so their write data and address pins need delay, most of
+  all where the unit's inputs drive them directly.
 
-The tree figures are ``report_clock_latency`` on the clock tree step's
-database with the placement parasitics estimated, from the earliest flop
-at BC to the latest at WC, and for ``bal_loader_fetch`` the clock paths of
-its routed hold reports at BC. ``bal_dma_1``'s register tree is delayed to
-match the clock insertion of its register file macros. The 37 hold buffers
-of ``bal_loader_fetch`` compare with 3,360 under the earlier budget, where
-its clock tree step stopped at the buffer limit. Its one failing path runs
-from a flop through a hold buffer and an XNOR gate to ``count_wr_data``,
-and the extracted wires after detailed routing made it 24.6 ps faster than
-the repair's estimate. ``bal_slot_decide`` was stopped to free memory for
-a CI run, as it had been stopped in routing under the earlier
-constraints, and ``bal_loader_gather`` because its router's memory kept
-growing while its violations did not fall. In ``bal_iter_ctrl`` the
-failing endpoints are the job and code descriptor registers, which take
-their inputs straight from the ports, and in ``bal_slot_read`` the
-registers of the memories' read data, in a die drawn at 18 % for its
-pins. Moving the split to its limit of 5 % of the period would give
-them 125 ps more, still 32 ps short at the worst, and would take the same
-125 ps from every output.
+The hold repair inserts these buffers in the clock tree step and after
+global routing. They took some units to more than twice their synthesized
+cells.
 
-As a check of the cause, and not as a committed setting, the clock tree
-step of ``bal_iter_ctrl`` and ``bal_dma_1`` was repeated with the port
-clock's source latency set, before the repair, to the unit's own earliest
-insertion delay plus 30 ps (226 and 303 ps), which is what a neighbour
-would see if the subsystem's clock tree balanced every unit's flops to one
-insertion delay. The repair then met hold with its 20 ps margin using
-2,601 and 7,130 buffers, within the default limit. ``bal_iter_ctrl`` went
-on with that setting. The repair after global routing found 9 hold
-endpoints, and the detailed router left 9,298 violations after its first
-pass and was stopped at 14 GB, so the unit's routing at 30 % utilization
-is a second problem, as in ``bal_loader_gather`` and ``bal_slot_decide``.
+Routing and hold
+~~~~~~~~~~~~~~~~
 
-Second attempts under the split hold budget
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``syn/common.mk`` sets the hold repair for every unit:
 
-The runs below were made with ``make pnr BUILD=small`` on copies of
-commit 8a71321 (the RTL before the style edits of the next revision), with
-the configuration changes named below, pinned to six cores
-(``taskset -c 2-7``) with ``PNR_CORES=2`` and several commands side by side,
-while tests ran on the other two cores. The RTL changed after them (names,
-named widths, formatting, the job table's record arbiter in its own module
-``bal_job_record`` and ``bal_cnp``'s output start driven from its flop
-alone), so they are attempts and not the release record, and every unit is
-laid out again on the released RTL.
+* The margin is 40 ps (``HOLD_SLACK_MARGIN``). The repair works from the
+  parasitics estimated after placement and after global routing, and the
+  wires extracted after detailed routing come out faster, by about 25 ps
+  on some paths.
+* The buffer limit is the instance count (``BAL_MAX_BUFFER_PERCENT =
+  100``), which ``syn/repair_limit.tcl`` passes to the repair before the
+  clock tree and global route steps. Many units need more buffers than the
+  default limit of 20 % of the instances (RSZ-0060) before hold is met, up
+  to 61 % in the largest repair that met hold.
 
-Under the split budget, the port clock's fixed 135 ps decides which side of
-a unit needs hold delay. The trees of the smallest units are two or three
-buffers deep, so their registered outputs change about 40 ps before the
-neighbours' hold edge and need delay buffers. The trees of the largest
-units are five to seven buffers deep, 164 to 309 ps at BC and 248 to 420 ps
-at WC, so every flop that takes an input directly needs up to 200 ps of
-delay at WC. The repair's default limit of 20 % of the instances stopped
-both kinds (RSZ-0060). ``syn/common.mk`` now lets the repair add buffers up
-to the instance count (``BAL_MAX_BUFFER_PERCENT = 100``, sourced through
-``syn/repair_limit.tcl`` before the clock tree and global route steps), and
-the deep-tree units build their trees with ``BUFx12f`` buffers and larger
-sink clusters (``CTS_ARGS`` in their configurations). The Limit column of
-the table gives the buffer limit that each run had.
-
-These units routed with every net routed, no router violation and no
-negative slack at WC and BC (hold margin 40 ps):
-
-=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =====
-Unit                           Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB  Limit
-=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =====
-bal_cnp_compact                   586      71.6    35.6  +560.5 ps   +55.5 ps   +848.2 ps   +35.0 ps      223     1.24  50 %
-bal_recovery_entry              3,359     347.0    47.2  +454.8 ps   +44.6 ps   +816.8 ps   +25.4 ps      513     3.71  100 %
-bal_job_usage                   4,025     500.4    33.8  +761.0 ps   +59.4 ps   +939.8 ps   +15.1 ps      808     2.20  20 %
-bal_ecn_2x2                     7,683     943.7    31.3  +38.4 ps    +64.8 ps   +983.1 ps   +16.1 ps    1,708     3.41  20 %
-bal_loader_fetch                7,718     765.0    24.2  +763.8 ps   +71.2 ps   +944.6 ps   +14.3 ps    1,664     3.50  20 %
-bal_vnp                         8,141   1,083.0    30.8  +578.3 ps   +82.4 ps   +1262.9 ps  +27.0 ps    2,452     3.92  20 %
-bal_cnp_presort                 9,008   1,141.4    33.1  +1178.6 ps  +66.1 ps   +1481.2 ps  +21.9 ps    1,350     3.65  20 %
-bal_chd_mem/bal_ram_1r1w        9,303   1,274.1    33.7  +826.2 ps   +80.2 ps   +1361.2 ps  +17.5 ps    2,354     3.93  20 %
-bal_job_dispatch (3 macros)    10,329   1,766.1    38.7  +508.7 ps   +52.1 ps   +829.6 ps   +17.3 ps    1,813     4.48  100 %
-bal_output                     15,215   1,880.0    34.8  +985.5 ps   +80.4 ps   +1443.5 ps  +14.0 ps    3,198     5.51  20 %
-bal_slot_decide                18,253   2,046.1    23.8  +245.9 ps   +72.7 ps   +698.0 ps   +18.5 ps    4,762     8.84  100 %
-bal_stats                      22,459   2,760.0    36.4  +902.5 ps   +87.2 ps   +1386.6 ps  +13.8 ps    2,891     7.11  100 %
-=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =====
-
-The last three ran as one command, ``make pnr BUILD=small PNR_UNITS="bal_stats
-bal_job_dispatch bal_recovery_entry" PNR_MEMORY_GB=16``, which passed in
-2,913 s with the flows together at most 10.8 GB. With the default limit the
-clock tree steps of ``bal_cnp_compact``, ``bal_recovery_entry``,
-``bal_stats`` and ``bal_job_dispatch`` had stopped at RSZ-0060 after 115,
-468, 3,773 and 1,493 buffers, and ``bal_cnp_compact`` also stopped at 50 %
-before it ran with the value in the table. ``bal_loader_fetch`` is its
-second attempt under the split budget, now clean with the 40 ps margin.
-``bal_slot_decide``, stopped in detailed routing under both budgets before,
-ran with one site of cell padding (``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and
-``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``) at 20 % and density 0.35. Its clock
-tree step met hold with 2,555 buffers, and the detailed router's passes
-left 9,844, 2,663 and 2,070 violations, then 5 and then none.
-
-These did not finish:
+A few units take settings of their own, each set in its configuration:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 28 36 36
 
    * - Unit
-     - Step and figures
+     - Setting
+     - Reason
+   * - ``bal_iter_ctrl``, ``bal_dma_1``, ``bal_slot_read``
+     - ``CTS_ARGS`` with ``BUFx12f`` tree buffers and sink clusters of up
+       to 40 sinks within 80 um (``BAL_SHALLOW_TREE_CTS_ARGS``)
+     - The tree is shorter (``bal_iter_ctrl`` 164 to 213 ps at BC instead
+       of 196 to 235 ps), so fewer inputs need hold delay.
+   * - ``bal_cnp_delay_46``
+     - a clock root chain of one ``HB4xp67`` cell, hold margin 10 ps
+     - The tree is three buffers deep, so each registered output would
+       need about 70 ps of hold buffers.
+   * - ``bal_cnp_start_line``
+     - a clock root chain of two ``HB4xp67`` cells, hold margin 20 ps
+     - The tree is one or two buffers deep, so each registered output
+       would need about 90 ps of hold buffers.
+   * - ``bal_cnp_append``
+     - hold margin 20 ps, no chain
+     - Nearly every flop drives an output, and its inputs go nearly
+       straight to flops, which a chain would leave short of hold.
+   * - ``bal_slot_decide``, ``bal_loader_gather``
+     - one site of cell padding in global and detailed placement, at 20 %
+       and 30 % utilization and a density of 0.35 and 0.40
+     - Without it, most violations of the detailed router are end-of-line
+       keep-outs on M2 between the pins of neighbouring cells.
+   * - ``bal_cnp_switch_to_sorted``
+     - one site of cell padding, 15 % utilization and a density of 0.30
+     - The crossbar's wires are spread over a larger die for the detailed
+       router.
    * - ``bal_iter_ctrl``
-     - Second attempt, at 24 % utilization and density 0.40 with the
-       deeper-tree settings and the raised limit. The clock tree step met
-       hold with its margin using 15,205 buffers on 5,120 endpoints, and
-       global routing had no overflow (14.9 % of the routing resources).
-       Detailed routing ended its first pass with 9,430 violations at
-       15.6 GB after 35 minutes and was stopped because the machine's
-       memory ran out. Missed twice (known issue 4).
-   * - ``bal_dma_1``
-     - Second attempt with the deeper-tree settings and a 70 % limit. The
-       clock tree step met hold with its margin using 17,994 buffers on
-       6,076 endpoints (8,305 um2, 36 % utilization), and global routing had
-       no overflow (13.2 %). Stopped at the start of detailed routing to
-       free memory for the other runs.
-   * - ``bal_intr_mem``
-     - Second attempt. The flow's macro placer found no placement of the
-       432 macros at 30 % (MPL-0040), so ``syn/bal_intr_mem/macro_grid.tcl``
-       now places the 72 banks in a 9 by 8 grid of blocks, each two macros
-       wide facing a pin channel, and the floorplan and power grid pass.
-       The clock tree to the macros is seven buffers deep, and the hold
-       repair found 13,972 endpoints, the macros' write data and address
-       pins up to 809 ps short, and stopped at the default limit after
-       13,303 buffers with 549 ps still missing. Missed twice (known
-       issue 4).
-   * - ``bal_chd_mem``
-     - First hierarchical run. Its block ``bal_chd_mem/bal_ram_1r1w``
-       routed clean (table above) and wrote its abstract. The parent's die
-       is 592 um square for 1,231 cells of its own and 24 blocks, and its
-       detailed router reached 12.5 GB at 20 % of its first pass, when it
-       was stopped for memory.
-   * - ``bal_loader_sweep/bal_llr_gen``
-     - Killed by the kernel when the machine's memory ran out, in detailed
-       routing after its first pass (6,609 violations, 8.3 GB). This is
-       not a failure of the unit, which routed under the same budget
-       before (Layout under the split hold budget).
-   * - ``bal_encoder_chain``
-     - Stopped in detailed routing to free memory.
+     - 24 % utilization and a density of 0.40
+     - The cells are spread for the detailed router.
+   * - ``bal_loader_fetch``, ``bal_slot_read``, ``bal_recovery_request``,
+       ``bal_recovery_select``
+     - 15, 18, 18 and 25 % utilization
+     - At 30 % the die edge has too few pin positions for the ports
+       (PPL-0024), for example 1,768 for the 2,366 pins of
+       ``bal_loader_fetch``.
+   * - ``bal_cnp_phase_nm``, ``bal_cnp_phase_slot``, ``bal_cnp_start_line``
+     - 3, 3 and 15 % utilization
+     - Even these few cells get a core two power stripe pitches (5.4 um)
+       wide.
 
-The deeper-tree settings were chosen by running the clock tree step and
-the hold repair alone on the placed databases of the first attempts, with
-no buffer limit:
-
-=====================  =========================  =========================  ===============
-Unit                   Tree at BC, stock (ps)     Tree at BC, BUFx12f (ps)   Hold buffers
-=====================  =========================  =========================  ===============
-``bal_iter_ctrl``      196 to 235                 164 to 213                 13,122 (32 %)
-``bal_dma_1``          272 to 343                 236 to 309                 17,994 (46 %)
-``bal_slot_read``      209 to 298                 172 to 255                 18,757 (61 %)
-=====================  =========================  =========================  ===============
-
-Each repair met hold with its 40 ps margin at both corners. The hold
-buffer counts are with the BUFx12f trees, as a share of the instances
-before the repair. Smaller root buffers, BUFx4 trees and smaller sink
-clusters gave longer trees.
-
-Runs on this revision's RTL
-^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-After the style edits, these units were laid out on a copy of commit bdd1de0,
-which has this revision's RTL, constraint file and layout settings, with the
-same pinning, by three commands: ``make pnr BUILD=small PNR_UNITS="bal_recovery_timeout
-bal_dec_mem/bal_ram_1r1w bal_encoder_chain" PNR_MEMORY_GB=14``, ``make pnr
-BUILD=small PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage"
-PNR_MEMORY_GB=8`` and ``make pnr BUILD=small PNR_UNITS="bal_cnp_presort
-bal_ecn_1x1 bal_ecn_1x2" PNR_MEMORY_GB=14``. The second passed in 844 s with
-the flows together at most 3.7 GB, and the third in 1,388 s with at most
-9.1 GB. The first had not finished ``bal_encoder_chain`` when these figures
-were taken. Each unit below has every net routed, no router
-violation and no negative slack at WC and BC. The units that also ran on 8a71321
-gave the same cells, area and slack there.
-
-=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-Unit                           Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
-=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-bal_cnp_compact                   586      71.6    35.6  +560.5 ps   +55.5 ps   +848.2 ps   +35.0 ps      199     1.22
-bal_dec_mem/bal_ram_1r1w        2,591     338.4    34.3  +1383.6 ps  +64.6 ps   +1610.4 ps  +28.2 ps      515     1.84
-bal_ecn_1x1                     5,784     738.2    31.9  +64.0 ps    +56.4 ps   +989.4 ps   +23.5 ps    1,146     2.74
-bal_ecn_1x2                     6,801     849.0    31.8  +44.3 ps    +76.1 ps   +989.9 ps   +21.5 ps    1,371     3.20
-bal_cnp_presort                 9,008   1,141.4    33.1  +1178.6 ps  +66.1 ps   +1481.2 ps  +21.9 ps    1,298     3.68
-bal_recovery_entry              3,359     347.0    47.2  +454.8 ps   +44.6 ps   +816.8 ps   +25.4 ps      681     3.68
-bal_job_usage                   4,025     500.4    33.8  +761.0 ps   +59.4 ps   +939.8 ps   +15.1 ps      626     2.05
-bal_recovery_timeout           19,531   2,689.9    32.3  +418.3 ps   +86.4 ps   +951.4 ps   +9.5 ps     3,004     7.07
-=============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-
-These commands were started in mid-session while other layout runs and
-tests shared the machine, so they are on the release's RTL but are not the
-release record, whose commands are each started at the start of a working
-session.
-
-Layout runs of this revision
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The current constraints time every unit at 2,777 ps and load every output
-with 3.898 fF (section Constraints), so the runs of earlier revisions no
-longer stand for sign-off and every unit of the Layout table must be laid
-out again. The runs below were made by ``make pnr BUILD=small
-PNR_UNITS=...`` commands in the background, pinned to six cores
-(``taskset -c 2-7``), on copies of several commits. Between commit 28bd7d6
-and this revision, ``git diff`` over ``rtl`` and ``syn`` lists only the RTL
-of ``bal_job_table``, ``bal_job_record``, ``bal_cpl_writer``, ``bal_regs``,
-``bal_encoder_control`` and ``bal_ring_fetch``, the checkers, the
-configurations of ``bal_cnp_delay_46``, ``bal_cnp_start_line`` and
-``bal_cnp_append``, and ``syn/clock_root.tcl`` with the line of
-``syn/repair_limit.tcl`` that calls it, which changes nothing for a unit
-without ``BAL_CLOCK_ROOT_CELLS``. A unit with changed RTL stands only in a
-run on its new RTL.
-
-* R1 to R5 ran on commit 28bd7d6 in an earlier session, each started at its
-  start.
-* R6 to R14 ran on commit bce32c0, whose RTL is that of 28bd7d6, with the
-  ``syn`` folder of this revision (R6 to R9 started at the session's start,
-  before the three check node configurations changed, and R10 to R14 later
-  in the session).
-* R15 and R16 ran on commit 0dbacf9, this revision's RTL of every unit but
-  ``bal_ring_fetch``, started in mid-session.
-* R17 to R28 ran in the next session. R17 and R18 ran on commit 90ef65c,
-  whose RTL differs from this revision's in ``bal_ring_fetch`` alone, and
-  R19 to R28 on this revision's RTL (5b6a538 and later commits that change
-  no RTL), each started while the session's tests ran.
-
-=======  ===============================================================  ==================================
-Command  Units and ``PNR_MEMORY_GB``                                      Result
-=======  ===============================================================  ==================================
-R1       the check node processor's parts (``bal_cnp_start_line``,        6 routed clean, 3 failed, 3 unfinished
-         ``bal_cnp_phase_nm``, ``bal_cnp_phase_slot``,
-         ``bal_cnp_append``, ``bal_cnp_delay_46``, ``bal_cnp_divide``,
-         ``bal_cnp_entry``, ``bal_cnp_compact``,
-         ``bal_cnp_switch_to_input``, ``bal_cnp_context``,
-         ``bal_cnp_switch_to_sorted``, ``bal_cnp_presort``), 10
-R2       ``bal_job_dispatch`` and ``bal_recovery_entry`` of a longer      both routed clean
-         list, 10
-R3       ``bal_output``, ``bal_encoder_setup``, ``bal_stats``,            2 routed clean, the rest unfinished
-         ``bal_encoder_unpack``, ``bal_ring_fetch``,
-         ``bal_encoder_control`` (28bd7d6's RTL), ``bal_slot_decide``,
-         8.5
-R4       the rest of R2's list (``bal_recovery_response``,                4 routed clean, the rest unfinished
-         ``bal_recovery_select``, ``bal_recovery_request``,
-         ``bal_ecn_1x1``, ``bal_job_usage``,
-         ``bal_dec_mem/bal_ram_1r1w``, ``bal_ecn_1x2``, ``bal_ecn_2x2``,
-         ``bal_vnp``, ``bal_chd_mem/bal_ram_1r1w``), 9
-R5       ``bal_cnp_start_line`` and ``bal_cnp_append``, second            both failed at once (see below)
-         attempts, 7
-R6       ``bal_cnp_presort``, ``bal_cnp_switch_to_sorted``,               2 routed clean, the rest unfinished
-         ``bal_cnp_context``, ``bal_ecn_1x2``, ``bal_ecn_1x1``,
-         ``bal_vnp``, 5.5
-R7       ``bal_slot_decide``, ``bal_loader_fetch``,                       stopped in ``bal_stats``' detailed
-         ``bal_recovery_response``, ``bal_stats``, 6.5                    routing (see below)
-R8       ``bal_encoder_unpack``, ``bal_encoder_output``,                  stopped in ``bal_encoder_output``'s
-         ``bal_ring_fetch``, ``bal_recovery_timeout``, 10                 global route (see below)
-R9       ``bal_dec_mem/bal_ram_1r1w``, ``bal_chd_mem/bal_ram_1r1w``,      stopped in ``bal_encoder_chain``'s
-         ``bal_slot_align/bal_ram_1r1w``,                                 detailed routing (see below)
-         ``bal_slot_write/bal_ram_1r1w``, ``bal_encoder_chain``, 8
-R10      ``bal_cnp_delay_46``, ``bal_cnp_start_line``,                    all three failed (see below)
-         ``bal_cnp_append``, 10.5
-R11      ``bal_cnp_delay_46``, ``bal_cnp_start_line``, 7                  both routed clean
-R12      ``bal_cnp_append``, 4                                            routed clean
-R13      ``bal_recovery_response``, ``bal_loader_fetch``, the three       stopped (see below)
-         delay RAM blocks of R9, 7.5
-R14      ``bal_encoder_unpack``, ``bal_ring_fetch``, ``bal_stats``, 8.5   stopped (see below)
-R15      ``bal_encoder_control``, ``bal_cpl_writer``, 15                  both routed clean
-R16      ``bal_regs``, ``bal_job_table_8``, 26                            stopped and unfinished (see below)
-R17      ``bal_job_table_8``, 12.5                                        routed clean
-R18      ``bal_cnp_switch_to_sorted``, ``bal_vnp``, ``bal_ecn_1x2``,      stopped for memory (see below)
-         ``bal_ecn_1x1``, ``bal_loader_fetch``,
-         ``bal_recovery_response`` and the delay and bank RAM blocks of
-         ``bal_slot_write``, ``bal_slot_align``, ``bal_dec_mem`` and
-         ``bal_chd_mem``, 9
-R19      ``bal_ring_fetch``, 7.5                                          routed clean
-R20      ``bal_cnp_switch_to_sorted``, the rest of R18's list, 7          only the first unit run,
-                                                                          unfinished (see below)
-R21      ``bal_regs``, 13                                                 routed clean
-R22      ``bal_stats``, ``bal_encoder_unpack``, ``bal_encoder_chain``, 8  all three routed clean
-R23      ``bal_addr_gen``, ``bal_slot_decide``, 8                         both routed clean
-R24      ``bal_vnp``, ``bal_ecn_1x2``, ``bal_ecn_1x1``,                   all five routed clean
-         ``bal_loader_fetch``, ``bal_recovery_response``, 5
-R25      ``bal_recovery_timeout``, 10                                     routed clean
-R26      ``bal_encoder_output``, 11                                       routed clean
-R27      ``bal_dec_mem/bal_ram_1r1w``, ``bal_chd_mem/bal_ram_1r1w``, 7    both routed clean
-R28      ``bal_slot_write/bal_ram_1r1w``, 7                               routed clean
-=======  ===============================================================  ==================================
-
-R2 admitted one flow at a time beside its 7 GB unit, so its command was
-stopped after its first two units had started, and their flows ran on to
-their results. R4 took the rest of its list. For their first hour the
-commands of both sessions shared the machine with testbench builds and unit
-tests on every core, about five to nine runnable processes a core, so the
-wall times below are several times those of a unit alone
-(``bal_cnp_switch_to_input`` took 10,383 s here against 2,327 s in its
-first attempt). A command still running when these figures were taken has
-no result for its unfinished units.
-
-Every unit below has every net routed, no router violation and no negative
-slack at WC and BC.
-
-===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-Unit                             Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
-===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-bal_addr_gen                     23,764   3,193.1    33.4   +794.4 ps   +91.6 ps  +1362.3 ps    +7.7 ps   3,043     7.88
-bal_chd_mem/bal_ram_1r1w          9,288   1,270.2    33.6   +927.1 ps   +81.7 ps  +1382.0 ps   +17.0 ps   1,776     8.58
-bal_cnp_append                    3,352     363.7    53.8  +1347.3 ps   +56.4 ps  +1595.8 ps   +13.3 ps     785     1.61
-bal_cnp_compact                     578      70.7    35.2   +559.9 ps   +54.6 ps   +854.3 ps   +32.1 ps     706     1.16
-bal_cnp_context                  11,266   1,405.1    32.8   +834.9 ps   +61.7 ps  +1432.1 ps   +18.2 ps   8,456     4.01
-bal_cnp_delay_46                    831     259.3    33.3  +1669.6 ps   +41.2 ps  +1797.9 ps    +4.2 ps   5,770     1.32
-bal_cnp_divide                    5,319     582.1    44.7  +1209.5 ps   +51.5 ps  +1497.4 ps   +22.9 ps   1,020     1.98
-bal_cnp_entry                    10,255   1,220.3    44.8   +855.6 ps   +77.7 ps   +984.9 ps   +18.2 ps   6,986     3.17
-bal_cnp_phase_nm                     96       8.9     6.7   +778.2 ps   +68.8 ps   +949.7 ps   +38.6 ps     403     1.08
-bal_cnp_phase_slot                   93       8.6     6.6   +775.9 ps   +69.4 ps   +949.5 ps   +33.4 ps     365     1.04
-bal_cnp_presort                   8,959   1,137.8    33.0  +1171.9 ps   +62.7 ps  +1501.7 ps   +18.7 ps   2,848     3.47
-bal_cnp_start_line                  327      40.3    23.6   +883.8 ps   +44.9 ps   +996.8 ps   +17.1 ps   5,573     1.12
-bal_cnp_switch_to_input          10,624   1,060.5    28.7   +430.2 ps  +154.6 ps   +784.3 ps   +60.3 ps  10,383     2.20
-bal_cpl_writer                    7,564     859.2    37.0   +742.8 ps   +64.5 ps   +940.4 ps   +15.7 ps   1,986     2.68
-bal_dec_mem/bal_ram_1r1w          2,575     337.1    34.1  +1345.6 ps   +63.8 ps  +1589.0 ps   +26.1 ps     326     1.69
-bal_ecn_1x1                       5,780     737.5    31.9    +42.5 ps   +65.7 ps   +970.6 ps   +26.5 ps   1,160     2.58
-bal_ecn_1x2                       6,793     849.4    31.8    +40.0 ps   +54.2 ps   +984.0 ps   +23.3 ps   1,289     3.06
-bal_ecn_2x2                       7,672     943.8    31.3    +33.0 ps   +61.7 ps   +961.4 ps   +18.8 ps   5,782     3.24
-bal_encoder_chain                23,738   3,131.9    35.4  +1390.3 ps   +87.8 ps  +1650.3 ps   +10.3 ps   3,079     7.93
-bal_encoder_control              13,017   1,511.6    47.8   +616.6 ps   +62.6 ps   +871.9 ps   +13.9 ps   3,649     3.86
-bal_encoder_output               29,039   4,200.0    36.1   +496.2 ps   +98.8 ps   +819.6 ps   +31.2 ps   5,499     9.52
-bal_encoder_setup                 8,446     961.6    35.3   +650.0 ps   +65.4 ps  +1289.2 ps   +25.5 ps   3,263     3.19
-bal_encoder_unpack               11,631   1,331.5    40.4   +622.3 ps   +58.2 ps   +870.9 ps   +19.6 ps   1,746     3.99
-bal_job_dispatch                  9,966   1,740.5    38.1   +547.4 ps   +53.6 ps   +842.1 ps   +16.6 ps  10,057     3.71
-bal_job_table_8                  33,919   4,169.4    37.3   +162.4 ps   +98.8 ps   +668.0 ps   +19.3 ps   4,099     9.92
-bal_job_usage                     3,995     498.0    33.6   +740.6 ps   +60.6 ps   +930.5 ps   +19.4 ps   1,489     1.97
-bal_loader_fetch                  7,317     735.3    23.2   +747.1 ps   +51.7 ps   +939.6 ps   +16.1 ps     781     4.52
-bal_output                       15,102   1,872.7    34.7   +962.1 ps   +74.6 ps  +1421.9 ps   +14.0 ps   7,557     4.86
-bal_recovery_entry                3,254     340.2    46.3   +450.8 ps   +48.2 ps   +809.8 ps   +27.0 ps   3,701     1.69
-bal_recovery_request              5,432     458.0    26.1   +697.9 ps   +74.4 ps   +912.3 ps   +26.1 ps   2,023     2.28
-bal_recovery_response             1,390     130.3    67.1   +706.4 ps   +46.9 ps   +911.6 ps   +33.9 ps     266     1.22
-bal_recovery_select               3,449     292.3    34.2   +289.2 ps  +101.1 ps   +726.9 ps   +37.4 ps   1,016     1.27
-bal_recovery_timeout             19,517   2,688.4    32.2   +429.2 ps   +84.9 ps   +950.1 ps   +10.5 ps   2,646     6.92
-bal_regs                         30,447   3,578.4    35.8   +170.5 ps   +81.9 ps   +680.2 ps    +8.9 ps   4,981     9.24
-bal_ring_fetch                   16,311   2,052.7    36.0   +718.5 ps   +73.7 ps   +915.2 ps    +8.9 ps   1,936     5.47
-bal_slot_decide                  18,059   2,033.0    23.7   +237.3 ps   +68.1 ps   +685.0 ps   +18.4 ps   4,239     8.77
-bal_slot_write/bal_ram_1r1w      18,423   2,538.6    33.5   +862.4 ps   +92.0 ps  +1335.1 ps    +7.3 ps   2,434     6.36
-bal_stats                        22,455   2,758.0    36.4   +904.7 ps   +90.2 ps  +1368.6 ps   +18.8 ps   3,059     6.82
-bal_vnp                           8,113   1,079.9    30.7   +435.3 ps   +58.4 ps  +1183.6 ps   +19.3 ps   1,637     3.67
-===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-
-The three shallowest check node parts take their own settings
-(``syn/clock_root.tcl`` and their configurations). ``bal_cnp_delay_46``
-and ``bal_cnp_start_line`` have clock trees two or three buffers deep, so
-their registered outputs would need 70 to 90 ps of hold buffers each
-against the port budget. A chain of hold buffer cells (one HB4xp67 and two)
-between the clock pin and the tree, built after clock tree synthesis,
-stands for the share of the top tree that taps such a unit, and their hold
-margin is 10 and 20 ps, because nearly every path runs from one flop to the
-next beside it. ``bal_cnp_append`` takes a 20 ps margin and no chain,
-because its inputs go nearly straight to flops.
-
-Failures and stopped runs on this revision:
-
-* ``bal_cnp_start_line`` and ``bal_cnp_append`` stopped in the clock tree
-  step at the hold repair's buffer limit (RSZ-0060) in R1, and their second
-  attempts (R5) ran with a limit of 400 % that the repair refuses
-  (STA-0576). In R10 ``bal_cnp_start_line`` had the chain of two cells and
-  passed the clock tree step, and the global route step then crashed
-  (signal 11), because the chain was inserted a second time there. The
-  script now finds the chain by its name's prefix, which the tool extends.
-  In R10 ``bal_cnp_append`` had the same chain, which left its inputs up to
-  180 ps short of hold, and stopped at the buffer limit after 2,031 hold
-  buffers. Both routed clean in R11 and R12.
-* ``bal_cnp_delay_46`` stopped at the buffer limit in R1. In R10, with a
-  10 ps margin and no chain, it routed with every net routed and no router
-  violation, and hold at BC 0.4 ps short on an output (TNS -0.7 ps),
-  because its tree came out 9 ps faster after routing. It routed clean
-  with the chain in R11.
-* R7 to R9 were stopped after about two hours, when the machine had run out
-  of memory and detailed routing had slowed to a crawl. ``bal_stats`` was
-  half through the first pass of detailed routing with 1,052 violations,
-  ``bal_encoder_chain`` a fifth through it, and ``bal_encoder_output`` in
-  global route after its clock tree step had repaired its info RAM's write
-  data pins from 76 ps short of hold. Their other units had not started.
-* In R13 the kernel stopped the detailed router of
-  ``bal_slot_align/bal_ram_1r1w`` (5.4 GB) when memory ran out, and R13 and
-  R14 were then stopped to keep memory for the CI run, R14 in the detailed
-  routing of ``bal_encoder_unpack``.
-* In R16 the kernel stopped the detailed router of ``bal_job_table_8`` at
-  10.2 GB when memory ran out, with 3,900 violations at 80 % of its first
-  pass, and ``bal_regs`` was in detailed routing at 9.3 GB with thousands
-  of violations at the stop. Both routed clean in R17 and R21.
-* R18 was stopped after 36 minutes, when the machine's memory had run out
-  with three flows in detailed routing. The detailed router of
-  ``bal_slot_write/bal_ram_1r1w`` held 6.2 GB with 3,253 violations at half
-  of its second pass, and the other units of R18 had not started. Its
-  first six units were run again in R20 and R24, and three of its blocks
-  in R27 and R28.
-* R20's runner was stopped after its first unit had started, and its other
-  units were run in R24. ``bal_cnp_switch_to_sorted`` was stopped after
-  more than four hours of detailed routing, with 1,149 violations after 13
-  passes, falling by about 8 % a pass. Global routing had left no overflow
-  at 31 % utilization.
-
-Runs on 8a28227 under the earlier constraints
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-Under the earlier constraints (a 2,780 ps period and no output load) the
-release record was being made of ``make pnr BUILD=small PNR_UNITS=...``
-commands on one revision of the RTL, package, constraint file and layout
-configuration, each started as one command at the start of a working
-session, in the background on a copy of the repository at that revision,
-pinned to six cores (``taskset -c 2-7``). The first commands ran on a copy
-of commit 8a28227. Unit tests, a CI run on the other two cores and trial
-layouts of the new parts below shared the machine, with their memory capped
-so that the kernel would stop them before a record flow. Later commits
-change no file of a unit recorded here (``git diff 8a28227 -- rtl syn``
-lists only the new parts, their parents ``bal_cnp``, ``bal_cnp_network``,
-``bal_loader``, ``bal_encoder`` and ``bal_recovery``, the file lists and
-checkers, new configurations and ``PNR_UNITS``).
-
-=====  =====================================================================  ===========  ==========  =======
-Run    Units                                                                  Result       Wall time   Peak GB
-=====  =====================================================================  ===========  ==========  =======
-A      ``bal_cnp_compact bal_recovery_entry bal_job_usage                     passed,      9,460 s     9.6
-       bal_dec_mem/bal_ram_1r1w bal_loader_fetch bal_ecn_1x1 bal_ecn_1x2      12 of 12
-       bal_ecn_2x2 bal_cnp_presort bal_vnp bal_chd_mem/bal_ram_1r1w
-       bal_job_dispatch``, ``PNR_MEMORY_GB=10.5``
-B      ``bal_slot_decide bal_stats bal_output bal_cpl_writer                  stopped,     10,409 s    7.2
-       bal_encoder_setup``, ``PNR_MEMORY_GB=9``                               4 of 5
-C      ``bal_slot_align/bal_ram_1r1w bal_slot_align``, ``PNR_MEMORY_GB=6``    failed,      7,604 s     6.3
-                                                                              1 of 2
-D      ``bal_encoder_accum_row bal_recovery_timeout``, ``PNR_MEMORY_GB=11``   stopped      about 45    not
-                                                                                           minutes     taken
-=====  =====================================================================  ===========  ==========  =======
-
-Run A was first started with ``PNR_MEMORY_GB=7``, which let it run only one
-flow at a time, and was stopped and started again with 10.5 within the first
-two minutes. Run B admitted one flow at a time, because each of its units
-declares more than half of its budget, and it was stopped when
-``bal_slot_decide``, its last unit, started, 10,409 s after the start,
-because that unit's flow (79 minutes in its last run) would not have
-finished within the session. Its wall time is that of its last result and
-its peak that of its largest flow. In run C the block routed clean and the parent
-``bal_slot_align`` stopped in the clock tree step, whose hold repair left
-2,917 endpoints up to 1,327 ps short (the stage's registers behind the
-block's read data) and whose detailed placement then failed (DPL-0036),
-its first attempt under this budget. Run D was stopped about 45 minutes in,
-with ``bal_encoder_accum_row`` in detailed routing, because the detailed
-routers of five flows together had left less than 100 MB of the machine's
-memory, and it is not part of the record. The wall times add up to about 30,200 s
-of flow commands, run side by side in about 2 hours 58 minutes (06:44 to 09:42 UTC).
-
-Every unit below has every net routed, no router violation and no negative
-slack at WC and BC. Cells, area and slack equal those of the runs on
-bdd1de0 and 8a71321 for the units that ran there.
-
-===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-Unit                             Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
-===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-bal_chd_mem/bal_ram_1r1w          9,303   1,274.1    33.7   +826.2 ps   +80.2 ps  +1361.2 ps   +17.5 ps   1,543     3.84
-bal_cnp_compact                     586      71.6    35.6   +560.5 ps   +55.5 ps   +848.2 ps   +35.0 ps     200     1.22
-bal_cnp_presort                   9,008   1,141.4    33.1  +1178.6 ps   +66.1 ps  +1481.2 ps   +21.9 ps   2,002     3.65
-bal_dec_mem/bal_ram_1r1w          2,591     338.4    34.3  +1383.6 ps   +64.6 ps  +1610.4 ps   +28.2 ps     665     1.79
-bal_ecn_1x1                       5,784     738.2    31.9    +64.0 ps   +56.4 ps   +989.4 ps   +23.5 ps   1,109     2.82
-bal_ecn_1x2                       6,801     849.0    31.8    +44.3 ps   +76.1 ps   +989.9 ps   +21.5 ps   1,508     3.04
-bal_ecn_2x2                       7,683     943.7    31.3    +38.4 ps   +64.8 ps   +983.1 ps   +16.1 ps   2,030     3.34
-bal_job_dispatch                 10,329   1,766.1    38.7   +508.7 ps   +52.1 ps   +829.6 ps   +17.3 ps   3,707     4.48
-bal_job_usage                     4,025     500.4    33.8   +761.0 ps   +59.4 ps   +939.8 ps   +15.1 ps     945     2.04
-bal_loader_fetch                  7,718     765.0    24.2   +763.8 ps   +71.2 ps   +944.6 ps   +14.3 ps   2,749     3.54
-bal_recovery_entry                3,359     347.0    47.2   +454.8 ps   +44.6 ps   +816.8 ps   +25.4 ps     738     3.73
-bal_vnp                           8,141   1,083.0    30.8   +578.3 ps   +82.4 ps  +1262.9 ps   +27.0 ps   2,108     3.70
-bal_cpl_writer                    7,748     875.8    37.3   +874.7 ps   +67.6 ps   +986.5 ps   +14.3 ps     889     2.96
-bal_encoder_setup                 8,560     970.8    35.6   +676.9 ps   +68.7 ps  +1285.7 ps   +20.0 ps     852     3.23
-bal_output                       15,215   1,880.0    34.8   +985.5 ps   +80.4 ps  +1443.5 ps   +14.0 ps   4,643     5.18
-bal_stats                        22,459   2,760.0    36.4   +902.5 ps   +87.2 ps  +1386.6 ps   +13.8 ps   3,954     7.23
-bal_slot_align/bal_ram_1r1w      18,502   2,543.2    33.6  +1004.6 ps   +90.4 ps  +1400.9 ps    +6.5 ps   5,449     6.58
-===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-
-First attempts of the new parts
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The parts split out of the check node processor, the loader, the encoder
-and the recovery sequencer in this revision were laid out once each, by
-``make pnr BUILD=small PNR_MEMORY_GB=6`` with their names in ``PNR_UNITS``,
-on copies of the revision's RTL started in mid-session beside the record
-runs, so these are first attempts and not the release record. The units
-that routed clean:
-
-===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-Unit                             Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB
-===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-bal_recovery_request              5,451     459.8    26.2   +711.1 ps   +54.2 ps   +921.0 ps   +23.9 ps     892     3.01
-bal_recovery_response             1,401     131.8    67.9   +717.7 ps   +48.6 ps   +919.0 ps   +30.2 ps     376     2.35
-bal_recovery_select               3,490     295.3    34.5   +294.5 ps  +101.4 ps   +733.7 ps   +37.0 ps     580     1.75
-bal_cnp_context                  11,349   1,411.3    33.0   +868.6 ps   +62.6 ps  +1463.4 ps   +17.1 ps   1,900     4.25
-bal_cnp_switch_to_input          10,623   1,061.1    28.7   +458.8 ps  +140.5 ps   +785.7 ps   +54.1 ps   2,327     2.47
-===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======
-
-These did not:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Step
-     - Failure
-   * - ``bal_encoder_control``
-     - sign-off timing
-     - every net routed with no router violation, and hold 19.9 ps short at
-       WC and 20.0 ps at BC on the combinational path from the job input
-       (``scheduler_enc_job``) to the code slot read (``enc_code_rd_slot``).
-       The hold repair does not buffer a path from an input port to an
-       output port, so the path needs a register or its own delay in the
-       RTL
-   * - ``bal_loader_control``
-     - clock tree
-     - hold buffer limit (RSZ-0060) after 8,966 buffers, with the count
-       RAM's macro write data (``wdata_in``) still 45.6 ps short. The write
-       data comes from input ports straight to the 18 register file macros,
-       whose clock pins sit behind a deeper tree than the port clock
-
-``bal_cnp_switch_to_sorted`` was in detailed routing when its command was
-stopped for the session's end, and ``bal_cnp_entry``, ``bal_cnp_append``,
-``bal_cnp_divide``, ``bal_cnp_phase_nm``, ``bal_cnp_phase_slot``,
-``bal_cnp_delay_46`` and ``bal_cnp_start_line`` had not started. A first
-attempt of ``bal_encoder_accum`` needs its block's abstract and has not run.
+A clock root chain (``BAL_CLOCK_ROOT_CELLS``, built by
+``syn/clock_root.tcl`` after clock tree synthesis) is a chain of hold
+buffer cells between the unit's clock pin and its own tree. It stands for
+the share of the top tree that taps such a shallow unit, so that its
+leaves see the clock about as late as the port budget assumes. The lower
+margins of the three check node parts keep the repair within its buffer
+limit, because their flop-to-flop and flop-to-port wires add a few
+picoseconds at most after routing. There are no timing exceptions.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The units of ``PNR_UNITS`` were laid out by one command,
-``make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3``, on a copy of
-commit df71bce, pinned to six of the machine's eight cores
-(``taskset -c 2-7``), while tests, synthesis, gate-level runs and CI
-shared the machine and its 23 GB. It passed in 12,388 s (3 h 26 min), with the
-flows together at most 19.4 GB of resident memory (sampled every 10 s).
-Slack is the worst slack after detailed
-routing with the extracted parasitics. Cells leave out fill, decap and tap
-cells and include the hold buffers, and utilization is the cell area over
-the core area. The wall time is that of the unit's whole flow from
-synthesis, and the peak memory is that of its largest step. Every unit in
-this table has every net routed, no router violation and no negative slack,
-so the total negative slack is zero at both corners. These runs were made
-under the earlier port hold budget, and the RTL, the constraint file and
-the layout settings have changed since df71bce.
+The table gives every run of the Layout table that routed clean under the
+current constraints (2,777 ps, 3.898 fF on every output): every net
+routed, no router violation and no negative setup or hold slack at WC and
+BC, so the total negative slack is zero at both corners. Slack is the worst
+slack after detailed routing with the extracted parasitics. Cells leave out
+fill, decap and tap cells and include the hold buffers, and utilization is
+the cell area over the core area. The wall time is that of the unit's
+whole flow from synthesis, and the peak memory is that of its largest step.
+The runs were made by ``make pnr BUILD=small PNR_UNITS=...`` commands on
+six cores of an eight-core machine (``taskset -c 2-7``), with several flows
+side by side while tests ran on the machine, so a wall time can be several
+times that of the unit alone.
 
-====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
-Unit                  Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Violations  Wall s  Peak GB
-====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
-bal_ecn_1x1            7,051     829.9    35.8  +26.3 ps    +141.5 ps  +950.0 ps   +34.9 ps   0            1,456     3.02
-bal_ecn_1x2            8,070     941.5    35.2  +48.9 ps    +138.0 ps  +976.8 ps   +37.8 ps   0            1,600     3.31
-bal_ecn_2x2            8,969   1,039.5    34.5  +33.7 ps    +143.4 ps  +986.6 ps   +33.9 ps   0            1,234     3.90
-bal_vnp                9,292   1,166.9    33.2  +535.9 ps   +138.5 ps  +1240.4 ps  +46.4 ps   0            1,953     3.88
-bal_encoder_setup     11,966   1,219.1    44.8  +678.2 ps   +133.1 ps  +1286.9 ps  +42.1 ps   0            1,257     7.05
-bal_cpl_writer        14,523   1,369.8    58.4  +519.9 ps   +150.4 ps  +945.1 ps   +29.9 ps   0              964     6.88
-bal_encoder_unpack    17,129   1,732.1    52.6  +417.2 ps   +119.2 ps  +782.1 ps   +38.5 ps   0            3,248     6.80
-bal_output            21,963   2,371.8    43.9  +730.5 ps   +122.6 ps  +1407.8 ps  +23.7 ps   0            2,080     7.29
-bal_ring_fetch        25,771   2,748.7    47.7  +594.3 ps   +121.0 ps  +911.4 ps   +20.2 ps   0            1,902     6.60
-bal_encoder_output    29,418   4,226.1    36.3  +615.5 ps   +107.9 ps  +868.8 ps   +24.8 ps   0            4,414     9.43
-bal_job_table_8       42,380   4,794.1    44.7  +41.4 ps    +118.5 ps  +606.7 ps   +14.9 ps   0            4,113    11.06
-bal_regs              48,064   4,834.7    48.9  +119.9 ps   +125.2 ps  +596.9 ps   +9.9 ps    0            3,784    11.23
-====================  ======  ========  ======  ==========  =========  ==========  =========  ==========  ======  =======
+The RTL column gives the commit whose RTL a run used. From 28bd7d6 to
+5b6a538 the synthesized RTL changed only in ``bal_job_table``,
+``bal_job_record``, ``bal_cpl_writer``, ``bal_regs``,
+``bal_encoder_control`` and ``bal_ring_fetch``, and the runs of those
+units are on their changed RTL.
+This revision changes the RTL of the job table, the recovery sequencer's
+waiting entry and its deadline queue. ``bal_job_table_8``,
+``bal_recovery_entry`` and ``bal_recovery_timeout`` were not run again on
+this revision's RTL, so they have no clean layout of this revision. Every
+other run of the table is on the RTL of this revision.
 
-These units did not finish:
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =============================================
+Unit                             Cells   Area um2  Util %  Setup WC    Hold WC    Setup BC    Hold BC    Wall s  Peak GB  RTL
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =============================================
+bal_addr_gen                     23,764   3,193.1    33.4   +794.4 ps   +91.6 ps  +1362.3 ps    +7.7 ps   3,043     7.88  5b6a538
+bal_chd_mem/bal_ram_1r1w          9,288   1,270.2    33.6   +927.1 ps   +81.7 ps  +1382.0 ps   +17.0 ps   1,776     8.58  5b6a538
+bal_cnp_append                    3,352     363.7    53.8  +1347.3 ps   +56.4 ps  +1595.8 ps   +13.3 ps     785     1.61  28bd7d6
+bal_cnp_compact                     578      70.7    35.2   +559.9 ps   +54.6 ps   +854.3 ps   +32.1 ps     706     1.16  28bd7d6
+bal_cnp_context                  11,266   1,405.1    32.8   +834.9 ps   +61.7 ps  +1432.1 ps   +18.2 ps   8,456     4.01  28bd7d6
+bal_cnp_delay_46                    831     259.3    33.3  +1669.6 ps   +41.2 ps  +1797.9 ps    +4.2 ps   5,770     1.32  28bd7d6
+bal_cnp_divide                    5,319     582.1    44.7  +1209.5 ps   +51.5 ps  +1497.4 ps   +22.9 ps   1,020     1.98  28bd7d6
+bal_cnp_entry                    10,255   1,220.3    44.8   +855.6 ps   +77.7 ps   +984.9 ps   +18.2 ps   6,986     3.17  28bd7d6
+bal_cnp_phase_nm                     96       8.9     6.7   +778.2 ps   +68.8 ps   +949.7 ps   +38.6 ps     403     1.08  28bd7d6
+bal_cnp_phase_slot                   93       8.6     6.6   +775.9 ps   +69.4 ps   +949.5 ps   +33.4 ps     365     1.04  28bd7d6
+bal_cnp_presort                   8,959   1,137.8    33.0  +1171.9 ps   +62.7 ps  +1501.7 ps   +18.7 ps   2,848     3.47  28bd7d6
+bal_cnp_start_line                  327      40.3    23.6   +883.8 ps   +44.9 ps   +996.8 ps   +17.1 ps   5,573     1.12  28bd7d6
+bal_cnp_switch_to_input          10,624   1,060.5    28.7   +430.2 ps  +154.6 ps   +784.3 ps   +60.3 ps  10,383     2.20  28bd7d6
+bal_cpl_writer                    7,564     859.2    37.0   +742.8 ps   +64.5 ps   +940.4 ps   +15.7 ps   1,986     2.68  0dbacf9
+bal_dec_mem/bal_ram_1r1w          2,575     337.1    34.1  +1345.6 ps   +63.8 ps  +1589.0 ps   +26.1 ps     326     1.69  5b6a538
+bal_ecn_1x1                       5,780     737.5    31.9    +42.5 ps   +65.7 ps   +970.6 ps   +26.5 ps   1,160     2.58  5b6a538
+bal_ecn_1x2                       6,793     849.4    31.8    +40.0 ps   +54.2 ps   +984.0 ps   +23.3 ps   1,289     3.06  5b6a538
+bal_ecn_2x2                       7,672     943.8    31.3    +33.0 ps   +61.7 ps   +961.4 ps   +18.8 ps   5,782     3.24  28bd7d6
+bal_encoder_chain                23,738   3,131.9    35.4  +1390.3 ps   +87.8 ps  +1650.3 ps   +10.3 ps   3,079     7.93  5b6a538
+bal_encoder_control              13,017   1,511.6    47.8   +616.6 ps   +62.6 ps   +871.9 ps   +13.9 ps   3,649     3.86  0dbacf9
+bal_encoder_output               29,039   4,200.0    36.1   +496.2 ps   +98.8 ps   +819.6 ps   +31.2 ps   5,499     9.52  5b6a538
+bal_encoder_setup                 8,446     961.6    35.3   +650.0 ps   +65.4 ps  +1289.2 ps   +25.5 ps   3,263     3.19  28bd7d6
+bal_encoder_unpack               11,631   1,331.5    40.4   +622.3 ps   +58.2 ps   +870.9 ps   +19.6 ps   1,746     3.99  5b6a538
+bal_job_dispatch                  9,966   1,740.5    38.1   +547.4 ps   +53.6 ps   +842.1 ps   +16.6 ps  10,057     3.71  28bd7d6
+bal_job_table_8                  33,919   4,169.4    37.3   +162.4 ps   +98.8 ps   +668.0 ps   +19.3 ps   4,099     9.92  90ef65c, not run again on this revision's RTL
+bal_job_usage                     3,995     498.0    33.6   +740.6 ps   +60.6 ps   +930.5 ps   +19.4 ps   1,489     1.97  28bd7d6
+bal_loader_fetch                  7,317     735.3    23.2   +747.1 ps   +51.7 ps   +939.6 ps   +16.1 ps     781     4.52  5b6a538
+bal_output                       15,102   1,872.7    34.7   +962.1 ps   +74.6 ps  +1421.9 ps   +14.0 ps   7,557     4.86  28bd7d6
+bal_recovery_entry                3,254     340.2    46.3   +450.8 ps   +48.2 ps   +809.8 ps   +27.0 ps   3,701     1.69  28bd7d6, not run again on this revision's RTL
+bal_recovery_request              5,432     458.0    26.1   +697.9 ps   +74.4 ps   +912.3 ps   +26.1 ps   2,023     2.28  28bd7d6
+bal_recovery_response             1,390     130.3    67.1   +706.4 ps   +46.9 ps   +911.6 ps   +33.9 ps     266     1.22  5b6a538
+bal_recovery_select               3,449     292.3    34.2   +289.2 ps  +101.1 ps   +726.9 ps   +37.4 ps   1,016     1.27  28bd7d6
+bal_recovery_timeout             19,517   2,688.4    32.2   +429.2 ps   +84.9 ps   +950.1 ps   +10.5 ps   2,646     6.92  5b6a538, not run again on this revision's RTL
+bal_regs                         30,447   3,578.4    35.8   +170.5 ps   +81.9 ps   +680.2 ps    +8.9 ps   4,981     9.24  5b6a538
+bal_ring_fetch                   16,311   2,052.7    36.0   +718.5 ps   +73.7 ps   +915.2 ps    +8.9 ps   1,936     5.47  5b6a538
+bal_slot_decide                  18,059   2,033.0    23.7   +237.3 ps   +68.1 ps   +685.0 ps   +18.4 ps   4,239     8.77  5b6a538
+bal_slot_write/bal_ram_1r1w      18,423   2,538.6    33.5   +862.4 ps   +92.0 ps  +1335.1 ps    +7.3 ps   2,434     6.36  5b6a538
+bal_stats                        22,455   2,758.0    36.4   +904.7 ps   +90.2 ps  +1368.6 ps   +18.8 ps   3,059     6.82  5b6a538
+bal_vnp                           8,113   1,079.9    30.7   +435.3 ps   +58.4 ps  +1183.6 ps   +19.3 ps   1,637     3.67  5b6a538
+===============================  ======  ========  ======  ==========  =========  ==========  =========  ======  =======  =============================================
+
+These runs of the Layout table have no clean run under the current
+constraints. Each line gives the furthest step of the unit's best run and
+its worst figure, and says when that run was made under the earlier
+constraints (a 2,780 ps period and no output load).
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 30 40
 
-   * - Unit
-     - Cells after synthesis
-     - Step
-     - Failure
-   * - ``bal_encoder_chain``
-     - 18,500
-     - global route
-     - congestion (GRT-0116). The clock tree step's hold repair raised the
-       design area from 2,690 to 4,075 um2 (30 to 46 % utilization), and
-       3,226 routing edges overflowed on every layer.
-   * - ``bal_loader_fetch``
-     - 3,909
-     - clock tree
-     - hold buffer limit (RSZ-0060). Its 1,143 output endpoints, most of
-       them the count RAM's write data, were up to 142 ps short of hold
-       with the margin, and 3,360 buffers, half the instance count, took
-       the total from -80,270 to -20,427 ps.
-
-
-The units that did not finish were laid out in an earlier one-command run
-of ``make pnr BUILD=small`` over all 14 units of the layout configurations,
-on a copy of commit 6d25cec with the same RTL and flow settings and
-``PNR_MEMORY_GB=19``.
-That run took 12,731 s (3 hours 32 minutes) and failed, because these two
-units failed. Its twelve clean units gave the same cells, area and slack
-as the run above. The flows together peaked at 19.5 GB of resident memory
-(sampled every 10 s), above the 19 GB that their declared peaks were
-allowed, because six units needed more than they declared. Their
-declarations now give the measured peaks, so the runner starts fewer
-flows at once for the same budget. A start of the passing command at
-``PNR_MEMORY_GB=17`` was stopped after 25 minutes, because by the declared
-peaks it would have run for about five hours. The encoder's output stage
-routed clean with its info RAM's four register file macros, after missing
-hold at BC by 5.1 ps under the earlier constraints.
-
-Two earlier runs used the same constraint file. With a 30 ps hold margin
-``bal_ring_fetch`` (18,952 cells) routed with a hold slack at BC of
--10.8 ps and ``bal_job_table_8`` (31,381 cells) with -19.1 ps, and that
-run was stopped after 70 minutes. ``bal_iter_ctrl`` passed its clock tree
-step in that run with 3,138 hold buffers on 6,098 endpoints, so the input
-hold problem of its earlier runs was gone, but the repair after global
-routing worked on thousands of output endpoints (``ctrl_load`` and
-``ctrl_out``) for more than 50 minutes and was stopped, with the area up
-by 14 %. With a 60 ps margin and the repair's default buffer limit,
-``bal_ecn_1x2``, ``bal_ecn_2x2`` and ``bal_vnp`` routed clean, and ten
-units stopped in the clock tree step at the buffer limit, among them
-``bal_encoder_chain``, ``bal_loader_fetch`` and ``bal_encoder_output``.
-``bal_encoder_chain`` and ``bal_loader_fetch`` have therefore failed twice
-under this constraint file and are listed as misses. The chain may route
-at a lower utilization, which has not been tried. The loader's fetch would
-need more than half of its instance count in hold buffers, because nearly
-all of its cells drive the count RAM's write port, which leaves the unit
-as an output of the -5 % budget.
-
-``bal_loader_fetch`` has 2,366 pins, more than the 1,768 pin positions
-on the edge of a die drawn at 30 % (``PPL-0024``), so its configuration
-draws the core at 15 %.
-
-``bal_slot_decide`` was stopped for time in detailed routing under the
-earlier constraints. After placement it had 17,306 cells, global routing
-used 52 % of M2 and 49 % of M3 with no overflow, and the detailed router's
-first pass left 14,531 violations, of which 11,695 remained halfway through
-the next iteration after 20 minutes. Its configuration now draws it at 20 %
-utilization and a density of 0.35, and it has not been run again.
+   * - Run
+     - Furthest step
+     - Worst figure
+   * - ``bal_cnp_switch_to_sorted``
+     - detailed routing, stopped after 13 passes
+     - 1,149 violations, at 30 % utilization, not run in its present
+       configuration
+   * - ``bal_loader_gather``
+     - detailed routing, stopped after 58 minutes
+     - 17,369 violations at 14.5 GB, earlier constraints, not run with
+       cell padding
+   * - ``bal_loader_sweep/bal_llr_gen``
+     - routed, laid out alone as ``bal_llr_gen``
+     - hold at BC -2.9 ps (total -51.6 ps) with a 20 ps margin, earlier
+       constraints
+   * - ``bal_loader_sweep``
+     - floorplan, with placeholder abstracts of its blocks
+     - none
+   * - ``bal_loader_control``
+     - clock tree, stopped at the buffer limit after 8,966 buffers
+     - the count RAM's macro write data 45.6 ps short of hold, earlier
+       constraints
+   * - ``bal_iter_ctrl``
+     - detailed routing, stopped after its first pass
+     - 9,430 violations at 15.6 GB, earlier constraints
+   * - ``bal_slot_read``
+     - clock tree, stopped at the buffer limit after 6,169 buffers
+     - hold -232 ps, earlier constraints
+   * - ``bal_slot_write``
+     - synthesis, with placeholder abstracts of its blocks
+     - none
+   * - ``bal_slot_align/bal_ram_1r1w``
+     - routed clean under the earlier constraints (8a28227)
+     - hold at BC +6.5 ps, not run under the current constraints
+   * - ``bal_slot_align``
+     - clock tree, then detailed placement failed (DPL-0036)
+     - 2,917 endpoints up to 1,327 ps short of hold, earlier constraints
+   * - ``bal_dec_mem``
+     - synthesis, with placeholder abstracts of its blocks
+     - none
+   * - ``bal_chd_mem``
+     - detailed routing, stopped at 20 % of its first pass
+     - 12.5 GB, earlier constraints
+   * - ``bal_c2v_mem``
+     - floorplan
+     - 144 macros placed in a die 376 um square
+   * - ``bal_intr_mem``
+     - clock tree, stopped at the default buffer limit after 13,303
+       buffers
+     - macro write data and address pins 549 ps short of hold, earlier
+       constraints
+   * - ``bal_dma_1``
+     - clock tree, hold met with 17,994 buffers, stopped before detailed
+       routing
+     - no global routing overflow, earlier constraints
+   * - ``bal_encoder_accum/bal_encoder_accum_row``
+     - detailed routing, laid out alone as ``bal_encoder_accum_row`` and
+       stopped
+     - none, earlier constraints
+   * - ``bal_encoder_accum``
+     - not run
+     - none
+   * - ``bal_recovery_release_8``
+     - not run
+     - none
+   * - ``bal_code_table_8``
+     - not run
+     - none
+   * - ``bal_slot_ring_4``
+     - not run
+     - none
 
 Gate-level checks
 -----------------

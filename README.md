@@ -131,62 +131,62 @@ implementation chapter (Layout results).
 
 | Module | Cells | Layout run and size | State |
 |--------|-------|---------------------|-------|
-| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | all three shapes routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_ecn` 2 x 2, 1 x 2, 1 x 1 bubbles | 8,038, 6,390, 5,371 | `bal_ecn_2x2`, `bal_ecn_1x2`, `bal_ecn_1x1`, whole | all three routed clean |
+| `bal_vnp` | 8,043 | `bal_vnp`, whole | routed clean |
+| `bal_cnp_presort` with its rank counters | 7,941 flow | `bal_cnp_presort`, whole | routed clean |
+| `bal_cnp_compact`, 24 in a processor | 447 flow | `bal_cnp_compact`, `NM = 12` | routed clean |
 | `bal_cnp` own logic | 1 flow (37 instances) | none | wiring only |
-| `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | routed clean on this revision (implementation chapter, Layout runs of this revision), with a clock root chain of two cells after two misses |
-| `bal_cnp_entry`: weighting, certain-zero substitution, parity and pre-sort keys | 5,091 flow | `bal_cnp_entry`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | `bal_cnp_switch_to_input` routed clean on this revision (implementation chapter, Layout runs of this revision); `bal_cnp_switch_to_sorted` not laid out on this revision, stopped after more than four hours of detailed routing with 1,149 violations (known issue 4) |
-| `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision), with a 20 ps hold margin after two misses |
-| `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_cnp_divide`, division and output registers | 2,814 flow | `bal_cnp_divide`, `NM = 12` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_cnp_phase`, two over n_m couples (entry, read) and two over T positions (switch, compaction) | 30 and 29 flow | `bal_cnp_phase_nm`, `LENGTH = 12`, and `bal_cnp_phase_slot`, `LENGTH = 16` | routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_cnp_start_line`, the start delay lines of the processor (58 stages) and of its network (49) | 118 flow at 58 | `bal_cnp_start_line`, `LENGTH = 58` | routed clean |
+| `bal_cnp_entry`: weighting, certain-zero substitution, parity and pre-sort keys | 5,091 flow | `bal_cnp_entry`, `NM = 12` | routed clean |
+| `bal_cnp_switch`, input switch (13-bit lanes to sorted positions) and output switch (12-bit couples back to the inputs), combinational | 7,413 and 11,166 flow | `bal_cnp_switch_to_sorted`, `bal_cnp_switch_to_input`, whole each | `bal_cnp_switch_to_input` routed clean, `bal_cnp_switch_to_sorted` no clean run (known issue 4) |
+| `bal_cnp_append`, the sorted streams with their four invalid positions | 1,224 flow | `bal_cnp_append`, `NM = 12` | routed clean |
+| `bal_cnp_context`, the context FIFO (`bal_fifo`) with the inverse coefficient table | 10,249 flow | `bal_cnp_context`, `DEPTH = 5` | routed clean |
+| `bal_cnp_divide`, division and output registers | 2,814 flow | `bal_cnp_divide`, `NM = 12` | routed clean |
+| `bal_cnp_phase`, two over n_m couples (entry, read) and two over T positions (switch, compaction) | 30 and 29 flow | `bal_cnp_phase_nm`, `LENGTH = 12`, and `bal_cnp_phase_slot`, `LENGTH = 16` | both routed clean |
 | `bal_cnp_network` own logic | 1 flow (179 instances) | none | wiring only |
-| `bal_cnp_delay`, 51 shapes of 13 or 14 bits and 1 to 46 stages in the network (21,166 flip-flops) | 658 flow at 14 x 46 | `bal_cnp_delay_46`, `WIDTH = 14`, `DELAY = 46`, the deepest line | routed clean on this revision (implementation chapter, Layout runs of this revision), with a clock root chain of one cell |
-| `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | not laid out on this revision; hold at BC -2.9 ps in its first run under this budget, laid out alone; its second run was killed in detailed routing when the machine ran out of memory (known issue 4) |
-| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | not laid out on this revision; stopped in detailed routing in its first run under this budget, configured with cell padding and not run (known issue 4) |
-| `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | not laid out on this revision; configured, through floorplan with placeholder abstracts of its blocks (implementation chapter, Hierarchical runs) |
-| `bal_loader_control`, the load sequencer and RAM ports, with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 3,350 flow, 614 flip-flops and 18 register file macros | `bal_loader_control`, whole | not laid out on this revision; first attempt stopped at the hold buffer limit in the clock tree step, the count RAM's macro write data 45.6 ps short (known issue 4) |
+| `bal_cnp_delay`, 51 shapes of 13 or 14 bits and 1 to 46 stages in the network (21,166 flip-flops) | 658 flow at 14 x 46 | `bal_cnp_delay_46`, `WIDTH = 14`, `DELAY = 46`, the deepest line | routed clean |
+| `bal_llr_gen`, one symbol a cycle as the sweep holds it | 25,375 flow | block `bal_loader_sweep/bal_llr_gen`, `SYMS = 1` | no clean run (known issue 4) |
+| `bal_loader_fetch` | 3,909 flow | `bal_loader_fetch`, whole | routed clean |
+| `bal_loader_gather` | 33,767 flow | `bal_loader_gather`, whole | no clean run (known issue 4) |
+| `bal_loader_sweep` own logic | 39,788 flow | `bal_loader_sweep` with its four LLR generators as blocks | no clean run (known issue 4) |
+| `bal_loader_control`, the load sequencer and RAM ports, with its count and group RAM wrappers (`bal_ram_1r1w` 768 x 36 and 76 x 384 on macros) | 3,350 flow, 614 flip-flops and 18 register file macros | `bal_loader_control`, whole | no clean run (known issue 4) |
 | `bal_loader` own logic | 0 flow (4 instances) | none | wiring only |
-| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | not laid out on this revision; missed twice under this budget: the buffer limit, then detailed routing at 15.6 GB with 9,430 violations after the first pass (known issue 4) |
-| `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | not laid out on this revision; missed twice under this budget; met hold in a clock tree trial with 18,757 buffers (known issue 4) |
-| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | routed clean on this revision (implementation chapter, Layout runs of this revision), 20 % utilization with one site of cell padding |
-| `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | not laid out on this revision; configured, not run |
-| `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | block `bal_slot_write/bal_ram_1r1w` routed clean on this revision (implementation chapter, Layout runs of this revision); the parent not laid out on this revision, configured, through synthesis |
-| `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | not laid out on this revision; first attempt under this budget failed in the clock tree step (hold 1,327 ps short, DPL-0036), on 8a28227 (known issue 4) |
-| `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | not laid out on this revision; `bal_slot_align/bal_ram_1r1w` routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints), the other stage's block not run |
-| `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | block `bal_dec_mem/bal_ram_1r1w` routed clean on this revision (implementation chapter, Layout runs of this revision); the parent not laid out on this revision, configured, through synthesis |
-| `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
-| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | block `bal_chd_mem/bal_ram_1r1w` routed clean on this revision (implementation chapter, Layout runs of this revision); the parent not laid out on this revision, stopped in detailed routing at 12.5 GB under the split budget (known issue 4) |
-| `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | not laid out on this revision; block routed clean on 8a28227 under the earlier constraints (implementation chapter, Runs on 8a28227 under the earlier constraints) |
-| `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | not laid out on this revision; configured, through floorplan |
-| `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | not laid out on this revision; missed twice under this budget: floorplan (MPL-0040), then with its macro grid the buffer limit at 549 ps short (known issue 4) |
+| `bal_output` | 12,260 flow | `bal_output`, whole | routed clean |
+| `bal_iter_ctrl` | 37,668 flow | `bal_iter_ctrl`, whole | no clean run (known issue 4) |
+| `bal_addr_gen` | 20,561 flow | `bal_addr_gen`, whole | routed clean |
+| `bal_slot_read` | 23,514 flow | `bal_slot_read`, whole, 18 % utilization | no clean run (known issue 4) |
+| `bal_slot_decide` | 14,284 flow | `bal_slot_decide`, whole, 20 % utilization | routed clean |
+| `bal_slot_ring` | 43,311 flow at 8 tags | `bal_slot_ring_4`, `TAGS = 4` (21,021 flow) | no clean run (known issue 4) |
+| `bal_slot_write` own logic with its lane rotators (`bal_rotate`) | 25,736 flow | `bal_slot_write` with its 24 delay RAMs as blocks | no clean run (known issue 4) |
+| `bal_slot_align` own logic with its lane rotators (`bal_rotate`) | 13,075 flow | `bal_slot_align` with its 24 delay RAMs as blocks | no clean run (known issue 4) |
+| `bal_ram_1r1w` 48 x 64 in flops, 24 in each of those stages | 16,142 flow | blocks `bal_slot_write/bal_ram_1r1w` and `bal_slot_align/bal_ram_1r1w` | `bal_slot_write/bal_ram_1r1w` routed clean, `bal_slot_align/bal_ram_1r1w` no clean run (known issue 4) |
+| `bal_dec_mem` own logic (bank read multiplexers) | 10,139 flow | `bal_dec_mem` with its 96 bank RAMs as blocks | no clean run (known issue 4) |
+| `bal_ram_1r1w` 24 x 16 in flops, the decision memory's banks | 2,123 flow | block `bal_dec_mem/bal_ram_1r1w` | routed clean |
+| `bal_chd_mem` own logic | 1,231 flow | `bal_chd_mem` with its 24 bank RAMs as blocks | no clean run (known issue 4) |
+| `bal_ram_1r1w` 24 x 64 in flops, the channel decision memory's banks | 8,104 flow | block `bal_chd_mem/bal_ram_1r1w` | routed clean |
+| `bal_c2v_mem` with its 48 RAM wrappers (48 x 384, three register file macros each) | 10,425 flow | `bal_c2v_mem`, whole, 144 macros | no clean run (known issue 4) |
+| `bal_intr_mem` with its 72 RAM wrappers (`bal_ram_sp` 48 x 192, six SRAM macros each) | 19,648 flow | `bal_intr_mem`, whole, 432 macros | no clean run (known issue 4) |
 | `bal_core` own logic | 0 flow (41 instances) | none | wiring only |
-| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,863 | `bal_regs`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_ring_fetch` | 12,619 | `bal_ring_fetch`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 64,347 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | not laid out on this revision; configured, not run |
-| `bal_recovery` own logic: entry selection (`bal_recovery_select`), re-read request stage (`bal_recovery_request`) and response stage (`bal_recovery_response`) | 2,407, 3,522 and 429 flow at 32 entries (5,946 flow as one block before the split) | `bal_recovery_select` at 25 % utilization, `bal_recovery_request` at 18 %, `bal_recovery_response`, whole each | all three routed clean on this revision (implementation chapter, Layout runs of this revision) |
+| `bal_regs` with its tables (`bal_regs_tables`, `bal_code_stage`, `bal_ladder_table`) | 22,863 | `bal_regs`, whole | routed clean |
+| `bal_ring_fetch` | 12,619 | `bal_ring_fetch`, whole | routed clean |
+| `bal_job_table` with its dispatch, usage and record logic (`bal_job_record`) | 64,347 | `bal_job_table_8`, `ENTRIES = 8` (22,470 flow) | not run again on this revision's RTL (known issue 4) |
+| `bal_job_dispatch` at 64 entries with its three register file macros | 5,162 flow | `bal_job_dispatch`, whole | routed clean |
+| `bal_job_usage` | 3,271 flow | `bal_job_usage`, whole | routed clean |
+| `bal_cpl_writer` | 5,641 | `bal_cpl_writer`, whole | routed clean |
+| `bal_recovery_entry`, one waiting entry (32 in the sequencer) | 1,647 flow | `bal_recovery_entry`, whole | not run again on this revision's RTL (known issue 4) |
+| `bal_recovery_timeout`, the re-read deadline queue | 18,335 flow | `bal_recovery_timeout`, whole | not run again on this revision's RTL (known issue 4) |
+| `bal_recovery_release`, the buffer banks and release engine | 81,781 flow at 32 entries | `bal_recovery_release_8`, `ENTRIES = 8` (27,372 flow) | no clean run (known issue 4) |
+| `bal_recovery` own logic: entry selection (`bal_recovery_select`), re-read request stage (`bal_recovery_request`) and response stage (`bal_recovery_response`) | 2,407, 3,522 and 429 flow at 32 entries (5,946 flow as one block before the split) | `bal_recovery_select` at 25 % utilization, `bal_recovery_request` at 18 %, `bal_recovery_response`, whole each | all three routed clean |
 | `bal_recovery` around its parts | 1 flow (37 instances) | none | wiring only |
-| `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | not laid out on this revision; configured, not run |
-| `bal_stats` | 16,082 flow | `bal_stats`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | not laid out on this revision; met hold in the clock tree step of its second attempt under this budget and was stopped before detailed routing (known issue 4) |
-| `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | both routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision) |
-| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | routed clean on this revision (implementation chapter, Layout runs of this revision), after a hold miss of 7.8 ps at BC in its first run under the split budget |
-| `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | not laid out on this revision; laid out alone on 8a28227, which was stopped in detailed routing for memory; block not run |
-| `bal_encoder_accum` own logic (word data and stage control) | 948 flow, 294 flip-flops | `bal_encoder_accum` with its two rows as blocks | not laid out on this revision; configured, not run |
-| `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | routed clean on this revision, with its code slot read and next input start registered (implementation chapter, Layout runs of this revision) |
+| `bal_code_table` | 73,514 at 16 slots | `bal_code_table_8`, `SLOTS = 8` (36,356 flow) | no clean run (known issue 4) |
+| `bal_stats` | 16,082 flow | `bal_stats`, whole | routed clean |
+| `bal_dma` with its read and write engines (`bal_dma_rd`, `bal_dma_wr`, 54,367 and 39,772 flow at three clients) and their per-client parts | 96,587 | `bal_dma_1`, `CLIENTS = 1` (36,524 flow) | no clean run (known issue 4) |
+| `bal_encoder_setup`, `bal_encoder_unpack` | about 6,800, 7,400 | whole each | both routed clean |
+| `bal_encoder_output` with its info RAM's four macros | about 14,300 | `bal_encoder_output`, whole | routed clean |
+| `bal_encoder_chain` | about 18,200 | `bal_encoder_chain`, whole | routed clean |
+| `bal_encoder_accum_row`, one check row of the accumulator (two in it) | 22,452 flow | block `bal_encoder_accum/bal_encoder_accum_row` | no clean run (known issue 4) |
+| `bal_encoder_accum` own logic (word data and stage control) | 948 flow, 294 flip-flops | `bal_encoder_accum` with its two rows as blocks | no clean run (known issue 4) |
+| `bal_encoder_control`, the job registers and result FIFOs | 5,944 flow, 1,584 flip-flops | `bal_encoder_control`, whole | routed clean |
 | `bal_encoder` own logic | 0 flow (6 instances) | none | wiring only |
 | `bal_top` own logic (reset synchronizer `bal_rst_sync`, one enable register, glue) | 35 flow, 3 flip-flops | none | wiring and a few registers |
 
@@ -216,16 +216,13 @@ Ordering rows to their meeting cycles (subsystem tests
 makes `order two ladders` meet a stale release with each held release,
 runs the planted faults of the newer ordering tests, gives the ladder
 bound's load and output figures for both builds and every code, and lays
-out 18 more runs of the Layout table, among them `bal_ring_fetch`,
-`bal_job_table_8` and `bal_regs`. `make synth` on this RTL misses 2,777 ps
-in two units (known issue 3). Runs marked with a commit were made on that
-commit and have not been repeated. Every run had every checker of its
+out the runs of the Layout table below. `make synth` on this RTL misses
+2,777 ps in two units (known issue 3). Every run had every checker of its
 commit bound, on an eight-core machine shared with other runs.
 
 | Command | Result | Wall time |
 |---------|--------|-----------|
-| `.ci/run` under `taskset -c 0,1`, empty HOME, on f612649 (this revision before the documents of the last commit) | passed: lint, elab, formal 10 of 10, small tests 70 of 70, coverage 2,495 of 2,526 lines, 1,854 of 1,882 branches, 46 of 46 cover properties and every testbench cover point, large tests 4 of 4, mutants 28 killed, 1 proved, 1 waived | 57 min 58 s on two cores beside one or two layout flows (known issue 8) |
-| the same on 300e3e8, this revision's code before the documents of the later commits | passed with the same figures | 68 min 51 s beside three or four layout flows and other testbench builds |
+| `.ci/run` under `taskset -c 0,1`, empty HOME, on f612649 | passed: lint, elab, formal 10 of 10, small tests 70 of 70, coverage 2,495 of 2,526 lines, 1,854 of 1,882 branches, 46 of 46 cover properties and every testbench cover point, large tests 4 of 4, mutants 28 killed, 1 proved, 1 waived | 57 min 58 s on two cores beside one or two layout flows (known issue 8) |
 | `BUILDS="0 1" dv/unit/host/run.sh out_host 7` (host bench of both builds, as `make test TEST=host SEED=7` runs it) | passed, 123,498 checks in 358,030 cycles (small) and 124,522 in 336,511 cycles (large) | 21.0 and 22.6 CPU-seconds of simulation |
 | the same bench, small build, with the previous revision's `bal_ring_fetch.sv` | failed: `order visit empty` failed 6 checks, the first at cycle 303,792 (a fetch of 2 descriptors with 16 left of its visit's count) | |
 | `make test BUILD=small FORM=short TEST=abort_finish_sweep,abort_error_meet,units_finish_together`, seeds 1 to 8, and seed 7 in the full form | passed | 24 CPU-seconds of simulation for the three short forms, seed 7 |
@@ -233,28 +230,7 @@ commit bound, on an eight-core machine shared with other runs.
 | planted faults of the newer ordering tests, each on a copy (unit verification chapter, Deliberate test bugs of the ordering tests, and verification chapter, Deliberate test bugs for the ordering tests) | small build, seed 7: every newer test caught a fault aimed at its rule, two faults stopped the run in an earlier test, two tests caught theirs only past a bound checker (known issue 15) | |
 | `smoke_decode_hard`-style lone jobs with a probe bound to the core, both builds, 15 code shapes (probe and test not committed) | the Ladder bound figures of the interface specification | |
 | `make synth` | failed: `bal_recovery` and `bal_job_table` miss 2,777 ps timed alone and `bal_top` timed with its units as models (known issue 3) | 1 h 18 min, 3.3 GB |
-| `make pnr BUILD=small PNR_UNITS=...`, commands R17 to R28 (implementation chapter, Layout runs of this revision) | 18 more runs of the Layout table routed clean, among them `bal_ring_fetch` on its mended RTL, `bal_job_table_8` and `bal_regs`; R18 was stopped for memory, and `bal_cnp_switch_to_sorted` was stopped unfinished after more than four hours of detailed routing | up to 1 h 32 min a unit on six shared cores |
-| `make test BUILD=small FORM=short SEED=7 TEST=abort_attempt_end,slverr_encode_output,recover_abort,encode` | 4 of 4 passed; `abort_attempt_end` reached all three windows in its 8 trials and ended every trial ABORTED (90ef65c) | 99 s of tests after the build |
-| `make test BUILD=small TEST=encoder` and `BUILD=large` | passed, 36 cycles a frame for the three shapes in both builds (90ef65c) | 210 s and 201 s with the builds |
-| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.20, 1.15 and 1.02, and the RTL's 300 frames as the model (90ef65c) | about 20 min beside layout runs, the bench already built |
-| `make fer BUILD=large FRAMES=2000` | the model's three points met (ratios 1.36, 1.29, 1.10); the RTL part failed, because its testbench build was killed for lack of memory (90ef65c) |  |
-| `make pnr BUILD=small PNR_UNITS=...`, commands R6 to R16 (implementation chapter, Layout runs of this revision) | 7 more runs of the Layout table routed clean, `bal_job_table_8` stopped for memory and `bal_regs` unfinished, R7 to R9, R13 and R14 stopped for memory (bce32c0 and 0dbacf9) | up to 2 h 21 min a unit on six shared cores |
-| `make test BUILD=small TEST=recover_abort` | passed (the revision before 28bd7d6) | 3 min 37 s with the build, on two cores |
-| `make test BUILD=small SEED=7 TEST=host` and `BUILD=large` | passed (the revision before 28bd7d6), 118,929 and 117,101 checks | 332 s and 179 s with the build |
-| `make test BUILD=large SEED=7 TEST=abort_slverr_encode,write_meets_read,slverr_output,halt_bursts` | 4 of 4 passed (the revision before 28bd7d6) | 3 min 4 s of tests after the build |
-| `make test BUILD=small SEED=7 TEST=encoder`, `TEST=cnp`, `TEST=core` | passed (the revision before 28bd7d6) (core 12 of 12) | with the builds |
-| `make pnr BUILD=small PNR_MEMORY_GB=10.5 PNR_UNITS="bal_cnp_compact bal_recovery_entry bal_job_usage bal_dec_mem/bal_ram_1r1w bal_loader_fetch bal_ecn_1x1 bal_ecn_1x2 bal_ecn_2x2 bal_cnp_presort bal_vnp bal_chd_mem/bal_ram_1r1w bal_job_dispatch"` (8a28227, release record run A) | passed, 12 of 12 routed clean | 9,460 s on six shared cores, 9.6 GB peak |
-| `make pnr BUILD=small PNR_MEMORY_GB=9 PNR_UNITS="bal_slot_decide bal_stats bal_output bal_cpl_writer bal_encoder_setup"` (8a28227, run B) | stopped before `bal_slot_decide` for the session's time, the other four routed clean | 10,409 s to its last result, one flow at a time, 7.2 GB largest |
-| `make pnr BUILD=small PNR_MEMORY_GB=6 PNR_UNITS="bal_slot_align/bal_ram_1r1w bal_slot_align"` (8a28227, run C) | failed: the block routed clean, the parent failed in the clock tree step (known issue 4) | 7,604 s, 6.3 GB peak |
-| `make pnr BUILD=small PNR_MEMORY_GB=11 PNR_UNITS="bal_encoder_accum_row bal_recovery_timeout"` (8a28227, run D) | stopped in detailed routing of its first unit when the machine ran short of memory | about 45 min |
-| `make pnr BUILD=small PNR_MEMORY_GB=6` over the new parts (the revision before 28bd7d6, first attempts) | `bal_recovery_select`, `bal_recovery_request`, `bal_recovery_response`, `bal_cnp_context` and `bal_cnp_switch_to_input` routed clean, `bal_encoder_control` routed with hold 20 ps short, `bal_loader_control` failed in the clock tree step, the rest stopped or not started (implementation chapter, First attempts of the new parts) | two commands beside the record |
-| `make test BUILD=large SEED=7` | 59 of 59 passed (bdd1de0, the testbench before the new tests) | 45 min 16 s, two jobs on six shared cores beside layout runs |
-| `make test BUILD=small SEED=7` | 59 of 59 passed (cf46fb6) | about 27 min, two jobs on six shared cores |
-| `make fer BUILD=small FRAMES=2000` | 6 of 6 checks passed, ratios 1.06, 1.02 and 1.00, and the RTL's 300 frames as the model (cf46fb6) | about 31 min on two cores |
-| `make fer BUILD=large FRAMES=2000` | 6 of 6 checks passed (9224752) | 27 min, 21 of them in the RTL part |
-| `make model` and `make model-faults` | no error, 1,857,030 states; 15 of 15 planted faults found (53d19b4) | 72 s; 3 min 9 s |
-| `make gls BUILD=small` | passed: 14 reset checks, five benches on netlists (53d19b4) | 21 min 32 s |
-| `make pnr BUILD=small PNR_MEMORY_GB=23 PNR_CORES=3` (df71bce, earlier port hold budget) | passed, 12 of 12 routed clean | 3 h 26 min on six cores, 19.4 GB peak |
+| `make pnr BUILD=small PNR_UNITS=...`, twelve commands on the RTL of 90ef65c and 5b6a538 (implementation chapter, Layout results) | 18 runs of the Layout table routed clean, among them `bal_ring_fetch`, `bal_regs`, `bal_job_table_8` and `bal_recovery_timeout`, and `bal_cnp_switch_to_sorted` was stopped after more than four hours of detailed routing with 1,149 violations. `bal_job_table_8` and `bal_recovery_timeout` were not run again on this revision's RTL, which changes their units (known issue 4) | up to 1 h 32 min a unit on six shared cores |
 
 ## Known issues
 
@@ -293,124 +269,49 @@ name in `dv/tests/known_issues.txt`, which lists none at this revision.
    have not been added. The layout runs time the recovery sequencer's parts
    and `bal_job_table_8` each alone against the port budgets, so none of
    them times these paths whole (implementation chapter, Results).
-4. Layout is not complete. This revision times every unit at 2,777 ps
-   instead of 2,780 ps and loads every output with 3.898 fF, so only runs
-   under these constraints stand for sign-off. Under them, 39 of the 59
-   runs of the Layout table routed with every net routed, no router
-   violation and no negative slack at WC and BC: `bal_addr_gen`,
-   `bal_chd_mem/bal_ram_1r1w`, `bal_cnp_append`, `bal_cnp_compact`,
-   `bal_cnp_context`, `bal_cnp_delay_46`, `bal_cnp_divide`,
-   `bal_cnp_entry`, `bal_cnp_phase_nm`, `bal_cnp_phase_slot`,
-   `bal_cnp_presort`, `bal_cnp_start_line`, `bal_cnp_switch_to_input`,
-   `bal_cpl_writer`, `bal_dec_mem/bal_ram_1r1w`, `bal_ecn_1x1`,
-   `bal_ecn_1x2`, `bal_ecn_2x2`, `bal_encoder_chain`,
-   `bal_encoder_control`, `bal_encoder_output`, `bal_encoder_setup`,
-   `bal_encoder_unpack`, `bal_job_dispatch`, `bal_job_table_8`,
-   `bal_job_usage`, `bal_loader_fetch`, `bal_output`, `bal_recovery_entry`,
-   `bal_recovery_request`, `bal_recovery_response`, `bal_recovery_select`,
-   `bal_recovery_timeout`, `bal_regs`, `bal_ring_fetch`, `bal_slot_decide`,
-   `bal_slot_write/bal_ram_1r1w`, `bal_stats` and `bal_vnp` (implementation
-   chapter, Layout runs of this revision). `bal_cnp_start_line` and
-   `bal_cnp_append` routed only after two misses each, with settings of
-   their own (a clock root chain, a lower hold margin), and
-   `bal_cnp_delay_46` after one. `bal_cnp_switch_to_sorted` was stopped
-   after more than four hours of detailed routing, with 1,149 violations
-   after 13 passes. `bal_iter_ctrl`, `bal_intr_mem`, `bal_slot_read` and
-   `bal_loader_control` missed twice (below). These runs have no finished
-   run under these constraints: `bal_loader_gather`,
-   `bal_loader_sweep/bal_llr_gen`, `bal_loader_sweep`, `bal_slot_write`,
-   `bal_slot_align/bal_ram_1r1w`, `bal_slot_align`, `bal_dec_mem`,
-   `bal_chd_mem`, `bal_c2v_mem`, `bal_dma_1`,
-   `bal_encoder_accum/bal_encoder_accum_row`, `bal_encoder_accum`,
-   `bal_recovery_release_8`, `bal_code_table_8` and `bal_slot_ring_4`.
-   Several commands were stopped when the machine ran out of memory
-   (implementation chapter, Layout runs of this revision). The text below describes the runs
-   under the earlier constraints. The release record was being made of `make pnr
-   BUILD=small PNR_UNITS=...` commands on commit 8a28227, each started at
-   the start of a working session (implementation chapter, Release record
-   on 8a28227). So far 17 runs of the Layout table routed there
-   with every net routed, no router violation and no negative slack at WC
-   and BC: `bal_cnp_compact`, `bal_recovery_entry`, `bal_job_usage`, the
-   decision memory's and the channel decision memory's bank blocks,
-   `bal_loader_fetch`, `bal_ecn_1x1`, `bal_ecn_1x2`, `bal_ecn_2x2`,
-   `bal_cnp_presort`, `bal_vnp`, `bal_job_dispatch`, `bal_output`,
-   `bal_stats`, `bal_cpl_writer`, `bal_encoder_setup` and the alignment
-   stage's delay RAM block. The constraint file splits each port's hold budget
-   at 0.5 % of the period after the neighbours' edge, and the repair runs
-   with a 40 ps margin and a buffer limit of the instance count. Because the
-   port clock's latency is fixed at 135 ps, the smallest units delay their
-   registered outputs and the largest delay every registered input, by up
-   to 200 ps at WC. Every other run of the table is still to be made on
-   that revision, and the parts split out in this revision are new to it
-   (see below). Misses, failures and unfinished runs:
-   - `bal_iter_ctrl` missed twice. Its second attempt met hold in the clock
-     tree step with 15,205 buffers and had no global routing overflow, and
-     detailed routing ended its first pass with 9,430 violations at 15.6 GB
-     and was stopped when the machine's memory ran out.
-   - `bal_intr_mem` missed twice. Its floorplan now passes with a grid of
-     its 72 banks (`syn/bal_intr_mem/macro_grid.tcl`), and the clock tree
-     step stopped at the default buffer limit with the macros' write data
-     and address pins up to 809 ps short of hold (549 ps after 13,303
-     buffers), behind a clock tree to the macros seven buffers deep. Its
-     run predates the raised limit.
-   - `bal_slot_read` missed twice (pin placement at 30 %, buffer limit at
-     18 %). With the deeper-tree settings and no limit, its clock tree step
-     met hold with 18,757 buffers, 61 % of its instances, and it has not
-     been routed.
-   - `bal_dma_1` met hold in the clock tree step of its second attempt
-     with 17,994 buffers and no global routing overflow, and was stopped
-     before detailed routing to free memory.
-   - `bal_loader_gather` has not run with the cell padding that let
-     `bal_slot_decide` route.
-   - `bal_loader_sweep/bal_llr_gen` was stopped in detailed routing when
-     the machine ran short of memory, after routing clean but for 2.9 ps of
-     hold at BC in its first attempt.
-   - `bal_slot_align`'s hierarchical parent failed its first attempt
-     under this budget in the record's run C: the clock tree step's hold
-     repair left 2,917 endpoints up to 1,327 ps short, the stage's
-     registers behind its blocks' read data, and detailed placement then
-     failed (DPL-0036). Its block routed clean.
-   - `bal_encoder_control` routed in its first attempt with hold 20 ps
-     short on the combinational path from `scheduler_enc_job` to
-     `enc_code_rd_slot`, from an input port to an output port, which the
-     hold repair does not buffer. This revision reads the code slot through
-     a register, and the unit routed clean (above). `bal_loader_control`
-     stopped at the hold buffer limit in its first attempt, with the count
-     RAM's macro write data, which runs from input ports straight to the
-     macros, 45.6 ps short, and a second attempt on an RTL variant with a
-     register stage, not kept, failed the same way, so it missed twice.
-   - `bal_chd_mem`'s hierarchical parent reached 12.5 GB in detailed
-     routing on a 592 um die for its 1,231 cells and 24 blocks and was
-     stopped. `bal_encoder_accum_row`'s run in the record's run D was
-     stopped when five detailed routers had left the machine less than
-     100 MB.
+4. Layout is not complete. Under the current constraints (2,777 ps, 3.898
+   fF on every output), 36 of the 59 runs of the Layout table routed clean
+   on this revision's RTL (implementation chapter, Layout results). These
+   have no clean layout on this revision:
+   - `bal_job_table_8`, `bal_recovery_entry` and `bal_recovery_timeout`
+     were not run again on this revision's RTL, which changes their units.
+     Their runs on the earlier RTL routed clean.
+   - `bal_cnp_switch_to_sorted` has not run at its present 15 %
+     utilization with cell padding. At 30 % its detailed routing was
+     stopped with 1,149 violations after 13 passes.
+   - `bal_iter_ctrl`, `bal_dma_1` and `bal_slot_read` have clock trees two
+     or three times the port clock's 135 ps, so their inputs need more
+     than 13,000 hold buffers each. `bal_iter_ctrl` met hold and then
+     needed 15.6 GB in detailed routing, `bal_dma_1` met hold and was not
+     routed, and `bal_slot_read` stopped at the buffer limit with hold
+     232 ps short and has not run with the raised limit.
+   - `bal_intr_mem` stopped at the default buffer limit with its macros'
+     write data and address pins 549 ps short of hold, and
+     `bal_loader_control` at the buffer limit with its count RAM's macro
+     write data 45.6 ps short, because the macros' clock pins sit behind a
+     deeper tree than the port clock.
+   - `bal_loader_gather` did not clear its detailed routing violations
+     (17,369 left), and has not run with cell padding.
+   - `bal_loader_sweep/bal_llr_gen` and `bal_slot_align/bal_ram_1r1w` have
+     no finished run under the current constraints. Under the earlier ones
+     the first, laid out alone, missed hold at BC by 2.9 ps and the second
+     routed clean.
+   - The hierarchical parents `bal_loader_sweep`, `bal_slot_write`,
+     `bal_slot_align`, `bal_dec_mem`, `bal_chd_mem` and `bal_encoder_accum`
+     and the block `bal_encoder_accum/bal_encoder_accum_row` have no routed
+     layout. `bal_slot_align` failed in the clock tree step with its
+     registers behind the blocks' read data up to 1,327 ps short of hold,
+     and `bal_chd_mem`'s detailed router reached 12.5 GB in its first pass.
+   - `bal_c2v_mem` has gone through floorplan only, and
+     `bal_recovery_release_8`, `bal_code_table_8` and `bal_slot_ring_4`
+     have not been run.
 
    The detailed router's memory, 7 to 16 GB for the larger units, limits
-   how many flows run at once on the 23 GB machine, so `make pnr
-   BUILD=small` over the whole table takes longer than one working stretch
-   on this machine. Every module with logic of its own now has a layout
-   configuration: this revision split the own logic of `bal_cnp`,
-   `bal_cnp_network`, `bal_loader`, `bal_encoder` and `bal_recovery` into
-   parts that are laid out alone (each split shown equivalent with Yosys),
-   and lays out `bal_encoder_accum` with its two rows as blocks. The split
-   of the recovery sequencer runs one combinational path across three
-   parts (entry, selection, request, selection, entry), which the port
-   budgets of the parts do not cover, so only `make synth`, which times the
-   sequencer whole, times that path, and the timeout path through the
-   parts misses there (known issue 3).
-   `make gls BUILD=small` over the whole table has not been run, because
-   its parents need the abstracts that `make pnr` writes. It passed on
-   53d19b4 over the 14 units of that revision's configurations in 21 min
-   32 s, with the variable node, check node processor, host, encoder and
-   core benches on the netlists. The gate-level benches use models made
-   from the Liberty cell functions, because Verilator 5.052 schedules the
-   platform's sequential UDP of `DFFASRHQNx1_ASAP7_75t_R` wrongly
-   (`dv/gls/bal_udp_order.sh`, implementation chapter, Gate-level checks).
-   `smoke_decode_hard` passed on 53d19b4 with every unit's `make synth`
-   netlist, unit by unit in six groups (`dv/gls/bal_gls_top.sh`), and the
-   whole netlist (4.9 million cells) was never built as one bench
-   (implementation chapter, Subsystem test on netlists).
-
+   how many flows run at once on the 23 GB machine, so `make pnr` over the
+   whole table takes longer than one working stretch on this machine.
+   `make gls BUILD=small` over the whole table has not been run either,
+   because its parents need the abstracts that `make pnr` writes
+   (implementation chapter, Gate-level checks).
 5. The proofs are partial (formal chapter, Not covered). The pre-sort
    proof is split into a count lemma, an order lemma and the rank and
    round-trip proof, and the step that combines them is argued in the
