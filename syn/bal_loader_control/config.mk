@@ -9,7 +9,7 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 
 # Declare the flow's peak memory for the layout runner
-BAL_PEAK_GB = 6
+BAL_PEAK_GB = 8
 
 # Place the register files in a block under the clock pin
 # The write data runs from input ports, clocked 135 ps after the edge,
