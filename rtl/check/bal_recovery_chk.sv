@@ -51,7 +51,12 @@ module bal_recovery_chk
     input logic timeout_push,
     input logic timeout_pop,
     input logic [$clog2(RR_TIMEOUT_QUEUE+1)-1:0] timeout_count,
-    input logic timeout_queue_room
+    input logic timeout_queue_room,
+    input logic timeout_head_valid,
+    input logic timeout_live,
+    input logic timeout_suppress,
+    input logic [RR_TIMEOUT_BITS-1:0] timeout_now,
+    input logic [RR_TIMEOUT_BITS-1:0] timeout_head_deadline
 );
 
   // Ids of the current epoch accepted and not yet answered
@@ -115,6 +120,19 @@ module bal_recovery_chk
 
   // Timeout queue pushes always find room
   assert property (@(posedge clk) disable iff (!rst_n) !(timeout_push && !timeout_queue_room));
+
+  // The head register holds an item whenever the queue does
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_head_valid == (timeout_count != '0));
+
+  // A live head times out in the first cycle at or past its deadline
+  // The queue decides the expiry a cycle ahead, so compare it with the
+  // deadline test of the present cycle.
+  logic [RR_TIMEOUT_BITS-1:0] timeout_overdue;
+
+  assign timeout_overdue = timeout_now - timeout_head_deadline;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timeout_fire == (timeout_head_valid && timeout_live && !timeout_overdue[RR_TIMEOUT_BITS-1] && !timeout_suppress));
 
   // A response is taken only with room to release its buffer
   assert property (@(posedge clk) disable iff (!rst_n) rr_rsp_ready |-> 32'(release_count) < RR_RELEASE_QUEUE - 2);
@@ -363,5 +381,10 @@ bind bal_recovery bal_recovery_chk #(
     .timeout_push                      (u_timeout.push),
     .timeout_pop                       (u_timeout.pop),
     .timeout_count                     (timeout_count),
-    .timeout_queue_room                (timeout_count != TIMEOUT_COUNT_BITS'(RR_TIMEOUT_QUEUE))
+    .timeout_queue_room                (timeout_count != TIMEOUT_COUNT_BITS'(RR_TIMEOUT_QUEUE)),
+    .timeout_head_valid                (u_timeout.head_valid_q),
+    .timeout_live                      (timeout_live),
+    .timeout_suppress                  (timeout_suppress),
+    .timeout_now                       (u_timeout.now_q),
+    .timeout_head_deadline             (u_timeout.head_q.deadline)
 );
