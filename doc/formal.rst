@@ -217,11 +217,18 @@ Attempt queued       ``!(abort_hit_waiting && abort_pick ==                     
 Failure recorded     ``abort_on_recovery && !(entry_valid_q[abort_pick] &&                     abort of a failed ladder    5
                      recovery_job_table_failed[entry_q[abort_pick]])`` to
                      ``abort_on_recovery``
-Next rung            ``job_table_recovery_next_entry = entry_q[result_job]`` to                next rung entry             8
-                     ``entry_q[recovery_head]``
+Next rung            ``job_table_recovery_next_entry = core_entry[0];`` to                     next rung entry             8
+                     ``job_table_recovery_next_entry = entry_q[recovery_head];``
 Entry given back     ``if (abort_hit_queued || abort_hit_waiting)`` to                         ``job_table_recovery_end``  5
                      ``if (abort_hit_waiting)`` before ``abort_end``
 ===================  ========================================================================  ==========================  ====
+
+The next rung fault is planted on the line that drives
+``job_table_recovery_next_entry``, which takes each core's waiting entry
+from its own result and selects it by the core's grant. A fault that
+inverts that select (``if (core_source_grant[c])`` to
+``if (!core_source_grant[c])``) fails the same assertion at step 8 in the
+bounded check.
 
 The abort before the result property was added after these runs and has
 not yet been run against a planted fault.
@@ -436,25 +443,32 @@ accepted and that the 17th answer comes after the first take's deadline, so
 the old item is still queued when it could alias. It then expects every job
 to complete OK.
 
-The fault below is a deliberate test bug. It removes the item numbers from
-the test of whether a queue item is live. It was applied to a copy of
-``bal_recovery.sv`` outside ``rtl/``, and the host bench was built against
-that copy for each build. The test does not depend on the build: the
-sequencer, its 32 entries, 16 generations and 64-item timeout queue are the
-same in both, and the bench's unit models only change the number of cores.
+The fault below is a deliberate test bug. It removes the item number from
+the test of whether the head of the timeout queue still stands for a waiting
+read, in the ``timeout_match`` expression of ``bal_recovery_entry.sv``. It
+was applied to a copy outside ``rtl/``, and the host bench was built against
+that copy for the small build with seed 7. The test does not depend on the
+build, because the sequencer, its 32 entries, 16 generations and 64-item
+timeout queue are the same in both, and the bench's unit models only change
+the number of cores.
 
 The old text is
+``outstanding_q[timeout_read_q] && (timeout_last_q[timeout_read_q] == timeout_number_q)``
+and the new text ``outstanding_q[timeout_read_q]``. With it, ``recover
+alias`` fails with a record UNCORRECTABLE with RR_TIMEOUT, first at cycle
+225,162 (7 errors), and the stuck record then fails ``drain_all`` in the
+next four ``recover`` tests.
+
+The same fault was planted before the recovery sequencer was split into its
+waiting entries, timeout queue and buffer release, in ``bal_recovery.sv``.
+There the old text was
 ``outstanding_q[tq_head.entry][tq_head.read] && (tq_last_q[tq_head.entry][tq_head.read] == tq_head.seq);``
-and the new text ``outstanding_q[tq_head.entry][tq_head.read];``. With it,
-``recover alias`` fails: the 17th take completes UNCORRECTABLE with
-RR_TIMEOUT (3 errors, no other test fails). This text and its names are
-those of the revision before the recovery sequencer was split into its
-waiting entries, timeout queue and buffer release. The same test is now the
-``timeout_match`` expression of ``bal_recovery_entry.sv``, and the fault has
-not been planted there again.
+and the new text ``outstanding_q[tq_head.entry][tq_head.read];``, and
+``recover alias`` failed with the 17th take UNCORRECTABLE with RR_TIMEOUT
+(3 errors, no other test failed) in the runs below.
 
 =======  ===============  ======================================================
-Build    Seeds            Result on the faulty copy
+Build    Seeds            Result on the earlier faulty copy
 =======  ===============  ======================================================
 small    1, 2, 3 and 7    ``recover alias`` fails in every run as described above
 large    1 and 7          ``recover alias`` fails in both runs as described above
@@ -533,7 +547,7 @@ a host with a load average of about 14 on 6 cores whose core they shared
 with a testbench build. Together they took 154 s of CPU time. The times
 in the table come from these runs, before the recovery sequencer was split.
 On this revision the proofs other than ``bal_stats_hist`` passed in CI's
-formal step (README, known issue 8), and their own times were not taken
+formal step (README, known issue 7), and their own times were not taken
 again.
 
 ============================  =============== ==========================  ======  =======

@@ -260,8 +260,8 @@ logic before its first register fit in one period together. The constraint file
 lets each side take up to 70 %, 140 % in all, so the budgets prove nothing on
 their own. Not every boundary is registered at one end either. Several units
 have paths from an input straight to an output (in the results below,
-``bal_job_table`` from ``enc_scheduler_result_valid`` to
-``job_table_recovery_next_entry``, ``bal_recovery`` from ``regs_recovery_epoch`` to
+``bal_job_table`` from ``regs_job_table_abort_valid`` to
+``job_table_recovery_src_entry``, ``bal_recovery`` from ``regs_recovery_epoch`` to
 ``recovery_job_table_failed`` and ``bal_code_table`` from ``regs_code_wr_slot`` to
 ``code_regs_wr_refused``), and these chain through the top.
 
@@ -1321,30 +1321,24 @@ Results
 -------
 
 ``make synth`` was run as one command, both builds and no ``SYNTH_ONLY``,
-on this revision's RTL and took 1 hour 18 minutes of wall time, 77 minutes
-of CPU time and at most 3.3 GB (one core of an eight-core machine whose
-other cores ran layout flows and simulations). It failed. Every unit of
-both builds meets 2,777 ps timed alone except ``bal_recovery`` and
-``bal_job_table``, and ``bal_top`` misses timed with its held units as
-models (section Timing across unit boundaries and README, known issues).
+on this revision's RTL, and it passed. It took 2 hours 49 minutes of wall
+time on an eight-core machine that was heavily loaded by layout flows and
+testbench builds at the same time. Its peak memory was not measured. Every
+unit of both builds meets 2,777 ps timed alone, and ``bal_cnp``,
+``bal_core`` and ``bal_top`` meet it timed with their held units as models
+(section Timing across unit boundaries).
 
-* ``bal_recovery`` (32 entries, the same in both builds) misses by
-  551.7 ps from the timeout queue's head through every waiting entry's
-  timeout match, the entry selection and the failure vector to its output
-  ``recovery_job_table_failed``, and by 5.6 ps on the same path to an
-  entry's own response register. The queue's head read leaves
-  ``u_timeout`` for the 32 entries and drives 320 pins unbuffered, 913 ps
-  of the path.
-* ``bal_job_table`` misses by 189.6 ps (large) and 108.7 ps (small) on the
-  path from ``regs_job_table_abort_valid`` through the record arbiter to
-  ``job_table_recovery_next_entry``, an input-to-output path that has 40 %
-  of the period when the unit is timed alone.
+Of the host units, two have the smallest margins:
 
-As a trial outside ``make synth``, OpenROAD's ``repair_design`` and
-``repair_timing`` were run on these synthesized netlists with no placement
-and the platform's wire RC. They buffer and clone across the submodules,
-as the layout flow does, and left ``bal_recovery`` at +89.0 ps and
-``bal_job_table`` at +0.2 ps (large) and +6.5 ps (small).
+* ``bal_job_table`` has +78.8 ps in the large build, from
+  ``regs_job_table_abort_valid`` to a register of ``u_usage``, and
+  +166.7 ps in the small build, from the same input to the output
+  ``job_table_recovery_src_entry``.
+* ``bal_recovery`` (32 entries, the same in both builds) has +469.7 ps from
+  ``regs_recovery_epoch`` to the output ``recovery_job_table_failed``.
+
+Both paths of the small build run from an input to an output, so they have
+40 % of the period when the unit is timed alone.
 
 Cells, area and flip-flops are the unit's own, without the units that it
 holds, and the area includes the RAM macros. The time is the wall time of
@@ -1355,32 +1349,32 @@ Large build:
 ====================  =========  =======  ======  ========  ======  =================  ======
 Unit                  Instances  Cells    Macros  Area um2  Flops   Worst setup slack  Time s
 ====================  =========  =======  ======  ========  ======  =================  ======
-bal_rotate_16x12x0    48         1,615    0       160.9     0       +811.0 ps          5
-bal_rotate_16x1x0     48         140      0       13.8      0       +856.9 ps          3
-bal_rotate_16x12x1    48         1,615    0       160.8     0       +811.0 ps          5
-bal_ram_sp_192x64     144        1        7       526.8     0       +1,705.9 ps        3
-bal_ram_1r1w_192x128  96         1        3       825.6     0       +1,705.9 ps        3
-bal_ram_1r1w_96x16    48         8,387    0       1,177.9   1,632   +1,607.3 ps        8
-bal_ram_1r1w_96x4     192        1,947    0       315.6     480     +1,695.3 ps        4
-bal_ram_1r1w_768x36   2          1        12      2,751.9   0       +1,679.6 ps        4
-bal_ram_1r1w_304x96   2          2        5       1,376.0   0       +1,705.9 ps        3
-bal_ram_1r1w_192x64   96         1        3       688.0     0       +1,705.9 ps        3
-bal_ecn_2x2           448        9,215    0       1,109.7   795     +283.9 ps          26
-bal_ecn_1x2           704        7,561    0       931.4     776     +305.2 ps          22
+bal_rotate_16x12x0    48         1,615    0       160.9     0       +811.0 ps          8
+bal_rotate_16x1x0     48         140      0       13.8      0       +856.9 ps          5
+bal_rotate_16x12x1    48         1,615    0       160.8     0       +811.0 ps          6
+bal_ram_sp_192x64     144        1        7       526.8     0       +1,705.9 ps        4
+bal_ram_1r1w_192x128  96         1        3       825.6     0       +1,705.9 ps        7
+bal_ram_1r1w_96x16    48         8,387    0       1,177.9   1,632   +1,607.3 ps        15
+bal_ram_1r1w_96x4     192        1,947    0       315.6     480     +1,695.3 ps        7
+bal_ram_1r1w_768x36   2          1        12      2,751.9   0       +1,679.6 ps        5
+bal_ram_1r1w_304x96   2          2        5       1,376.0   0       +1,705.9 ps        6
+bal_ram_1r1w_192x64   96         1        3       688.0     0       +1,705.9 ps        4
+bal_ecn_2x2           448        9,215    0       1,109.7   795     +283.9 ps          30
+bal_ecn_1x2           704        7,561    0       931.4     776     +305.2 ps          24
 bal_ecn_1x1           960        6,270    0       808.7     771     +462.9 ps          20
-bal_vnp               768        11,932   0       1,489.5   1,009   +1,013.3 ps        33
-bal_cnp               32         81,073   0       15,248.1  26,381  +1,244.5 ps        130
-bal_llr_gen           16         28,798   0       3,537.0   2,369   +1,396.5 ps        89
-bal_dma               1          127,287  48      24,503.1  20,870  +1,167.6 ps        122
-bal_encoder           1          103,188  4       14,704.2  11,690  +1,045.9 ps        183
-bal_regs              1          25,657   0       3,204.8   3,213   +525.7 ps          44
-bal_job_table         1          65,991   3       9,212.9   8,515   -189.6 ps          153
-bal_recovery          1          168,093  0       22,700.2  27,368  -551.7 ps          167
-bal_ring_fetch        1          12,619   0       1,729.6   2,140   +853.6 ps          15
-bal_cpl_writer        1          5,701    0       700.4     670     +847.5 ps          9
-bal_code_table        1          92,138   0       11,724.2  12,122  +788.0 ps          109
-bal_core              2          568,263  0       76,263.6  74,601  +1,167.1 ps        1226
-bal_top               1          29,908   0       4,241.1   4,730   +1,736.6 ps        69
+bal_vnp               768        11,932   0       1,489.5   1,009   +1,013.3 ps        67
+bal_cnp               32         81,073   0       15,248.1  26,381  +1,244.5 ps        167
+bal_llr_gen           16         28,798   0       3,537.0   2,369   +1,396.5 ps        108
+bal_dma               1          127,287  48      24,503.1  20,870  +1,167.6 ps        166
+bal_encoder           1          103,188  4       14,704.2  11,690  +1,045.9 ps        283
+bal_regs              1          25,657   0       3,204.8   3,213   +525.7 ps          91
+bal_job_table         1          65,445   3       9,169.5   8,515   +78.8 ps           297
+bal_recovery          1          169,089  0       22,813.0  27,856  +469.7 ps          278
+bal_ring_fetch        1          12,619   0       1,729.6   2,140   +853.6 ps          27
+bal_cpl_writer        1          5,701    0       700.4     670     +847.5 ps          17
+bal_code_table        1          92,138   0       11,724.2  12,122  +788.0 ps          221
+bal_core              2          568,263  0       76,263.6  74,601  +1,167.1 ps        4916
+bal_top               1          29,908   0       4,241.1   4,730   +1,736.6 ps        82
 ====================  =========  =======  ======  ========  ======  =================  ======
 
 Small build:
@@ -1388,32 +1382,32 @@ Small build:
 ====================  =========  =======  ======  ========  ======  =================  ======
 Unit                  Instances  Cells    Macros  Area um2  Flops   Worst setup slack  Time s
 ====================  =========  =======  ======  ========  ======  =================  ======
-bal_rotate_4x12x0     24         267      0       27.9      0       +910.9 ps          3
-bal_rotate_4x1x0      24         22       0       2.2       0       +949.4 ps          3
-bal_rotate_4x12x1     24         267      0       27.2      0       +909.1 ps          4
-bal_ram_sp_48x192     72         182      6       422.5     2       +1,590.4 ps        4
-bal_ram_1r1w_48x384   48         187      3       845.3     2       +1,590.4 ps        4
-bal_ram_1r1w_24x64    24         8,104    0       1,142.3   1,560   +1,548.2 ps        12
-bal_ram_1r1w_24x16    96         2,123    0       299.4     408     +1,647.8 ps        6
-bal_ram_1r1w_768x36   1          1        12      2,751.9   0       +1,679.6 ps        3
-bal_ram_1r1w_76x384   1          283      6       1,683.1   2       +1,590.4 ps        4
-bal_ram_1r1w_48x64    48         16,142   0       2,277.3   3,120   +1,527.8 ps        17
-bal_ecn_2x2           56         8,038    0       963.8     665     +336.2 ps          19
-bal_ecn_1x2           88         6,390    0       801.1     646     +465.3 ps          16
-bal_ecn_1x1           120        5,371    0       692.0     641     +503.3 ps          15
-bal_vnp               96         8,043    0       1,045.1   785     +1,062.1 ps        21
-bal_cnp               4          81,237   0       15,292.2  26,555  +1,244.5 ps        115
-bal_llr_gen           4          26,968   0       3,310.9   2,148   +1,362.5 ps        79
-bal_dma               1          96,587   36      18,618.4  16,085  +1,172.1 ps        91
-bal_encoder           1          103,188  4       14,704.2  11,690  +1,045.9 ps        169
-bal_regs              1          22,863   0       2,954.7   3,213   +550.4 ps          44
-bal_job_table         1          64,347   3       9,105.2   8,512   -108.7 ps          156
-bal_recovery          1          168,093  0       22,700.2  27,368  -551.7 ps          167
-bal_ring_fetch        1          12,619   0       1,729.6   2,140   +853.6 ps          15
-bal_cpl_writer        1          5,701    0       700.4     670     +847.5 ps          9
-bal_code_table        1          73,514   0       9,766.0   11,484  +788.0 ps          72
-bal_core              1          277,631  0       36,925.3  37,525  +1,252.5 ps        477
-bal_top               1          16,086   0       2,284.7   2,555   +1,736.6 ps        30
+bal_rotate_4x12x0     24         267      0       27.9      0       +910.9 ps          6
+bal_rotate_4x1x0      24         22       0       2.2       0       +949.4 ps          5
+bal_rotate_4x12x1     24         267      0       27.2      0       +909.1 ps          7
+bal_ram_sp_48x192     72         182      6       422.5     2       +1,590.4 ps        5
+bal_ram_1r1w_48x384   48         187      3       845.3     2       +1,590.4 ps        6
+bal_ram_1r1w_24x64    24         8,104    0       1,142.3   1,560   +1,548.2 ps        29
+bal_ram_1r1w_24x16    96         2,123    0       299.4     408     +1,647.8 ps        13
+bal_ram_1r1w_768x36   1          1        12      2,751.9   0       +1,679.6 ps        7
+bal_ram_1r1w_76x384   1          283      6       1,683.1   2       +1,590.4 ps        6
+bal_ram_1r1w_48x64    48         16,142   0       2,277.3   3,120   +1,527.8 ps        46
+bal_ecn_2x2           56         8,038    0       963.8     665     +336.2 ps          35
+bal_ecn_1x2           88         6,390    0       801.1     646     +465.3 ps          28
+bal_ecn_1x1           120        5,371    0       692.0     641     +503.3 ps          22
+bal_vnp               96         8,043    0       1,045.1   785     +1,062.1 ps        32
+bal_cnp               4          81,237   0       15,292.2  26,555  +1,244.5 ps        193
+bal_llr_gen           4          26,968   0       3,310.9   2,148   +1,362.5 ps        105
+bal_dma               1          96,587   36      18,618.4  16,085  +1,172.1 ps        208
+bal_encoder           1          103,188  4       14,704.2  11,690  +1,045.9 ps        463
+bal_regs              1          22,863   0       2,954.7   3,213   +550.4 ps          139
+bal_job_table         1          64,032   3       9,066.9   8,512   +166.7 ps          299
+bal_recovery          1          169,089  0       22,813.0  27,856  +469.7 ps          278
+bal_ring_fetch        1          12,619   0       1,729.6   2,140   +853.6 ps          27
+bal_cpl_writer        1          5,701    0       700.4     670     +847.5 ps          17
+bal_code_table        1          73,514   0       9,766.0   11,484  +788.0 ps          109
+bal_core              1          277,631  0       36,925.3  37,525  +1,252.5 ps        787
+bal_top               1          16,086   0       2,284.7   2,555   +1,736.6 ps        50
 ====================  =========  =======  ======  ========  ======  =================  ======
 
 The totals, and each holding unit with everything below it, as printed by
@@ -1424,10 +1418,10 @@ Part                   Build  Cells        Macros  Area um2      Flops
 =====================  =====  ===========  ======  ============  ==========
 check node processor   large  564,525      0       75,535.9      77,713
 core                   large  14,882,186   809     2,066,436.9   1,809,665
-whole build            large  30,394,954   1,673   4,225,594.3   3,710,648
+whole build            large  30,395,404   1,673   4,225,663.7   3,711,136
 check node processor   small  495,479      0       67,169.8      69,307
 core                   small  4,348,375    594     661,448.7     625,315
-whole build            small  4,911,373    637     744,012.1     709,032
+whole build            small  4,912,054    637     744,086.6     709,520
 =====================  =====  ===========  ======  ============  ==========
 
 Timing across unit boundaries
@@ -1442,15 +1436,15 @@ Unit         Build  Worst setup slack   Total negative      Worst path
 bal_cnp      large  +1,127.3 ps         0                   network start register to an
                                                             elementary node's ``in_start``
 bal_core     large  +703.0 ps           0                   ``u_write`` ring slot register to
-                                                            ``u_iter_ctrl``'s result register
-bal_top      large  -465.3 ps           -24,562.4 ps        ``u_recovery``'s
-                                                            ``recovery_job_table_failed`` to
+                                                            a ``u_iter_ctrl`` register
+bal_top      large  +343.9 ps           0                   ``u_regs``'s
+                                                            ``regs_job_table_abort_valid`` to
                                                             ``u_job_table``
 bal_cnp      small  +1,172.7 ps         0                   the same
 bal_core     small  +1,085.9 ps         0                   a ``u_write`` register through
                                                             the write stage's look-ahead
-bal_top      small  -500.4 ps           -26,500.9 ps        ``u_recovery``'s
-                                                            ``recovery_job_table_failed`` to
+bal_top      small  +459.4 ps           0                   ``u_regs``'s
+                                                            ``regs_job_table_abort_valid`` to
                                                             ``u_job_table``
 ===========  =====  ==================  ==================  ==================================
 
@@ -1491,16 +1485,24 @@ queue (small build) or the context head (large build).
 Recovery sequencer
 ~~~~~~~~~~~~~~~~~~
 
-Before ABC, ``bal_recovery``'s logic is about 63,000 generic gates (122,700
-AIG nodes, 91 levels), most of it the bookkeeping per entry, generation and
-read (3,584 reserved-id bits and the last queue number of every entry and
-read) with their multiplexers. No path is structurally deep, and the time
-goes into ABC's choice computation, which the flow's script runs six times
+The timeout queue (``bal_recovery_timeout``) keeps its head in a register
+and the other 63 items in a FIFO behind it, and it decides a cycle ahead
+whether the next head will have expired. Each waiting entry
+(``bal_recovery_entry``) keeps its own registered copy of the head's
+generation, read and number, so the timeout match starts at registers and
+no head field drives all 32 entries.
+
+Before ABC, ``bal_recovery``'s logic was about 63,000 generic gates
+(122,700 AIG nodes, 91 levels), counted on the RTL before the head
+register. Most of it is the bookkeeping per entry, generation and read
+(3,584 reserved-id bits and the last queue number of every entry and read)
+with their multiplexers. No path is structurally deep, and the time goes
+into ABC's choice computation, which the flow's script runs six times
 (``&dch`` once and ``&synch2`` in each of its five rounds). On a machine
 loaded to 26 to 40 the whole script once took longer than the 60-minute
 limit, so the unit runs last with the long limit. Its worst path runs from
-``regs_recovery_epoch`` through the response match to the ``recovery_job_table_failed``
-output, an input-to-output path with 40 % of the period.
+``regs_recovery_epoch`` to the ``recovery_job_table_failed`` output, an
+input-to-output path with 40 % of the period, at +469.7 ps.
 
 Symbol LLR generator and core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1528,13 +1530,13 @@ Worst paths
 ~~~~~~~~~~~
 
 Most worst paths are port paths, so they depend on the budgets of the
-constraint file. ``bal_recovery`` and ``bal_job_table`` miss (section
-Results). In the job table, each record source's release is decoded from
-its own result beside the arbiter, and the grant only selects among the
-decoded vectors, which removed an earlier miss of 153 ps. The path from the
-abort input through the arbiter to ``job_table_recovery_next_entry`` now
-misses. The worst
-path of each unit in the small build:
+constraint file. In the job table, each record source's release is decoded
+from its own result beside the arbiter, and the grant only selects among
+the decoded vectors, which removed an earlier miss of 153 ps. Each core's
+waiting entry for ``job_table_recovery_next_entry`` is looked up from its
+own result in the same way and selected by the core's grant, so the
+arbiter is off that path too. The worst path of each unit in the small
+build:
 
 ==============  ===============================  =================================  =========
 Unit            Start                            End                                Slack
@@ -1548,8 +1550,8 @@ bal_llr_gen     ``list_s8`` registers            ``list_s9`` registers          
 bal_dma         ``halt``                         read plan FIFO                     +1,172 ps
 bal_encoder     ``code_enc_rd_data``             setup ``row_log_s1`` registers     +1,046 ps
 bal_regs        ``cpl_regs_tail``                ``regs_stats_clear``               +550 ps
-bal_job_table   ``regs_job_table_abort_valid``   ``job_table_recovery_next_entry``  -109 ps
-bal_recovery    timeout queue ``pop_ready``      ``recovery_job_table_failed``      -552 ps
+bal_job_table   ``regs_job_table_abort_valid``   ``job_table_recovery_src_entry``   +167 ps
+bal_recovery    ``regs_recovery_epoch``          ``recovery_job_table_failed``      +470 ps
 bal_ring_fetch  ``code_slot_valid``              ``fetch_job_table_desc_invalid``   +854 ps
 bal_cpl_writer  ``regs_cpl_size``                ``cpl_job_table_ready``            +848 ps
 bal_code_table  ``regs_code_wr_slot``            ``code_regs_wr_refused``           +788 ps

@@ -2190,7 +2190,7 @@ Mutant results
 ~~~~~~~~~~~~~~
 
 The rows below are from the mutant step of the two-core CI run before the
-one that the README measures (known issue 8 gives that later step's time):
+one that the README measures (known issue 7 gives that later step's time):
 ``make mutants`` with two jobs on two cores pinned with ``taskset``, on a
 clean clone with an empty compiler cache, after the test step had run the
 small build's tests instrumented. Every test's unmutated verdict came from

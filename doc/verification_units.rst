@@ -1044,6 +1044,61 @@ the counter is below 6)                                     check of the bench f
 The first fault once passed the host bench. The checker's assertion on the
 attempt handshake now catches it in the ``recover`` test.
 
+Timeout queue head
+~~~~~~~~~~~~~~~~~~
+
+The timeout queue (``bal_recovery_timeout``) keeps its head in a register
+and up to 63 more items in a FIFO behind it. The head's expiry is decided a
+cycle ahead, and every waiting entry (``bal_recovery_entry``) matches the
+timeout against its own registered copy of the head's generation, read and
+number. From RR_TIMEOUT to RR_TIMEOUT + 8 cycles after a request's
+acceptance the interface specification allows either a timeout or a taken
+response, so the host tests cannot see a timeout that fires a cycle late.
+``bal_recovery_chk`` therefore checks the head with two assertions:
+
+* The head register holds an item whenever the queue holds one.
+* A live head that is not suppressed fires in the first cycle at or past
+  its deadline and in no other cycle. The assertion computes the deadline
+  compare of the present cycle itself, because the queue decides it a
+  cycle ahead.
+
+The faults below are deliberate test bugs. Each was applied to a copy of the
+named file outside ``rtl/``, and the host bench was built against the copy
+for the small build with seed 7 unless the row says otherwise. Faults b, c
+and d passed the host bench before the two assertions were added.
+
+=====  ==============================================  ==============================================
+Fault  Planted fault                                   Result
+=====  ==============================================  ==============================================
+a      ``bal_recovery_entry.sv``: ``timeout_match``    ``recover alias`` fails with a record
+       without the number compare                      UNCORRECTABLE with RR_TIMEOUT, first at cycle
+       (``&& (timeout_last_q[timeout_read_q] ==        225,162 (7 errors), and the stuck record fails
+       timeout_number_q)`` removed)                    ``drain_all`` in the next four ``recover``
+                                                       tests (formal chapter, Planted fault for the
+                                                       timeout queue)
+b      ``bal_recovery_timeout.sv``: the expiry of an   survived the host bench. It differs from the
+       item pushed straight into the empty head        design only at RR_TIMEOUT = 1, which no test
+       forced to 0                                     sets, and was not run again with the two
+                                                       assertions, whose firing check would see it
+                                                       only at that value
+c      ``bal_recovery_timeout.sv``: the held head's    fails on the firing assertion at 43,083 ns
+       expiry decided with ``now_q`` instead of
+       ``now_next_q``, one cycle late
+d      ``bal_recovery_timeout.sv``: ``push_to_head =   fails on the head assertion at 50,903 ns
+       push && !head_valid_q``, so a request
+       accepted as the last item leaves is stranded
+       in the FIFO
+e      ``bal_recovery_entry.sv``: the entry's copy     fails in ``recover`` on the re-read phase bound
+       ``timeout_read_q <= timeout_next_read`` held    of ``bal_recovery_chk``, at about cycle 21,638
+f      ``bal_job_table.sv``, large build: ``if         fails in ``recover`` on the next rung assertion
+       (core_source_grant[c])`` inverted in the        of ``bal_job_ladder_chk``, at about cycle
+       select of ``job_table_recovery_next_entry``     17,770. The small build has one core and no
+                                                       select loop
+=====  ==============================================  ==============================================
+
+Fault b is listed in the README's known issues. Fault f also fails the job
+table proof at step 8 in the bounded check (formal chapter, Job table).
+
 Running the host testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
