@@ -150,7 +150,7 @@ def check_field(model, results):
     quotients = [model.bal_gf_div(a, b) for a in range(64) for b in range(1, 64)]
     expected = [int(GF(a) / GF(b)) for a in range(64) for b in range(1, 64)]
     results.check(quotients == expected, "division table differs")
-    results.check(galois.Poly.Str("x^6 + x + 1").is_primitive(), "x^6 + x + 1 not primitive")
+    results.check(galois.Poly([1, 0, 0, 0, 0, 1, 1]).is_primitive(), "x^6 + x + 1 not primitive")
     results.check(int(GF(2) ** 6) == 3, "alpha^6 differs from alpha + 1")
 
 
