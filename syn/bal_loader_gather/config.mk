@@ -17,3 +17,6 @@ BAL_PEAK_GB = 15
 # end-of-line keep-outs on M2 between the pins of neighbouring cells.
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+
+# Keep the clock pin at the middle of an edge
+export PRE_IO_PLACEMENT_TCL = $(BAL_SYN_DIR)/bal_loader_gather/io_pins.tcl
