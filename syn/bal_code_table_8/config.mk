@@ -14,9 +14,9 @@ BAL_PEAK_GB = 13
 # Build a shallower clock tree from the middle of an edge
 # Every slot flop takes its write data straight from the inputs, so each ps
 # of tree latency is hold delay on about 640 input nets. The clock pin is
-# kept off the corners (io_pins.tcl).
+# kept off the corners (clock_pin.tcl).
 export CTS_ARGS = $(BAL_SHALLOW_TREE_CTS_ARGS)
-export PRE_IO_PLACEMENT_TCL = $(BAL_SYN_DIR)/bal_code_table_8/io_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(BAL_SYN_DIR)/clock_pin.tcl
 
 # Pad the cells for pin access
 # Without padding the first detailed routing pass ended with about 5,000

@@ -18,7 +18,7 @@ BAL_PEAK_GB = 16
 # Stronger tree buffers and larger sink clusters bring the tree's latency at
 # BC from 196-235 ps to 164-213 ps, so fewer inputs need hold delay.
 export CTS_ARGS = $(BAL_SHALLOW_TREE_CTS_ARGS)
-export PRE_IO_PLACEMENT_TCL = $(BAL_SYN_DIR)/bal_iter_ctrl/io_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(BAL_SYN_DIR)/clock_pin.tcl
 
 # Pad the cells for pin access
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1

@@ -19,4 +19,4 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 
 # Keep the clock pin at the middle of an edge
-export PRE_IO_PLACEMENT_TCL = $(BAL_SYN_DIR)/bal_loader_gather/io_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(BAL_SYN_DIR)/clock_pin.tcl

@@ -18,4 +18,4 @@ BAL_PEAK_GB = 8.5
 export CTS_ARGS = $(BAL_SHALLOW_TREE_CTS_ARGS)
 
 # Keep the clock pin at the middle of an edge
-export PRE_IO_PLACEMENT_TCL = $(BAL_SYN_DIR)/bal_slot_read/io_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(BAL_SYN_DIR)/clock_pin.tcl
