@@ -9,7 +9,7 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 
 # Declare the flow's peak memory for the layout runner
-BAL_PEAK_GB = 12
+BAL_PEAK_GB = 16.5
 
 # Build a shallower clock tree
 export CTS_ARGS = $(BAL_SHALLOW_TREE_CTS_ARGS)
