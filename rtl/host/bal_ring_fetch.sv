@@ -75,6 +75,7 @@ module bal_ring_fetch
   logic         [        RING_BITS-1:0]                      next_ring;
   logic                                                      next_found;
   logic                                                      start;
+  logic                                                      weight_zero;
 
   logic         [  RING_INDEX_BITS-1:0]                      head;
   logic         [  RING_INDEX_BITS-1:0]                      mask;
@@ -126,6 +127,7 @@ module bal_ring_fetch
     end
     start = (state_q == FETCH_IDLE) && regs_ctrl_enable && !regs_ctrl_halt && (job_table_fetch_free != '0) &&
             (stay || next_found);
+    weight_zero = (regs_fetch_sq_weight[ring_q] == '0);
   end
 
   // Clip the burst of the chosen ring
@@ -230,7 +232,7 @@ module bal_ring_fetch
           if (beat_fire) beat_q <= beat_q + 1'b1;
           if (burst_ok) begin
             state_q <= FETCH_DRAIN;
-            quota_q <= quota_q - RING_WEIGHT_BITS'(count_q);
+            quota_q <= (quota_q > RING_WEIGHT_BITS'(count_q)) ? quota_q - RING_WEIGHT_BITS'(count_q) : '0;
             drain_q <= '0;
           end else if (burst_failed) begin
             state_q <= FETCH_IDLE;
@@ -244,6 +246,11 @@ module bal_ring_fetch
         end
         default: state_q <= FETCH_IDLE;
       endcase
+
+      // End the visit on weight 0 outside the idle state
+      // A weight of 0 that is rewritten before the fetch ends is never seen in the idle state, and
+      // the visit would then go on with its old count. The fetch already started still completes.
+      if ((state_q != FETCH_IDLE) && weight_zero) quota_q <= '0;
     end
   end
 
