@@ -360,6 +360,14 @@ order weight visit            SQ_WEIGHT of ring 0 written while the first fetch 
                               2's visit follows and the later visits of ring 0 fetch at most 2
                               at a time, with 0 the visit ends with the held fetch, ring 2 is
                               fetched and ring 0's HEAD stays at 8 until its weight is set again
+order weight zero             SQ_WEIGHT of ring 0 written to 0 and back to 1 while a fetch of
+                              a visit of 16 or 24 waits for its data, while its descriptors
+                              wait for the job table behind held completion writes, and with
+                              the effect cycle moved from the last beat of the visit's first
+                              fetch to the cycle after the next request is offered: the visit
+                              ends with the fetches started by the effect cycle, ring 1 has
+                              the next visit, ring 0's later visits fetch one descriptor each,
+                              and every descriptor is accepted and recorded once
 order ladder offer            a ladder ended by an error answer to read 1 of rung 1 while read 2
                               is offered and not taken: the request stays offered with its fields
                               for 1,500 cycles, the record has RR_ERROR at rung 1, and read 2's
@@ -517,7 +525,13 @@ cycles and 25.4 CPU-seconds of simulation in the small build and 123,652
 checks in 332,308 cycles and 20.3 CPU-seconds in the large build. With
 ``order visit empty`` added as well, it passed with 123,498 checks in
 358,030 cycles and 21.0 CPU-seconds (small) and 124,522 checks in 336,511
-cycles and 22.6 CPU-seconds (large). The
+cycles and 22.6 CPU-seconds (large). ``order weight zero`` fails on the
+fetcher of that revision, which did not end a visit on a weight 0 written
+during a fetch. With a fetcher that does, the bench passed with 127,719 checks
+in 369,957 cycles (small) and 128,670 checks in 347,926 cycles (large). In two
+runs of each binary on a loaded machine, the simulation took 26.5 to 27.3
+CPU-seconds before the test and 27.2 to 27.8 after it in the small build, and
+26.2 to 26.5 before and 26.8 to 27.7 after in the large build. The
 tests fail when a case that they aim at is never reached: both request
 orders, the two meetings at the jobs' ends and a stale release due in the
 cycle of each held buffer's release in ``order two ladders``, an answer
@@ -576,14 +590,22 @@ SQ_BASE or SQ_SIZE and a fetch        ``order ring resize``,      refused with a
                                                                   acceptance and HEAD move. ``registers``: refused
                                                                   with three descriptors not fetched
 SQ_WEIGHT write and a visit of that   ``order weight visit``,     the visit keeps its count of 12 after a write of 2,
-ring                                  ``order visit empty``       later visits fetch 2, and weight 0 ends the visit.
-                                                                  ``order visit empty``: a visit that ran its ring
+ring                                  ``order visit empty``,      later visits fetch 2, and weight 0 ends the visit.
+                                      ``order weight zero``       ``order visit empty``: a visit that ran its ring
                                                                   empty or met weight 0 ends, so the next one has
                                                                   the weight written since (16 with ENABLE clear, 1
                                                                   while empty, 3 after 0) and keeps 16 through a
                                                                   write of 1 after its first descriptor. Every fetch
-                                                                  is judged at its request for ring order, entry
-                                                                  and size against the rest of its visit's count
+                                                                  is judged at its request for ring order, entry and
+                                                                  size against the rest of its visit's count, and it
+                                                                  starts no earlier than the acceptance of the
+                                                                  previous fetch's last descriptor.
+                                                                  ``order weight zero``: weight 0 and then 1 written
+                                                                  while a fetch waits for its data, while its
+                                                                  descriptors wait for the job table and around the
+                                                                  next request. The visit ends with the fetches
+                                                                  started by the effect cycle, and ring 1 has the
+                                                                  next visit
 descriptors and a full job table      ``order full table``        no fetch request while 64 jobs are held, and the
                                                                   descriptors fetched never exceed the entries freed
 slot write and a job naming the slot  ``order slot accept``,      refused for a job accepted up to the handshake,
@@ -707,6 +729,16 @@ read them as follows:
 * The fetcher's decision is not seen, so ``order doorbell fetch`` checks the
   tail only for bursts offered by the effect cycle. In the design the new tail
   was first used by a burst offered five cycles after the handshake.
+* The fetcher's start of a fetch is not seen either. ``order weight zero``
+  takes a fetch of ring 0 whose request is offered by the effect cycle of the
+  weight 0 write as started, so it must complete the visit. A fetch that can
+  only start after the effect cycle, because the last beat or the last
+  acceptance of the previous fetch comes in that cycle or later, must not be
+  requested. Either outcome is allowed in between, and both must occur in the
+  sweep. With the corrected fetcher the next request was offered 12 cycles
+  after the last beat, a weight 0 write whose effect cycle came up to 8 cycles
+  after the last beat ended the visit, and one 9 or more cycles after it let
+  the next fetch of 8 complete the visit.
 
 Three rows of the Ordering table are driven to their meeting cycles by
 subsystem tests at the subsystem ports (Verification chapter, section

@@ -5845,12 +5845,17 @@ module bal_host_tb
   logic [15:0] visit_aw_addr = '0;
   logic [31:0] visit_w_data = '0;
 
-  // Fetches seen, with the cycles of the first descriptor's second beat and of the last beat
+  // Fetches seen, with the cycles of the request, the first descriptor's second beat, the last beat
+  // and the acceptance of the last descriptor
   int fetch_log_ring[$];
+  int fetch_log_request[$];
   int fetch_log_count[$];
   int fetch_log_first[$];
   int fetch_log_last[$];
   int fetch_log_beats[$];
+  int fetch_log_taken[$];
+  int fetch_log_handed[$];
+  int fetch_hand_next = 0;
 
   // Visits seen, with the count left when each ended
   int visit_log_ring[$];
@@ -5936,19 +5941,23 @@ module bal_host_tb
     count = bytes / DESC_BYTES;
     fetch = fetch_log_ring.size();
     fetch_log_ring.push_back(ring);
+    fetch_log_request.push_back(at);
     fetch_log_count.push_back(count);
     fetch_log_first.push_back(-1);
     fetch_log_last.push_back(-1);
     fetch_log_beats.push_back(0);
+    fetch_log_taken.push_back(0);
+    fetch_log_handed.push_back(-1);
     checks++;
     if (ring < 0 || ring >= RINGS || visit_size[ring] == 0) begin
       fail($sformatf("fetch at 0x%0h outside every configured ring", addr));
       return;
     end
 
-    // A fetch starts after the last beat of the previous one, and a visit no earlier than the
-    // start of the previous fetch
+    // A fetch starts after the previous one's descriptors are in the job table, and a visit no
+    // earlier than the start of the previous fetch
     earliest_fetch = (fetch >= 1 && fetch_log_last[fetch-1] >= 0) ? fetch_log_last[fetch-1] + 1 : at;
+    if (fetch >= 1 && fetch_log_handed[fetch-1] >= earliest_fetch) earliest_fetch = fetch_log_handed[fetch-1] + 1;
     earliest_visit = (fetch >= 2) ? fetch_log_last[fetch-2] + 1 : 0;
     if (earliest_visit < visit_eligible_at[ring]) earliest_visit = visit_eligible_at[ring];
 
@@ -6043,7 +6052,17 @@ module bal_host_tb
   always @(negedge clk) begin
     if (rst_n && visit_watch) begin
       if (int'(free_entries) < visit_free_min) visit_free_min = int'(free_entries);
-      if (desc_valid && desc_ready) visit_accepted++;
+      if (desc_valid && desc_ready) begin
+        visit_accepted++;
+        while (fetch_hand_next < fetch_log_ring.size() &&
+               fetch_log_taken[fetch_hand_next] == fetch_log_count[fetch_hand_next])
+          fetch_hand_next++;
+        if (fetch_hand_next < fetch_log_ring.size()) begin
+          fetch_log_taken[fetch_hand_next]++;
+          if (fetch_log_taken[fetch_hand_next] == fetch_log_count[fetch_hand_next])
+            fetch_log_handed[fetch_hand_next] = cycle;
+        end
+      end
       if (fetch_rd_valid && fetch_rd_ready && fetch_log_ring.size() != 0 && fetch_log_last[$] < 0) begin
         fetch_log_beats[$] = fetch_log_beats[$] + 1;
         if (fetch_log_beats[$] == 2) fetch_log_first[$] = cycle;
@@ -6098,10 +6117,14 @@ module bal_host_tb
     visit_accepted  = 0;
     visit_sized     = 0;
     fetch_log_ring.delete();
+    fetch_log_request.delete();
     fetch_log_count.delete();
     fetch_log_first.delete();
     fetch_log_last.delete();
     fetch_log_beats.delete();
+    fetch_log_taken.delete();
+    fetch_log_handed.delete();
+    fetch_hand_next = 0;
     visit_log_ring.delete();
     visit_log_count.delete();
     visit_log_rest.delete();
@@ -6285,6 +6308,300 @@ module bal_host_tb
     for (int id = first; id < next_id; id++) expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
 
     $display("order visit empty: %0d fetches, %0d of them checked against an exact size", fetch_log_ring.size(),
+             visit_sized);
+
+    // Give the rings back their sizes and weights
+    visit_watch = 1'b0;
+    setup_sq(1, 4, 1);
+    for (int r = 0; r < RINGS; r++) write_ok(sq_reg(r, 'h14), 32'd1);
+    fetch_exact       = 1'b0;
+    fetch_accept_from = -1;
+    fetch_last_at     = -1;
+    fetch_latency     = 0;
+    cpl_ready_all     = 1'b0;
+  endtask
+
+  // Meetings of a weight 0 write with a fetch of ring 0
+  typedef enum int {
+    ZERO_AT_DATA,
+    ZERO_AT_DRAIN,
+    ZERO_AT_REQUEST
+  } zero_meeting_e;
+
+  localparam int AIM_AT_OFFER = -1000;
+
+  // First request offered from a given cycle on, with its ring
+  bit zero_watch = 1'b0;
+  int zero_offer_from = 0;
+  int zero_offer_at = -1;
+  int zero_offer_ring = -1;
+
+  always @(negedge clk) begin
+    if (rst_n && zero_watch && zero_offer_at < 0 && cycle >= zero_offer_from && fetch_req_valid) begin
+      zero_offer_at   = cycle;
+      zero_offer_ring = int'((fetch_req.addr - SQ_BASE) / SQ_STRIDE);
+    end
+  end
+
+  // Visits after a visit of ring 0, when ring 1's visit of one is followed by ring 0's visit ended
+  // after its first descriptors and both rings then have weight 1
+  function automatic string zero_visits(int first, int ring0, int ring1);
+    string text;
+    int rest0;
+    int rest1;
+    text  = $sformatf(" 1:1 0:%0d", first);
+    rest0 = ring0 - first;
+    rest1 = ring1 - 1;
+    while (rest0 > 0 || rest1 > 0) begin
+      if (rest1 > 0) text = {text, " 1:1"};
+      if (rest0 > 0) text = {text, " 0:1"};
+      rest1--;
+      rest0--;
+    end
+    return text;
+  endfunction
+
+  // One trial: ring 0 gets count invalid descriptors of the given weight and ring 1 six of weight 1,
+  // and SQ_WEIGHT(0) is written to 0 and then to 1 at the meeting. For a meeting at the request,
+  // aim is the handshake cycle of the weight 0 write counted from the release of the last beat of
+  // ring 0's first fetch, or AIM_AT_OFFER for the cycle after the next request is offered. The
+  // cycles are returned counted from that release, and first is the size of ring 0's visit seen
+  task automatic weight_zero_trial(string rule, string label, zero_meeting_e meeting, int weight, int count,
+                                   int latency, int aim, output int first, output int effect, output int last_beat,
+                                   output int offer, output int offer_ring, output string visits);
+    int first_id;
+    int mark;
+    int from;
+    int accepted;
+    int fetch;
+    int since;
+    int stalled;
+    int held_accepted;
+    int release_at;
+    int handshake;
+    int response;
+    int handshake_one;
+    int response_one;
+    int fetched;
+    logic [1:0] resp;
+    first      = -1;
+    effect     = -1;
+    last_beat  = -1;
+    offer      = -1;
+    offer_ring = -1;
+    visits     = "";
+
+    // Visit ring 0 alone, so ring 1 has the next visit
+    setup_sq(0, 6, 1);
+    place(0, 3'd0, 0, 1, 16'hE7FF, STATUS_ABORTED, 1'b1);
+    doorbell(0);
+    drain_all({"order weight zero, ", label, ", ring 0 visited"});
+
+    // Fill both rings from entry 0 with ENABLE clear, then set it
+    write_ok(CTRL, 32'h0);
+    setup_sq(0, 6, weight);
+    setup_sq(1, 5, 1);
+    first_id = next_id;
+    for (int i = 0; i < count; i++) place(0, 3'd0, 0, 1, 16'(16'hE800 + i), STATUS_ABORTED, 1'b1);
+    for (int i = 0; i < 6; i++) place(1, 3'd0, 0, 1, 16'(16'hE840 + i), STATUS_ABORTED, 1'b1);
+    doorbell(0);
+    doorbell(1);
+    mark              = visit_log_ring.size();
+    from              = fetch_log_ring.size();
+    accepted          = visit_accepted;
+    fetch_latency     = latency;
+    fetch_accept_from = 0;
+    fetch_last_at     = 0;
+    cpl_exact         = 1'b1;
+    cpl_done_at       = (meeting == ZERO_AT_DRAIN) ? -1 : 0;
+    write_ok(CTRL, 32'h1);
+
+    // Find ring 0's first fetch
+    fetch = -1;
+    since = cycle;
+    while (fetch < 0 && cycle - since < 3000) begin
+      for (int i = from; i < fetch_log_ring.size() && fetch < 0; i++) if (fetch_log_ring[i] == 0) fetch = i;
+      if (fetch < 0) wait_cycles(1);
+    end
+    checks++;
+    if (fetch < 0) begin
+      fail($sformatf("%s, %s: ring 0 never fetched", rule, label));
+      cpl_done_at = cycle;
+    end else if (meeting == ZERO_AT_DATA) begin
+      // Write while the fetch waits for its data
+      timed_write(sq_reg(0, 'h14), 32'd0, cycle + 8, handshake, response, resp);
+      expect_eq({rule, ": weight 0 write response"}, resp, OKAY);
+      timed_write(sq_reg(0, 'h14), 32'd1, cycle + 1, handshake_one, response_one, resp);
+      expect_eq({rule, ": weight 1 write response"}, resp, OKAY);
+      $display("order weight zero: %s, weight 0 taken %0d cycles after the request of ring 0's fetch of %0d, weight 1 answered %0d cycles before its data",
+               label, handshake - fetch_log_request[fetch], fetch_log_count[fetch],
+               fetch_log_request[fetch] + latency - response_one);
+      checks++;
+      if (fetch_log_beats[fetch] != 0 || fetch_log_ring.size() != fetch + 1)
+        fail($sformatf("%s, %s: the weights were not written while ring 0's fetch waited for its data", rule,
+                       label));
+    end else if (meeting == ZERO_AT_DRAIN) begin
+      // Write while a descriptor of ring 0 waits for the job table, which takes none while 16 records wait
+      stalled = 0;
+      since   = cycle;
+      while (stalled < 16 && cycle - since < 3000) begin
+        @(negedge clk);
+        stalled = (desc_valid && !desc_ready && fetch_log_ring[$] == 0) ? stalled + 1 : 0;
+      end
+      fetch         = fetch_log_ring.size() - 1;
+      held_accepted = visit_accepted;
+      timed_write(sq_reg(0, 'h14), 32'd0, cycle + 1, handshake, response, resp);
+      expect_eq({rule, ": weight 0 write response"}, resp, OKAY);
+      timed_write(sq_reg(0, 'h14), 32'd1, cycle + 1, handshake_one, response_one, resp);
+      expect_eq({rule, ": weight 1 write response"}, resp, OKAY);
+      $display("order weight zero: %s, hand-over of ring 0's fetch %0d of the trial held with %0d descriptors accepted, weights written then",
+               label, fetch - from, visit_accepted - accepted);
+      checks++;
+      if (stalled < 16 || fetch_log_ring[fetch] != 0 || fetch_log_last[fetch] < 0 || !desc_valid || desc_ready ||
+          visit_accepted != held_accepted || fetch_log_ring.size() != fetch + 1)
+        fail($sformatf("%s, %s: the weights were not written while ring 0's descriptors waited for the job table",
+                       rule, label));
+      cpl_done_at = cycle;
+    end else begin
+      // Hold the last beat of ring 0's first fetch and every request after it
+      fetch_last_at     = -1;
+      fetch_accept_from = -1;
+      fetch_accept_at   = -1;
+      since             = cycle;
+      while (!fetch_last_held && cycle - since < 2000) wait_cycles(1);
+      checks++;
+      if (!fetch_last_held) fail($sformatf("%s, %s: ring 0's first fetch not held at its last beat", rule, label));
+      release_at      = cycle + 4;
+      fetch_last_at   = release_at;
+      zero_offer_from = release_at;
+      zero_offer_at   = -1;
+      zero_watch      = 1'b1;
+      if (aim == AIM_AT_OFFER) begin
+        since = cycle;
+        while (zero_offer_at < 0 && cycle - since < 2000) wait_cycles(1);
+        timed_write(sq_reg(0, 'h14), 32'd0, zero_offer_at + 1, handshake, response, resp);
+      end else begin
+        timed_write(sq_reg(0, 'h14), 32'd0, release_at + aim, handshake, response, resp);
+      end
+      expect_eq({rule, ": weight 0 write response"}, resp, OKAY);
+      timed_write(sq_reg(0, 'h14), 32'd1, cycle + 1, handshake_one, response_one, resp);
+      expect_eq({rule, ": weight 1 write response"}, resp, OKAY);
+      since = cycle;
+      while (zero_offer_at < 0 && cycle - since < 200) wait_cycles(1);
+      zero_watch = 1'b0;
+      checks++;
+      if (fetch_log_last[fetch] < 0 || zero_offer_at < 0 || fetch_log_ring.size() != fetch + 1)
+        fail($sformatf("%s, %s: no request offered after ring 0's last beat, or one taken before the writes", rule,
+                       label));
+      fetch_accept_from = cycle + 2;
+      effect            = handshake + 1 - release_at;
+      last_beat         = fetch_log_last[fetch] - release_at;
+      offer             = (zero_offer_at < 0) ? -1000 : zero_offer_at - release_at;
+      offer_ring        = zero_offer_ring;
+    end
+
+    // Every descriptor fetched, accepted and recorded once
+    drain_all({"order weight zero, ", label});
+    cpl_exact   = 1'b0;
+    cpl_done_at = -1;
+    visits      = visits_text(mark);
+    $display("order weight zero: %s, visits%s", label, visits);
+    if (visit_log_ring.size() > mark + 1 && visit_log_ring[mark+1] == 0) first = visit_log_count[mark+1];
+    read_expect(sq_reg(0, 'h0C), 32'(count));
+    read_expect(sq_reg(1, 'h0C), 32'd6);
+    expect_eq({rule, ": descriptors accepted"}, visit_accepted - accepted, count + 6);
+    for (int id = first_id; id < next_id; id++) expect_eq({rule, ": job recorded"}, db[id].recorded, 1);
+
+    // Ring 0's visit ends with the fetches requested by the effect cycle of the weight 0 write
+    if (meeting != ZERO_AT_REQUEST && fetch >= 0) begin
+      fetched = 0;
+      for (int i = from; i <= fetch; i++) if (fetch_log_ring[i] == 0) fetched += fetch_log_count[i];
+      checks++;
+      if (visits != zero_visits(fetched, count, 6))
+        fail($sformatf("%s, %s: visits%s, expected%s", rule, label, visits, zero_visits(fetched, count, 6)));
+    end
+  endtask
+
+  // Run one trial at ring 0's second request and judge the visits by the cycles seen. A fetch
+  // offered by the effect cycle had started and completes the visit, one that can only start after
+  // it must not, and either is allowed in between
+  task automatic weight_zero_request(string rule, int aim, inout int trials, inout int hits_ended,
+                                     inout int hits_kept, output int offer, output int last_beat);
+    string label;
+    string visits;
+    int first;
+    int effect;
+    int offer_ring;
+    label = $sformatf("request %0d", trials);
+    weight_zero_trial(rule, label, ZERO_AT_REQUEST, 24, 24, 20, aim, first, effect, last_beat, offer, offer_ring,
+                      visits);
+    $display("order weight zero: %s, weight 0 effect cycle %0d after the last beat, ring %0d offered %0d after it, ring 0's visit %0d",
+             label, effect - last_beat, offer_ring, offer - last_beat, first);
+    checks++;
+    if (offer_ring == 0 && offer <= effect) begin
+      if (visits != zero_visits(16, 24, 6))
+        fail($sformatf("%s, %s: visits%s, expected%s", rule, label, visits, zero_visits(16, 24, 6)));
+    end else if (effect <= last_beat) begin
+      if (visits != zero_visits(8, 24, 6))
+        fail($sformatf("%s, %s: visits%s, expected%s", rule, label, visits, zero_visits(8, 24, 6)));
+    end else if (visits != zero_visits(8, 24, 6) && visits != zero_visits(16, 24, 6)) begin
+      fail($sformatf("%s, %s: visits%s, expected%s or%s", rule, label, visits, zero_visits(8, 24, 6),
+                     zero_visits(16, 24, 6)));
+    end
+    if (visits == zero_visits(8, 24, 6)) hits_ended++;
+    if (visits == zero_visits(16, 24, 6)) hits_kept++;
+    trials++;
+  endtask
+
+  // Test: SQ_WEIGHT of ring 0 written to 0 and back to 1 while a fetch of its visit waits for its
+  // data, while its descriptors wait for the job table, and around its request. The visit ends
+  // with the fetch in flight, ring 1 has the next visit and ring 0's later visits have weight 1.
+  // The descriptors are invalid and the visit model judges every fetch
+  task automatic test_order_weight_zero();
+    string rule;
+    string visits;
+    int first;
+    int effect;
+    int last_beat;
+    int offer;
+    int offer_ring;
+    int trials;
+    int hits_ended;
+    int hits_kept;
+    int aims[$];
+    rule = "weight 0 ends a visit whose fetch is in flight";
+    $display("test order weight zero: %s", rule);
+    fetch_exact       = 1'b1;
+    fetch_accept_from = 0;
+    fetch_last_at     = 0;
+    cpl_ready_all     = 1'b1;
+
+    visit_begin(rule);
+    write_ok(sq_reg(2, 'h14), 32'd0);
+    write_ok(sq_reg(3, 'h14), 32'd0);
+
+    // Write weight 0 while the fetch waits for its data, as ring 0 weight 16 and 22 descriptors
+    weight_zero_trial(rule, "data", ZERO_AT_DATA, 16, 22, 80, 0, first, effect, last_beat, offer, offer_ring, visits);
+
+    // Write weight 0 while the fetch's descriptors wait for the job table
+    weight_zero_trial(rule, "hand-over", ZERO_AT_DRAIN, 24, 26, 30, 0, first, effect, last_beat, offer, offer_ring,
+                      visits);
+
+    // Measure the request after ring 0's first fetch, then move the weight 0 write's effect cycle
+    // from that fetch's last beat to the cycle after the request is offered
+    hits_ended = 0;
+    hits_kept  = 0;
+    trials     = 0;
+    weight_zero_request(rule, AIM_AT_OFFER, trials, hits_ended, hits_kept, offer, last_beat);
+    aims.push_back(last_beat - 1);
+    for (int target = offer - 6; target <= offer + 1; target++) if (target > last_beat) aims.push_back(target - 1);
+    foreach (aims[i]) weight_zero_request(rule, aims[i], trials, hits_ended, hits_kept, offer, last_beat);
+    $display("order weight zero: %0d trials at the request, %0d ended the visit before it and %0d after it", trials,
+             hits_ended, hits_kept);
+    checks++;
+    if (hits_ended == 0 || hits_kept == 0)
+      fail({rule, ": the weight 0 write did not meet ring 0's request from both sides"});
+    $display("order weight zero: %0d fetches, %0d of them checked against an exact size", fetch_log_ring.size(),
              visit_sized);
 
     // Give the rings back their sizes and weights
@@ -7871,6 +8188,7 @@ module bal_host_tb
     test_order_halt_request();
     test_order_weight_visit();
     test_order_visit_empty();
+    test_order_weight_zero();
     test_order_ladder_offer();
     test_order_two_ladders();
     test_order_ring_resize();
